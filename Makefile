@@ -1,0 +1,47 @@
+# Mildura-VR build and check targets
+
+include tools/tools.mk
+
+BUILD     := build
+JOBS      ?= $(shell nproc)
+FILTER    ?=
+PYTHON    ?= python3
+
+# Shipped builds: top module and its file list
+LINT_BUILDS ?= $(shell sed -e 's/\#.*//' -e '/^ *$$/d' rtl/builds.txt | tr ' ' ':')
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
+SLANG_LINT     := slang --error-limit=50 -Werror
+
+.PHONY: all lint test elab clean versions
+
+all: lint test elab
+
+lint:
+	@set -e; for build in $(LINT_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "lint: $$top (Verilator)"; \
+	  $(VERILATOR_LINT) -f $$list --top-module $$top; \
+	  echo "lint: $$top (slang)"; \
+	  $(SLANG_LINT) -f $$list --top $$top -q; \
+	done; echo "lint: clean"
+
+test:
+	@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
+	  --out $(BUILD)/test --filter '$(FILTER)'
+
+elab:
+	@mkdir -p $(BUILD)
+	@set -e; for build in $(LINT_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "elab: $$top"; \
+	  $(call elab_cmd,$$top,rtl/models/blackbox.sv,$$list) > $(BUILD)/elab_$$top.log 2>&1 \
+	    || { cat $(BUILD)/elab_$$top.log; exit 1; }; \
+	  tail -n 3 $(BUILD)/elab_$$top.log; \
+	done; echo "elab: clean"
+
+versions:
+	@$(tool_versions)
+
+clean:
+	rm -rf $(BUILD)

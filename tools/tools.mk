@@ -1,0 +1,12 @@
+# Tool commands for the make targets
+
+# Simulation: one test build and run
+SIM_TEMPLATE := poppy sim -f {filelist} {cfiles} --top {top} --seed {seed} {args}
+
+# Elaboration check of the synthesizable design
+ELAB_TOOL := gatesyn
+ELAB_FLAGS := lint --rules chip --no-latches --check-all
+elab_cmd = $(ELAB_TOOL) $(ELAB_FLAGS) --top $(1) -D SYNTHESIS --ours $(2) --empty-blackboxes -f $(3)
+
+# Version report
+tool_versions = poppy --version; gatesyn --version; laypnr -version; eqcheck --version

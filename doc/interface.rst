@@ -1,0 +1,1142 @@
+Mildura-VR interface specification
+==================================
+
+Mildura-VR renders volumes by object-order ray casting in shear-warp order, the
+algorithm of *The VolumePro Real-Time Ray-Casting System* (sections 2 to 4). You
+place render descriptors in a ring in memory and ring a doorbell register. For each
+descriptor the engine checks the job, loads its lookup tables if needed, streams the
+bricked volume through NPIPE lanes into a base-plane image, warps the base plane into
+an RGBA8 image, computes a CRC-32 of the base plane and writes a 32-byte completion
+record. Every job ends in exactly one record, and records are written in ring order.
+
+What you can see at the ports and registers of ``mvr_top`` is specified here, fully
+enough to write the reference model and the top-level tests without the RTL. The rules
+are exact, and wherever two requests can meet on one address or resource the outcome is
+given, or the order is stated to be free.
+
+Job flow
+--------
+
+A job passes through four stages, and each stage holds one job at a time:
+
+1. Check. The descriptor is read, its fields are checked, the view setup runs, and the
+   base plane, image and address ranges are checked against their buffers and the
+   permitted window. A job that fails is rejected here, before any other fetch.
+2. Load. The job's LUT set is selected, and loaded by DMA into the inactive bank when no
+   valid copy is held.
+3. Render. The volume is traversed, fetched, interpolated, shaded and composited, and the
+   base plane is written. The stage ends when every base-plane write has its response.
+4. Warp. The base plane is resampled into the image, and read back in raster order for
+   the frame CRC and the integrity check.
+
+The warp of job n therefore runs while job n+1 renders and job n+2 loads. A separate
+record queue holds one entry for each job fetched and not yet recorded, and writes the
+records strictly in job order. A rejected or aborted job leaves its stage at once and
+waits only in the record queue.
+
+Configuration
+-------------
+
+``mvr_top`` takes one parameter of type ``mvr_pkg::cfg_t``. Only the configurations
+below are supported, and the BUILD registers report the one that was built.
+
+===============  =======  =======  ========  ========  ==========================
+Name             NPIPE    Strip W  MAX_DIM   Default   Use
+===============  =======  =======  ========  ========  ==========================
+``CFG_DEFAULT``  8        32       512       yes       Product configuration
+``CFG_P4_W16``   4        16       512                 Test configuration
+``CFG_P8_W64``   8        64       512                 Test configuration
+``CFG_P16_W64``  16       64       512                 Test configuration
+``CFG_SMALL``    8        32       32                  Supervolume tiling tests
+===============  =======  =======  ========  ========  ==========================
+
+All configurations have 16 outstanding bursts per voxel port, a 32-entry reorder
+buffer per voxel port, a record queue of 4 entries and up to 8 outstanding bursts on the
+shared port. The base plane, the image, the CRC and the record of a job do not depend on
+the configuration, so one reference model serves all of them. Only timing, the order of
+memory traffic, the cycle count and the ECC event counts differ.
+
+Ports
+-----
+
+=================  =========  ===============  ==================================================
+Port               Direction  Type             Description
+=================  =========  ===============  ==================================================
+``clk_i``          input      ``logic``        Clock, 96 MHz target
+``rst_ni``         input      ``logic``        Asynchronous reset, active low, released
+                                               synchronously
+``apb_req_i``      input      ``apb_req_t``    APB4 subordinate request (12-bit address, 32-bit
+                                               data)
+``apb_rsp_o``      output     ``apb_rsp_t``    APB4 subordinate response
+``vox0_req_o``     output     ``axi_req_t``    Voxel read manager, port 0
+``vox0_rsp_i``     input      ``axi_rsp_t``    Voxel read manager, port 0
+``vox1_req_o``     output     ``axi_req_t``    Voxel read manager, port 1
+``vox1_rsp_i``     input      ``axi_rsp_t``    Voxel read manager, port 1
+``shr_req_o``      output     ``axi_req_t``    Shared manager (descriptors, LUTs, base plane,
+                                               warp, CRC, records)
+``shr_rsp_i``      input      ``axi_rsp_t``    Shared manager
+``irq_o``          output     ``logic``        Level interrupt, active high
+=================  =========  ===============  ==================================================
+
+The bus types are type parameters (``apb_req_t``, ``apb_rsp_t``, ``axi_req_t``,
+``axi_rsp_t``) with the defaults in ``mvr_pkg``. The AXI ports are AXI4 with 40-bit
+addresses, 128-bit data and 4-bit IDs. There is one clock and one reset, and the APB
+port runs on them too.
+
+While ``rst_ni`` is low:
+
+* ``pready`` is 0, so no APB transfer completes, and ``prdata`` and ``pslverr`` are 0.
+* The managers drive ``ar_valid``, ``aw_valid`` and ``w_valid`` to 0 and ``r_ready``
+  and ``b_ready`` to 0.
+* ``irq_o`` is 0.
+
+APB transfers
+~~~~~~~~~~~~~
+
+Out of reset the register block inserts no wait states: ``pready`` is 1 in each access
+phase. A write takes effect in the cycle after its access phase, and a read returns the
+value the register held during the access phase. ``pprot`` is ignored.
+
+A transfer answers ``pslverr`` = 1, changes nothing and reads 0 in these cases:
+
+* the address is not in the register map, or ``paddr[1:0]`` is not 0,
+* a write has ``pstrb`` other than ``4'b1111``,
+* a write goes to a read-only register,
+* a write goes to a locked register (see `Register access rules`_), or writes
+  ``RING_SIZE`` with 0 or ``RING_HEAD`` with a value not below ``RING_SIZE``.
+
+A read of the write-only ``ELOG_POP`` returns 0 without an error.
+
+AXI transfers
+~~~~~~~~~~~~~
+
+Bursts use ``size`` = 4 (16 bytes), ``burst`` = INCR, ``cache`` = ``4'b0011`` and
+``prot`` = ``3'b000``, starts 16-byte aligned and stays within one 4 KiB page. Write
+strobes are all ones, except on image writes, where bytes outside the image row are not
+strobed. Write data follows the order of the write addresses, and the engine may present
+write data before its address.
+
+The voxel ports only read (``aw_valid`` = ``w_valid`` = 0, ``b_ready`` = 1). Each voxel
+port keeps up to 16 bursts outstanding, each with its own ID (0 to 15), so the memory may
+return them in any order. The shared port uses one ID per client:
+
+==  ===========================  ===================
+ID  Client                       Direction
+==  ===========================  ===================
+0   Descriptor fetch             read, 16 beats
+1   LUT DMA                      read
+2   Base-plane writes            write
+3   Partial-result reads         read (supervolumes)
+4   Warp tile fills              read
+5   CRC read-back                read
+6   Image writes                 write
+7   Completion records           write, 2 beats
+==  ===========================  ===================
+
+Up to 8 bursts are outstanding on the shared port. The engine accepts read data of
+different IDs interleaved on all ports. It may hold ``r_ready`` low, and it holds
+``b_ready`` high whenever it is out of reset. Response timing, ready timing and
+interleaving do not change a job's image, CRC or record, except for the cycle count.
+
+Registers
+---------
+
+All registers are 32 bits wide at the byte offsets below. Bits not listed read 0 and
+ignore writes. Access types are RO (read only), RW (read and write), W1C (write 1 to
+clear) and WO (write only, reads 0). The reset values of ``BUILD`` and ``BUILD_DIM``
+follow the configuration, and the values shown are those of ``CFG_DEFAULT``.
+
+======  ================  ===================  =====  ======  ============  ===========================================
+Offset  Register          Field                Bits   Access  Reset         Meaning
+======  ================  ===================  =====  ======  ============  ===========================================
+0x000   ``ID``            ``id``               31:0   RO      0x4D565201    Block identifier
+0x004   ``BUILD``         ``npipe``            7:0    RO      8             Lanes
+\                         ``strip_w``          15:8   RO      32            Strip width W in rays
+\                         ``rec_depth``        23:16  RO      4             Record queue entries
+\                         ``vox_outstanding``  31:24  RO      16            Outstanding bursts per voxel port
+0x008   ``BUILD_DIM``     ``max_dim``          15:0   RO      512           Largest dimension of a plain volume
+\                         ``version``          31:16  RO      0x0100        Interface version 1.0
+0x010   ``CTRL``          ``enable``           0      RW      0             Fetch descriptors while 1
+\                         ``abort``            1      WO      0             Writing 1 aborts the job in the render
+                                                                            stage
+0x014   ``STATUS``        ``idle``             0      RO      1             No job in any stage, record queue empty,
+                                                                            no AXI burst outstanding
+\                         ``check_busy``       1      RO      0             Check stage holds a job
+\                         ``load_busy``        2      RO      0             Load stage holds a job
+\                         ``render_busy``      3      RO      0             Render stage holds a job
+\                         ``warp_busy``        4      RO      0             Warp stage holds a job
+\                         ``fatal``            5      RO      0             ``FATAL`` is not 0
+\                         ``recq_count``       11:8   RO      0             Jobs fetched and not yet recorded
+0x020   ``RING_BASE_LO``  ``base``             31:8   RW      0             Descriptor ring address bits 31:8
+0x024   ``RING_BASE_HI``  ``base``             7:0    RW      0             Descriptor ring address bits 39:32
+0x028   ``RING_SIZE``     ``size``             15:0   RW      1             Ring slots, 1 to 65,535
+0x02C   ``RING_HEAD``     ``head``             15:0   RW      0             One past the last valid descriptor
+                                                                            (doorbell)
+0x030   ``RING_TAIL``     ``tail``             15:0   RO      0             Slot of the next record to be written
+0x034   ``REC_BASE_LO``   ``base``             31:5   RW      0             Record ring address bits 31:5
+0x038   ``REC_BASE_HI``   ``base``             7:0    RW      0             Record ring address bits 39:32
+0x040   ``WIN_BASE_LO``   ``base``             31:4   RW      0             Permitted window start, bits 31:4
+0x044   ``WIN_BASE_HI``   ``base``             7:0    RW      0             Permitted window start, bits 39:32
+0x048   ``WIN_LIMIT_LO``  ``limit``            31:4   RW      0             Permitted window end (exclusive),
+                                                                            bits 31:4
+0x04C   ``WIN_LIMIT_HI``  ``limit``            7:0    RW      0             Permitted window end, bits 39:32
+0x050   ``ABORT_POLICY``  ``abort_ecc``        0      RW      0             Abort a job on an uncorrectable ECC error
+\                         ``abort_axi``        1      RW      0             Abort a job on an AXI error response
+0x054   ``WDOG_LIMIT``    ``limit``            31:0   RW      0x01000000    Watchdog limit in cycles, 0 disables
+0x058   ``RSP_TIMEOUT``   ``limit``            31:0   RW      0x00100000    Response timeout in cycles, 0 disables
+0x05C   ``SCRUB_IVAL``    ``interval``         15:0   RW      0x0400        Issue cycles between scrub bubbles,
+                                                                            0 disables
+0x060   ``IRQ_STATUS``    ``status``           8:0    W1C     0             Interrupt status, see `Interrupts`_
+0x064   ``IRQ_ENABLE``    ``enable``           8:0    RW      0             Interrupt enable per status bit
+0x068   ``FATAL``         ``source``           3:0    RO      0             First fatal source, sticky until reset
+0x06C   ``JOBS_DONE``     ``count``            31:0   RO      0             Records written, wraps at 2\ :sup:`32`
+0x070   ``ELOG_COUNT``    ``count``            4:0    RO      0             Error log entries, 0 to 16
+0x074   ``ELOG_INFO``     ``job_id``           15:0   RO      0             Job of the oldest entry
+\                         ``array``            19:16  RO      0             Source array (``array_id_e``)
+\                         ``kind``             21:20  RO      0             1 corrected, 2 uncorrected, 3 AXI error
+0x078   ``ELOG_INDEX``    ``index``            31:0   RO      0             RAM word index, or beat address bits
+                                                                            35:4 for an AXI error
+0x07C   ``ELOG_POP``      (any)                31:0   WO      n/a           Any write removes the oldest entry
+======  ================  ===================  =====  ======  ============  ===========================================
+
+Register access rules
+~~~~~~~~~~~~~~~~~~~~~
+
+The ring and window registers (``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE``,
+``REC_BASE_LO``, ``REC_BASE_HI`` and the four ``WIN_`` registers) are locked while
+``CTRL.enable`` is 1 or ``STATUS.idle`` is 0. A write to a locked register is ignored and
+answers ``pslverr``. To move the rings or the window, clear ``enable``, wait until
+``idle`` reads 1, and write them.
+
+A write to ``RING_SIZE`` also sets ``RING_HEAD``, ``RING_TAIL`` and the internal fetch
+index to 0. With the reset value of 1 the ring holds no descriptor, so you must write
+``RING_SIZE`` before the first job.
+
+``RING_HEAD`` can be written at any time, with ``enable`` at 0 or 1. Clearing ``enable``
+stops the engine from fetching further descriptors. Jobs already fetched run to their
+records.
+
+``ABORT_POLICY``, ``WDOG_LIMIT``, ``RSP_TIMEOUT``, ``SCRUB_IVAL`` and ``IRQ_ENABLE`` can be
+written at any time and take effect from the next cycle. The policy is applied with the
+value it has in the cycle an error is detected, and the timers compare their counts with
+the current limits.
+
+Writing 1 to ``CTRL.abort`` aborts the job that holds the render stage in the cycle the
+write takes effect, as described under `Aborts`_. Writing 0 has no effect. With no job in the render stage the write has no effect. Jobs
+in the check, load and warp stages are not affected. A soft abort does not change
+``enable``.
+
+Descriptor and record rings
+---------------------------
+
+The descriptor ring has ``RING_SIZE`` slots of 256 bytes at ``RING_BASE``, so slot *i*
+starts at ``RING_BASE + 256 * i``. The record ring has the same number of 32-byte slots
+at ``REC_BASE``, and the record of the job in descriptor slot *i* is written to
+``REC_BASE + 32 * i``. Indices run modulo ``RING_SIZE``.
+
+Three indices describe the ring:
+
+* ``RING_HEAD`` (written by you) is one past the last valid descriptor.
+* ``RING_TAIL`` (written by the engine) is the slot of the next record to be written.
+* The fetch index F, internal, is the next slot the engine will read. It lies between
+  tail and head, so slots tail to F-1 are in flight and slots F to head-1 are waiting.
+
+The ring is empty when head equals tail and full when head + 1 equals tail modulo
+``RING_SIZE``, so it holds at most ``RING_SIZE`` - 1 descriptors. To submit a job, write
+the descriptor into slot head, make sure the write has reached memory, and write head + 1
+(modulo ``RING_SIZE``) to ``RING_HEAD``. You may advance head by several slots in one
+write.
+
+The engine reads slot F, as one 16-beat burst with ID 0, when all of these hold:
+``enable`` is 1, F differs from head, the check stage is free, the record queue has a
+free entry, and ``FATAL`` is 0. It reads each slot once per pass and does not read a slot
+at or beyond head. The new value of ``RING_HEAD`` is seen from the cycle after its write.
+
+Slots tail to head-1 belong to the engine. You must not rewrite such a slot before its
+record has been written, that is before ``RING_TAIL`` has moved past it. You must also
+not move head backwards past F. The engine does not detect either case. It would read
+the stale or new contents in an order that is not defined, and with head behind F it
+would fetch on round the ring until it reaches head.
+
+The engine writes each record as one 2-beat burst with ID 7. When the record's write
+response arrives, ``RING_TAIL`` advances by one, ``JOBS_DONE`` increments and the job's
+interrupt status bits are set, all in the same cycle. An error response on a record write
+is logged and raises ``IRQ_AXI_ERROR``, and the tail still advances, because the record
+cannot be repeated. A record slot is rewritten only when its descriptor slot is used
+again, so you must read each record before you reuse its descriptor slot.
+
+The descriptor ring and the record ring must not overlap each other or any buffer that a
+job names. The engine does not check them against the permitted window.
+
+Descriptor
+----------
+
+A descriptor is 256 bytes, 64 little-endian 32-bit words. Words and bits not listed are
+reserved. Bits 31:30 of word 0 and bits 31:24 of word 1 must be 0, or the job is
+rejected. Other reserved bits and words are ignored. Addresses are 40 bits, with bits
+31:0 in the low word and bits 39:32 in bits 7:0 of the high word (bits 31:8 ignored).
+
+=====  =================  ======  ===============================================================
+Word   Field              Bits    Meaning
+=====  =================  ======  ===============================================================
+0      ``job_id``         15:0    Copied into the record
+\      ``format``         17:16   Voxel format: 0 u8, 1 u12, 2 u16
+\      ``mode``           19:18   0 composite, 1 MIP, 2 MinIP
+\      ``ss_log2``        21:20   Samples per slice SS = 1, 2 or 4 for 0, 1, 2
+\      ``reload``         22      Load the LUT set even when a valid copy is held
+\      ``skip_en``        23      Skip bricks that the occupancy bitmap marks empty
+\      ``term_skip``      24      Skip blocks whose rays are all opaque
+\      ``crop``           26:25   0 off, 1 keep inside the slab, 2 keep outside the slab
+\      ``cut``            28:27   0 off, 1 keep between the planes, 2 keep outside them
+\      ``supervolume``    29      Tile the volume into subvolumes
+1      ``lut_set``        7:0     LUT set ID (the tag of a loaded set)
+\      ``threshold``      19:8    Opacity threshold, compared with A[15:4]
+\      ``gm_shift``       23:20   Gradient magnitude shift for the GM LUT index
+2      ``nx``             11:0    Dimension along object x
+\      ``ny``             27:16   Dimension along object y
+3      ``nz``             11:0    Dimension along object z
+4      ``win_lo``         15:0    Window offset, unsigned
+\      ``win_scale``      31:16   Window scale, unsigned
+5      ``win_shift``      4:0     Window shift
+6-7    volume base        40 b    128-byte aligned (u12, u16) or 64-byte aligned (u8)
+8-9    bitmap base        40 b    Occupancy bitmap, 16-byte aligned
+10-11  LUT image base     40 b    LUT image, 16-byte aligned
+12-13  base-plane base    40 b    16-byte aligned
+14     base-plane pitch   31:0    Bytes from one base-plane row to the next, a multiple of 16
+15     base-plane size    31:0    Bytes available at the base-plane address
+16-17  image base         40 b    RGBA8 image, 16-byte aligned
+18     ``width``          15:0    Image width in pixels
+\      ``height``         31:16   Image height in pixels
+19     image pitch        31:0    Bytes from one image row to the next, a multiple of 16
+20-31  M[r][c]            31:0    View matrix, word 20 + 4r + c, signed Q15.16
+                                  (row r: 0 image x, 1 image y, 2 depth, column c: 0 object x, 1 object y,
+                                  2 object z, 3 translation)
+32     ``ke``             11:0    Emissive coefficient, unsigned 12-bit
+\      ``kd``             27:16   Diffuse coefficient, unsigned 12-bit
+33     ``ks``             11:0    Specular coefficient, unsigned 12-bit
+34     specular colour    23:0    R 7:0, G 15:8, B 23:16
+36     crop x             31:0    lo 15:0, hi 31:16, signed Q12.4, along object x
+37     crop y             31:0    Same along object y
+38     crop z             31:0    Same along object z
+40     ``a``              15:0    Cut plane normal along object x, signed Q1.14
+\      ``b``              31:16   Cut plane normal along object y, signed Q1.14
+41     ``c``              15:0    Cut plane normal along object z, signed Q1.14
+42     ``d_near``         31:0    Near cut distance, signed Q14.18
+43     ``d_far``          31:0    Far cut distance, signed Q14.18
+=====  =================  ======  ===============================================================
+
+The descriptor is read once, before the job starts, and the engine works from its own
+copy. Changing the slot afterwards has no effect on the job.
+
+Checks
+~~~~~~
+
+The check stage tests the descriptor in the order below and rejects the job with the
+first failing status. A rejected job issues no request other than its descriptor read and
+its record. It does not change the LUT sets.
+
+======================  ==============================================================
+Status                  Rejected when
+======================  ==============================================================
+``ST_REJ_DESC_ERR``     Any beat of the descriptor read returned SLVERR or DECERR
+``ST_REJ_RESERVED``     Word 0 bits 31:30 or word 1 bits 31:24 are not 0
+``ST_REJ_FORMAT``       ``format``, ``mode``, ``crop`` or ``cut`` is 3
+``ST_REJ_SS``           ``ss_log2`` is 3
+``ST_REJ_DIMS``         ``nx``, ``ny`` or ``nz`` is 0 or above MAX_DIM (above 2,048 with
+                        ``supervolume``), or the image width or height is 0
+``ST_REJ_ALIGN``        The volume, LUT image, base plane or image address, either pitch,
+                        or with ``skip_en`` the bitmap address, is not aligned as listed
+``ST_REJ_VIEW``         An entry of the 3x3 part of M has bits 31:23 not all equal
+                        (magnitude 128 or more), the view direction is zero, or the
+                        inverse warp does not fit its format (see `View setup`_)
+``ST_REJ_FIT``          The base-plane pitch is below 16 * ceil(BW / 2), pitch * BH exceeds
+                        the base-plane size, or 4 * width exceeds the image pitch
+``ST_REJ_RANGE``        A region below lies partly or wholly outside the window
+======================  ==============================================================
+
+A region [a, a + n) lies inside the window when a >= ``WIN_BASE`` and a + n <=
+``WIN_LIMIT``, computed without wrap. The window resets to empty, so all jobs are
+rejected with ``ST_REJ_RANGE`` until you program it. The regions are:
+
+=============  ===================  ======================================================
+Region         Start                Bytes
+=============  ===================  ======================================================
+Volume         volume base          BXP * BY * BZ * brick bytes (see `Volume bricks`_)
+Bitmap         bitmap base          16 * ceil(BX * BY * BZ / 128), only with ``skip_en``
+LUT image      LUT image base       41,984, always
+Base plane     base-plane base      pitch * BH
+Image          image base           image pitch * height
+=============  ===================  ======================================================
+
+Completion record
+-----------------
+
+A record is 32 bytes, eight little-endian words, in the layout of ``mvr_pkg::record_t``.
+
+====  ================  =====  ===================================================================
+Word  Field             Bits   Meaning
+====  ================  =====  ===================================================================
+0     ``job_id``        15:0   From descriptor word 0, or 0 when the first descriptor beat failed
+\     ``status``        23:16  Status code
+\     ``flags``         31:24  Bit 0: the job loaded its LUT set. Bit 1: a taken sample or a
+                               used LUT or accumulator word was poisoned.
+1     ``corrected``     31:0   Corrected ECC events of the job, saturating
+2     ``uncorrected``   31:0   Uncorrectable ECC events and AXI error responses of the job,
+                               saturating
+3     ``crc``           31:0   Frame CRC-32 of the base plane, 0 when rejected or aborted
+4, 5  ``cycles``        63:0   Cycle count, low word first
+6     ``bp_width``      15:0   Base-plane width BW
+\     ``bp_height``     31:16  Base-plane height BH
+7     reserved          31:0   0
+====  ================  =====  ===================================================================
+
+The cycle count is the number of cycles from the handshake of the descriptor read
+address to the first cycle in which the record's write address is valid. A rejected job
+has ``crc``, ``corrected`` and ``uncorrected`` at 0, and ``flags`` at 0. Its
+``bp_width`` and ``bp_height`` are set for ``ST_REJ_FIT`` and ``ST_REJ_RANGE``, which
+follow the view setup, and are 0 for the other rejections.
+
+=========  ====================  ==================================================================
+Code       Status                Meaning
+=========  ====================  ==================================================================
+0x00       ``ST_OK``             Rendered and warped, no uncorrectable error, signature matched
+0x01       ``ST_ERROR``          Completed, but an uncorrectable ECC error or an AXI error
+                                 response occurred in the job
+0x02       ``ST_ABORTED``        Aborted by the policy or by ``CTRL.abort``
+0x03       ``ST_WATCHDOG``       Aborted because a strip exceeded ``WDOG_LIMIT``
+0x04       ``ST_INTEGRITY``      Completed, but the base plane read back does not match the
+                                 write signature
+0x10-0x18  ``ST_REJ_*``          Rejected by the check stage (see `Checks`_)
+=========  ====================  ==================================================================
+
+When several apply to a job that was not rejected, the status is the first of
+``ST_WATCHDOG``, ``ST_ABORTED``, ``ST_ERROR``, ``ST_INTEGRITY`` and ``ST_OK`` that holds.
+
+Memory layouts
+--------------
+
+All multi-byte values in memory are little-endian.
+
+Volume bricks
+~~~~~~~~~~~~~
+
+The volume is stored as bricks of 4x4x4 voxels in object axes. The brick grid is
+BX = ceil(Nx / 4), BY = ceil(Ny / 4) and BZ = ceil(Nz / 4), and each brick row is padded to
+BXP = 8 * ceil(BX / 8) slots. A brick is 64 bytes for u8 volumes and 128 bytes for u12
+and u16 volumes. Object voxel (X, Y, Z) lies in brick (bx, by, bz) = (X >> 2, Y >> 2,
+Z >> 2) at voxel (i, j, k) = (X & 3, Y & 3, Z & 3). Neighbouring bricks along any axis
+fall in different slots modulo 8, which the memory maps to different banks, as in *The
+VolumePro Real-Time Ray-Casting System* (section 5).
+
+::
+
+    slot          = (bx & ~7) | ((bx + by + bz) & 7)
+    brick address = volume_base + ((bz * BY + by) * BXP + slot) * brick_bytes
+    voxel offset  = (i + 4 * j + 16 * k) * voxel_bytes      (1 for u8, 2 otherwise)
+    voxel port    = slot & 1
+
+Each brick is read as one burst (4 beats for u8, 8 beats otherwise) on the voxel port
+given by its slot. A u12 voxel is the low 12 bits of its 16-bit container, and the upper
+4 bits are ignored. Voxels of a partial brick beyond the volume edge and unused slots of
+a padded row are not used, so their contents do not matter.
+
+Occupancy bitmap
+~~~~~~~~~~~~~~~~
+
+The bitmap holds one bit per brick in unskewed order, bit b = bx + BX * (by + BY * bz) at
+bit (b & 7) of byte (b >> 3). A bit of 1 marks a brick that holds visible voxels. You
+build the bitmap, and you should dilate it by one brick so that no visible sample is
+skipped. The engine reads it through voxel port 0, in whole 16-byte beats, and only when
+``skip_en`` is 1.
+
+LUT image
+~~~~~~~~~
+
+The LUT image is 41,984 bytes at the LUT image base and holds the three tables of one
+set. Bits of an entry not listed are ignored.
+
+=============  ======  =======  =====  ==============================================
+Table          Offset  Entries  Bytes  Entry fields
+=============  ======  =======  =====  ==============================================
+Colour         0       4,096    8      R 7:0, G 15:8, B 23:16, alpha 35:24
+GM             32,768  256      8      Gd 11:0, Gs 23:12, Ga 35:24
+Reflectance    34,816  1,734    4      Id 11:0, Is 27:16
+=============  ======  =======  =====  ==============================================
+
+Reflectance entry E[f][i][j] of face f (0 to 5) and grid point (i, j) (0 to 16 each) is
+entry f * 289 + i * 17 + j. The reflectance table is followed by 232 bytes of padding,
+which the DMA reads and ignores.
+
+Base plane
+~~~~~~~~~~
+
+Base-plane pixel (u, v), for 0 <= u < BW and 0 <= v < BH, is 8 bytes at
+``bp_base + v * pitch + 8 * u``: R in bits 15:0, G in 31:16, B in 47:32 and A in 63:48,
+each unsigned 12.4 with 1.0 = 0xFFF0. Each row is written in ceil(BW / 2) full 16-byte
+beats. When BW is odd, the 8 bytes after the last pixel of each row are written as 0.
+Bytes beyond 16 * ceil(BW / 2) in a row are not written.
+
+In a plain job every base-plane beat is written exactly once. In a supervolume job every
+beat is first cleared to 0, and then written once more for each time it is read as a
+partial result.
+
+Image
+~~~~~
+
+Image pixel (i, j), for 0 <= i < width and 0 <= j < height, is 4 bytes at
+``image_base + j * image_pitch + 4 * i``, with R in byte 0, G in byte 1, B in byte 2 and
+A in byte 3. Each pixel of the image is written once by a job that completes its warp.
+Bytes beyond 4 * width in a row are not written.
+
+Rendering rules
+---------------
+
+The rules below define the base plane bit for bit. The reference model implements them
+as written, and the accuracy limits of `Performance and accuracy`_ compare them with a
+floating-point renderer of the same algorithm.
+
+Notation
+~~~~~~~~
+
+All values are integers, and a Q-format value is written as its raw integer (a Q.28
+value v stands for v / 2\ :sup:`28`). Arithmetic is exact, with no overflow, unless a
+rule rounds. ``a >> n`` is floor(a / 2\ :sup:`n`), so it is an arithmetic shift for
+negative a. ``trunc(a / b)`` rounds toward zero and ``floor(a / b)`` toward minus
+infinity. ``clamp(a, lo, hi)`` limits a to [lo, hi].
+
+Object axes are X, Y and Z, with dimensions NX, NY and NZ from the descriptor. The view
+setup maps them to the permuted axes x, y and z, with dimensions Nx, Ny and Nz. The slice
+axis is z, y runs along the beams within a slice, and x runs across the strips.
+
+View setup
+~~~~~~~~~~
+
+Let M[r][c] be the matrix entries (Q15.16), and let r0, r1 and r2 be the 3x3 parts of the
+rows (image x, image y and depth). The view direction d is their cross product, formed
+exactly in Q30.32 and turned toward increasing depth::
+
+    dX = M[0][1] * M[1][2] - M[0][2] * M[1][1]
+    dY = M[0][2] * M[1][0] - M[0][0] * M[1][2]
+    dZ = M[0][0] * M[1][1] - M[0][1] * M[1][0]
+    if dX * M[2][0] + dY * M[2][1] + dZ * M[2][2] < 0:  d = -d
+    if d == 0:  reject with ST_REJ_VIEW
+
+The major axis k is Z when \|dZ\| >= \|dX\| and \|dZ\| >= \|dY\|, else Y when
+\|dY\| >= \|dX\|, else X. It becomes the slice axis, and the axes are permuted cyclically:
+
+====  ====  ====  ====
+k     x     y     z
+====  ====  ====  ====
+Z     X     Y     Z
+X     Y     Z     X
+Y     Z     X     Y
+====  ====  ====  ====
+
+The dimensions and the components of d (dx, dy, dz) are permuted the same way. Slices
+are walked front to back::
+
+    dir_neg  = (dz < 0)
+    sgn      = dir_neg ? -1 : +1
+    z_front  = dir_neg ? Nz - 1 : 0
+    sx       = trunc(dx * 2^24 / |dz|)                  Q1.24, |sx| <= 2^24
+    sy       = trunc(dy * 2^24 / |dz|)
+    SS       = 1 << ss_log2
+    P        = SS * Nz                                  planes m = 0 .. P-1
+    W(m)     = (2m + 1 - SS) * 2^27 / SS                step from the front, Q.28
+    Ax(m)    = sx * 8 * (2m + 1 - SS) / SS              shear offset, Q.28
+    Ay(m)    = sy * 8 * (2m + 1 - SS) / SS
+    X0       = -2^27 - max(Ax(0), Ax(P-1))              base-plane origin, Q.28
+    Y0       = -2^27 - max(Ay(0), Ay(P-1))
+    BW       = Nx + ceil(|Ax(P-1) - Ax(0)| / 2^28)      base-plane size
+    BH       = Ny + ceil(|Ay(P-1) - Ay(0)| / 2^28)
+    Fx(m)    = X0 + Ax(m)
+    Fy(m)    = Y0 + Ay(m)
+
+The divisions in W, Ax and Ay are exact. Successive planes differ by Ax(m+1) - Ax(m) =
+16 * sx / SS, so an accumulator started at Ax(0) gives the same values. Dividing by
+\|dz\| and walking in the sgn direction keeps the shear correct when the slices run
+against the object axis.
+
+The image position of base-plane pixel (u, v) is::
+
+    (Xi, Yi) = A * (u + X0, v + Y0) + mz * z_front + t
+
+with A the 2x2 matrix of rows 0 and 1 and the columns of the object axes that became x
+and y, mz the column of the object axis that became z (rows 0 and 1), and t the
+translation (rows 0 and 1). The warp uses the inverse of this map in fixed point, with
+A00 .. A11, mz and t as raw Q.16 integers and X0, Y0 as raw Q.28::
+
+    det   = A00 * A11 - A01 * A10                       Q.32, equal to +-dz, never 0
+    I00   = trunc( A11 * 2^32 / det)                    Q15.16
+    I01   = trunc(-A01 * 2^32 / det)
+    I10   = trunc(-A10 * 2^32 / det)
+    I11   = trunc( A00 * 2^32 / det)
+    c0    = mz0 * z_front + t0                          Q.16
+    c1    = mz1 * z_front + t1
+    Tx    = (-(I00 * c0 + I01 * c1) - 16 * X0 + 2^15) >> 16     Q31.16
+    Ty    = (-(I10 * c0 + I11 * c1) - 16 * Y0 + 2^15) >> 16
+
+The job is rejected with ``ST_REJ_VIEW`` when any of I00 .. I11 lies outside
+[-2\ :sup:`31`, 2\ :sup:`31` - 1], or Tx or Ty lies outside [-2\ :sup:`47`,
+2\ :sup:`47` - 1].
+
+Samples
+~~~~~~~
+
+A ray starts at each base-plane pixel (u, v), and it meets plane m at::
+
+    x = u * 2^28 + Fx(m)          Q.28
+    y = v * 2^28 + Fy(m)
+    w = W(m)
+
+The sample exists when -2\ :sup:`27` <= x < Nx * 2\ :sup:`28` - 2\ :sup:`27` and the
+same holds for y with Ny. All planes lie within the volume along w. Each plane therefore
+holds exactly Nx * Ny samples, and a job holds SS * NX * NY * NZ. The sample's position
+in the permuted axes is (x, y, z_front * 2\ :sup:`28` + sgn * w), and its object position
+(pX, pY, pZ) in Q.28 follows by undoing the permutation.
+
+Voxels are normalised to 16 bits: a u8 voxel is shifted left by 8, a u12 voxel (the low
+12 bits of its container) is shifted left by 4, and a u16 voxel is used as it is. A voxel
+of a poisoned brick reads as 0.
+
+Trilinear interpolation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+::
+
+    ix = x >> 28      fx = (x >> 16) & 0xFFF
+    iy = y >> 28      fy = (y >> 16) & 0xFFF
+    iw = w >> 28      fw = (w >> 16) & 0xFFF
+    V(a, b, c) = normalised voxel at permuted (ix + a, iy + b, z_front + sgn * (iw + c)),
+                 each object coordinate clamped to [0, N - 1] of its axis
+    lerp(p, q, f) = p + (((q - p) * f + 2048) >> 12)
+    c00 = lerp(V(0,0,0), V(1,0,0), fx)     c10 = lerp(V(0,1,0), V(1,1,0), fx)
+    c01 = lerp(V(0,0,1), V(1,0,1), fx)     c11 = lerp(V(0,1,1), V(1,1,1), fx)
+    c0  = lerp(c00, c10, fy)               c1  = lerp(c01, c11, fy)
+    S   = lerp(c0, c1, fw)                 16 bits
+
+Gradients
+~~~~~~~~~
+
+Gradients are central differences of samples, and each component is twice the
+derivative. Let S(u, v, m) be the sample of ray (u, v) on plane m. A neighbour that does
+not exist, including plane -1 and plane P, is replaced by the centre sample S(u, v, m).
+Neighbours are used whatever their crop, cut, skip or threshold state::
+
+    gx = S(u+1, v, m) - S(u-1, v, m)
+    gy = S(u, v+1, m) - S(u, v-1, m)
+    gw = (S(u, v, m+1) - S(u, v, m-1)) * SS
+    gz = gw - ((sx * gx + 2^23) >> 24) - ((sy * gy + 2^23) >> 24)
+    if dir_neg:  gz = -gz
+
+Undoing the permutation gives (gX, gY, gZ) in object axes. Then::
+
+    mag      = floor(sqrt(gX^2 + gY^2 + gZ^2))
+    gm_index = min(255, mag >> gm_shift)
+
+Reflectance
+~~~~~~~~~~~
+
+The reflectance LUT is a cube map with 17x17 grid points per face, read with bilinear
+weights. The face axis K is Z when \|gZ\| >= \|gX\| and \|gZ\| >= \|gY\|, else Y when
+\|gY\| >= \|gX\|, else X. With K numbered 0 (X), 1 (Y) and 2 (Z), the face is
+f = 2K + (g_K < 0 ? 1 : 0). The minor pair (a, b) is (gY, gZ) for K = X, (gZ, gX) for
+K = Y and (gX, gY) for K = Z::
+
+    qa  = floor((a + |g_K|) * 512 / |g_K|)             0 .. 1024, Q4.6
+    qb  = floor((b + |g_K|) * 512 / |g_K|)
+    if gX = gY = gZ = 0:  f = 4, qa = qb = 512
+    ia  = min(qa >> 6, 15)      fa = qa - 64 * ia      (0 .. 64)
+    ib  = min(qb >> 6, 15)      fb = qb - 64 * ib
+    Eij = E[f][ia + i][ib + j]  for i, j in {0, 1}
+    Id  = (((E00.Id * (64 - fa) + E10.Id * fa) * (64 - fb)
+          + (E01.Id * (64 - fa) + E11.Id * fa) * fb) + 2048) >> 12
+    Is  = the same with the Is fields
+
+Classification and lighting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+::
+
+    index  = clamp(((S - win_lo) * win_scale) >> win_shift, 0, 4095)
+    R8, G8, B8, alpha = ColourLUT[index]
+    Gd, Gs, Ga        = GMLUT[gm_index]
+    c12    = (c8 << 4) | (c8 >> 4)              for R, G, B and the specular colour
+    a      = (alpha * Ga + 2048) >> 12
+    dg     = (Id * Gd + 2048) >> 12
+    f      = ke + ((kd * dg + 2048) >> 12)
+    sg     = (Is * Gs + 2048) >> 12
+    sp     = (ks * sg + 2048) >> 12
+    lit_c  = min(4095, ((f * c12 + 2048) >> 12) + ((sp * spec12 + 2048) >> 12))
+                                                per channel R, G, B
+
+Crop slab and cut plane
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both act on the sample's object position (pX, pY, pZ) in Q.28. The sample lies inside
+the crop slab when lo_K * 2\ :sup:`24` <= pK <= hi_K * 2\ :sup:`24` for all three axes K.
+``CROP_INSIDE`` removes samples outside the slab, and ``CROP_OUTSIDE`` removes samples
+inside it. For the cut plane::
+
+    qK = pK >> 24                               per object axis, Q.4
+    D  = a * qX + b * qY + c * qZ               Q.18, exact
+
+``CUT_BETWEEN`` removes samples unless d_near <= D <= d_far, and ``CUT_OUTSIDE`` removes
+samples for which d_near <= D <= d_far. A removed sample is not taken, in every mode.
+
+Empty-brick skipping and poisoning
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The footprint of a sample is the 4x4x4 voxels V(a, b, c) for a, b and c in -1 .. 2,
+after clamping. It contains all voxels that the sample and its gradient read. With
+``skip_en``, a sample is not taken when any footprint voxel lies in a brick whose bitmap
+bit is 0. Such bricks are not fetched.
+
+A brick is poisoned when its burst returned SLVERR or DECERR on any beat, or when an
+uncorrectable ECC error hit its voxels on chip. A sample whose footprint meets a poisoned
+brick is still taken (when the other rules allow) with the poisoned voxels read as 0, and
+it is marked poisoned. A poisoned sample sets record flag bit 1.
+
+A sample is taken when it exists, is not skipped, is not removed by crop or cut, and, in
+composite mode, its ray has A[15:4] < ``threshold``.
+
+Compositing
+~~~~~~~~~~~
+
+Each ray keeps R, G, B and A accumulators of 16 bits in unsigned 12.4 (1.0 = 0xFFF0),
+starting at 0 and updated with its taken samples in plane order m = 0 to P-1.
+
+Composite mode::
+
+    if A[15:4] >= threshold:  the sample is not taken
+    t   = 0xFFF0 - A
+    wa  = (t * a + 2048) >> 12
+    C   = C + ((wa * lit_c + 2048) >> 12)       for C in R, G, B
+    A   = A + wa
+
+MIP mode keeps the largest index, with V = R >> 4. For each taken sample, when A = 0
+(no sample yet) or index > V, it sets R = G = B = index << 4 and A = 0xFFF0. MinIP is
+the same with index < V. The strict comparison keeps the front-most sample on a tie.
+
+The pixel stored for ray (u, v) is the final (R, G, B, A). A ray that took no sample
+stores zero. Alpha does not decrease along a ray and stays at or below 0xFFF0.
+
+Opacity skipping
+~~~~~~~~~~~~~~~~
+
+With ``term_skip``, the engine skips a block of voxels when every ray that any sample
+reading those voxels feeds has reached the threshold. This does not change the base plane
+or the CRC. It can only remove voxel reads, so an error on a brick that is no longer
+read does not occur. The opaque flags behind it carry a strip sequence number that
+continues across jobs and subvolumes, and they are cleared when their accumulator row
+drains or the job aborts, so a flag does not outlive its strip.
+
+Supervolumes
+~~~~~~~~~~~~
+
+With ``supervolume`` set, NX, NY and NZ may each be up to 2,048. The base plane must
+equal, bit for bit, that of the same volume rendered whole by the rules above. The engine
+tiles the volume into subvolumes at multiples of MAX_DIM along each object axis and
+renders them one at a time. The job first writes 0 to every base-plane beat, and all
+these writes have their responses before the first partial-result read. Each subvolume
+strip then reads its rays' partial accumulators back from the base plane (ID 3), renders,
+and writes them back. A partial-result read is issued only after every earlier
+base-plane write of the job has its response. A subvolume strip whose blocks are all
+skipped neither reads nor writes the base plane.
+
+Warp
+~~~~
+
+Image pixel (i, j) sits at image position (i, j), just as base-plane pixel (u, v) is the
+ray at (u, v). The warp writes each image pixel from the base plane by bilinear
+filtering, with 8-bit weights and zero outside the base plane::
+
+    U  = I00 * i + I01 * j + Tx                 Q.16
+    V  = I10 * i + I11 * j + Ty
+    iu = U >> 16      fu = (U >> 8) & 0xFF
+    iv = V >> 16      fv = (V >> 8) & 0xFF
+    P(u, v) = base-plane channel value, 0 when u or v lies outside the base plane
+    top    = P(iu, iv) * (256 - fu) + P(iu + 1, iv) * fu
+    bottom = P(iu, iv + 1) * (256 - fu) + P(iu + 1, iv + 1) * fu
+    val    = (top * (256 - fv) + bottom * fv + 2^15) >> 16         12.4
+    c8     = min(255, (val + 128) >> 8)                             per channel R, G, B, A
+
+The warp reads the job's base plane through its tile cache (ID 4) and writes the
+image with ID 6. Aborted and rejected jobs are not warped.
+
+Job stages
+----------
+
+Stage order and the record queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job takes a record queue entry when its descriptor read is issued, and holds it until
+its record has been written. Each stage passes its job to the next when the next stage is
+free, so the jobs in the four stages are always in ring order. A rejected job leaves the
+check stage at once, an aborted job leaves its stage once its drain is complete, and both
+wait in the record queue. The queue writes a record only when all earlier jobs have their
+records, so records appear in ring order whatever the order in which jobs finish.
+``STATUS.recq_count`` shows the number of entries in use, at most 4.
+
+A job's render stage starts only when the previous job's render stage is free. It ends
+when every base-plane write has its response. The warp of job n starts after that. Its
+image writes and its CRC read-back may run in either order, and its record is written
+after both.
+
+Base plane and warp overlap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output ranges of a job are its base-plane region and its image region, as listed
+under `Checks`_. When job n+1's base-plane region overlaps job n's base-plane or image
+region and job n is in the warp stage, job n+1 waits in the load stage until job n's
+warp, including its CRC read-back, is finished. Without an overlap job n+1 renders while
+job n warps. The engine does not order a job's inputs (volume, bitmap, LUT image) against
+the outputs of an earlier job in flight. If you let them overlap, the order of those reads
+and writes is free and the result is not defined.
+
+LUT sets
+~~~~~~~~
+
+The engine holds two physical LUT banks. Each bank has a tag (a LUT set ID) and a valid
+bit, and both banks are invalid after reset. The active bank is the bank of the job that
+most recently entered the render stage (bank 0 after reset). The load stage applies these
+rules, in order, when a job with set ID L enters it:
+
+1. If ``reload`` is 1, the valid bit of every bank tagged L is cleared at once, before
+   any load starts. This holds even when the load that follows fails, and it bars the
+   older copy from every later job. A job still rendering from the active bank finishes
+   with it.
+2. If the active bank is valid and tagged L, the job uses it without a load.
+3. Otherwise, if the inactive bank is valid and tagged L, the job uses it without a load.
+4. Otherwise the job loads its set into the inactive bank. The bank is tagged L with its
+   valid bit cleared when the load starts, and the valid bit is set when all 2,624 beats
+   have returned OKAY. The job uses this bank, and its record has flag bit 0 set.
+
+The active bank is not written, so a load cannot disturb the job that is rendering.
+The choice is made when the job enters the load stage, and the job keeps its bank even
+if that bank is invalidated later. A bank's valid bit is cleared by:
+
+* a reload request naming its tag (rule 1),
+* an uncorrectable ECC error in any lane copy of any of its tables, found by a read or by
+  the scrubber,
+* an error response during its load,
+* an abort of the job that is loading it.
+
+The DMA reads the 41,984-byte image with ID 1, in bursts of up to 16 beats within 4 KiB
+pages, and writes all lane copies of the bank at once. Entries that lie in a beat that
+returned SLVERR or DECERR are stored as poisoned and read as 0. A rejected job does not
+change the banks.
+
+Scrubbing
+~~~~~~~~~
+
+While a job renders and ``SCRUB_IVAL`` is not 0, the issue stage inserts one bubble after
+every ``SCRUB_IVAL`` issue cycles. In each bubble one entry of each lane copy of each
+table of the active bank is read and checked, and within 4,096 bubbles all words of the
+active bank have been read. A corrected word is written back in a second bubble. Scrub
+events belong to the job in the render stage and count, log and raise interrupts like any
+other ECC event. Scrubbing does not change the image.
+
+Frame CRC and integrity check
+-----------------------------
+
+The frame CRC is the standard CRC-32 (IEEE 802.3 polynomial, reflected, initial value
+and final XOR 0xFFFFFFFF, the value zlib's ``crc32()`` returns) of the base-plane bytes
+in raster order: rows v = 0 to BH-1, each the BW * 8 bytes of pixels u = 0 to BW-1. The
+padding after an odd row and the pitch gap are not part of it. The warp stage computes it
+from the base plane read back from memory, in ceil(BW / 2) beats per row with ID 5.
+
+Because the CRC comes from memory, the engine also keeps a write signature of what it
+wrote. For a 16-byte beat at address ``addr`` with data bytes b0 .. b15 (b0 at the lowest
+address), let::
+
+    h(addr, data) = CRC-32 of the 21 bytes  n0 n1 n2 n3 n4 b0 b1 .. b15
+                    where n = addr >> 4 and nk = (n >> 8k) & 0xFF
+
+    signature = ( sum of h over all base-plane write beats of the job
+                - sum of h over all partial-result read beats of the job ) mod 2^32
+    readback  = ( sum of h over all CRC read-back beats of the job ) mod 2^32
+
+When ``signature`` differs from ``readback``, the job's status is ``ST_INTEGRITY``
+(unless a higher status applies). The record's ``crc`` field holds the CRC of the data
+read back in either case. A base plane changed in memory between its write and its read
+back is therefore not certified as clean.
+
+Errors
+------
+
+Error sources
+~~~~~~~~~~~~~
+
+All on-chip RAMs carry SECDED. A single-bit error is corrected on read, and the data
+used is the corrected data, so the image is not changed. A double-bit error is flagged as
+uncorrectable. The events are:
+
+==========================  ==========================  ==================================================
+Event                       Counted in the record as    Effect on data
+==========================  ==========================  ==================================================
+Corrected ECC read          ``corrected``               None
+Uncorrectable ECC read      ``uncorrected``             The word is used as 0 and poisons what it feeds
+SLVERR or DECERR on a read  ``uncorrected``, per beat   The beat's data is poisoned and used as 0
+SLVERR or DECERR on a       ``uncorrected``             The data in memory is not defined
+write response
+==========================  ==========================  ==================================================
+
+Events are counted for the job that owns the data. Because a corrected word is counted
+each time it is read, the counts depend on the configuration and on the traffic, and a
+test can rely only on whether a count is 0. After an uncorrectable error in an on-chip
+RAM the base plane is not defined by this specification, but the status, the counts, the
+log and all later jobs are.
+
+The effect of an error response depends on what was read:
+
+===================  ===========================================================================
+Read                 Effect
+===================  ===========================================================================
+Descriptor           The job is rejected with ``ST_REJ_DESC_ERR``
+LUT image            The entries of the beat are poisoned, and the bank stays invalid
+Bitmap               The bricks of the beat are fetched as if their bits were 1, and poisoned
+Voxel brick          The whole brick is poisoned
+Partial result       The rays of the beat resume from 0 and are poisoned
+Warp tile            The pixels of the beat read as 0
+CRC read-back        The beat enters the CRC and the read-back sum as zero data
+===================  ===========================================================================
+
+A job with any uncorrectable ECC event or AXI error response ends with ``ST_ERROR``
+unless it is aborted. Record flag bit 1 is set when a taken sample, a LUT entry or a
+partial result that was used was poisoned.
+
+Abort policy
+~~~~~~~~~~~~
+
+``ABORT_POLICY.abort_ecc`` aborts the job on an uncorrectable ECC event, and
+``ABORT_POLICY.abort_axi`` aborts it on an AXI error response. The policy applies to
+errors of the job in the load and render stages. Errors in the check stage reject the job,
+and errors in the warp stage or on a record write do not abort, because that work is
+already bounded. With the policy bit at 0 the job continues and ends with ``ST_ERROR``.
+
+Aborts
+~~~~~~
+
+A job is aborted by the policy, by ``CTRL.abort`` (render stage only) or by the strip
+watchdog. From the cycle of the abort:
+
+* the job issues no new AXI request other than its record,
+* its outstanding reads are accepted and their data dropped, and its issued writes
+  complete with all their data beats,
+* its opaque flags are cleared, and a LUT load it was running leaves the bank invalid,
+* its stage returns to idle without a reset once the drain is complete, and the job skips
+  the remaining stages,
+* its record has status ``ST_ABORTED`` (``ST_WATCHDOG`` for the watchdog), ``crc`` 0 and
+  the counts gathered so far.
+
+An abort is per job. The previous job's warp, the next job's descriptor fetch and check,
+and its LUT load continue, and the next job renders as it would have without the
+abort. The base plane of the aborted job is left partly written.
+
+Recovery time
+~~~~~~~~~~~~~
+
+From the error that causes an abort to the cycle in which the render stage can accept the
+next job, at most 1,500 cycles pass, against a memory that answers each request after
+40 cycles with full ready. The count starts at the handshake of the erroring response
+beat, or in the cycle the RAM flags the uncorrectable read, and the next job's LUT
+load is not included. A test measures it as the distance to the cycle in which
+``STATUS.render_busy`` reads 0 when no further job waits, or to the next job's first
+voxel-port request when one does, less that job's start latency measured in a run
+without the error.
+
+Timeouts, watchdogs and fatal errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each AXI manager has a response timeout. Its counter runs while the manager has a burst
+outstanding or a valid waiting for its ready, and restarts at every handshake on any of
+its channels. When the counter reaches ``RSP_TIMEOUT`` the manager has timed out.
+
+The strip watchdog counts the cycles of the current strip of the render stage, from its
+first block to the end of its last sample. When it reaches ``WDOG_LIMIT`` the job is
+aborted with ``ST_WATCHDOG``, which is a normal abort.
+
+The stage watchdogs count the cycles in which the check, load or warp stage, or the render
+stage's final drain (after its last strip, or after an abort), has work in progress.
+Cycles spent waiting for the next stage or for an overlapping warp are not counted. A
+stage watchdog expires at 16 * ``WDOG_LIMIT`` cycles, so that a short strip limit does
+not trip the longer stages.
+
+A response timeout or a stage watchdog is fatal, because a burst that never completes
+cannot be drained. The engine then:
+
+* records the source in ``FATAL`` (the first one, or the lowest code when several expire
+  in one cycle) and sets ``STATUS.fatal`` and ``IRQ_FATAL`` at once,
+* issues no further AXI request on any port, writes no more records and fetches no more
+  descriptors,
+* keeps accepting and dropping any responses that still arrive,
+* keeps answering APB transfers.
+
+Only a reset leaves the fatal state, and the recovery bound does not apply to it.
+``WDOG_LIMIT`` = 0 disables all watchdogs, and ``RSP_TIMEOUT`` = 0 disables the
+timeouts.
+
+=====  ======================  ===============================
+Code   Source                  Expired
+=====  ======================  ===============================
+1      ``FATAL_TMO_VOX0``      Response timeout, voxel port 0
+2      ``FATAL_TMO_VOX1``      Response timeout, voxel port 1
+3      ``FATAL_TMO_SHARED``    Response timeout, shared port
+4      ``FATAL_WDOG_CHECK``    Check stage watchdog
+5      ``FATAL_WDOG_LOAD``     Load stage watchdog
+6      ``FATAL_WDOG_WARP``     Warp stage watchdog
+7      ``FATAL_WDOG_DRAIN``    Render drain watchdog
+=====  ======================  ===============================
+
+Error log
+~~~~~~~~~
+
+Each ECC event and AXI error response is also written to a 16-entry log. An entry holds
+the job ID, the array (``array_id_e``, with ``ARR_AXI_VOX0``, ``ARR_AXI_VOX1`` and
+``ARR_AXI_SHARED`` for error responses), the kind (1 corrected, 2 uncorrected, 3 AXI
+error) and an index. The index is the RAM word index for an ECC event, and bits 35:4 of
+the beat address for an AXI error (the first address of the burst for a write response).
+When several events are detected in one cycle, only the first of them (lowest array,
+then lowest lane) is logged, and all of them are counted. The job ID is that of the job owning the data, or, for a scrub event with no job
+rendering, the last job that rendered (0 after reset).
+
+``ELOG_INFO`` and ``ELOG_INDEX`` show the oldest entry, and read 0 when the log is empty.
+A write to ``ELOG_POP`` removes the oldest entry and has no effect on an empty log. An
+event that finds the log full is dropped and sets ``IRQ_ELOG_OVF``. A pop and an event in
+the same cycle both take effect, so that event is not dropped.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits are set by the events below and stay set until you write 1 to them.
+When an event and a clearing write meet in one cycle, the bit stays set. ``irq_o`` is
+high one cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is 1, and low one cycle after
+none is.
+
+===  ====================  ===========================================================
+Bit  Name                  Set when
+===  ====================  ===========================================================
+0    ``IRQ_JOB_DONE``      Any record has been written (its write response arrived)
+1    ``IRQ_JOB_ERROR``     A record with ``ST_ERROR`` or ``ST_INTEGRITY`` was written
+2    ``IRQ_JOB_ABORT``     A record with ``ST_ABORTED`` or ``ST_WATCHDOG`` was written
+3    ``IRQ_JOB_REJECT``    A record with a rejection status was written
+4    ``IRQ_ECC_CORR``      A corrected ECC event
+5    ``IRQ_ECC_UNCORR``    An uncorrectable ECC event
+6    ``IRQ_AXI_ERROR``     An AXI error response on any port
+7    ``IRQ_FATAL``         ``FATAL`` became non-zero
+8    ``IRQ_ELOG_OVF``      An event was dropped because the error log was full
+===  ====================  ===========================================================
+
+Reset
+-----
+
+The block has a single reset, and ``rst_ni`` resets all of it at once. While ``rst_ni``
+is low the ports behave as listed under `Ports`_. When it rises:
+
+* all registers have their reset values, ``FATAL`` is 0 and the error log is empty,
+* both LUT banks are invalid, the record queue is empty and all stages are idle,
+* the strip sequence number restarts at 0 and no opaque flag is set,
+* the first APB transfer is answered normally, even in the first cycle after reset,
+* no AXI request is issued until ``enable`` is 1 and ``RING_HEAD`` differs from the
+  fetch index.
+
+RAM contents are not cleared by a reset, and the engine does not read a RAM word that it
+has not written since the reset, so a job after reset is bit-exact whatever the RAMs
+held. A reset in the middle of traffic abandons all outstanding bursts. The memory
+system must be reset with the engine, because a response to a burst from before the reset
+must not arrive after it.
+
+Concurrent requests
+-------------------
+
+The table gives the outcome wherever two requests can meet on one address or resource.
+"Not defined" marks a use that you must avoid, and which the engine does not detect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Job n+1's base plane overlaps job n's base plane or image while job n warps
+     - Job n+1 waits in the load stage until job n's warp and CRC read-back are finished
+   * - Job n+1's volume, bitmap or LUT image overlaps an earlier job's outputs
+     - Order free, result not defined
+   * - A job's image overlaps its own base plane
+     - Order free, result not defined (usually ``ST_INTEGRITY``)
+   * - LUT load while another job renders
+     - The load writes only the inactive bank, so the rendering job is not affected
+   * - Reload of the set the rendering job uses
+     - The rendering job finishes with its bank. Later jobs do not use that copy, even when the new load fails
+   * - Consecutive jobs naming the same valid set
+     - They share the bank with no load
+   * - Bank invalidated after a job chose it
+     - The job keeps the bank, and later jobs reload
+   * - ``RING_HEAD`` written while a descriptor read is in flight
+     - The read in flight is not affected. The new head is seen from the next cycle
+   * - Slot in tail .. head-1 rewritten by the host
+     - Not defined
+   * - Head moved behind the fetch index
+     - Not defined (the engine fetches on round the ring)
+   * - Record slot reused
+     - The record is overwritten when its descriptor slot is used again, so read it first
+   * - Ring or window register written while ``enable`` is 1 or ``idle`` is 0
+     - Write ignored, ``pslverr`` = 1
+   * - Doorbell during an abort
+     - Accepted. Descriptors are fetched and checked as usual
+   * - ``CTRL.abort`` with no job in the render stage
+     - No effect
+   * - ``CTRL.abort`` during an abort's drain
+     - No effect, the job is already aborting
+   * - Second error in an aborting job
+     - Counted and logged, no further action
+   * - Error and ``ABORT_POLICY`` write in one cycle
+     - The policy value before the write applies
+   * - Two errors in one job with the policy off
+     - Both are counted, and the status is ``ST_ERROR``
+   * - Fatal error while a job aborts or waits for its record
+     - Fatal wins, and no further record is written
+   * - Two fatal sources in one cycle
+     - The lower code is recorded
+   * - ``enable`` cleared with a descriptor read outstanding
+     - The job is checked and completes normally
+   * - Several check failures in one descriptor
+     - The first status in the check order is reported
+   * - Partial-result read of an address with a pending base-plane write
+     - The read issues only after every earlier base-plane write of the job has its response
+   * - CRC read-back and the same job's base-plane writes
+     - The read-back starts after the render stage ends, so after every write response
+   * - Event and W1C write to the same ``IRQ_STATUS`` bit in one cycle
+     - The bit stays set
+   * - Error log pop and new event in one cycle
+     - Both take effect
+   * - New event with the error log full
+     - Dropped, and ``IRQ_ELOG_OVF`` is set
+   * - Descriptor and record rings overlapping each other or a job's buffers
+     - Not defined
+
+Performance and accuracy
+------------------------
+
+These are the figures that verification measures.
+
+==============================  ================================================================================
+Item                            Requirement
+==============================  ================================================================================
+Throughput                      At least 85% of 8 samples per cycle (``CFG_DEFAULT``) for three back-to-back jobs
+                                of a 128x128x128 u12 phantom at three oblique views, with skipping and
+                                ``term_skip`` off, against a memory with 40-cycle latency and full ready. Samples
+                                are SS * NX * NY * NZ per job, and cycles run from the first descriptor read to
+                                the last job's final base-plane write response.
+Accuracy                        Within 4 LSB of the 12-bit channel (bits 15:4) of a float64 renderer of the same
+                                algorithm on 99% of base-plane pixels, and within 16 LSB on every pixel, for
+                                sphere, ramp and noise phantoms at SS = 1 and SS = 4
+Voxel fetch                     No brick is read twice within one strip. A brick is read again by the next strip
+                                only when both strips' sample footprints reach it
+Recovery                        At most 1,500 cycles, as defined under `Recovery time`_
+Single-bit RAM errors           All corrected,      with an identical base plane, CRC and image
+Double-bit RAM errors           All flagged as uncorrectable
+Configuration independence      Identical base plane, image, CRC and record fields other than ``cycles``,
+                                ``corrected`` and ``uncorrected`` for all supported configurations
+==============================  ================================================================================

@@ -1,0 +1,380 @@
+// Traversal block sequencer
+
+module mvr_tr_seq
+  import mvr_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // The walk reads the set-up geometry only.
+    input  job_cfg_t   cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       start_i,
+    input  logic       abort_i,
+    output logic       busy_o,
+    output logic       blk_valid_o,
+    input  logic       blk_ready_i,
+    output block_cmd_t blk_o
+);
+
+  localparam int unsigned WIN_W = 16;  // signed voxel columns of the window
+  localparam int unsigned STRIP_W = CFG.strip_w;
+
+  typedef logic signed [WIN_W-1:0] win_t;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_PREP,
+    S_STRIP,
+    S_LAYER_OFFSETS,
+    S_LAYER_END,
+    S_LAYER_WINDOW,
+    S_LAYER_CLAMP,
+    S_BLOCK,
+    S_FLUSH
+  } state_e;
+
+  state_e state_q;
+
+  // Job constants
+  dim_t px_q;
+  dim_t py_q;
+  dim_t pz_q;
+  logic [1:0] ss_log2_q;
+  logic dir_neg_q;
+  logic rows_up_q;
+  bp_coord_t bw_q;
+  brick_idx_t brow_last_q;
+  pos_t fx_base_q;
+  pos_t slice_step_q;
+  pos_t slice_step3_q;
+  pos_t dax_q;
+  pos_t offset_first_q;
+  pos_t offset_last_q;
+  plane_idx_t lag_first_q;
+  plane_idx_t lag_last_q;
+
+  // Strip
+  logic [STRIP_IDX_W-1:0] strip_q;
+  logic [STRIP_SEQ_W-1:0] strip_seq_q;
+  bp_coord_t u_first_q;
+  bp_coord_t u_last_q;
+  logic last_strip_q;
+
+  // Layer
+  brick_idx_t layer_q;
+  brick_idx_t bz_q;
+  dim_t w_lo_q;
+  dim_t w_hi_q;
+  pos_t fx_slice_q;
+  pos_t fx_next_q;
+  pos_t fx_first_q;
+  pos_t fx_last_q;
+  plane_idx_t m_first_q;
+  plane_idx_t m_last_q;
+  plane_idx_t pm_first_q;
+  plane_idx_t pm_last_q;
+  win_t col_lo_q;
+  win_t col_hi_q;
+  logic empty_q;
+  brick_idx_t bx_first_q;
+  brick_idx_t bx_last_q;
+  logic first_layer;
+  logic last_layer;
+
+  // Block
+  brick_idx_t brow_q;
+  logic first_brow;
+  logic last_brow;
+  logic handshake;
+
+  pos_t span_step;
+  win_t floor_first;
+  win_t floor_last;
+  win_t col_max;
+  win_t u_last_next;
+
+  assign first_layer = (layer_q == '0);
+  assign last_layer  = (w_hi_q == pz_q - 1'b1);
+  assign first_brow  = rows_up_q ? (brow_q == brow_last_q) : (brow_q == '0);
+  assign last_brow   = rows_up_q ? (brow_q == '0) : (brow_q == brow_last_q);
+  assign handshake   = blk_valid_o && blk_ready_i;
+
+  // Shift of Fx across the layer's slices, one sx per slice
+  always_comb begin
+    unique case (w_hi_q - w_lo_q)
+      12'd0:   span_step = slice_step_q;
+      12'd1:   span_step = slice_step_q <<< 1;
+      12'd2:   span_step = slice_step3_q;
+      default: span_step = slice_step_q <<< 2;
+    endcase
+  end
+
+  assign floor_first = WIN_W'(fx_first_q >>> POS_FRAC);
+  assign floor_last = WIN_W'(fx_last_q >>> POS_FRAC);
+  assign col_max = WIN_W'(px_q) - 1'b1;
+  assign u_last_next = WIN_W'(u_first_q) + WIN_W'(STRIP_W - 1);
+
+  // Walk strips, layers and brick rows
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+      strip_seq_q <= '0;
+      strip_q <= '0;
+      u_first_q <= '0;
+      layer_q <= '0;
+      brow_q <= '0;
+    end else if (abort_i) begin
+      state_q <= S_IDLE;
+    end else begin
+      unique case (state_q)
+        S_IDLE: begin
+          if (start_i) begin
+            strip_q   <= '0;
+            u_first_q <= '0;
+            state_q   <= S_PREP;
+          end
+        end
+
+        S_PREP: state_q <= S_STRIP;
+
+        S_STRIP: begin
+          layer_q <= '0;
+          state_q <= S_LAYER_OFFSETS;
+        end
+
+        S_LAYER_OFFSETS: state_q <= S_LAYER_END;
+
+        S_LAYER_END: state_q <= S_LAYER_WINDOW;
+
+        S_LAYER_WINDOW: state_q <= S_LAYER_CLAMP;
+
+        S_LAYER_CLAMP: begin
+          brow_q  <= rows_up_q ? brow_last_q : '0;
+          state_q <= S_BLOCK;
+        end
+
+        S_BLOCK: begin
+          if (handshake) begin
+            if (!last_brow) begin
+              brow_q <= rows_up_q ? brow_q - 1'b1 : brow_q + 1'b1;
+            end else if (last_layer) begin
+              state_q <= S_FLUSH;
+            end else begin
+              layer_q <= layer_q + 1'b1;
+              state_q <= S_LAYER_OFFSETS;
+            end
+          end
+        end
+
+        S_FLUSH: begin
+          if (handshake) begin
+            strip_seq_q <= strip_seq_q + 1'b1;
+            if (last_strip_q) begin
+              state_q <= S_IDLE;
+            end else begin
+              strip_q   <= strip_q + 1'b1;
+              u_first_q <= u_first_q + BP_COORD_W'(STRIP_W);
+              state_q   <= S_STRIP;
+            end
+          end
+        end
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Capture the job geometry
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_IDLE && start_i) begin
+      px_q <= cfg_i.setup.px;
+      py_q <= cfg_i.setup.py;
+      pz_q <= cfg_i.setup.pz;
+      ss_log2_q <= cfg_i.desc.ss_log2;
+      dir_neg_q <= cfg_i.setup.dir_neg;
+      rows_up_q <= cfg_i.setup.sy[SHEAR_W-1];
+      bw_q <= cfg_i.setup.bp_width;
+      brow_last_q <= BRICK_IDX_W'((cfg_i.setup.py - 1'b1) >> 2);
+      fx_base_q <= cfg_i.setup.x0 + cfg_i.setup.ax0;
+      slice_step_q <= POS_W'(cfg_i.setup.sx) <<< (POS_FRAC - SHEAR_FRAC);
+      dax_q <= cfg_i.setup.dax;
+    end
+    if (state_q == S_PREP) begin
+      slice_step3_q <= slice_step_q + (slice_step_q <<< 1);
+      unique case (ss_log2_q)
+        2'd0: begin
+          offset_first_q <= dax_q;
+          offset_last_q <= -dax_q;
+          lag_first_q <= 14'd1;
+          lag_last_q <= 14'd0;
+        end
+        2'd1: begin
+          offset_first_q <= dax_q;
+          offset_last_q <= '0;
+          lag_first_q <= 14'd1;
+          lag_last_q <= 14'd1;
+        end
+        default: begin
+          offset_first_q <= dax_q <<< 1;
+          offset_last_q <= dax_q;
+          lag_first_q <= 14'd2;
+          lag_last_q <= 14'd2;
+        end
+      endcase
+    end
+  end
+
+  // Start a strip
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_STRIP) begin
+      u_last_q <= (u_last_next >= WIN_W'(bw_q)) ? bw_q - 1'b1 : BP_COORD_W'(u_last_next);
+      last_strip_q <= (u_last_next >= WIN_W'(bw_q) - 1'b1);
+    end
+  end
+
+  // Step the layer
+  // The slice positions accumulate exactly in Q.28, so the window matches a direct
+  // evaluation of X0 + Ax(m) at the layer's end planes.
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_STRIP) begin
+      bz_q <= dir_neg_q ? BRICK_IDX_W'((pz_q - 1'b1) >> 2) : '0;
+      w_lo_q <= '0;
+      w_hi_q <= dir_neg_q ? ((pz_q - 1'b1) & 12'd3) : ((pz_q > 12'd4) ? 12'd3 : pz_q - 1'b1);
+      fx_slice_q <= fx_base_q;
+    end
+    if (state_q == S_BLOCK && handshake && last_brow && !last_layer) begin
+      bz_q <= dir_neg_q ? bz_q - 1'b1 : bz_q + 1'b1;
+      w_lo_q <= w_hi_q + 1'b1;
+      w_hi_q <= (pz_q - w_hi_q > 12'd4) ? w_hi_q + 12'd4 : pz_q - 1'b1;
+      fx_slice_q <= fx_next_q;
+    end
+  end
+
+  // Compute the layer's planes and window
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_LAYER_OFFSETS) begin
+      fx_first_q <= first_layer ? fx_slice_q : fx_slice_q - offset_first_q;
+      fx_next_q <= fx_slice_q + span_step;
+      m_first_q <= plane_idx_t'(w_lo_q) << ss_log2_q;
+      m_last_q <= ((plane_idx_t'(w_hi_q) + 1'b1) << ss_log2_q) - 1'b1;
+      pm_first_q <= first_layer ? '0 : (plane_idx_t'(w_lo_q) << ss_log2_q) - lag_first_q;
+      pm_last_q <= ((plane_idx_t'(w_hi_q) + 1'b1) << ss_log2_q) - 1'b1 +
+          (last_layer ? '0 : lag_last_q);
+    end
+    if (state_q == S_LAYER_END) begin
+      fx_last_q <= fx_next_q + (last_layer ? -dax_q : offset_last_q);
+    end
+    if (state_q == S_LAYER_WINDOW) begin
+      col_lo_q <= WIN_W'(u_first_q) + ((floor_first < floor_last) ? floor_first : floor_last) - 1'b1;
+      col_hi_q <= WIN_W'(u_last_q) + ((floor_first > floor_last) ? floor_first : floor_last) + WIN_W'(2);
+    end
+    if (state_q == S_LAYER_CLAMP) begin
+      empty_q <= (col_hi_q < 0) || (col_lo_q > col_max);
+      if ((col_hi_q < 0) || (col_lo_q > col_max)) begin
+        bx_first_q <= '0;
+        bx_last_q  <= '0;
+      end else begin
+        bx_first_q <= (col_lo_q < 0) ? '0 : BRICK_IDX_W'(col_lo_q >>> 2);
+        bx_last_q <= (col_hi_q > col_max) ? BRICK_IDX_W'(col_max >>> 2) : BRICK_IDX_W'(col_hi_q >>> 2);
+      end
+    end
+  end
+
+  // Present the block
+  assign blk_valid_o = (state_q == S_BLOCK) || (state_q == S_FLUSH);
+  assign busy_o = (state_q != S_IDLE);
+
+  always_comb begin
+    blk_o = '0;
+    blk_o.strip = strip_q;
+    blk_o.strip_seq = strip_seq_q;
+    blk_o.u_first = u_first_q;
+    blk_o.u_last = u_last_q;
+    blk_o.layer = layer_q;
+    blk_o.bz = bz_q;
+    blk_o.brow = brow_q;
+    blk_o.bx_first = bx_first_q;
+    blk_o.bx_last = bx_last_q;
+    blk_o.empty = empty_q || (state_q == S_FLUSH);
+    blk_o.m_first = m_first_q;
+    blk_o.m_last = m_last_q;
+    blk_o.pm_first = pm_first_q;
+    blk_o.pm_last = pm_last_q;
+    blk_o.subvol.size_x = px_q;
+    blk_o.subvol.size_y = py_q;
+    blk_o.subvol.size_z = pz_q;
+    blk_o.first_layer = first_layer;
+    blk_o.last_layer = last_layer;
+    blk_o.first_brow = first_brow;
+    blk_o.last_brow = last_brow;
+    blk_o.flush = (state_q == S_FLUSH);
+    blk_o.last_of_strip = (state_q == S_FLUSH);
+    blk_o.last_of_job = (state_q == S_FLUSH) && last_strip_q;
+  end
+
+`ifndef SYNTHESIS
+  // verilator lint_off UNUSEDSIGNAL
+  block_cmd_t prev_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic prev_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+    end else if (abort_i || (state_q == S_IDLE && start_i)) begin
+      prev_valid_q <= 1'b0;
+    end else if (handshake) begin
+      prev_valid_q <= 1'b1;
+      prev_q <= blk_o;
+    end
+  end
+
+  block_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    blk_valid_o && !blk_ready_i |=> blk_valid_o && $stable(
+      blk_o
+  ));
+
+  job_starts_at_first_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handshake && !prev_valid_q |-> blk_o.strip == '0 && blk_o.first_layer && blk_o.first_brow);
+
+  // Rows step in the drift direction and layers step by one, so no (layer, row) pair
+  // and hence no brick repeats within a strip.
+  block_follows_previous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handshake && prev_valid_q && !prev_q.flush && !blk_o.flush |->
+      blk_o.strip == prev_q.strip && blk_o.strip_seq == prev_q.strip_seq &&
+      ((blk_o.layer == prev_q.layer && !prev_q.last_brow &&
+        blk_o.brow == (rows_up_q ? prev_q.brow - 1'b1 : prev_q.brow + 1'b1)) ||
+       (blk_o.layer == prev_q.layer + 1'b1 && prev_q.last_brow && blk_o.first_brow &&
+        blk_o.m_first == prev_q.m_last + 1'b1)));
+
+  flush_after_last_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handshake && blk_o.flush |-> prev_valid_q && !prev_q.flush && prev_q.last_layer &&
+      prev_q.last_brow && prev_q.strip == blk_o.strip);
+
+  strip_follows_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handshake && prev_valid_q && prev_q.flush |->
+      !prev_q.last_of_job && blk_o.strip == prev_q.strip + 1'b1 &&
+      blk_o.strip_seq == prev_q.strip_seq + 1'b1 && blk_o.first_layer && blk_o.first_brow &&
+      blk_o.u_first == prev_q.u_last + 1'b1);
+
+  window_inside_volume :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    blk_valid_o && !blk_o.empty |->
+      blk_o.bx_first <= blk_o.bx_last &&
+      blk_o.bx_last <= BRICK_IDX_W'((px_q - 1'b1) >> 2) &&
+      blk_o.brow <= brow_last_q && blk_o.pm_first <= blk_o.m_first &&
+      blk_o.m_first <= blk_o.m_last && blk_o.m_last <= blk_o.pm_last);
+
+  start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == S_IDLE);
+`endif
+
+endmodule

@@ -36,15 +36,12 @@ module mvr_axi_shared #(
   end
 
   // Bursts granted and not yet answered, limited on the manager port
-  logic [OUTST_W-1:0] reads_q;
-  logic [OUTST_W-1:0] writes_q;
-  logic [OUTST_W-1:0] in_flight;
-  logic               ar_room;
-  logic               aw_room;
+  logic    [OUTST_W-1:0] reads_q;
+  logic    [OUTST_W-1:0] writes_q;
+  logic    [OUTST_W-1:0] in_flight;
+  logic                  ar_room;
+  logic                  aw_room;
 
-  assign in_flight = reads_q + writes_q + OUTST_W'(ar_full_q) + OUTST_W'(aw_full_q);
-  assign ar_room   = in_flight < OUTST_W'(MAX_OUTSTANDING);
-  assign aw_room   = in_flight + OUTST_W'(ar_take) < OUTST_W'(MAX_OUTSTANDING);
 
   // Read address arbitration into a register stage
   logic    [NCLIENT-1:0] ar_req;
@@ -194,7 +191,12 @@ module mvr_axi_shared #(
   );
 
   assign wq_full = !wq_push_ready;
-  assign w_fire  = mgr_req_o.w_valid && mgr_rsp_i.w_ready;
+  assign w_fire = mgr_req_o.w_valid && mgr_rsp_i.w_ready;
+
+  // Room for another burst
+  assign in_flight = reads_q + writes_q + OUTST_W'(ar_full_q) + OUTST_W'(aw_full_q);
+  assign ar_room = in_flight < OUTST_W'(MAX_OUTSTANDING);
+  assign aw_room = in_flight + OUTST_W'(ar_take) < OUTST_W'(MAX_OUTSTANDING);
 
   // Manager request
   always_comb begin

@@ -8,7 +8,7 @@ FILTER    ?=
 PYTHON    ?= python3
 
 # Shipped builds: top module and its file list
-LINT_BUILDS ?= $(shell sed -e 's/\#.*//' -e '/^ *$$/d' rtl/builds.txt | tr ' ' ':')
+LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.txt)
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
@@ -21,21 +21,25 @@ lint:
 	@set -e; for build in $(LINT_BUILDS); do \
 	  top=$${build%%:*}; list=$${build#*:}; \
 	  echo "lint: $$top (Verilator)"; \
-	  $(VERILATOR_LINT) -f $$list --top-module $$top; \
+	  $(VERILATOR_LINT) -f $$list -f rtl/models.f --top-module $$top; \
 	  echo "lint: $$top (slang)"; \
-	  $(SLANG_LINT) -f $$list --top $$top -q; \
+	  $(SLANG_LINT) -f $$list -f rtl/models.f --top $$top -q; \
 	done; echo "lint: clean"
 
 test:
 	@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
 	  --out $(BUILD)/test --filter '$(FILTER)'
 
-elab:
+# Port-only declarations of the SRAM macros for the elaboration check
+$(BUILD)/blackbox.sv: $(wildcard rtl/models/RM_*.sv)
 	@mkdir -p $(BUILD)
+	@awk '/^module/,/^\);/ { print } /^\);/ { print "endmodule" }' $^ > $@
+
+elab: $(BUILD)/blackbox.sv
 	@set -e; for build in $(LINT_BUILDS); do \
 	  top=$${build%%:*}; list=$${build#*:}; \
 	  echo "elab: $$top"; \
-	  $(call elab_cmd,$$top,rtl/models/blackbox.sv,$$list) > $(BUILD)/elab_$$top.log 2>&1 \
+	  $(call elab_cmd,$$top,$(BUILD)/blackbox.sv,$$list) > $(BUILD)/elab_$$top.log 2>&1 \
 	    || { cat $(BUILD)/elab_$$top.log; exit 1; }; \
 	  tail -n 3 $(BUILD)/elab_$$top.log; \
 	done; echo "elab: clean"

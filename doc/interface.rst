@@ -335,24 +335,30 @@ The check stage tests the descriptor in the order below and rejects the job with
 first failing status. A rejected job issues no request other than its descriptor read and
 its record. It does not change the LUT sets.
 
-======================  ==============================================================
-Status                  Rejected when
-======================  ==============================================================
-``ST_REJ_DESC_ERR``     Any beat of the descriptor read returned SLVERR or DECERR
-``ST_REJ_RESERVED``     Word 0 bits 31:30 or word 1 bits 31:24 are not 0
-``ST_REJ_FORMAT``       ``format``, ``mode``, ``crop`` or ``cut`` is 3
-``ST_REJ_SS``           ``ss_log2`` is 3
-``ST_REJ_DIMS``         ``nx``, ``ny`` or ``nz`` is 0 or above MAX_DIM (above 2,048 with
-                        ``supervolume``), or the image width or height is 0
-``ST_REJ_ALIGN``        The volume, LUT image, base plane or image address, either pitch,
-                        or with ``skip_en`` the bitmap address, is not aligned as listed
-``ST_REJ_VIEW``         An entry of the 3x3 part of M has bits 31:23 not all equal
-                        (magnitude 128 or more), the view direction is zero, or the
-                        inverse warp does not fit its format (see `View setup`_)
-``ST_REJ_FIT``          The base-plane pitch is below 16 * ceil(BW / 2), pitch * BH exceeds
-                        the base-plane size, or 4 * width exceeds the image pitch
-``ST_REJ_RANGE``        A region below lies partly or wholly outside the window
-======================  ==============================================================
+=====  ======================  ==============================================================
+Order  Status                  Rejected when
+=====  ======================  ==============================================================
+1      ``ST_REJ_DESC_ERR``     Any beat of the descriptor read returned SLVERR or DECERR
+2      ``ST_REJ_RESERVED``     Word 0 bits 31:30 or word 1 bits 31:24 are not 0
+3      ``ST_REJ_FORMAT``       ``format``, ``mode``, ``crop`` or ``cut`` is 3, or
+                               ``supervolume`` is set (supervolumes are not built yet)
+4      ``ST_REJ_SS``           ``ss_log2`` is 3
+5      ``ST_REJ_DIMS``         ``nx``, ``ny`` or ``nz`` is 0 or above MAX_DIM
+6      ``ST_REJ_ALIGN``        The volume, LUT image, base-plane or image address, either
+                               pitch, or with ``skip_en`` the bitmap address, is not aligned
+                               as listed
+7      ``ST_REJ_RANGE``        An address has bits 39:32 outside the 40-bit range, or the
+                               volume, bitmap, LUT image or base-plane buffer lies partly or
+                               wholly outside the window
+8      ``ST_REJ_VIEW``         An entry of the 3x3 part of M has bits 31:23 not all equal
+                               (magnitude 128 or more), the view direction is zero, or the
+                               inverse warp does not fit its format (see `View setup`_)
+9      ``ST_REJ_FIT``          The base-plane pitch is below 16 * ceil(BW / 2), or pitch * BH
+                               exceeds the base-plane size
+10     ``ST_REJ_DIMS``         The image width or height is 0
+11     ``ST_REJ_FIT``          4 * width exceeds the image pitch
+12     ``ST_REJ_RANGE``        The image lies partly or wholly outside the window
+=====  ======================  ==============================================================
 
 A region [a, a + n) lies inside the window when a >= ``WIN_BASE`` and a + n <=
 ``WIN_LIMIT``, computed without wrap. The window resets to empty, so all jobs are
@@ -364,7 +370,7 @@ Region         Start                Bytes
 Volume         volume base          BXP * BY * BZ * brick bytes (see `Volume bricks`_)
 Bitmap         bitmap base          16 * ceil(BX * BY * BZ / 128), only with ``skip_en``
 LUT image      LUT image base       41,984, always
-Base plane     base-plane base      pitch * BH
+Base plane     base-plane base      base-plane buffer size (word 15)
 Image          image base           image pitch * height
 =============  ===================  ======================================================
 

@@ -1,0 +1,1213 @@
+// Front end unit test
+
+module tb_frontend;
+
+  import mvr_pkg::*;
+
+  localparam cfg_t CFG = CFG_DEFAULT;
+  localparam int unsigned PortDesc = 0;
+  localparam int unsigned PortLut = 1;
+  localparam int unsigned PortRec = 2;
+  localparam int unsigned Ports = 3;
+  localparam longint WatchdogCycles = 3_000_000;
+
+  localparam axi_addr_t RingBase = 40'h00_0100_0000;
+  localparam axi_addr_t RecBase = 40'h00_0200_0000;
+  localparam axi_addr_t WinBase = 40'h00_1000_0000;
+  localparam axi_addr_t WinLimit = 40'h00_8000_0000;
+  localparam axi_addr_t LutArea = 40'h00_2000_0000;
+  localparam int unsigned LutBeats = 2610;
+  localparam int unsigned ColorEntries = 4096;
+  localparam int unsigned GmEntries = 256;
+  localparam int unsigned ReflEntries = 1734;
+  localparam logic [31:0] CorrLoad = 1;
+  localparam logic [31:0] CorrRender = 2;
+  localparam logic [31:0] CorrWarp = 4;
+
+  typedef logic [31:0] desc_image_t[64];
+
+  // Expected outcome of one job
+  typedef struct {
+    desc_image_t w;
+    status_e     status;
+    logic        loaded;
+    logic        check_lut;
+    logic [31:0] corrected;
+    logic [31:0] crc;
+    logic [15:0] bp_width;
+    logic [15:0] bp_height;
+  } job_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic enable;
+  logic soft_abort;
+  logic [15:0] ring_size;
+  logic [15:0] ring_head;
+  logic [1:0] abort_policy;
+  logic [15:0] ring_tail;
+  logic idle;
+  logic [3:0] stage_busy;
+  logic [3:0] recq_count;
+  logic record_written;
+  logic [IRQ_W-1:0] irq_set;
+
+  axi_req_t req[Ports];
+  axi_rsp_t rsp[Ports];
+
+  logic setup_valid;
+  logic setup_ready;
+  job_desc_t setup_desc;
+  view_matrix_t setup_matrix;
+  logic [31:0] setup_bp_size;
+  logic setup_done;
+  job_setup_t setup;
+  status_e setup_status;
+
+  logic lut_we;
+  lut_kind_e lut_kind;
+  logic lut_bank;
+  logic [11:0] lut_index;
+  logic [63:0] lut_data;
+  logic lut_active_bank;
+  logic lut_uncorr;
+  logic lut_uncorr_bank;
+
+  logic render_start;
+  job_cfg_t render_cfg;
+  logic render_done;
+  logic abort_req;
+  logic abort_done;
+
+  logic warp_valid;
+  logic warp_ready;
+  job_cfg_t warp_cfg;
+  logic warp_abort;
+  logic crc_valid;
+  logic crc_ready;
+  logic [31:0] crc;
+  status_e crc_status;
+
+  logic render_abort;
+  logic render_wdog;
+  logic [2:0] stage_clear;
+  job_id_t load_job;
+  job_id_t render_job;
+  job_id_t warp_job;
+  logic [31:0] corr_count[3];
+  logic [31:0] uncorr_count[3];
+  ecc_event_t load_evt;
+  ecc_event_t recq_evt;
+
+  longint cycle;
+  int unsigned errors;
+  job_t jobs[$];
+  int unsigned render_cycles;
+  int unsigned warp_cycles;
+  longint render_start_at[$];
+  longint render_done_at[$];
+  longint warp_done_at[$];
+  longint desc_read_at[$];
+  job_id_t render_order[$];
+  int unsigned lut_fetches;
+  int unsigned abort_render_at;
+  int unsigned written_total;
+  int unsigned render_elapsed;
+  int unsigned irq_count[IRQ_W];
+
+  // Lane copies of the two physical LUT sets
+  logic [63:0] color_lut[2][ColorEntries];
+  logic [63:0] gm_lut[2][GmEntries];
+  logic [31:0] refl_lut[2][ReflEntries];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Memory
+  fe_axi_mem #(
+      .PORTS  (Ports),
+      .LATENCY(40)
+  ) u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (req),
+      .rsp_o (rsp)
+  );
+
+  mvr_frontend #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .enable_i         (enable),
+      .soft_abort_i     (soft_abort),
+      .ring_base_i      (RingBase),
+      .ring_size_i      (ring_size),
+      .ring_head_i      (ring_head),
+      .rec_base_i       (RecBase),
+      .win_base_i       (WinBase),
+      .win_limit_i      (WinLimit),
+      .abort_policy_i   (abort_policy),
+      .ring_tail_o      (ring_tail),
+      .idle_o           (idle),
+      .stage_busy_o     (stage_busy),
+      .recq_count_o     (recq_count),
+      .record_written_o (record_written),
+      .irq_set_o        (irq_set),
+      .desc_req_o       (req[PortDesc]),
+      .desc_rsp_i       (rsp[PortDesc]),
+      .lut_req_o        (req[PortLut]),
+      .lut_rsp_i        (rsp[PortLut]),
+      .rec_req_o        (req[PortRec]),
+      .rec_rsp_i        (rsp[PortRec]),
+      .setup_valid_o    (setup_valid),
+      .setup_ready_i    (setup_ready),
+      .setup_desc_o     (setup_desc),
+      .setup_matrix_o   (setup_matrix),
+      .setup_bp_size_o  (setup_bp_size),
+      .setup_done_i     (setup_done),
+      .setup_i          (setup),
+      .setup_status_i   (setup_status),
+      .lut_we_o         (lut_we),
+      .lut_kind_o       (lut_kind),
+      .lut_bank_o       (lut_bank),
+      .lut_index_o      (lut_index),
+      .lut_data_o       (lut_data),
+      .lut_active_bank_o(lut_active_bank),
+      .lut_uncorr_i     (lut_uncorr),
+      .lut_uncorr_bank_i(lut_uncorr_bank),
+      .render_start_o   (render_start),
+      .render_cfg_o     (render_cfg),
+      .render_done_i    (render_done),
+      .abort_req_o      (abort_req),
+      .abort_done_i     (abort_done),
+      .warp_valid_o     (warp_valid),
+      .warp_ready_i     (warp_ready),
+      .warp_cfg_o       (warp_cfg),
+      .warp_abort_o     (warp_abort),
+      .crc_valid_i      (crc_valid),
+      .crc_ready_o      (crc_ready),
+      .crc_i            (crc),
+      .crc_status_i     (crc_status),
+      .render_abort_i   (render_abort),
+      .render_wdog_i    (render_wdog),
+      .stage_clear_o    (stage_clear),
+      .load_job_o       (load_job),
+      .render_job_o     (render_job),
+      .warp_job_o       (warp_job),
+      .corr_count_i     (corr_count),
+      .uncorr_count_i   (uncorr_count),
+      .load_evt_o       (load_evt),
+      .recq_evt_o       (recq_evt)
+  );
+
+  // Error counts as the RAS unit would report them, constant per stage
+  assign corr_count[0] = CorrLoad;
+  assign corr_count[1] = CorrRender;
+  assign corr_count[2] = CorrWarp;
+  assign uncorr_count[0] = '0;
+  assign uncorr_count[1] = '0;
+  assign uncorr_count[2] = '0;
+  assign render_wdog = 1'b0;
+
+  // ---------------------------------------------------------------------
+  // Stub setup engine
+  // Its rules: the base plane is (nx + 2) x (ny + 2); a zero first matrix row is a view
+  // error; BW*8 > pitch or BH*pitch > buffer size is a fit error.
+  // ---------------------------------------------------------------------
+
+  function automatic status_e stub_setup_status(desc_image_t w);
+    longint bw;
+    longint bh;
+    bw = longint'(w[DW_DIM_XY][11:0]) + 2;
+    bh = longint'(w[DW_DIM_XY][27:16]) + 2;
+    if (w[DW_MATRIX] == 0 && w[DW_MATRIX+1] == 0 && w[DW_MATRIX+2] == 0) return ST_REJ_VIEW;
+    if (bw * 8 > longint'(w[DW_BP_PITCH]) || bh * longint'(w[DW_BP_PITCH]) > longint'(w[DW_BP_SIZE]))
+      return ST_REJ_FIT;
+    return ST_OK;
+  endfunction
+
+  initial begin
+    setup_ready = 1'b0;
+    setup_done = 1'b0;
+    setup = '0;
+    setup_status = ST_OK;
+    forever begin
+      @(posedge clk);
+      setup_done  <= 1'b0;
+      setup_ready <= ($urandom_range(3) == 0);
+      if (setup_valid && setup_ready) begin
+        desc_image_t w;
+        job_setup_t result;
+        status_e status;
+        int unsigned delay;
+        setup_ready <= 1'b0;
+        for (int i = 0; i < 64; i++) w[i] = 0;
+        w[DW_DIM_XY]   = {4'h0, setup_desc.ny, 4'h0, setup_desc.nx};
+        w[DW_BP_PITCH] = setup_desc.bp_pitch;
+        w[DW_BP_SIZE]  = setup_bp_size;
+        for (int c = 0; c < 3; c++) w[DW_MATRIX+c] = setup_matrix[0][c];
+        status = stub_setup_status(w);
+        result = '0;
+        result.bp_width = bp_coord_t'(setup_desc.nx + 2);
+        result.bp_height = bp_coord_t'(setup_desc.ny + 2);
+        delay = $urandom_range(300, 50);
+        repeat (delay) @(posedge clk);
+        if (!rst_n) continue;
+        setup_done <= 1'b1;
+        setup <= result;
+        setup_status <= status;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Lane LUT copies
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (lut_we) begin
+      unique case (lut_kind)
+        LUT_COLOR: color_lut[lut_bank][lut_index] = lut_data;
+        LUT_GM: gm_lut[lut_bank][lut_index] = lut_data;
+        LUT_REFL: refl_lut[lut_bank][lut_index] = lut_data[31:0];
+        default: begin
+          $error("LUT write of an unknown kind");
+          errors++;
+        end
+      endcase
+    end
+  end
+
+  function automatic logic [63:0] mem_dword(axi_addr_t addr);
+    return {u_mem.read_word(addr + 4), u_mem.read_word(addr)};
+  endfunction
+
+  function automatic int unsigned lut_mismatches(logic bank, axi_addr_t base);
+    int unsigned bad;
+    bad = 0;
+    for (int i = 0; i < ColorEntries; i++) begin
+      if (color_lut[bank][i] !== mem_dword(base + LUT_COLOR_OFFSET + 8 * i)) bad++;
+    end
+    for (int i = 0; i < GmEntries; i++) begin
+      if (gm_lut[bank][i] !== mem_dword(base + LUT_GM_OFFSET + 8 * i)) bad++;
+    end
+    for (int i = 0; i < ReflEntries; i++) begin
+      if (refl_lut[bank][i] !== u_mem.read_word(base + LUT_REFL_OFFSET + 4 * i)) bad++;
+    end
+    return bad;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Stub render units
+  // ---------------------------------------------------------------------
+
+  // RAS abort a fixed number of cycles into the render, driven from a register
+  always @(posedge clk) begin
+    render_abort <= rst_n && abort_render_at != 0 && render_elapsed == abort_render_at;
+  end
+
+  function automatic int find_job(job_id_t id);
+    foreach (jobs[i]) if (jobs[i].w[DW_CTRL][15:0] == id) return i;
+    return -1;
+  endfunction
+
+  initial begin
+    render_done  = 1'b0;
+    abort_done   = 1'b0;
+    render_abort = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (render_start) begin
+        int index;
+        int unsigned bad;
+        int unsigned elapsed;
+        logic aborted;
+        index = find_job(render_cfg.desc.job_id);
+        render_order.push_back(render_cfg.desc.job_id);
+        render_start_at.push_back(cycle);
+        $display("[%0d] render start job %h on LUT set %0d", cycle, render_cfg.desc.job_id,
+                 lut_active_bank);
+        if (index < 0) begin
+          $error("render start of an unknown job %h", render_cfg.desc.job_id);
+          errors++;
+        end else if (jobs[index].check_lut) begin
+          bad = lut_mismatches(lut_active_bank, render_cfg.desc.lut_base);
+          if (bad != 0) begin
+            $error("job %h renders from a LUT set with %0d wrong entries", render_cfg.desc.job_id,
+                   bad);
+            errors++;
+          end
+        end
+        elapsed = 0;
+        aborted = 1'b0;
+        while (elapsed < render_cycles && !aborted && rst_n) begin
+          @(posedge clk);
+          elapsed++;
+          render_elapsed <= elapsed;
+          if (abort_req) aborted = 1'b1;
+        end
+        render_elapsed <= 0;
+        if (rst_n && aborted) begin
+          repeat (20) @(posedge clk);
+          abort_done <= 1'b1;
+          @(posedge clk);
+          abort_done <= 1'b0;
+        end else if (rst_n) begin
+          render_done <= 1'b1;
+          render_done_at.push_back(cycle + 1);
+          @(posedge clk);
+          render_done <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stub warp: CRC value derived from the job ID
+  // ---------------------------------------------------------------------
+
+  function automatic logic [31:0] stub_crc(job_id_t id);
+    return 32'hC5C5_0000 ^ {16'h0, id};
+  endfunction
+
+  initial begin
+    warp_ready = 1'b0;
+    crc_valid = 1'b0;
+    crc = '0;
+    crc_status = ST_OK;
+    forever begin
+      @(posedge clk);
+      warp_ready <= 1'b1;
+      if (warp_valid && warp_ready) begin
+        job_id_t id;
+        logic aborted;
+        id = warp_cfg.desc.job_id;
+        warp_ready <= 1'b0;
+        aborted = 1'b0;
+        for (int unsigned i = 0; i < warp_cycles && rst_n; i++) begin
+          @(posedge clk);
+          if (warp_abort) aborted = 1'b1;
+        end
+        if (!rst_n) continue;
+        crc_valid <= 1'b1;
+        crc <= stub_crc(id);
+        crc_status <= aborted ? ST_ABORTED : ST_OK;
+        @(posedge clk);
+        while (!crc_ready && rst_n) @(posedge clk);
+        crc_valid <= 1'b0;
+        warp_done_at.push_back(cycle);
+      end
+    end
+  end
+
+  // Note descriptor reads
+  always @(posedge clk) begin
+    if (rst_n && req[PortDesc].ar_valid && rsp[PortDesc].ar_ready) desc_read_at.push_back(cycle);
+  end
+
+  // Count LUT bursts and check their shape
+  always @(posedge clk) begin
+    if (rst_n && req[PortLut].ar_valid && rsp[PortLut].ar_ready) begin
+      lut_fetches++;
+      if (req[PortLut].ar.addr[11:4] + req[PortLut].ar.len > 255) begin
+        $error("LUT burst at %h crosses 4 KiB", req[PortLut].ar.addr);
+        errors++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Descriptors
+  // ---------------------------------------------------------------------
+
+  function automatic axi_addr_t lut_base_of(int unsigned set);
+    return LutArea + 40'h1_0000 * set + 40'h30;
+  endfunction
+
+  function automatic void put_addr(ref desc_image_t w, input int unsigned word, axi_addr_t addr);
+    w[word]   = addr[31:0];
+    w[word+1] = {24'h0, addr[39:32]};
+  endfunction
+
+  // A good descriptor for a small u12 volume
+  function automatic desc_image_t make_desc(job_id_t id, int unsigned set, logic reload);
+    desc_image_t w;
+    axi_addr_t   base;
+    base = 40'h00_1000_0000 + 40'h10_0000 * id[7:0];
+    for (int i = 0; i < 64; i++) w[i] = 32'h0;
+    w[DW_CTRL] = {2'b00, 1'b0, 2'd0, 2'd0, 1'b0, 1'b0, reload, 2'd0, 2'd0, 2'(FMT_U12), id};
+    w[DW_LUT] = {8'h00, 4'd2, 12'h800, 8'(set)};
+    w[DW_DIM_XY] = {16'd24, 16'd40};
+    w[DW_DIM_Z] = 32'd17;
+    w[DW_WINDOW] = {16'd1, 16'd0};
+    put_addr(w, DW_VOL_LO, base);
+    put_addr(w, DW_MAP_LO, base + 40'h8_0000);
+    put_addr(w, DW_LUTA_LO, lut_base_of(set));
+    put_addr(w, DW_BP_LO, 40'h00_3000_0000 + 40'h10_0000 * id[7:0]);
+    w[DW_BP_PITCH] = 32'd512;
+    w[DW_BP_SIZE]  = 32'h0001_0000;
+    put_addr(w, DW_IMG_LO, 40'h00_4000_0000 + 40'h10_0000 * id[7:0]);
+    w[DW_IMG_DIM]   = {16'd64, 16'd64};
+    w[DW_IMG_PITCH] = 32'd256;
+    w[DW_MATRIX+0]  = 32'h0001_0000;
+    w[DW_MATRIX+5]  = 32'h0001_0000;
+    w[DW_MATRIX+10] = 32'h0001_0000;
+    return w;
+  endfunction
+
+  function automatic logic [63:0] addr_of(desc_image_t w, int unsigned word);
+    return {w[word+1], w[word]};
+  endfunction
+
+  function automatic logic in_window(logic [63:0] base, logic [63:0] bytes);
+    return base >= 64'(WinBase) && base + bytes <= 64'(WinLimit);
+  endfunction
+
+  // Reject status from the descriptor rules, in the documented precedence
+  function automatic status_e expect_status(desc_image_t w);
+    logic [63:0] vol;
+    logic [63:0] bricks_x;
+    logic [63:0] bricks_y;
+    logic [63:0] bricks_z;
+    logic [63:0] padded_x;
+    logic [63:0] brick_bytes;
+    int unsigned nx;
+    int unsigned ny;
+    int unsigned nz;
+    int unsigned fmt;
+    logic [63:0] img_w;
+    logic [63:0] img_h;
+    nx  = w[DW_DIM_XY][11:0];
+    ny  = w[DW_DIM_XY][27:16];
+    nz  = w[DW_DIM_Z][11:0];
+    fmt = w[DW_CTRL][17:16];
+    if (w[DW_CTRL][31:30] != 0 || w[DW_LUT][31:24] != 0) return ST_REJ_RESERVED;
+    if (fmt == 3 || w[DW_CTRL][19:18] == 3 || w[DW_CTRL][26:25] == 3 || w[DW_CTRL][28:27] == 3 ||
+        w[DW_CTRL][29])
+      return ST_REJ_FORMAT;
+    if (w[DW_CTRL][21:20] == 3) return ST_REJ_SS;
+    if (nx == 0 || ny == 0 || nz == 0 || nx > CFG.max_dim || ny > CFG.max_dim || nz > CFG.max_dim)
+      return ST_REJ_DIMS;
+    vol = addr_of(w, DW_VOL_LO);
+    if ((fmt == 0 ? vol % 64 : vol % 128) != 0 || addr_of(
+            w, DW_MAP_LO
+        ) % 16 != 0 || addr_of(
+            w, DW_LUTA_LO
+        ) % 16 != 0 || addr_of(
+            w, DW_BP_LO
+        ) % 16 != 0 || w[DW_BP_PITCH] % 16 != 0 || addr_of(
+            w, DW_IMG_LO
+        ) % 16 != 0 || w[DW_IMG_PITCH] % 16 != 0)
+      return ST_REJ_ALIGN;
+    bricks_x = (nx + 3) / 4;
+    bricks_y = (ny + 3) / 4;
+    bricks_z = (nz + 3) / 4;
+    padded_x = (bricks_x + 7) / 8 * 8;
+    brick_bytes = fmt == 0 ? 64 : 128;
+    if (!in_window(vol, padded_x * bricks_y * bricks_z * brick_bytes)) return ST_REJ_RANGE;
+    if (w[DW_CTRL][23] && !in_window(
+            addr_of(w, DW_MAP_LO), (bricks_x * bricks_y * bricks_z + 7) / 8
+        ))
+      return ST_REJ_RANGE;
+    if (!in_window(addr_of(w, DW_LUTA_LO), LUT_IMAGE_BYTES)) return ST_REJ_RANGE;
+    if (!in_window(addr_of(w, DW_BP_LO), w[DW_BP_SIZE])) return ST_REJ_RANGE;
+    for (int r = 0; r < 3; r++) begin
+      for (int c = 0; c < 3; c++) begin
+        int signed m;
+        m = w[DW_MATRIX+4*r+c];
+        if (m >= 128 * 65536 || m < -128 * 65536) return ST_REJ_VIEW;
+      end
+    end
+    if (stub_setup_status(w) != ST_OK) return stub_setup_status(w);
+    img_w = w[DW_IMG_DIM][15:0];
+    img_h = w[DW_IMG_DIM][31:16];
+    if (img_w == 0 || img_h == 0) return ST_REJ_DIMS;
+    if (img_w * 4 > w[DW_IMG_PITCH]) return ST_REJ_FIT;
+    if (!in_window(addr_of(w, DW_IMG_LO), img_h * w[DW_IMG_PITCH])) return ST_REJ_RANGE;
+    return ST_OK;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // LUT set rules: tag and valid bit per physical set
+  // ---------------------------------------------------------------------
+
+  int unsigned model_active;
+  logic model_valid[2];
+  int unsigned model_tag[2];
+
+  function automatic void model_reset();
+    model_active   = 0;
+    model_valid[0] = 1'b0;
+    model_valid[1] = 1'b0;
+    model_tag[0]   = 0;
+    model_tag[1]   = 0;
+  endfunction
+
+  // Returns whether the job loads; the load fails when it meets a DMA error
+  function automatic logic model_job(int unsigned set, logic reload, logic dma_fails);
+    int unsigned other;
+    other = 1 - model_active;
+    if (!reload && model_valid[model_active] && model_tag[model_active] == set) return 1'b0;
+    if (!reload && model_valid[other] && model_tag[other] == set) begin
+      model_active = other;
+      return 1'b0;
+    end
+    if (reload) begin
+      if (model_tag[0] == set) model_valid[0] = 1'b0;
+      if (model_tag[1] == set) model_valid[1] = 1'b0;
+    end
+    model_tag[other] = set;
+    model_valid[other] = !dma_fails;
+    model_active = other;
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    enable = 1'b0;
+    soft_abort = 1'b0;
+    ring_head = '0;
+    jobs.delete();
+    u_mem.ar_log[PortLut].delete();
+    render_start_at.delete();
+    render_done_at.delete();
+    warp_done_at.delete();
+    desc_read_at.delete();
+    render_order.delete();
+    lut_fetches = 0;
+    abort_render_at = 0;
+    model_reset();
+    for (int i = 0; i < 64 * 32; i++) u_mem.write_byte(RecBase + i, 8'h00);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    enable <= 1'b1;
+  endtask
+
+  // Write a descriptor at the head slot and ring the doorbell
+  task automatic submit(job_t job);
+    axi_addr_t slot_addr;
+    slot_addr = RingBase + 256 * ring_head;
+    for (int i = 0; i < 64; i++) u_mem.write_word(slot_addr + 4 * i, job.w[i]);
+    jobs.push_back(job);
+    @(posedge clk);
+    ring_head <= (ring_head + 1 == ring_size) ? 16'd0 : ring_head + 1;
+    @(posedge clk);
+  endtask
+
+  // Expected values of a job that completes normally or is rejected
+  function automatic job_t plan_job(desc_image_t w, logic dma_fails = 1'b0);
+    job_t job;
+    job.w = w;
+    job.status = expect_status(w);
+    job.loaded = 1'b0;
+    job.check_lut = 1'b0;
+    job.corrected = 0;
+    job.crc = 0;
+    job.bp_width = 0;
+    job.bp_height = 0;
+    if (job.status == ST_OK) begin
+      job.loaded = model_job(w[DW_LUT][7:0], w[DW_CTRL][D0_RELOAD], dma_fails);
+      job.check_lut = !dma_fails;
+      job.corrected = CorrLoad + CorrRender + CorrWarp;
+      job.crc = stub_crc(w[DW_CTRL][15:0]);
+      job.bp_width = w[DW_DIM_XY][11:0] + 2;
+      job.bp_height = w[DW_DIM_XY][27:16] + 2;
+      if (dma_fails) job.status = ST_ERROR;
+    end
+    return job;
+  endfunction
+
+  task automatic wait_records(int unsigned count);
+    longint start;
+    start = cycle;
+    while (written_total < count) begin
+      @(posedge clk);
+      if (cycle - start > WatchdogCycles) $fatal(1, "timeout waiting for %0d records", count);
+    end
+  endtask
+
+  // Count interrupt events per bit
+  always @(posedge clk) begin
+    for (int b = 0; b < IRQ_W; b++) begin
+      if (!rst_n) irq_count[b] <= 0;
+      else if (irq_set[b]) irq_count[b] <= irq_count[b] + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) written_total <= 0;
+    else if (record_written) written_total <= written_total + 1;
+  end
+
+  // Compare every record with its job, in ring order
+  task automatic check_records(string label);
+    foreach (jobs[i]) begin
+      axi_addr_t addr;
+      logic [31:0] word[8];
+      addr = RecBase + 32 * i;
+      for (int k = 0; k < 8; k++) word[k] = u_mem.read_word(addr + 4 * k);
+      if (word[0][15:0] !== (jobs[i].status == ST_REJ_DESC_ERR ? 16'h0 : jobs[i].w[DW_CTRL][15:0]) ||
+          word[0][23:16] !== jobs[i].status || word[0][24] !== jobs[i].loaded ||
+          word[1] !== jobs[i].corrected || word[2] !== 0 || word[3] !== jobs[i].crc ||
+          word[6] !== {jobs[i].bp_height, jobs[i].bp_width} || word[7] !== 0 ||
+          word[4] == 0 || word[5] != 0) begin
+        $error("%s: record %0d is %h %h %h %h %h %h %h %h, expected job %h status %h loaded %0d",
+               label, i, word[0], word[1], word[2], word[3], word[4], word[5], word[6], word[7],
+               jobs[i].w[DW_CTRL][15:0], jobs[i].status, jobs[i].loaded);
+        errors++;
+      end
+    end
+    begin
+      int unsigned expect_count[IRQ_W];
+      for (int b = 0; b < IRQ_W; b++) expect_count[b] = 0;
+      foreach (jobs[i]) begin
+        expect_count[IRQ_JOB_DONE]++;
+        if (jobs[i].status == ST_ERROR || jobs[i].status == ST_INTEGRITY)
+          expect_count[IRQ_JOB_ERROR]++;
+        if (jobs[i].status == ST_ABORTED || jobs[i].status == ST_WATCHDOG)
+          expect_count[IRQ_JOB_ABORT]++;
+        if (jobs[i].status >= ST_REJ_DIMS) expect_count[IRQ_JOB_REJECT]++;
+      end
+      for (int b = 0; b < IRQ_W; b++) begin
+        if (irq_count[b] != expect_count[b]) begin
+          $error("%s: %0d events on interrupt bit %0d, expected %0d", label, irq_count[b], b,
+                 expect_count[b]);
+          errors++;
+        end
+      end
+    end
+    if (ring_tail != jobs.size()) begin
+      $error("%s: ring tail %0d, expected %0d", label, ring_tail, jobs.size());
+      errors++;
+    end
+    $display("[%0d] %s: %0d records checked", cycle, label, jobs.size());
+  endtask
+
+  function automatic int unsigned lut_fetches_in(axi_addr_t lo, axi_addr_t hi);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < u_mem.ar_log[PortLut].size(); i++) begin
+      if (u_mem.ar_log[PortLut][i].addr >= lo && u_mem.ar_log[PortLut][i].addr < hi) count++;
+    end
+    return count;
+  endfunction
+
+  // Beats a load reads: every burst of the image, in address order
+  function automatic logic lut_bursts_cover(axi_addr_t base, int unsigned first, int unsigned last);
+    axi_addr_t   next;
+    int unsigned beats;
+    next  = base;
+    beats = 0;
+    for (int unsigned i = first; i < last; i++) begin
+      if (u_mem.ar_log[PortLut][i].addr != next) return 1'b0;
+      next += 16 * (u_mem.ar_log[PortLut][i].len + 1);
+      beats += u_mem.ar_log[PortLut][i].len + 1;
+    end
+    return beats == LutBeats;
+  endfunction
+
+  function automatic int unsigned lut_beats();
+    int unsigned beats;
+    beats = 0;
+    for (int i = 0; i < u_mem.ar_log[PortLut].size(); i++) begin
+      beats += u_mem.ar_log[PortLut][i].len + 1;
+    end
+    return beats;
+  endfunction
+
+  task automatic fill_lut(int unsigned set);
+    axi_addr_t base;
+    base = lut_base_of(set);
+    for (int i = 0; i < LUT_IMAGE_BYTES; i += 4) u_mem.write_word(base + i, $urandom());
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+
+  task automatic test_good_job();
+    job_t job;
+    $display("[%0d] test: one good job", cycle);
+    reset_dut();
+    u_mem.ar_log[PortLut].delete();
+    job = plan_job(make_desc(16'h0101, 1, 1'b0));
+    submit(job);
+    wait_records(1);
+    check_records("good job");
+    if (!lut_bursts_cover(lut_base_of(1), 0, u_mem.ar_log[PortLut].size())) begin
+      $error("good job: LUT bursts do not cover the image exactly once");
+      errors++;
+    end
+  endtask
+
+  task automatic test_reject_between();
+    job_t job;
+    desc_image_t bad;
+    int unsigned desc_reads;
+    $display("[%0d] test: rejected job between two good ones", cycle);
+    reset_dut();
+    u_mem.ar_log[PortLut].delete();
+    desc_reads = u_mem.ar_log[PortDesc].size();
+    submit(plan_job(make_desc(16'h0201, 1, 1'b0)));
+    bad = make_desc(16'h0202, 3, 1'b0);
+    bad[DW_DIM_Z] = 32'd0;
+    submit(plan_job(bad));
+    submit(plan_job(make_desc(16'h0203, 2, 1'b0)));
+    wait_records(3);
+    check_records("reject between");
+    if (lut_fetches_in(lut_base_of(3), lut_base_of(3) + LUT_IMAGE_BYTES) != 0) begin
+      $error("reject between: LUT fetched for the rejected job");
+      errors++;
+    end
+    if (u_mem.ar_log[PortDesc].size() - desc_reads != 3) begin
+      $error("reject between: %0d descriptor reads, expected 3",
+             u_mem.ar_log[PortDesc].size() - desc_reads);
+      errors++;
+    end
+    if (render_order.size() != 2 || render_order[0] != 16'h0201 || render_order[1] != 16'h0203)
+    begin
+      $error("reject between: render order wrong");
+      errors++;
+    end
+  endtask
+
+  task automatic test_reject_precedence();
+    desc_image_t w;
+    status_e intended[$];
+    int unsigned count;
+    $display("[%0d] test: reject precedence", cycle);
+    reset_dut();
+    ring_size = 64;
+
+    // Build one descriptor per check, each with its intended status
+    for (int unsigned k = 0; k < 26; k++) begin
+      w = make_desc(16'h0300 + k, 1, 1'b0);
+      unique case (k)
+        0: begin
+          w[DW_CTRL][31] = 1'b1;
+          w[DW_DIM_XY]   = 0;
+          intended.push_back(ST_REJ_RESERVED);
+        end
+        1: begin
+          w[DW_CTRL][17:16] = 2'd3;
+          put_addr(w, DW_VOL_LO, 40'h00_1000_0008);
+          intended.push_back(ST_REJ_FORMAT);
+        end
+        2: begin
+          w[DW_CTRL][D0_SUPER] = 1'b1;
+          intended.push_back(ST_REJ_FORMAT);
+        end
+        3: begin
+          w[DW_CTRL][21:20] = 2'd3;
+          w[DW_DIM_Z] = 0;
+          intended.push_back(ST_REJ_SS);
+        end
+        4: begin
+          w[DW_DIM_Z] = CFG.max_dim + 1;
+          intended.push_back(ST_REJ_DIMS);
+        end
+        5: begin
+          put_addr(w, DW_VOL_LO, addr_of(w, DW_VOL_LO) + 64);
+          intended.push_back(ST_REJ_ALIGN);
+        end
+        6: begin
+          w[DW_BP_PITCH] = 520;
+          intended.push_back(ST_REJ_ALIGN);
+        end
+        7: begin
+          put_addr(w, DW_LUTA_LO, 40'h00_0800_0000);
+          intended.push_back(ST_REJ_RANGE);
+        end
+        8: begin
+          put_addr(w, DW_VOL_LO, WinLimit - 40'h800);
+          intended.push_back(ST_REJ_RANGE);
+        end
+        9: begin
+          w[DW_VOL_HI][8] = 1'b1;
+          intended.push_back(ST_REJ_RANGE);
+        end
+        10: begin
+          put_addr(w, DW_MAP_LO, 40'h00_0000_1000);
+          intended.push_back(ST_OK);
+        end
+        11: begin
+          put_addr(w, DW_MAP_LO, 40'h00_0000_1000);
+          w[DW_CTRL][D0_SKIP_EN] = 1'b1;
+          intended.push_back(ST_REJ_RANGE);
+        end
+        12: begin
+          w[DW_MATRIX+6] = 32'h0080_0000;
+          intended.push_back(ST_REJ_VIEW);
+        end
+        13: begin
+          w[DW_MATRIX+3] = 32'h0200_0000;
+          intended.push_back(ST_OK);
+        end
+        14: begin
+          w[DW_MATRIX+0] = 0;
+          intended.push_back(ST_REJ_VIEW);
+        end
+        15: begin
+          w[DW_BP_SIZE] = 32'd1024;
+          intended.push_back(ST_REJ_FIT);
+        end
+        16: begin
+          w[DW_IMG_DIM] = {16'd64, 16'd0};
+          intended.push_back(ST_REJ_DIMS);
+        end
+        17: begin
+          w[DW_IMG_DIM] = {16'd64, 16'd65};
+          intended.push_back(ST_REJ_FIT);
+        end
+        18: begin
+          put_addr(w, DW_IMG_LO, WinLimit - 40'h100);
+          intended.push_back(ST_REJ_RANGE);
+        end
+        19: begin
+          w[DW_CTRL][17:16] = 2'(FMT_U8);
+          put_addr(w, DW_VOL_LO, addr_of(w, DW_VOL_LO) + 64);
+          intended.push_back(ST_OK);
+        end
+        20: begin
+          w[DW_DIM_XY] = 0;
+          put_addr(w, DW_IMG_LO, addr_of(w, DW_IMG_LO) + 8);
+          intended.push_back(ST_REJ_DIMS);
+        end
+        21: begin
+          put_addr(w, DW_MAP_LO, addr_of(w, DW_MAP_LO) + 4);
+          put_addr(w, DW_BP_LO, 40'h00_0000_0000);
+          intended.push_back(ST_REJ_ALIGN);
+        end
+        22: begin
+          put_addr(w, DW_BP_LO, WinLimit);
+          w[DW_MATRIX+1] = 32'hFF00_0000;
+          intended.push_back(ST_REJ_RANGE);
+        end
+        23: begin
+          w[DW_MATRIX+2] = 32'h8000_0000;
+          w[DW_BP_SIZE]  = 32'd16;
+          intended.push_back(ST_REJ_VIEW);
+        end
+        24: begin
+          w[DW_BP_SIZE] = 32'd16;
+          w[DW_IMG_DIM] = 32'd0;
+          intended.push_back(ST_REJ_FIT);
+        end
+        25: begin
+          intended.push_back(ST_REJ_DESC_ERR);
+        end
+        default: ;
+      endcase
+      if (expect_status(w) != intended[k] && intended[k] != ST_REJ_DESC_ERR)
+        $fatal(
+            1,
+            "case %0d: rule model gives %h, the case intends %h",
+            k,
+            expect_status(
+                w
+            ),
+            intended[k]
+        );
+      if (k == 25) begin
+        job_t job;
+        job.w = w;
+        job.status = ST_REJ_DESC_ERR;
+        job.loaded = 1'b0;
+        job.check_lut = 1'b0;
+        job.corrected = 0;
+        job.crc = 0;
+        job.bp_width = 0;
+        job.bp_height = 0;
+        u_mem.add_error(RingBase + 256 * ring_head + 64, RingBase + 256 * ring_head + 80);
+        submit(job);
+      end else begin
+        submit(plan_job(w));
+      end
+    end
+    count = jobs.size();
+    wait_records(count);
+    u_mem.clear_errors();
+    check_records("reject precedence");
+    ring_size = 16;
+  endtask
+
+  // LUT set sequence; each entry is a set and a reload flag
+  task automatic run_lut_sequence(string label, int unsigned sets[$], logic reloads[$]);
+    int unsigned expected_loads;
+    $display("[%0d] test: %s", cycle, label);
+    reset_dut();
+    u_mem.ar_log[PortLut].delete();
+    lut_fetches = 0;
+    expected_loads = 0;
+    foreach (sets[i]) begin
+      job_t job;
+      job = plan_job(make_desc(16'h0400 + i, sets[i], reloads[i]));
+      if (job.loaded) expected_loads++;
+      submit(job);
+    end
+    wait_records(sets.size());
+    check_records(label);
+    if (lut_beats() != expected_loads * LutBeats) begin
+      $error("%s: %0d LUT beats read for %0d loads", label, lut_beats(), expected_loads);
+      errors++;
+    end
+    $display("[%0d] %s: %0d loads, %0d LUT bursts", cycle, label, expected_loads,
+             u_mem.ar_log[PortLut].size());
+  endtask
+
+  task automatic test_lut_sequences();
+    run_lut_sequence("LUT sets A A B A B", '{1, 1, 2, 1, 2}, '{0, 0, 0, 0, 0});
+    run_lut_sequence("LUT sets A A B A B with reload", '{1, 1, 2, 1, 2}, '{1, 1, 1, 1, 1});
+    run_lut_sequence("LUT sets A A B A B mixed reload", '{1, 1, 2, 1, 2}, '{0, 1, 0, 0, 1});
+  endtask
+
+  // Reload that meets a DMA error, then the same set without reload
+  task automatic test_failed_reload(logic abort_on_error);
+    job_t job;
+    axi_addr_t base;
+    $display("[%0d] test: failed reload, abort policy %0d", cycle, abort_on_error);
+    reset_dut();
+    abort_policy = {abort_on_error, 1'b0};
+    base = lut_base_of(1);
+
+    submit(plan_job(make_desc(16'h0501, 1, 1'b0)));
+    wait_records(1);
+
+    // Edit the table in place and reload it through a faulty page
+    fill_lut(1);
+    u_mem.add_error(base + LUT_GM_OFFSET + 256, base + LUT_GM_OFFSET + 272);
+    job = plan_job(make_desc(16'h0502, 1, 1'b1), 1'b1);
+    if (abort_on_error) begin
+      job.status = ST_ABORTED;
+      job.loaded = 1'b0;
+      job.corrected = CorrLoad;
+      job.crc = 0;
+      job.bp_width = 0;
+      job.bp_height = 0;
+    end
+    submit(job);
+    wait_records(2);
+    u_mem.clear_errors();
+
+    // The next job must load set A again and see the edited table
+    job = plan_job(make_desc(16'h0503, 1, 1'b0));
+    if (!job.loaded) $fatal(1, "rule model keeps a set whose reload failed");
+    submit(job);
+    submit(plan_job(make_desc(16'h0504, 1, 1'b0)));
+    wait_records(4);
+    check_records(abort_on_error ? "failed reload, abort" : "failed reload");
+    abort_policy = 2'b00;
+  endtask
+
+  // Back-to-back jobs: descriptor prefetch and no render gap
+  task automatic test_back_to_back();
+    int unsigned count;
+    $display("[%0d] test: back-to-back jobs", cycle);
+    reset_dut();
+    render_cycles = 9000;
+    warp_cycles = 3000;
+    count = 6;
+    for (int unsigned i = 0; i < count; i++) begin
+      submit(plan_job(make_desc(16'h0600 + i, 1 + i % 2, 1'b0)));
+    end
+    wait_records(count);
+    check_records("back-to-back");
+    for (int unsigned i = 1; i < count; i++) begin
+      longint gap;
+      if (desc_read_at[i] > render_done_at[i-1]) begin
+        $error("back-to-back: descriptor %0d read only after the previous render", i);
+        errors++;
+      end
+      gap = render_start_at[i] - render_done_at[i-1];
+      if (gap > 4) begin
+        $error("back-to-back: job %0d starts %0d cycles after the previous render", i, gap);
+        errors++;
+      end
+    end
+    $display("[%0d] back-to-back: render gaps checked", cycle);
+    render_cycles = 400;
+    warp_cycles   = 100;
+  endtask
+
+  // A job whose base plane is read by the previous job's warp waits for it
+  task automatic test_overlap();
+    desc_image_t w;
+    $display("[%0d] test: output overlap with the warp", cycle);
+    reset_dut();
+    render_cycles = 300;
+    warp_cycles   = 2000;
+    submit(plan_job(make_desc(16'h0701, 1, 1'b0)));
+    w = make_desc(16'h0702, 1, 1'b0);
+    put_addr(w, DW_BP_LO, 40'h00_3000_0000 + 40'h10_0000 * 8'h01 + 40'h100);
+    submit(plan_job(w));
+    w = make_desc(16'h0703, 1, 1'b0);
+    put_addr(w, DW_BP_LO, 40'h00_3000_0000 + 40'h10_0000 * 8'h77);
+    submit(plan_job(w));
+    wait_records(3);
+    check_records("overlap");
+    if (render_start_at[1] < warp_done_at[0]) begin
+      $error("overlap: job 2 rendered into the base plane of job 1 during its warp");
+      errors++;
+    end
+    render_cycles = 400;
+    warp_cycles   = 100;
+  endtask
+
+  // Aborts from the RAS unit and from the host
+  task automatic test_aborts();
+    job_t job;
+    $display("[%0d] test: aborts", cycle);
+    reset_dut();
+    render_cycles = 2000;
+    abort_render_at = 500;
+    job = plan_job(make_desc(16'h0801, 1, 1'b0));
+    job.status = ST_ABORTED;
+    job.corrected = CorrLoad + CorrRender;
+    job.crc = 0;
+    job.bp_width = 0;
+    job.bp_height = 0;
+    submit(job);
+    wait_records(1);
+    abort_render_at = 0;
+    submit(plan_job(make_desc(16'h0802, 1, 1'b0)));
+    wait_records(2);
+
+    // Host abort while the only job renders
+    job = plan_job(make_desc(16'h0803, 2, 1'b0));
+    job.status = ST_ABORTED;
+    job.corrected = CorrLoad + CorrRender;
+    job.crc = 0;
+    job.bp_width = 0;
+    job.bp_height = 0;
+    submit(job);
+    while (!render_start) @(posedge clk);
+    repeat (100) @(posedge clk);
+    soft_abort <= 1'b1;
+    @(posedge clk);
+    soft_abort <= 1'b0;
+    wait_records(3);
+    submit(plan_job(make_desc(16'h0804, 2, 1'b0)));
+    wait_records(4);
+    check_records("aborts");
+    render_cycles = 400;
+  endtask
+
+  // An uncorrectable error in a copy drops its set
+  task automatic test_uncorrectable();
+    $display("[%0d] test: uncorrectable error in a LUT copy", cycle);
+    reset_dut();
+    submit(plan_job(make_desc(16'h0901, 1, 1'b0)));
+    wait_records(1);
+    submit(plan_job(make_desc(16'h0902, 2, 1'b0)));
+    wait_records(2);
+
+    // Set A now sits in the inactive bank, set B in the active one
+    @(posedge clk);
+    lut_uncorr <= 1'b1;
+    lut_uncorr_bank <= !lut_active_bank;
+    @(posedge clk);
+    lut_uncorr <= 1'b0;
+    model_valid[1-model_active] = 1'b0;
+    submit(plan_job(make_desc(16'h0903, 1, 1'b0)));
+    submit(plan_job(make_desc(16'h0904, 2, 1'b0)));
+    wait_records(4);
+    check_records("uncorrectable");
+    if (!jobs[2].loaded) $fatal(1, "rule model keeps a set after an uncorrectable error");
+  endtask
+
+  // Host abort while a LUT load runs; the set stays invalid
+  task automatic test_abort_in_load();
+    job_t job;
+    $display("[%0d] test: abort during a LUT load", cycle);
+    reset_dut();
+    job = plan_job(make_desc(16'h0a01, 3, 1'b0), 1'b1);
+    job.status = ST_ABORTED;
+    job.loaded = 1'b0;
+    job.corrected = CorrLoad;
+    job.crc = 0;
+    job.bp_width = 0;
+    job.bp_height = 0;
+    submit(job);
+    while (!(lut_we && lut_index == 12'd600)) @(posedge clk);
+    soft_abort <= 1'b1;
+    @(posedge clk);
+    soft_abort <= 1'b0;
+    wait_records(1);
+    job = plan_job(make_desc(16'h0a02, 3, 1'b0));
+    if (!job.loaded) $fatal(1, "rule model keeps a set whose load was aborted");
+    submit(job);
+    wait_records(2);
+    check_records("abort in load");
+    if (lut_beats() <= LutBeats || lut_beats() >= 2 * LutBeats) begin
+      $error("abort in load: %0d LUT beats read", lut_beats());
+      errors++;
+    end
+  endtask
+
+  // Reset in mid-traffic, then a clean job
+  task automatic test_reset_in_traffic();
+    $display("[%0d] test: reset during traffic", cycle);
+    reset_dut();
+    render_cycles = 3000;
+    for (int unsigned i = 0; i < 4; i++) submit(plan_job(make_desc(16'h0b00 + i, 1 + i % 2, 1'b0)));
+    repeat (9000) @(posedge clk);
+    reset_dut();
+    render_cycles = 400;
+    submit(plan_job(make_desc(16'h0b10, 2, 1'b0)));
+    wait_records(1);
+    check_records("after reset");
+  endtask
+
+  // Watchdog
+  initial begin
+    #(64'd10 * WatchdogCycles * 4);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    written_total = 0;
+    render_elapsed = 0;
+    ring_size = 16;
+    abort_policy = 2'b00;
+    render_cycles = 400;
+    warp_cycles = 100;
+    rst_n = 1'b0;
+    enable = 1'b0;
+    soft_abort = 1'b0;
+    ring_head = '0;
+    lut_uncorr = 1'b0;
+    lut_uncorr_bank = 1'b0;
+    for (int unsigned set = 1; set <= 3; set++) fill_lut(set);
+
+    // Every port drops its ready at random
+    u_mem.stall_percent = 30;
+    test_good_job();
+    test_reject_between();
+    test_reject_precedence();
+    test_lut_sequences();
+    test_failed_reload(1'b0);
+    test_failed_reload(1'b1);
+    test_back_to_back();
+    test_overlap();
+    test_aborts();
+    test_uncorrectable();
+    test_abort_in_load();
+    test_reset_in_traffic();
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

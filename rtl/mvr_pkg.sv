@@ -910,4 +910,71 @@ package mvr_pkg;
     logic [STRIP_SEQ_W-1:0]    strip_seq;
   } sb_plane_t;
 
+  // Gradient lane: differences, shear removal, magnitude and cube-map coordinates
+  localparam int unsigned GR_DIFF_W = VOXEL_W + 1;
+  localparam int unsigned GR_ABS_W = GRAD_W - 1;
+  localparam int unsigned GR_SQ_SUM_W = 2 * GR_ABS_W + 2;
+
+  typedef struct packed {
+    logic    exists;
+    sample_t value;
+  } gr_neighbour_t;
+
+  // Centre sample and its six neighbours, in permuted axes
+  typedef struct packed {
+    lane_sample_t  centre;
+    gr_neighbour_t x_low;
+    gr_neighbour_t x_high;
+    gr_neighbour_t y_low;
+    gr_neighbour_t y_high;
+    gr_neighbour_t w_low;   // plane m - 1
+    gr_neighbour_t w_high;  // plane m + 1
+  } gr_stencil_t;
+
+  // Cycles from a stencil to its lane_grad_t
+  function automatic int unsigned gr_lane_latency();
+    return 3 + mul_latency(SHEAR_W, GR_DIFF_W, 1'b1) + mul_latency(GR_ABS_W, GR_ABS_W, 1'b0) +
+        sqrt_latency(GR_SQ_SUM_W) + 2;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Warp types
+  // ---------------------------------------------------------------------
+
+  localparam int unsigned WP_POS_W = 52;  // image-to-base-plane position, Q.16
+  localparam int unsigned WP_TAP_W = WP_POS_W - 16;  // integer base-plane coordinate
+  localparam int unsigned WP_CACHE_SIDE = 32;  // cached base-plane pixels per axis
+  localparam int unsigned WP_BANK_DEPTH = WP_CACHE_SIDE * WP_CACHE_SIDE / 4;
+  localparam int unsigned WP_EVT_N = 6;  // tile read, image write, four cache banks
+
+  // One image pixel to resample; dummy pixels pad the last beat of a row
+  typedef struct packed {
+    logic                       dummy;
+    logic signed [WP_POS_W-1:0] u;
+    logic signed [WP_POS_W-1:0] v;
+  } wp_pixel_t;
+
+  // Clipped base-plane box of one fill, inclusive
+  typedef struct packed {
+    bp_coord_t u_first;
+    bp_coord_t u_last;
+    bp_coord_t v_first;
+    bp_coord_t v_last;
+  } wp_box_t;
+
+  // Image write burst before the 4 KiB split
+  typedef struct packed {
+    axi_addr_t  addr;
+    logic [2:0] beats;
+  } wp_aw_t;
+
+  // Four taps of a pixel in the order (iu, iv), (iu+1, iv), (iu, iv+1), (iu+1, iv+1)
+  typedef struct packed {
+    logic             dummy;
+    logic [7:0]       fu;
+    logic [7:0]       fv;
+    logic [3:0][63:0] tap;
+  } wp_taps_t;
+
+
 endpackage

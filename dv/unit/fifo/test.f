@@ -1,0 +1,3 @@
+rtl/mvr_pkg.sv
+rtl/mvr_fifo.sv
+dv/unit/fifo/tb_fifo.sv

@@ -1,0 +1,3 @@
+rtl/mvr_pkg.sv
+rtl/mvr_rr_arb.sv
+dv/unit/rr_arb/tb_rr_arb.sv

@@ -1,0 +1,842 @@
+// Slice buffer unit test
+
+module tb_slicebuf;
+
+  import mvr_pkg::*;
+
+  localparam int unsigned Configs = 3;
+  localparam int unsigned WatchdogCycles = 2000000;
+
+  logic clk;
+  logic [Configs-1:0] done;
+  int errors[Configs];
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  sb_harness #(
+      .CFG(CFG_DEFAULT),
+      .ID (0)
+  ) u_default (
+      .clk   (clk),
+      .done  (done[0]),
+      .errors(errors[0])
+  );
+
+  sb_harness #(
+      .CFG(CFG_P4_W16),
+      .ID (1)
+  ) u_p4_w16 (
+      .clk   (clk),
+      .done  (done[1]),
+      .errors(errors[1])
+  );
+
+  sb_harness #(
+      .CFG(CFG_P16_W64),
+      .ID (2)
+  ) u_p16_w64 (
+      .clk   (clk),
+      .done  (done[2]),
+      .errors(errors[2])
+  );
+
+  // Wait for every configuration
+  initial begin
+    wait (&done);
+    for (int index = 0; index < Configs; index++) begin
+      if (errors[index] != 0) $fatal(1, "configuration %0d: %0d errors", index, errors[index]);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(WatchdogCycles * 10);
+    $fatal(1, "watchdog: not finished after %0d cycles", WatchdogCycles);
+  end
+
+endmodule
+
+// One configuration's DUT, stimulus and checks
+module sb_harness #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
+    parameter int ID = 0
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned NPIPE = CFG.npipe;
+  localparam int unsigned W = CFG.strip_w;
+  localparam int unsigned LANES = NPIPE + 2;
+  localparam longint One = 64'sd1 <<< POS_FRAC;
+  localparam longint HalfVoxel = 64'sd1 <<< (POS_FRAC - 1);
+  localparam int unsigned Jobs = 16;
+
+  logic rst_n;
+  logic abort;
+  bit aborted;
+
+  job_cfg_t job_cfg;
+  logic block_valid;
+  logic block_ready;
+  block_cmd_t block;
+  logic plane_valid;
+  logic plane_ready;
+  plane_const_t plane;
+  logic brick_valid;
+  logic brick_ready;
+  fetch_brick_t brick;
+  logic [ACC_ROW_W:0] acc_rows_free;
+  logic [31:0] scrub_ival;
+  logic scrub_extra;
+  logic issue_valid;
+  lane_meta_t issue_meta;
+  sample_weights_t issue_weights;
+  sample_cell_t issue_lane[LANES];
+  ecc_event_t staging_ecc;
+  ecc_event_t slice_ecc;
+  ecc_event_t beam_ecc;
+
+  mvr_slicebuf #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .abort_i        (abort),
+      .job_cfg_i      (job_cfg),
+      .block_valid_i  (block_valid),
+      .block_ready_o  (block_ready),
+      .block_i        (block),
+      .plane_valid_i  (plane_valid),
+      .plane_ready_o  (plane_ready),
+      .plane_i        (plane),
+      .brick_valid_i  (brick_valid),
+      .brick_ready_o  (brick_ready),
+      .brick_i        (brick),
+      .acc_rows_free_i(acc_rows_free),
+      .scrub_ival_i   (scrub_ival),
+      .scrub_extra_i  (scrub_extra),
+      .issue_valid_o  (issue_valid),
+      .issue_meta_o   (issue_meta),
+      .issue_weights_o(issue_weights),
+      .issue_lane_o   (issue_lane),
+      .staging_ecc_o  (staging_ecc),
+      .slice_ecc_o    (slice_ecc),
+      .beam_ecc_o     (beam_ecc)
+  );
+
+  // Job geometry, permuted axes
+  int px, py, pz, ss, ss_log2, major, dir_neg;
+  longint sx, sy, x0, y0;
+  int bw, bh;
+  int obj_nx, obj_ny, obj_nz, obj_bx, obj_by, obj_bz;
+  int unsigned volume[];
+  bit brick_skip[];
+  bit brick_poison[];
+
+  // Stimulus queues
+  block_cmd_t block_queue[$];
+  plane_const_t plane_queue[$];
+  fetch_brick_t brick_queue[$];
+
+  // Checker state
+  longint cycle;
+  int checked_groups;
+  int checked_lanes;
+  int samples_seen;
+  int samples_expected;
+  int strip_samples[int];
+  int strip_expected[int];
+  int strips_ended;
+  bit job_ended;
+  bit seen[longint];
+  longint last_pass_cycle[longint];
+  int last_pass_plane[longint];
+  int groups_since_scrub;
+  int ring_base;
+  int strip_seq_next;
+  int current_strip;
+  bit full_rate;
+  bit flipping;
+  int corrected_events;
+  int flips;
+  longint first_group_cycle;
+  longint last_group_cycle;
+  int job_groups;
+  int rows_free_history[5];
+  int rows_free_recent;
+
+  function automatic longint floor_div(longint a, longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && (a < 0)) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic int clamp(longint value, int high);
+    if (value < 0) return 0;
+    if (value > high) return high;
+    return int'(value);
+  endfunction
+
+  function automatic longint shear_x(int m);
+    return x0 + sx * (2 * m + 1 - ss) * (8 / ss);
+  endfunction
+
+  function automatic longint shear_y(int m);
+    return y0 + sy * (2 * m + 1 - ss) * (8 / ss);
+  endfunction
+
+  function automatic int step_floor(int m);
+    return int'(floor_div(2 * m + 1 - ss, 2 * ss));
+  endfunction
+
+  function automatic int step_weight(int m);
+    longint num;
+    num = 2 * m + 1 - ss;
+    return int'((num - floor_div(num, 2 * ss) * 2 * ss) * 4096 / (2 * ss));
+  endfunction
+
+  function automatic bit sample_exists(longint u, longint v, int m);
+    longint x;
+    longint y;
+    x = u * One + shear_x(m);
+    y = v * One + shear_y(m);
+    return x >= -HalfVoxel && x < px * One - HalfVoxel && y >= -HalfVoxel &&
+        y < py * One - HalfVoxel;
+  endfunction
+
+  // Map permuted voxel coordinates to object ones
+  task automatic to_object(input int x, input int y, input int zp, output int ox, output int oy,
+                           output int oz);
+    case (major)
+      0: begin
+        ox = zp;
+        oy = x;
+        oz = y;
+      end
+      1: begin
+        ox = y;
+        oy = zp;
+        oz = x;
+      end
+      default: begin
+        ox = x;
+        oy = y;
+        oz = zp;
+      end
+    endcase
+  endtask
+
+  function automatic int brick_index(int ox, int oy, int oz);
+    return (ox / 4) + obj_bx * ((oy / 4) + obj_by * (oz / 4));
+  endfunction
+
+  // Expected lane_cell of a lane
+  task automatic expected_cell(input longint u, input longint v, input int m,
+                               output sample_cell_t lane_cell);
+    longint ix, iy;
+    int iw;
+    lane_cell = '0;
+    ix = floor_div(u * One + shear_x(m), One);
+    iy = floor_div(v * One + shear_y(m), One);
+    iw = step_floor(m);
+    lane_cell.exists = sample_exists(u, v, m);
+    for (int index = 0; index < 8; index++) begin
+      int cx, cy, cw, zp, ox, oy, oz, b;
+      cx = clamp(ix + index % 2, px - 1);
+      cy = clamp(iy + (index / 2) % 2, py - 1);
+      cw = clamp(iw + index / 4, pz - 1);
+      zp = dir_neg ? pz - 1 - cw : cw;
+      to_object(cx, cy, zp, ox, oy, oz);
+      b = brick_index(ox, oy, oz);
+      lane_cell.skipped |= brick_skip[b];
+      lane_cell.poisoned |= brick_poison[b];
+      lane_cell.voxels[index] = (brick_skip[b] || brick_poison[b]) ? '0 :
+          16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
+    end
+  endtask
+
+  // Random job in permuted axes
+  task automatic make_job(input int job);
+    int dims[3];
+    longint ax0, axl, ay0, ayl;
+    int r;
+    ss_log2 = $urandom_range(2, 0);
+    ss = 1 << ss_log2;
+    major = $urandom_range(2, 0);
+    dir_neg = $urandom_range(1, 0);
+    px = $urandom_range(14, 1);
+    py = $urandom_range(14, 1);
+    pz = $urandom_range(14, 1);
+    if ($urandom_range(3, 0) == 0) px = $urandom_range(2, 1);
+    else if ($urandom_range(2, 0) == 0) px = $urandom_range(3 * W / 2, W - 4);
+    if ($urandom_range(3, 0) == 0) py = $urandom_range(2, 1);
+    r = $urandom_range(5, 0);
+    sx = r == 0 ? 0 : r == 1 ? (64'sd1 <<< 24) : r == 2 ? -(64'sd1 <<< 24) :
+        longint'($urandom_range(1 << 25, 0)) - (64'sd1 <<< 24);
+    r = $urandom_range(5, 0);
+    sy = r == 0 ? 0 : r == 1 ? (64'sd1 <<< 24) : r == 2 ? -(64'sd1 <<< 24) :
+        longint'($urandom_range(1 << 25, 0)) - (64'sd1 <<< 24);
+    if (job == 0) begin
+      // Thin volume: one beam and one group per plane
+      ss_log2 = 0;
+      ss = 1;
+      major = 2;
+      dir_neg = 0;
+      px = 8;
+      py = 1;
+      pz = 24;
+      sx = 0;
+      sy = 0;
+    end
+    if (job == 1) begin
+      // Steady state: one full strip, inputs at full rate
+      ss_log2 = 0;
+      ss = 1;
+      major = 2;
+      dir_neg = 0;
+      px = W;
+      py = 16;
+      pz = 16;
+      sx = 0;
+      sy = 0;
+    end
+    if (job == 3) begin
+      // Long enough for the flipped bits to be read back
+      px = W + 4;
+      py = 12;
+      pz = 12;
+      ss_log2 = 1;
+      ss = 2;
+    end
+    full_rate = job == 1;
+    x0 = 0;
+    y0 = 0;
+    ax0 = shear_x(0);
+    axl = shear_x(ss * pz - 1);
+    ay0 = shear_y(0);
+    ayl = shear_y(ss * pz - 1);
+    x0 = -HalfVoxel - (ax0 > axl ? ax0 : axl);
+    y0 = -HalfVoxel - (ay0 > ayl ? ay0 : ayl);
+    bw = px + int'(floor_div((axl > ax0 ? axl - ax0 : ax0 - axl) + One - 1, One));
+    bh = py + int'(floor_div((ayl > ay0 ? ayl - ay0 : ay0 - ayl) + One - 1, One));
+
+    case (major)
+      0: begin
+        obj_nx = pz;
+        obj_ny = px;
+        obj_nz = py;
+      end
+      1: begin
+        obj_nx = py;
+        obj_ny = pz;
+        obj_nz = px;
+      end
+      default: begin
+        obj_nx = px;
+        obj_ny = py;
+        obj_nz = pz;
+      end
+    endcase
+    obj_bx = (obj_nx + 3) / 4;
+    obj_by = (obj_ny + 3) / 4;
+    obj_bz = (obj_nz + 3) / 4;
+    volume = new[obj_nx * obj_ny * obj_nz];
+    foreach (volume[i]) volume[i] = $urandom_range(16'hFFFF, 0);
+    brick_skip   = new[obj_bx * obj_by * obj_bz];
+    brick_poison = new[obj_bx * obj_by * obj_bz];
+    foreach (brick_skip[i]) begin
+      brick_skip[i]   = $urandom_range(15, 0) == 0;
+      brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
+    end
+
+    job_cfg                 = '0;
+    job_cfg.desc.ss_log2    = 2'(ss_log2);
+    job_cfg.setup.major     = axis_e'(major);
+    job_cfg.setup.dir_neg   = dir_neg[0];
+    job_cfg.setup.px        = dim_t'(px);
+    job_cfg.setup.py        = dim_t'(py);
+    job_cfg.setup.pz        = dim_t'(pz);
+    job_cfg.setup.sx        = shear_t'(sx);
+    job_cfg.setup.sy        = shear_t'(sy);
+    job_cfg.setup.x0        = pos_t'(x0);
+    job_cfg.setup.y0        = pos_t'(y0);
+    job_cfg.setup.bp_width  = bp_coord_t'(bw);
+    job_cfg.setup.bp_height = bp_coord_t'(bh);
+  endtask
+
+  // Brick of the permuted brick grid as the fetch delivers it
+  function automatic fetch_brick_t make_brick(int bx, int by, int bz);
+    fetch_brick_t result;
+    int obx, oby, obz, b;
+    result = '0;
+    result.pos.px = brick_idx_t'(bx);
+    result.pos.py = brick_idx_t'(by);
+    result.pos.pz = brick_idx_t'(bz);
+    case (major)
+      0: begin
+        obx = bz;
+        oby = bx;
+        obz = by;
+      end
+      1: begin
+        obx = by;
+        oby = bz;
+        obz = bx;
+      end
+      default: begin
+        obx = bx;
+        oby = by;
+        obz = bz;
+      end
+    endcase
+    b = obx + obj_bx * (oby + obj_by * obz);
+    result.skipped = brick_skip[b];
+    result.poisoned = brick_poison[b];
+    for (int index = 0; index < 64; index++) begin
+      int ox, oy, oz;
+      ox = 4 * obx + index % 4;
+      oy = 4 * oby + (index / 4) % 4;
+      oz = 4 * obz + index / 16;
+      if (!result.skipped && !result.poisoned && ox < obj_nx && oy < obj_ny && oz < obj_nz)
+        result.voxels[index] = 16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
+      else result.voxels[index] = 16'($urandom());
+    end
+    return result;
+  endfunction
+
+  // Block, plane and brick streams of the job
+  task automatic make_streams();
+    int strips, layers, brows, pad;
+    strips = (bw + W - 1) / W;
+    layers = (pz + 3) / 4;
+    brows = (py + 3) / 4;
+    pad = dir_neg ? 4 * layers - pz : 0;
+    samples_expected = ss * px * py * pz;
+    strip_samples.delete();
+    strip_expected.delete();
+    for (int s = 0; s < strips; s++) begin
+      int u_first, u_last;
+      block_cmd_t cmd;
+      u_first = s * W;
+      u_last = (s + 1) * W - 1 < bw - 1 ? (s + 1) * W - 1 : bw - 1;
+      strip_expected[s] = 0;
+      for (int m = 0; m < ss * pz; m++)
+      for (int v = 0; v < bh; v++)
+      for (int u = u_first; u <= u_last; u++) if (sample_exists(u, v, m)) strip_expected[s]++;
+      for (int layer = 0; layer < layers; layer++) begin
+        int first_step, last_step, pm_first, pm_last;
+        longint col_low, col_high;
+        first_step = 4 * layer - pad < 0 ? 0 : 4 * layer - pad;
+        last_step = 4 * layer - pad + 3 > pz - 1 ? pz - 1 : 4 * layer - pad + 3;
+        pm_first = -1;
+        pm_last = -1;
+        col_low = 64'sh7FFF_FFFF;
+        col_high = -64'sh7FFF_FFFF;
+        for (int m = 0; m < ss * pz; m++) begin
+          if (step_floor(m) >= first_step - 1 && step_floor(m) <= last_step) begin
+            longint low, high;
+            if (pm_first < 0) pm_first = m;
+            pm_last = m;
+            low = floor_div(u_first * One + shear_x(m), One) - 1;
+            high = floor_div(u_last * One + shear_x(m), One) + 2;
+            if (low < col_low) col_low = low;
+            if (high > col_high) col_high = high;
+          end
+        end
+        for (int row = 0; row < brows; row++) begin
+          int brow;
+          brow = sy >= 0 ? row : brows - 1 - row;
+          cmd = '0;
+          cmd.strip = STRIP_IDX_W'(s);
+          cmd.strip_seq = STRIP_SEQ_W'(strip_seq_next);
+          cmd.u_first = bp_coord_t'(u_first);
+          cmd.u_last = bp_coord_t'(u_last);
+          cmd.layer = brick_idx_t'(layer);
+          cmd.bz = brick_idx_t'(dir_neg ? layers - 1 - layer : layer);
+          cmd.brow = brick_idx_t'(brow);
+          cmd.empty = col_high < 0 || col_low > px - 1;
+          cmd.bx_first = brick_idx_t'(clamp(col_low, px - 1) / 4);
+          cmd.bx_last = brick_idx_t'(clamp(col_high, px - 1) / 4);
+          cmd.m_first = plane_idx_t'(first_step * ss);
+          cmd.m_last = plane_idx_t'((last_step + 1) * ss - 1);
+          cmd.pm_first = plane_idx_t'(pm_first);
+          cmd.pm_last = plane_idx_t'(pm_last);
+          cmd.first_layer = layer == 0;
+          cmd.last_layer = layer == layers - 1;
+          cmd.first_brow = row == 0;
+          cmd.last_brow = row == brows - 1;
+          block_queue.push_back(cmd);
+          for (int m = pm_first; m <= pm_last; m++) plane_queue.push_back(make_plane(m, u_first));
+          if (!cmd.empty)
+            for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++)
+            brick_queue.push_back(make_brick(bx, brow, cmd.bz));
+        end
+      end
+      cmd.flush = 1'b1;
+      cmd.empty = 1'b1;
+      cmd.last_of_strip = 1'b1;
+      cmd.last_of_job = s == strips - 1;
+      block_queue.push_back(cmd);
+      for (int m = cmd.pm_first; m <= cmd.pm_last; m++)
+      plane_queue.push_back(make_plane(m, u_first));
+      strip_seq_next++;
+    end
+  endtask
+
+  function automatic plane_const_t make_plane(int m, int u_first);
+    plane_const_t pc;
+    longint fx_exact, fy_exact;
+    fx_exact = shear_x(m);
+    fy_exact = shear_y(m);
+    pc = '0;
+    pc.m = plane_idx_t'(m);
+    pc.ix0 = COORD_W'(floor_div(u_first * One + fx_exact, One));
+    pc.iy0 = COORD_W'(floor_div(fy_exact, One));
+    pc.iz0 = COORD_W'(step_floor(m));
+    pc.fx = weight_t'(fx_exact >>> 16);
+    pc.fy = weight_t'(fy_exact >>> 16);
+    pc.fz = weight_t'(step_weight(m));
+    pc.fx_exact = pos_t'(fx_exact);
+    pc.fy_exact = pos_t'(fy_exact);
+    return pc;
+  endfunction
+
+  // Drive the streams with random gaps
+  always @(posedge clk) begin
+    if (rst_n && abort) begin
+      block_queue.delete();
+      plane_queue.delete();
+      brick_queue.delete();
+      block_valid <= 1'b0;
+      plane_valid <= 1'b0;
+      brick_valid <= 1'b0;
+    end else if (rst_n) begin
+      if (block_valid && block_ready) void'(block_queue.pop_front());
+      if (plane_valid && plane_ready) void'(plane_queue.pop_front());
+      if (brick_valid && brick_ready) void'(brick_queue.pop_front());
+      block_valid <= block_queue.size() > (block_valid && block_ready ? 1 : 0) &&
+          (full_rate || $urandom_range(
+          3, 0
+      ) != 0);
+      plane_valid <= plane_queue.size() > (plane_valid && plane_ready ? 1 : 0) &&
+          (full_rate || $urandom_range(
+          7, 0
+      ) != 0);
+      brick_valid <= brick_queue.size() > (brick_valid && brick_ready ? 1 : 0) &&
+          (full_rate || $urandom_range(
+          3, 0
+      ) != 0);
+      scrub_extra <= !full_rate && $urandom_range(499, 0) == 0;
+      if (full_rate) acc_rows_free <= (ACC_ROW_W + 1)'(2 * CFG.max_dim);
+      else if ($urandom_range(63, 0) == 0) begin
+        if ($urandom_range(1, 0) != 0) acc_rows_free <= (ACC_ROW_W + 1)'(2 * CFG.max_dim);
+        else acc_rows_free <= (ACC_ROW_W + 1)'($urandom_range(bh, 0));
+      end
+    end
+  end
+
+  always_comb begin
+    block = block_queue.size() > 0 ? block_queue[0] : '0;
+    plane = plane_queue.size() > 0 ? plane_queue[0] : '0;
+    brick = brick_queue.size() > 0 ? brick_queue[0] : '0;
+  end
+
+  // Check the issue bundle against the model
+  // The issue stage decides three cycles before its bundle leaves, so the free row
+  // count is compared with the largest of the last few.
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int age = 4; age > 0; age--) rows_free_history[age] = rows_free_history[age-1];
+    rows_free_history[0] = int'(acc_rows_free);
+    rows_free_recent = 0;
+    foreach (rows_free_history[age])
+    if (rows_free_history[age] > rows_free_recent) rows_free_recent = rows_free_history[age];
+    if (rst_n && issue_valid && !aborted) begin
+      case (issue_meta.kind)
+        TOK_GROUP: check_group();
+        TOK_SCRUB: groups_since_scrub = 0;
+        TOK_STRIP_END: begin
+          if (strip_samples[current_strip] != strip_expected[current_strip]) begin
+            $error("strip %0d ended after %0d of %0d samples", current_strip,
+                   strip_samples[current_strip], strip_expected[current_strip]);
+            errors++;
+          end
+          $display("[%0t] config %0d strip %0d done, %0d samples", $time, ID, current_strip,
+                   strip_samples[current_strip]);
+          ring_base = (ring_base + bh) % (2 * CFG.max_dim);
+          strips_ended++;
+          current_strip++;
+        end
+        default:   job_ended = 1'b1;
+      endcase
+    end
+    if (rst_n && (staging_ecc.uncorrected || slice_ecc.uncorrected || beam_ecc.uncorrected)) begin
+      $error("uncorrectable ECC event");
+      errors++;
+    end
+    if (rst_n && (staging_ecc.corrected || slice_ecc.corrected || beam_ecc.corrected)) begin
+      corrected_events++;
+      if (!flipping) begin
+        $error("corrected ECC event without a flipped bit");
+        errors++;
+      end
+    end
+  end
+
+  task automatic check_group();
+    int m, v, u0;
+    longint key;
+    sample_weights_t weights;
+    m  = int'(issue_meta.m);
+    v  = int'(issue_meta.v);
+    u0 = int'(issue_meta.u0);
+    checked_groups++;
+    groups_since_scrub++;
+    if (job_groups == 0) first_group_cycle = cycle;
+    last_group_cycle = cycle;
+    job_groups++;
+    if (scrub_ival != 0 && groups_since_scrub > int'(scrub_ival) + 1) begin
+      $error("no scrub bubble after %0d groups", groups_since_scrub);
+      errors++;
+    end
+    if (int'(issue_meta.strip) != current_strip ||
+        u0 != current_strip * W + int'(issue_meta.group) * NPIPE) begin
+      $error("group of strip %0d u0 %0d out of place", issue_meta.strip, u0);
+      errors++;
+    end
+    if (int'(issue_meta.acc_row) != (ring_base + v) % (2 * CFG.max_dim) ||
+        v >= rows_free_recent) begin
+      $error("beam %0d on accumulator row %0d", v, issue_meta.acc_row);
+      errors++;
+    end
+    if (issue_meta.first_plane != (m == 0) || issue_meta.last_plane != (m == ss * pz - 1) ||
+        issue_meta.fx_exact != pos_t'(shear_x(
+            m
+        )) || issue_meta.fy_exact != pos_t'(shear_y(
+            m
+        ))) begin
+      $error("plane %0d metadata wrong", m);
+      errors++;
+    end
+    weights.fx = weight_t'(shear_x(m) >>> 16);
+    weights.fy = weight_t'(shear_y(m) >>> 16);
+    weights.fz = weight_t'(step_weight(m));
+    if (issue_weights != weights) begin
+      $error("plane %0d weights %h, expected %h", m, issue_weights, weights);
+      errors++;
+    end
+
+    // Spacing and order of passes
+    key = longint'(u0) * 65536 + v;
+    if (last_pass_cycle.exists(key)) begin
+      if (cycle - last_pass_cycle[key] < 4 || m <= last_pass_plane[key]) begin
+        $error("group u0 %0d v %0d: plane %0d after plane %0d, %0d cycles apart", u0, v, m,
+               last_pass_plane[key], cycle - last_pass_cycle[key]);
+        errors++;
+      end
+    end
+    last_pass_cycle[key] = cycle;
+    last_pass_plane[key] = m;
+
+    // Every lane's lane_cell
+    for (int lane = 0; lane < LANES; lane++) begin
+      sample_cell_t expected;
+      longint u;
+      u = u0 - 1 + lane;
+      expected_cell(u, v, m, expected);
+      if (issue_lane[lane].exists != expected.exists) begin
+        $error("m %0d v %0d u %0d: exists %0b, expected %0b", m, v, u, issue_lane[lane].exists,
+               expected.exists);
+        errors++;
+      end else if (expected.exists) begin
+        checked_lanes++;
+        if (issue_lane[lane] != expected) begin
+          $error("m %0d v %0d u %0d lane %0d: lane_cell %h, expected %h", m, v, u, lane,
+                 issue_lane[lane], expected);
+          errors++;
+        end
+        if (lane >= 1 && lane <= NPIPE) begin
+          longint sample_key;
+          sample_key = (longint'(m) * 4096 + v) * 4096 + u;
+          if (seen.exists(sample_key)) begin
+            $error("sample m %0d v %0d u %0d issued twice", m, v, u);
+            errors++;
+          end
+          seen[sample_key] = 1'b1;
+          samples_seen++;
+          strip_samples[current_strip]++;
+        end
+      end
+    end
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Single-bit flips through the RAM backdoors
+  localparam int unsigned Slots = (CFG.strip_w + 14) / 4;
+  localparam int unsigned SliceDepth = (CFG.max_dim + 3) / 4 * Slots;
+
+  task automatic flip_staging(int slot, int slice, int addr, int position);
+    case ({
+      slot[1:0], slice[2:0]
+    })
+      {2'd0, 3'd0} : dut.g_slot[0].g_slice[0].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd1} : dut.g_slot[0].g_slice[1].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd2} : dut.g_slot[0].g_slice[2].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd3} : dut.g_slot[0].g_slice[3].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd4} : dut.g_slot[0].g_slice[4].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd0} : dut.g_slot[1].g_slice[0].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd1} : dut.g_slot[1].g_slice[1].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd2} : dut.g_slot[1].g_slice[2].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd3} : dut.g_slot[1].g_slice[3].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd4} : dut.g_slot[1].g_slice[4].u_bank.flip_bit(addr, position);
+      {2'd2, 3'd0} : dut.g_slot[2].g_slice[0].u_bank.flip_bit(addr, position);
+      {2'd2, 3'd1} : dut.g_slot[2].g_slice[1].u_bank.flip_bit(addr, position);
+      {2'd2, 3'd2} : dut.g_slot[2].g_slice[2].u_bank.flip_bit(addr, position);
+      {2'd2, 3'd3} : dut.g_slot[2].g_slice[3].u_bank.flip_bit(addr, position);
+      default: dut.g_slot[3].g_slice[4].u_bank.flip_bit(addr, position);
+    endcase
+  endtask
+
+  task automatic flip_bits();
+    bit used[string];
+    forever begin
+      string key;
+      int kind, addr, position;
+      repeat ($urandom_range(60, 20)) @(posedge clk);
+      kind = $urandom_range(4, 0) == 0 ? 1 : $urandom_range(2, 0) == 0 ? 2 : 0;
+      case (kind)
+        0: addr = $urandom_range(29, 0);
+        1: addr = $urandom_range(SliceDepth - 1, 0);
+        default: addr = $urandom_range(3, 0);
+      endcase
+      position = $urandom_range(263, 0);
+      key = $sformatf("%0d/%0d", kind, addr);
+      if (!used.exists(key)) begin
+        used[key] = 1'b1;
+        flips++;
+        case (kind)
+          0: flip_staging(addr / 10, (addr / 2) % 5, addr % 2, position);
+          1: dut.u_fill.u_slice.flip_bit(addr, position);
+          default: dut.u_fill.u_beam.flip_bit(addr, position);
+        endcase
+      end
+    end
+  endtask
+
+  // Run the jobs
+  initial begin
+    errors = 0;
+    flipping = 1'b0;
+    flips = 0;
+    corrected_events = 0;
+    done = 1'b0;
+    abort = 1'b0;
+    aborted = 1'b0;
+    cycle = 0;
+    block_valid = 1'b0;
+    plane_valid = 1'b0;
+    brick_valid = 1'b0;
+    scrub_extra = 1'b0;
+    acc_rows_free = (ACC_ROW_W + 1)'(2 * CFG.max_dim);
+    ring_base = 0;
+    strip_seq_next = 0;
+    job_cfg = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int job = 0; job < Jobs; job++) begin
+      make_job(job);
+      scrub_ival = $urandom_range(1, 0) || job == 1 ? 0 : $urandom_range(40, 1);
+      job_groups = 0;
+      seen.delete();
+      last_pass_cycle.delete();
+      last_pass_plane.delete();
+      samples_seen = 0;
+      strips_ended = 0;
+      current_strip = 0;
+      job_ended = 1'b0;
+      groups_since_scrub = 0;
+      make_streams();
+      $display(
+          "[%0t] config %0d job %0d: %0dx%0dx%0d major %0d dir_neg %0d SS %0d sx %0d sy %0d, %0d blocks, %0d bricks",
+          $time, ID, job, px, py, pz, major, dir_neg, ss, sx, sy, block_queue.size(),
+          brick_queue.size());
+      if (job == 3) begin
+        // Flip single bits in the buffers while the job runs; each word at most once
+        flipping = 1'b1;
+        fork
+          begin
+            wait (job_ended);
+          end
+          flip_bits();
+        join_any
+        disable fork;
+      end
+      if (job == 5) begin
+        // Abort this job partway and expect the next one to be exact
+        fork
+          begin
+            wait (job_ended);
+          end
+          begin
+            repeat ($urandom_range(400, 20)) @(posedge clk);
+            aborted <= 1'b1;
+            abort   <= 1'b1;
+            repeat ($urandom_range(8, 4)) @(posedge clk);
+            abort <= 1'b0;
+            @(posedge clk);
+            job_ended = 1'b1;
+          end
+        join_any
+        disable fork;
+        wait (!abort);
+        @(posedge clk);
+        if (aborted) begin
+          $display("[%0t] config %0d job %0d aborted after %0d samples", $time, ID, job,
+                   samples_seen);
+          aborted <= 1'b0;
+          current_strip = 0;
+          continue;
+        end
+      end
+      wait (job_ended);
+      @(posedge clk);
+      if (samples_seen != samples_expected) begin
+        $error("job %0d: %0d samples issued, expected %0d", job, samples_seen, samples_expected);
+        errors++;
+      end
+      if (block_queue.size() != 0 || plane_queue.size() != 0 || brick_queue.size() != 0) begin
+        $error("job %0d ended with input left", job);
+        errors++;
+      end
+      if (job == 1) begin
+        $display("[%0t] config %0d steady state: %0d groups in %0d cycles", $time, ID, job_groups,
+                 last_group_cycle - first_group_cycle + 1);
+        if (last_group_cycle - first_group_cycle + 1 > job_groups) begin
+          $error("issue left bubbles in steady state");
+          errors++;
+        end
+      end
+      $display("[%0t] config %0d job %0d done: %0d samples, %0d groups, %0d lanes checked", $time,
+               ID, job, samples_seen, checked_groups, checked_lanes);
+    end
+    $display("[%0t] config %0d: %0d bits flipped, %0d corrected reads", $time, ID, flips,
+             corrected_events);
+    if (corrected_events == 0) begin
+      $error("no flipped bit was read back");
+      errors++;
+    end
+    $display("[%0t] configuration %0d (NPIPE %0d, W %0d) finished with %0d errors", $time, ID,
+             NPIPE, W, errors);
+    done = 1'b1;
+  end
+
+endmodule

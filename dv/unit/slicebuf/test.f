@@ -1,0 +1,8 @@
+-f rtl/common.f
+-f rtl/models.f
+rtl/mvr_sb_fill.sv
+rtl/mvr_sb_plane.sv
+rtl/mvr_sb_issue.sv
+rtl/mvr_sb_select.sv
+rtl/mvr_slicebuf.sv
+dv/unit/slicebuf/tb_slicebuf.sv

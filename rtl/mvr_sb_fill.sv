@@ -1,0 +1,453 @@
+// Slice buffer brick fill
+
+module mvr_sb_fill #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
+    localparam int unsigned SLOTS = (CFG.strip_w + 14) / 4,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               abort_i,
+    input  mvr_pkg::job_cfg_t                  job_cfg_i,
+    input  logic                               block_valid_i,
+    output logic                               block_ready_o,
+    input  mvr_pkg::block_cmd_t                block_i,
+    output logic                               cmd_push_o,
+    input  logic                               cmd_ready_i,
+    output logic                               cmd_half_o,
+    input  logic                               brick_valid_i,
+    output logic                               brick_ready_o,
+    input  mvr_pkg::fetch_brick_t              brick_i,
+    input  logic                               release_i,
+    input  logic                               release_half_i,
+    output logic                  [       1:0] staged_o,
+    output logic                  [  SLOT_W:0] stage_count_o [               2],
+    output logic                               stage_we_o,
+    output logic                               stage_half_o,
+    output logic                  [SLOT_W-1:0] stage_slot_o,
+    output mvr_pkg::sb_slice_t                 stage_data_o  [mvr_pkg::SB_SPAN],
+    output mvr_pkg::ecc_event_t                slice_ecc_o,
+    output mvr_pkg::ecc_event_t                beam_ecc_o
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned RowsB = (CFG.max_dim + BRICK_W - 1) / BRICK_W;
+  localparam int unsigned SliceDepth = RowsB * SLOTS;
+  localparam int unsigned SliceAddrW = $clog2(SliceDepth);
+  localparam int unsigned CountW = SLOT_W + 1;
+  localparam int unsigned SlotProdW = BRICK_IDX_W + CountW;
+  localparam int unsigned DeltaW = BRICK_IDX_W + 2;
+
+  typedef sb_line_t [BRICK_W-1:0] brick_rows_t;  // one slice of a brick, by row
+  typedef brick_rows_t [BRICK_W-1:0] brick_lines_t;  // by slice, front first
+
+  typedef enum logic [1:0] {
+    FILL_IDLE,
+    FILL_BASE,
+    FILL_BRICKS,
+    FILL_DRAIN
+  } fill_state_e;
+
+  fill_state_e                   state_q;
+  logic                          half_next_q;
+  logic                          fill_half_q;
+  logic         [           1:0] owned_q;
+  logic         [           1:0] staged_q;
+  logic         [    CountW-1:0] half_count_q     [2];
+  logic                          accept_block;
+  logic                          block_has_bricks;
+
+  // Block being filled
+  brick_idx_t                    brow_q;
+  brick_idx_t                    bz_q;
+  brick_idx_t                    bx_first_q;
+  logic         [    CountW-1:0] count_q;
+  logic         [    CountW-1:0] index_q;
+  logic                          first_layer_q;
+  logic                          first_brow_q;
+  logic                          forward_q;
+  logic         [SliceAddrW-1:0] row_base_q;
+  logic                          base_valid;
+  logic         [ SlotProdW-1:0] base_product;
+
+  // Layer windows for slice buffer reads
+  logic                          cur_valid_q;
+  brick_idx_t                    cur_first_q;
+  brick_idx_t                    cur_last_q;
+  logic                          prev_valid_q;
+  brick_idx_t                    prev_first_q;
+  brick_idx_t                    prev_last_q;
+  logic         [    SLOT_W-1:0] phys_base_q;
+  logic signed  [    DeltaW-1:0] phys_shift;
+  logic         [    SLOT_W-1:0] phys_base_next;
+
+  // Brick pipeline
+  logic                          accept_brick;
+  brick_idx_t                    brick_x;
+  logic         [    CountW-1:0] phys_wide;
+  logic         [    SLOT_W-1:0] phys_slot;
+  logic                          slice_read;
+  logic                          beam_read;
+  brick_lines_t                  lines;
+  logic                          pipe1_valid_q;
+  logic                          pipe2_valid_q;
+  logic         [    SLOT_W-1:0] slot1_q;
+  logic         [    SLOT_W-1:0] slot2_q;
+  logic         [SliceAddrW-1:0] addr1_q;
+  logic         [SliceAddrW-1:0] addr2_q;
+  logic                          slice_read1_q;
+  logic                          slice_read2_q;
+  logic                          beam_read1_q;
+  logic                          beam_read2_q;
+  logic                          last1_q;
+  logic                          last2_q;
+  brick_lines_t                  lines1_q;
+  brick_lines_t                  lines2_q;
+
+  // RAM ports
+  sb_line_t     [   BRICK_W-1:0] slice_wdata;
+  sb_line_t     [   BRICK_W-1:0] slice_rdata;
+  logic                          slice_rpoison;
+  logic                          slice_corr;
+  logic                          slice_uncorr;
+  logic         [SliceAddrW-1:0] slice_ecc_addr;
+  logic                          slice_rvalid;
+  sb_slice_t                     beam_wdata;
+  sb_slice_t                     beam_rdata;
+  logic                          beam_rpoison;
+  logic                          beam_corr;
+  logic                          beam_uncorr;
+  logic         [    SLOT_W-1:0] beam_ecc_addr;
+  logic                          beam_rvalid;
+  sb_line_t     [   SB_SPAN-1:0] beam_lines;
+  sb_line_t     [   BRICK_W-1:0] slice_lines;
+
+  // Accept block commands
+  assign block_has_bricks = !block_i.empty && !block_i.flush;
+  assign block_ready_o = !abort_i && state_q == FILL_IDLE && !owned_q[half_next_q] && cmd_ready_i;
+  assign accept_block = block_valid_i && block_ready_o;
+  assign cmd_push_o = accept_block;
+  assign cmd_half_o = half_next_q;
+
+  // Shift the physical slot base with the layer window
+  assign phys_shift = DeltaW'(phys_base_q) + DeltaW'(block_i.bx_first) - DeltaW'(cur_first_q);
+
+  always_comb begin
+    if (!cur_valid_q) phys_base_next = '0;
+    else if (phys_shift < 0) phys_base_next = SLOT_W'(phys_shift + DeltaW'(SLOTS));
+    else if (phys_shift >= DeltaW'(SLOTS)) phys_base_next = SLOT_W'(phys_shift - DeltaW'(SLOTS));
+    else phys_base_next = SLOT_W'(phys_shift);
+  end
+
+  // Fill state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= FILL_IDLE;
+      half_next_q   <= 1'b0;
+      fill_half_q   <= 1'b0;
+      owned_q       <= '0;
+      staged_q      <= '0;
+      index_q       <= '0;
+      cur_valid_q   <= 1'b0;
+      prev_valid_q  <= 1'b0;
+      phys_base_q   <= '0;
+      first_layer_q <= 1'b0;
+      first_brow_q  <= 1'b0;
+    end else begin
+      if (abort_i) begin
+        state_q      <= FILL_IDLE;
+        half_next_q  <= 1'b0;
+        owned_q      <= '0;
+        staged_q     <= '0;
+        cur_valid_q  <= 1'b0;
+        prev_valid_q <= 1'b0;
+      end else begin
+        if (release_i) begin
+          owned_q[release_half_i]  <= 1'b0;
+          staged_q[release_half_i] <= 1'b0;
+        end
+        if (pipe2_valid_q && last2_q) staged_q[fill_half_q] <= 1'b1;
+
+        case (state_q)
+          FILL_IDLE: begin
+            if (accept_block) begin
+              owned_q[half_next_q] <= 1'b1;
+              half_next_q          <= !half_next_q;
+              fill_half_q          <= half_next_q;
+              first_layer_q        <= block_i.first_layer;
+              first_brow_q         <= block_i.first_brow;
+              index_q              <= '0;
+              if (block_has_bricks) state_q <= FILL_BASE;
+              else staged_q[half_next_q] <= 1'b1;
+              if (!block_i.flush && block_i.first_brow) begin
+                cur_valid_q  <= !block_i.empty;
+                prev_valid_q <= cur_valid_q && !block_i.first_layer;
+                phys_base_q  <= block_i.first_layer ? '0 : phys_base_next;
+              end
+            end
+          end
+          FILL_BASE: begin
+            if (base_valid) state_q <= FILL_BRICKS;
+          end
+          FILL_BRICKS: begin
+            if (accept_brick) begin
+              index_q <= index_q + 1'b1;
+              if (index_q == count_q - 1'b1) state_q <= FILL_DRAIN;
+            end
+          end
+          default: begin
+            // The next block reads the beam buffer from its first brick on, so it waits
+            // until the last brick of this one is written.
+            if (!pipe1_valid_q && !pipe2_valid_q) state_q <= FILL_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_block) begin
+      brow_q <= block_i.brow;
+      bz_q <= block_i.bz;
+      bx_first_q <= block_i.bx_first;
+      count_q <= CountW'(block_i.bx_last - block_i.bx_first + 1'b1);
+      half_count_q[half_next_q] <= block_has_bricks ?
+          CountW'(block_i.bx_last - block_i.bx_first + 1'b1) : '0;
+      forward_q <= !job_cfg_i.setup.sy[SHEAR_W-1];
+      if (!block_i.flush && block_i.first_brow) begin
+        cur_first_q  <= block_i.bx_first;
+        cur_last_q   <= block_i.bx_last;
+        prev_first_q <= cur_first_q;
+        prev_last_q  <= cur_last_q;
+      end
+    end
+    if (base_valid) row_base_q <= SliceAddrW'(base_product);
+  end
+
+  // Find the brick row in the slice buffer
+  mvr_mul #(
+      .A_W   (BRICK_IDX_W),
+      .B_W   (CountW),
+      .SIGNED(1'b0)
+  ) u_row_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(accept_block && block_has_bricks),
+      .a_i    (block_i.brow),
+      .b_i    (CountW'(SLOTS)),
+      .valid_o(base_valid),
+      .p_o    (base_product)
+  );
+
+  // Accept bricks
+  assign brick_ready_o = !abort_i && state_q == FILL_BRICKS;
+  assign accept_brick = brick_valid_i && brick_ready_o;
+  assign brick_x = bx_first_q + BRICK_IDX_W'(index_q);
+  assign phys_wide = CountW'(phys_base_q) + index_q;
+  assign phys_slot = phys_wide >= CountW'(SLOTS) ? SLOT_W'(phys_wide - CountW'(SLOTS)) :
+      SLOT_W'(phys_wide);
+  assign slice_read = accept_brick && !first_layer_q && prev_valid_q &&
+      brick_x >= prev_first_q && brick_x <= prev_last_q;
+  assign beam_read = accept_brick && !first_brow_q;
+
+  // Reorder voxels to slice, row and column
+  always_comb begin
+    for (int unsigned t = 0; t < BRICK_W; t++) begin
+      for (int unsigned y = 0; y < BRICK_W; y++) begin
+        lines[t][y].skipped  = brick_i.skipped;
+        lines[t][y].poisoned = brick_i.poisoned;
+        for (int unsigned x = 0; x < BRICK_W; x++) begin
+          int unsigned z;
+          int unsigned index;
+          z = job_cfg_i.setup.dir_neg ? BRICK_W - 1 - t : t;
+          case (job_cfg_i.setup.major)
+            AXIS_X:  index = z + BRICK_W * x + BRICK_W * BRICK_W * y;
+            AXIS_Y:  index = y + BRICK_W * z + BRICK_W * BRICK_W * x;
+            default: index = x + BRICK_W * y + BRICK_W * BRICK_W * z;
+          endcase
+          lines[t][y].voxels[x] = brick_i.skipped || brick_i.poisoned ? '0 : brick_i.voxels[index];
+        end
+      end
+    end
+  end
+
+  // Pipeline bricks past the buffer reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe1_valid_q <= 1'b0;
+      pipe2_valid_q <= 1'b0;
+    end else begin
+      pipe1_valid_q <= accept_brick && !abort_i;
+      pipe2_valid_q <= pipe1_valid_q && !abort_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_brick) begin
+      slot1_q       <= SLOT_W'(index_q);
+      addr1_q       <= row_base_q + SliceAddrW'(phys_slot);
+      slice_read1_q <= slice_read;
+      beam_read1_q  <= beam_read;
+      last1_q       <= index_q == count_q - 1'b1;
+      lines1_q      <= lines;
+    end
+    if (pipe1_valid_q) begin
+      slot2_q       <= slot1_q;
+      addr2_q       <= addr1_q;
+      slice_read2_q <= slice_read1_q;
+      beam_read2_q  <= beam_read1_q;
+      last2_q       <= last1_q;
+      lines2_q      <= lines1_q;
+    end
+  end
+
+  // Last slice of each brick row, kept for the next layer
+  assign slice_wdata = lines2_q[BRICK_W-1];
+
+  mvr_ram_dp #(
+      .DEPTH   (SliceDepth),
+      .DATA_W  ($bits(slice_wdata)),
+      .ARRAY_ID(ARR_SLICE)
+  ) u_slice (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .we_i        (pipe2_valid_q),
+      .waddr_i     (addr2_q),
+      .wdata_i     (slice_wdata),
+      .re_i        (slice_read),
+      .raddr_i     (row_base_q + SliceAddrW'(phys_slot)),
+      .rvalid_o    (slice_rvalid),
+      .rdata_o     (slice_rdata),
+      .rpoison_o   (slice_rpoison),
+      .ecc_corr_o  (slice_corr),
+      .ecc_uncorr_o(slice_uncorr),
+      .ecc_addr_o  (slice_ecc_addr)
+  );
+
+  // Lag row of each brick column, kept for the next brick row
+  always_comb begin
+    beam_wdata[0] = slice_read2_q ? slice_lines[forward_q?BRICK_W-1 : 0] : '0;
+    for (int unsigned t = 0; t < BRICK_W; t++) begin
+      beam_wdata[t+1] = lines2_q[t][forward_q?BRICK_W-1 : 0];
+    end
+  end
+
+  mvr_ram_dp #(
+      .DEPTH   (SLOTS),
+      .DATA_W  ($bits(beam_wdata)),
+      .ARRAY_ID(ARR_BEAM)
+  ) u_beam (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .we_i        (pipe2_valid_q),
+      .waddr_i     (slot2_q),
+      .wdata_i     (beam_wdata),
+      .re_i        (beam_read),
+      .raddr_i     (SLOT_W'(index_q)),
+      .rvalid_o    (beam_rvalid),
+      .rdata_o     (beam_rdata),
+      .rpoison_o   (beam_rpoison),
+      .ecc_corr_o  (beam_corr),
+      .ecc_uncorr_o(beam_uncorr),
+      .ecc_addr_o  (beam_ecc_addr)
+  );
+
+  // Mark lines of an uncorrectable read as poisoned
+  always_comb begin
+    for (int unsigned row = 0; row < BRICK_W; row++) begin
+      slice_lines[row] = slice_rdata[row];
+      slice_lines[row].poisoned = slice_rdata[row].poisoned || slice_rpoison;
+    end
+    for (int unsigned slice = 0; slice < SB_SPAN; slice++) begin
+      beam_lines[slice] = beam_rdata[slice];
+      beam_lines[slice].poisoned = beam_rdata[slice].poisoned || beam_rpoison;
+    end
+  end
+
+  // Assemble the staged column
+  for (genvar slice = 0; slice < SB_SPAN; slice++) begin : g_stage_slice
+    sb_line_t lag_line;
+    sb_line_t body_line[BRICK_W];
+
+    assign lag_line = beam_read2_q ? beam_lines[slice] : '0;
+
+    for (genvar row = 0; row < BRICK_W; row++) begin : g_body
+      if (slice == 0) begin : g_lag_slice
+        assign body_line[row] = slice_read2_q ? slice_lines[row] : '0;
+      end else begin : g_brick_slice
+        assign body_line[row] = lines2_q[slice-1][row];
+      end
+    end
+
+    for (genvar row = 0; row < SB_SPAN; row++) begin : g_row
+      if (row == 0) begin : g_first
+        assign stage_data_o[slice][row] = forward_q ? lag_line : body_line[0];
+      end else if (row == SB_SPAN - 1) begin : g_last
+        assign stage_data_o[slice][row] = forward_q ? body_line[BRICK_W-1] : lag_line;
+      end else begin : g_inner
+        assign stage_data_o[slice][row] = forward_q ? body_line[row-1] : body_line[row];
+      end
+    end
+  end
+
+  assign stage_we_o    = pipe2_valid_q;
+  assign stage_half_o  = fill_half_q;
+  assign stage_slot_o  = slot2_q;
+  assign staged_o      = staged_q;
+  assign stage_count_o = half_count_q;
+
+  // Report buffer errors
+  always_comb begin
+    slice_ecc_o             = '0;
+    slice_ecc_o.corrected   = slice_corr;
+    slice_ecc_o.uncorrected = slice_uncorr;
+    slice_ecc_o.array_id    = ARR_SLICE;
+    slice_ecc_o.index       = 16'(slice_ecc_addr);
+    beam_ecc_o              = '0;
+    beam_ecc_o.corrected    = beam_corr;
+    beam_ecc_o.uncorrected  = beam_uncorr;
+    beam_ecc_o.array_id     = ARR_BEAM;
+    beam_ecc_o.index        = 16'(beam_ecc_addr);
+  end
+
+  // Fields read elsewhere
+  logic unused_inputs;
+  assign unused_inputs = ^{job_cfg_i, block_i, base_product};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_brick |->
+                   brick_i.pos.px == brick_x && brick_i.pos.py == brow_q &&
+                   brick_i.pos.pz == bz_q)
+  else $error("brick out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_read && pipe2_valid_q |->
+                   row_base_q + SliceAddrW'(phys_slot) != addr2_q)
+  else $error("slice buffer read and write of one word in a cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beam_read && pipe2_valid_q |->
+                   SLOT_W'(index_q) != slot2_q)
+  else $error("beam buffer read and write of one word in a cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe2_valid_q && slice_read2_q |->
+                   slice_rvalid)
+  else $error("slice buffer read lost");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe2_valid_q && beam_read2_q |->
+                   beam_rvalid)
+  else $error("beam buffer read lost");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_block |->
+                   block_i.flush || block_i.empty ||
+                   block_i.bx_last - block_i.bx_first < BRICK_IDX_W'(SLOTS))
+  else $error("brick window wider than the staging");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> owned_q[release_half_i])
+  else $error("release of a free half");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_we_o |-> owned_q[fill_half_q] &&
+                   !staged_q[fill_half_q])
+  else $error("fill into a half in use");
+`endif
+
+endmodule

@@ -1,0 +1,330 @@
+// Slice buffer group issue
+
+module mvr_sb_issue #(
+    parameter  mvr_pkg::cfg_t CFG   = mvr_pkg::CFG_DEFAULT,
+    localparam int unsigned   LANES = CFG.npipe + 2,
+    localparam int unsigned   COL_W = $clog2(CFG.strip_w + 14)
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            abort_i,
+    input  mvr_pkg::job_cfg_t                               job_cfg_i,
+    input  logic                                            desc_valid_i,
+    output logic                                            desc_pop_o,
+    input  mvr_pkg::sb_plane_t                              desc_i,
+    input  logic                     [                 1:0] staged_i,
+    input  logic                     [mvr_pkg::ACC_ROW_W:0] acc_rows_free_i,
+    input  logic                     [                31:0] scrub_ival_i,
+    input  logic                                            scrub_extra_i,
+    output logic                                            release_o,
+    output logic                                            release_half_o,
+    output logic                                            read_o,
+    output logic                                            read_half_o,
+    output logic                                            slot_valid_o,
+    output mvr_pkg::lane_meta_t                             slot_meta_o,
+    output mvr_pkg::sample_weights_t                        slot_weights_o,
+    output logic                     [                 2:0] slot_row_a_o,
+    output logic                     [                 2:0] slot_row_b_o,
+    output logic                     [                 2:0] slot_slice_a_o,
+    output logic                     [                 2:0] slot_slice_b_o,
+    output logic                     [           COL_W-1:0] slot_col_a_o   [LANES],
+    output logic                     [           COL_W-1:0] slot_col_b_o   [LANES],
+    output logic                                            slot_exists_o  [LANES]
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned WideW = COORD_W + 3;
+  localparam int unsigned RingRows = 2 * CFG.max_dim;
+  localparam int unsigned History = 3;
+  localparam int unsigned NpipeLog2 = $clog2(CFG.npipe);
+
+  typedef logic signed [WideW-1:0] wide_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic signed [COORD_W-1:0] v;
+    bp_coord_t                 u0;
+  } pass_t;
+
+  // Walk state
+  logic                          walking_q;
+  logic signed [    COORD_W-1:0] v_q;
+  logic        [GROUP_IDX_W-1:0] g_q;
+  logic                          tokens_q;
+  logic                          strip_sent_q;
+  logic                          job_sent_q;
+  logic        [           31:0] scrub_count_q;
+  logic                          scrub_extra_q;
+  pass_t                         history_q     [History];
+  logic        [  ACC_ROW_W-1:0] strip_base_q;
+
+  // Decision
+  logic signed [    COORD_W-1:0] v_now;
+  logic        [GROUP_IDX_W-1:0] g_now;
+  bp_coord_t                     u0_now;
+  logic                          scrub_due;
+  logic                          hazard;
+  logic                          rows_free;
+  logic                          can_issue;
+  logic                          issue_group;
+  logic                          issue_token;
+  tok_kind_e                     token_kind;
+  logic                          group_done;
+  logic                          plane_done;
+  logic                          token_phase;
+  logic                          token_last;
+  logic                          emit;
+  lane_meta_t                    meta;
+  logic        [  ACC_ROW_W-1:0] acc_row;
+  logic        [    ACC_ROW_W:0] acc_sum;
+
+  // Lane geometry
+  wide_t                         nx;
+  wide_t                         ny;
+  wide_t                         iy;
+  wide_t                         row_a;
+  wide_t                         row_b;
+  wide_t                         ix_lane;
+  wide_t                         u_lane;
+  wide_t                         col_a         [  LANES];
+  wide_t                         col_b         [  LANES];
+  logic                          exists        [  LANES];
+
+  assign nx = wide_t'(job_cfg_i.setup.px);
+  assign ny = wide_t'(job_cfg_i.setup.py);
+
+  // Pick the group in walking order
+  assign v_now = walking_q ? v_q : desc_i.v_first;
+  assign g_now = walking_q ? g_q : desc_i.g_first;
+  assign u0_now = desc_i.u_first + (bp_coord_t'(g_now) << NpipeLog2);
+
+  // Keep every ray four cycles from its previous pass
+  always_comb begin
+    hazard = 1'b0;
+    for (int unsigned slot = 0; slot < History; slot++) begin
+      if (history_q[slot].valid && history_q[slot].v == v_now && history_q[slot].u0 == u0_now)
+        hazard = 1'b1;
+    end
+  end
+
+  assign rows_free = v_now >= 0 && wide_t'(v_now) < wide_t'({1'b0, acc_rows_free_i});
+  assign scrub_due = scrub_extra_q || (scrub_ival_i != '0 && scrub_count_q >= scrub_ival_i);
+  assign token_phase = desc_valid_i && (tokens_q || !desc_i.groups) && staged_i[desc_i.half];
+  assign can_issue = desc_valid_i && desc_i.groups && !tokens_q && staged_i[desc_i.half] &&
+      rows_free && !hazard;
+
+  // Choose this cycle's slot
+  always_comb begin
+    issue_group = 1'b0;
+    issue_token = 1'b0;
+    token_kind  = TOK_SCRUB;
+    token_last  = 1'b0;
+    if (abort_i) begin
+      token_last = 1'b0;
+    end else if (scrub_due) begin
+      issue_token = 1'b1;
+    end else if (can_issue) begin
+      issue_group = 1'b1;
+    end else if (token_phase) begin
+      if (desc_i.strip_end && !strip_sent_q) begin
+        issue_token = 1'b1;
+        token_kind  = TOK_STRIP_END;
+        token_last  = !desc_i.job_end;
+      end else if (desc_i.job_end && !job_sent_q) begin
+        issue_token = 1'b1;
+        token_kind  = TOK_JOB_END;
+        token_last  = 1'b1;
+      end else begin
+        token_last = 1'b1;
+      end
+    end
+  end
+
+  assign group_done = g_now == desc_i.g_last;
+  assign plane_done = group_done && v_now == desc_i.v_last;
+  assign emit = issue_group || issue_token;
+
+  // Retire descriptors
+  always_comb begin
+    desc_pop_o     = 1'b0;
+    release_o      = 1'b0;
+    release_half_o = desc_i.half;
+    if (issue_group && plane_done && !(desc_i.block_last && (desc_i.strip_end || desc_i.job_end)))
+    begin
+      desc_pop_o = 1'b1;
+      release_o  = desc_i.block_last;
+    end
+    if (!abort_i && !scrub_due && token_phase && token_last) begin
+      desc_pop_o = 1'b1;
+      release_o  = desc_i.block_last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q     <= 1'b0;
+      v_q           <= '0;
+      g_q           <= '0;
+      tokens_q      <= 1'b0;
+      strip_sent_q  <= 1'b0;
+      job_sent_q    <= 1'b0;
+      scrub_count_q <= '0;
+      scrub_extra_q <= 1'b0;
+      strip_base_q  <= '0;
+      for (int unsigned slot = 0; slot < History; slot++) history_q[slot] <= '0;
+    end else begin
+      // Advance beams and groups
+      if (issue_group) begin
+        walking_q <= !plane_done;
+        if (group_done) begin
+          g_q <= desc_i.g_first;
+          v_q <= desc_i.reverse ? v_now - 1'b1 : v_now + 1'b1;
+        end else begin
+          g_q <= g_now + 1'b1;
+          v_q <= v_now;
+        end
+        if (plane_done && desc_i.block_last && (desc_i.strip_end || desc_i.job_end))
+          tokens_q <= 1'b1;
+      end
+
+      // Drop the walk on an abort
+      if (abort_i) begin
+        walking_q    <= 1'b0;
+        tokens_q     <= 1'b0;
+        strip_sent_q <= 1'b0;
+        job_sent_q   <= 1'b0;
+      end
+
+      // Track end tokens
+      if (issue_token && token_kind == TOK_STRIP_END) strip_sent_q <= 1'b1;
+      if (issue_token && token_kind == TOK_JOB_END) job_sent_q <= 1'b1;
+      if (desc_pop_o) begin
+        tokens_q     <= 1'b0;
+        strip_sent_q <= 1'b0;
+        job_sent_q   <= 1'b0;
+      end
+
+      // Move the accumulator ring on at each strip end
+      if (issue_token && token_kind == TOK_STRIP_END) begin
+        strip_base_q <= acc_sum >= (ACC_ROW_W + 1)'(RingRows) ?
+            ACC_ROW_W'(acc_sum - (ACC_ROW_W + 1)'(RingRows)) : ACC_ROW_W'(acc_sum);
+      end
+
+      // Count issue cycles between scrub bubbles
+      if (scrub_due) begin
+        if (scrub_extra_q) scrub_extra_q <= scrub_extra_i;
+        else scrub_count_q <= '0;
+      end else begin
+        if (scrub_extra_i) scrub_extra_q <= 1'b1;
+        if (issue_group && scrub_count_q != '1) scrub_count_q <= scrub_count_q + 1'b1;
+      end
+
+      // Remember recent passes
+      history_q[0].valid <= issue_group;
+      history_q[0].v     <= v_now;
+      history_q[0].u0    <= u0_now;
+      for (int unsigned slot = 1; slot < History; slot++) history_q[slot] <= history_q[slot-1];
+    end
+  end
+
+  // Address the accumulator ring
+  assign acc_sum = {1'b0, strip_base_q} + (ACC_ROW_W + 1)'(job_cfg_i.setup.bp_height);
+
+  always_comb begin
+    acc_row = strip_base_q + ACC_ROW_W'(v_now);
+    if ({1'b0, strip_base_q} + (ACC_ROW_W + 1)'(unsigned'(ACC_ROW_W'(v_now))) >=
+        (ACC_ROW_W + 1)'(RingRows))
+      acc_row = ACC_ROW_W'({1'b0, strip_base_q} + (ACC_ROW_W + 1)'(ACC_ROW_W'(v_now)) -
+                           (ACC_ROW_W + 1)'(RingRows));
+  end
+
+  // Build the slot's metadata
+  always_comb begin
+    meta           = '0;
+    meta.kind      = issue_group ? TOK_GROUP : token_kind;
+    meta.strip     = desc_i.strip;
+    meta.strip_seq = desc_i.strip_seq;
+    if (issue_group) begin
+      meta.m           = PLANE_W'(desc_i.m);
+      meta.v           = bp_coord_t'(v_now);
+      meta.u0          = u0_now;
+      meta.group       = g_now;
+      meta.acc_row     = acc_row;
+      meta.fx_exact    = desc_i.fx_exact;
+      meta.fy_exact    = desc_i.fy_exact;
+      meta.first_plane = desc_i.first_plane;
+      meta.last_plane  = desc_i.last_plane;
+    end
+  end
+
+  // Locate each lane's cell in the staged columns
+  always_comb begin
+    iy = wide_t'(desc_i.iy0) + wide_t'(v_now);
+    row_a = iy < 0 ? wide_t'(0) : (iy > ny - 1 ? ny - 1 : iy);
+    row_b = iy + 1 < 0 ? wide_t'(0) : (iy + 1 > ny - 1 ? ny - 1 : iy + 1);
+    row_a = row_a - wide_t'(desc_i.y_base);
+    row_b = row_b - wide_t'(desc_i.y_base);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      ix_lane = wide_t'(desc_i.ix0) + (wide_t'(g_now) <<< NpipeLog2) + wide_t'(lane) - 1;
+      u_lane = wide_t'(u0_now) + wide_t'(lane) - 1;
+      col_a[lane] = ix_lane < 0 ? wide_t'(0) : (ix_lane > nx - 1 ? nx - 1 : ix_lane);
+      col_b[lane] = ix_lane + 1 < 0 ? wide_t'(0) : (ix_lane + 1 > nx - 1 ? nx - 1 : ix_lane + 1);
+      col_a[lane] = col_a[lane] - wide_t'(desc_i.col_base);
+      col_b[lane] = col_b[lane] - wide_t'(desc_i.col_base);
+      exists[lane] = u_lane + wide_t'(desc_i.x_round) >= 0 &&
+          u_lane + wide_t'(desc_i.x_round) <= nx - 1;
+    end
+  end
+
+  // Read the staged half and register the slot
+  assign read_o      = issue_group;
+  assign read_half_o = desc_i.half;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_valid_o <= 1'b0;
+    else slot_valid_o <= emit;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      slot_meta_o    <= meta;
+      slot_weights_o <= desc_i.weights;
+      slot_row_a_o   <= 3'(row_a);
+      slot_row_b_o   <= 3'(row_b);
+      slot_slice_a_o <= desc_i.slice_a;
+      slot_slice_b_o <= desc_i.slice_b;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        slot_col_a_o[lane]  <= COL_W'(col_a[lane]);
+        slot_col_b_o[lane]  <= COL_W'(col_b[lane]);
+        slot_exists_o[lane] <= issue_group && exists[lane];
+      end
+    end
+  end
+
+  // Fields read elsewhere
+  logic unused_inputs;
+  assign unused_inputs = ^job_cfg_i;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |-> staged_i[desc_i.half])
+  else $error("group issued before its voxels were staged");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |-> !hazard)
+  else $error("ray passes closer than four cycles");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |->
+                   row_a >= 0 && row_b <= wide_t'(SB_SPAN - 1))
+  else $error("beam cell outside the staged rows");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |->
+                   col_a[0] >= 0 && col_b[LANES-1] < wide_t'(4 * ((CFG.strip_w + 14) / 4)))
+  else $error("lane cell outside the staged columns");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group && group_done &&
+                   !plane_done |-> (desc_i.reverse ? v_now > desc_i.v_last :
+                   v_now < desc_i.v_last))
+  else $error("beam walk overran the plane");
+`endif
+
+endmodule

@@ -1,0 +1,114 @@
+// Slice buffer lane_cell select
+
+module mvr_sb_select #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
+    localparam int unsigned LANES = CFG.npipe + 2,
+    localparam int unsigned SLOTS = (CFG.strip_w + 14) / 4,
+    localparam int unsigned COL_W = $clog2(CFG.strip_w + 14),
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 abort_i,
+    input  logic                                 slot_valid_i,
+    input  mvr_pkg::lane_meta_t                  slot_meta_i,
+    input  mvr_pkg::sample_weights_t             slot_weights_i,
+    input  logic                     [      2:0] slot_row_a_i,
+    input  logic                     [      2:0] slot_row_b_i,
+    input  logic                     [      2:0] slot_slice_a_i,
+    input  logic                     [      2:0] slot_slice_b_i,
+    input  logic                     [COL_W-1:0] slot_col_a_i   [LANES],
+    input  logic                     [COL_W-1:0] slot_col_b_i   [LANES],
+    input  logic                                 slot_exists_i  [LANES],
+    input  mvr_pkg::sb_slice_t                   stage_data_i   [SLOTS][mvr_pkg::SB_SPAN],
+    input  logic                                 stage_poison_i [SLOTS][mvr_pkg::SB_SPAN],
+    output logic                                 issue_valid_o,
+    output mvr_pkg::lane_meta_t                  issue_meta_o,
+    output mvr_pkg::sample_weights_t             issue_weights_o,
+    output mvr_pkg::sample_cell_t                issue_lane_o   [LANES]
+);
+
+  import mvr_pkg::*;
+
+  logic                        valid_q;
+  lane_meta_t                  meta_q;
+  sample_weights_t             weights_q;
+  logic            [      2:0] row_q     [    2];
+  logic            [      2:0] slice_q   [    2];
+  logic            [COL_W-1:0] col_q     [LANES] [2];
+  logic                        exists_q  [LANES];
+  sample_cell_t                lane_cell [LANES];
+
+  // Wait for the staged read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) valid_q <= 1'b0;
+    else valid_q <= slot_valid_i && !abort_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_valid_i) begin
+      meta_q     <= slot_meta_i;
+      weights_q  <= slot_weights_i;
+      row_q[0]   <= slot_row_a_i;
+      row_q[1]   <= slot_row_b_i;
+      slice_q[0] <= slot_slice_a_i;
+      slice_q[1] <= slot_slice_b_i;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        col_q[lane][0] <= slot_col_a_i[lane];
+        col_q[lane][1] <= slot_col_b_i[lane];
+        exists_q[lane] <= slot_exists_i[lane];
+      end
+    end
+  end
+
+  // Gather each lane's eight voxels
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_cell[lane] = '0;
+      lane_cell[lane].exists = exists_q[lane];
+      for (int unsigned index = 0; index < CELL_VOX; index++) begin
+        logic [COL_W-1:0] column;
+        logic [SLOT_W-1:0] slot;
+        logic [2:0] slice;
+        logic [2:0] row;
+        sb_line_t line;
+        column = col_q[lane][index%2];
+        slot = 32'(column[COL_W-1:2]) < SLOTS ? SLOT_W'(column[COL_W-1:2]) : '0;
+        slice = 32'(slice_q[index/4]) < SB_SPAN ? slice_q[index/4] : '0;
+        row = 32'(row_q[(index/2)%2]) < SB_SPAN ? row_q[(index/2)%2] : '0;
+        line = stage_data_i[slot][slice][row];
+        lane_cell[lane].voxels[index] = line.voxels[column[1:0]];
+        lane_cell[lane].skipped |= line.skipped;
+        lane_cell[lane].poisoned |= line.poisoned || stage_poison_i[slot][slice];
+      end
+      if (meta_q.kind != TOK_GROUP || !exists_q[lane]) lane_cell[lane] = '0;
+    end
+  end
+
+  // Register the bundle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) issue_valid_o <= 1'b0;
+    else issue_valid_o <= valid_q && !abort_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q) begin
+      issue_meta_o    <= meta_q;
+      issue_weights_o <= weights_q;
+      issue_lane_o    <= lane_cell;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) slot_valid_i |-> ##2
+                   issue_valid_o)
+  else $error("issue pipeline dropped a bundle");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q && meta_q.kind == TOK_GROUP |->
+                     32'(col_q[lane][1]) < 4 * SLOTS)
+    else $error("lane %0d reads past the staged columns", lane);
+  end
+`endif
+
+endmodule

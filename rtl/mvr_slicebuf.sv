@@ -1,0 +1,277 @@
+// Slice and beam buffers
+
+module mvr_slicebuf #(
+    parameter  mvr_pkg::cfg_t CFG   = mvr_pkg::CFG_DEFAULT,
+    localparam int unsigned   LANES = CFG.npipe + 2
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            abort_i,
+    input  mvr_pkg::job_cfg_t                               job_cfg_i,
+    input  logic                                            block_valid_i,
+    output logic                                            block_ready_o,
+    input  mvr_pkg::block_cmd_t                             block_i,
+    input  logic                                            plane_valid_i,
+    output logic                                            plane_ready_o,
+    input  mvr_pkg::plane_const_t                           plane_i,
+    input  logic                                            brick_valid_i,
+    output logic                                            brick_ready_o,
+    input  mvr_pkg::fetch_brick_t                           brick_i,
+    input  logic                     [mvr_pkg::ACC_ROW_W:0] acc_rows_free_i,
+    input  logic                     [                31:0] scrub_ival_i,
+    input  logic                                            scrub_extra_i,
+    output logic                                            issue_valid_o,
+    output mvr_pkg::lane_meta_t                             issue_meta_o,
+    output mvr_pkg::sample_weights_t                        issue_weights_o,
+    output mvr_pkg::sample_cell_t                           issue_lane_o   [LANES],
+    output mvr_pkg::ecc_event_t                             staging_ecc_o,
+    output mvr_pkg::ecc_event_t                             slice_ecc_o,
+    output mvr_pkg::ecc_event_t                             beam_ecc_o
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned SLOTS = (CFG.strip_w + 14) / 4;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned COL_W = $clog2(CFG.strip_w + 14);
+  localparam int unsigned CmdDepth = 2;
+  localparam int unsigned PlaneDepth = 4;
+
+  typedef struct packed {
+    block_cmd_t cmd;
+    logic       half;
+  } staged_cmd_t;
+
+  // Fill side
+  logic                         cmd_push;
+  logic                         cmd_push_ready;
+  logic                         cmd_half;
+  logic                         cmd_valid;
+  logic                         cmd_pop;
+  staged_cmd_t                  cmd_head;
+  logic            [       1:0] staged;
+  logic                         stage_we;
+  logic                         stage_half;
+  logic            [SLOT_W-1:0] stage_slot;
+  sb_slice_t                    stage_wdata        [SB_SPAN];
+
+  // Plane and issue side
+  logic                         desc_push;
+  logic                         desc_push_ready;
+  sb_plane_t                    desc_in;
+  logic                         desc_valid;
+  logic                         desc_pop;
+  sb_plane_t                    desc_head;
+  logic                         release_half;
+  logic                         release_which;
+  logic                         read;
+  logic                         read_half;
+  logic                         slot_valid;
+  lane_meta_t                   slot_meta;
+  sample_weights_t              slot_weights;
+  logic            [       2:0] slot_row_a;
+  logic            [       2:0] slot_row_b;
+  logic            [       2:0] slot_slice_a;
+  logic            [       2:0] slot_slice_b;
+  logic            [ COL_W-1:0] slot_col_a         [  LANES];
+  logic            [ COL_W-1:0] slot_col_b         [  LANES];
+  logic                         slot_exists        [  LANES];
+
+  // Staging banks
+  sb_slice_t                    stage_rdata        [  SLOTS] [SB_SPAN];
+  logic                         stage_poison       [  SLOTS] [SB_SPAN];
+  logic                         stage_corr         [  SLOTS] [SB_SPAN];
+  logic                         stage_uncorr       [  SLOTS] [SB_SPAN];
+  logic            [  SLOT_W:0] stage_count        [      2];
+  logic                         unused_rvalid      [  SLOTS] [SB_SPAN];
+  logic                         unused_ecc_addr    [  SLOTS] [SB_SPAN];
+  logic            [       1:0] unused_cmd_count;
+  logic            [       2:0] unused_plane_count;
+
+  mvr_sb_fill #(
+      .CFG(CFG)
+  ) u_fill (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort_i),
+      .job_cfg_i     (job_cfg_i),
+      .block_valid_i (block_valid_i),
+      .block_ready_o (block_ready_o),
+      .block_i       (block_i),
+      .cmd_push_o    (cmd_push),
+      .cmd_ready_i   (cmd_push_ready),
+      .cmd_half_o    (cmd_half),
+      .brick_valid_i (brick_valid_i),
+      .brick_ready_o (brick_ready_o),
+      .brick_i       (brick_i),
+      .release_i     (release_half),
+      .release_half_i(release_which),
+      .staged_o      (staged),
+      .stage_count_o (stage_count),
+      .stage_we_o    (stage_we),
+      .stage_half_o  (stage_half),
+      .stage_slot_o  (stage_slot),
+      .stage_data_o  (stage_wdata),
+      .slice_ecc_o   (slice_ecc_o),
+      .beam_ecc_o    (beam_ecc_o)
+  );
+
+  // Hand blocks to the plane stage in fill order
+  mvr_fifo #(
+      .T    (staged_cmd_t),
+      .DEPTH(CmdDepth)
+  ) u_cmd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(cmd_push),
+      .push_ready_o(cmd_push_ready),
+      .push_data_i ('{cmd: block_i, half: cmd_half}),
+      .pop_valid_o (cmd_valid),
+      .pop_ready_i (cmd_pop || abort_i),
+      .pop_data_o  (cmd_head),
+      .count_o     (unused_cmd_count)
+  );
+
+  mvr_sb_plane #(
+      .CFG(CFG)
+  ) u_plane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .abort_i      (abort_i),
+      .job_cfg_i    (job_cfg_i),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_pop_o    (cmd_pop),
+      .cmd_i        (cmd_head.cmd),
+      .cmd_half_i   (cmd_head.half),
+      .plane_valid_i(plane_valid_i),
+      .plane_ready_o(plane_ready_o),
+      .plane_i      (plane_i),
+      .out_valid_o  (desc_push),
+      .out_ready_i  (desc_push_ready),
+      .out_o        (desc_in)
+  );
+
+  mvr_fifo #(
+      .T    (sb_plane_t),
+      .DEPTH(PlaneDepth)
+  ) u_plane_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(desc_push),
+      .push_ready_o(desc_push_ready),
+      .push_data_i (desc_in),
+      .pop_valid_o (desc_valid),
+      .pop_ready_i (desc_pop || abort_i),
+      .pop_data_o  (desc_head),
+      .count_o     (unused_plane_count)
+  );
+
+  mvr_sb_issue #(
+      .CFG(CFG)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abort_i        (abort_i),
+      .job_cfg_i      (job_cfg_i),
+      .desc_valid_i   (desc_valid),
+      .desc_pop_o     (desc_pop),
+      .desc_i         (desc_head),
+      .staged_i       (staged),
+      .acc_rows_free_i(acc_rows_free_i),
+      .scrub_ival_i   (scrub_ival_i),
+      .scrub_extra_i  (scrub_extra_i),
+      .release_o      (release_half),
+      .release_half_o (release_which),
+      .read_o         (read),
+      .read_half_o    (read_half),
+      .slot_valid_o   (slot_valid),
+      .slot_meta_o    (slot_meta),
+      .slot_weights_o (slot_weights),
+      .slot_row_a_o   (slot_row_a),
+      .slot_row_b_o   (slot_row_b),
+      .slot_slice_a_o (slot_slice_a),
+      .slot_slice_b_o (slot_slice_b),
+      .slot_col_a_o   (slot_col_a),
+      .slot_col_b_o   (slot_col_b),
+      .slot_exists_o  (slot_exists)
+  );
+
+  // One bank per brick column and slice, so a brick lands in one cycle
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    for (genvar slice = 0; slice < SB_SPAN; slice++) begin : g_slice
+      mvr_ram_dp #(
+          .DEPTH   (2),
+          .DATA_W  ($bits(sb_slice_t)),
+          .ARRAY_ID(ARR_STAGING)
+      ) u_bank (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .we_i        (stage_we && stage_slot == SLOT_W'(slot)),
+          .waddr_i     (stage_half),
+          .wdata_i     (stage_wdata[slice]),
+          .re_i        (read && (SLOT_W + 1)'(slot) < stage_count[read_half]),
+          .raddr_i     (read_half),
+          .rvalid_o    (unused_rvalid[slot][slice]),
+          .rdata_o     (stage_rdata[slot][slice]),
+          .rpoison_o   (stage_poison[slot][slice]),
+          .ecc_corr_o  (stage_corr[slot][slice]),
+          .ecc_uncorr_o(stage_uncorr[slot][slice]),
+          .ecc_addr_o  (unused_ecc_addr[slot][slice])
+      );
+    end
+  end
+
+  mvr_sb_select #(
+      .CFG(CFG)
+  ) u_select (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abort_i        (abort_i),
+      .slot_valid_i   (slot_valid),
+      .slot_meta_i    (slot_meta),
+      .slot_weights_i (slot_weights),
+      .slot_row_a_i   (slot_row_a),
+      .slot_row_b_i   (slot_row_b),
+      .slot_slice_a_i (slot_slice_a),
+      .slot_slice_b_i (slot_slice_b),
+      .slot_col_a_i   (slot_col_a),
+      .slot_col_b_i   (slot_col_b),
+      .slot_exists_i  (slot_exists),
+      .stage_data_i   (stage_rdata),
+      .stage_poison_i (stage_poison),
+      .issue_valid_o  (issue_valid_o),
+      .issue_meta_o   (issue_meta_o),
+      .issue_weights_o(issue_weights_o),
+      .issue_lane_o   (issue_lane_o)
+  );
+
+  // Report staging errors, first bank first
+  always_comb begin
+    staging_ecc_o          = '0;
+    staging_ecc_o.array_id = ARR_STAGING;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      for (int slice = SB_SPAN - 1; slice >= 0; slice--) begin
+        if (stage_corr[slot][slice] || stage_uncorr[slot][slice]) begin
+          staging_ecc_o.corrected = stage_corr[slot][slice];
+          staging_ecc_o.uncorrected = stage_uncorr[slot][slice];
+          staging_ecc_o.index = 16'(slot * SB_SPAN + slice);
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      abort_i
+  ) |-> !cmd_valid && !desc_valid)
+  else $error("abort released before the queues drained");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_push |-> cmd_push_ready)
+  else $error("block command queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> !stage_we ||
+                   stage_half != read_half)
+  else $error("staging half read while it fills");
+`endif
+
+endmodule

@@ -896,6 +896,8 @@ package mvr_pkg;
     sample_weights_t           weights;
     logic signed [COORD_W-1:0] ix0;          // floor(u_first + Fx(m))
     logic signed [COORD_W-1:0] x_round;      // floor(Fx(m) + 0.5)
+    logic signed [COORD_W-1:0] y_round;      // floor(Fy(m) + 0.5)
+    logic                      trigger_only; // plane SS*Nz: gradient triggers, no samples
     logic signed [COORD_W-1:0] iy0;          // floor(Fy(m))
     logic signed [COORD_W-1:0] v_first;      // in walking order
     logic signed [COORD_W-1:0] v_last;

@@ -1,0 +1,687 @@
+// Compositor unit test
+
+module tb_composite;
+
+  import mvr_pkg::*;
+
+`ifdef TB_CFG
+  localparam cfg_t CFG = `TB_CFG;
+`else
+  localparam cfg_t CFG = CFG_SMALL;
+`endif
+
+  localparam int Npipe = CFG.npipe;
+  localparam int StripW = CFG.strip_w;
+  localparam int Groups = StripW / Npipe;
+  localparam int RingRows = 2 * CFG.max_dim;
+  localparam int Jobs = 8;
+  localparam int WatchdogCycles = 300000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  job_cfg_t job;
+  logic job_start = 1'b0;
+  logic abort = 1'b0;
+  logic in_valid = 1'b0;
+  lane_meta_t in_meta = '0;
+  lane_shade_t in_shade[Npipe];
+  logic [ACC_ROW_W-1:0] free_row;
+  logic query_valid = 1'b0;
+  logic [ACC_ROW_W-1:0] query_row = '0;
+  logic [STRIP_SEQ_W-1:0] query_seq = '0;
+  logic opq_rsp_valid;
+  logic opq_rsp_opaque;
+  axi_req_t bp_req;
+  axi_rsp_t bp_rsp;
+  logic writes_done;
+  logic [31:0] signature;
+  logic axi_error;
+  logic abort_done;
+  logic poison_used;
+  ecc_event_t ecc_acc[2*Npipe];
+  ecc_event_t ecc_opq;
+
+  mvr_composite #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .job_i            (job),
+      .job_start_i      (job_start),
+      .abort_i          (abort),
+      .in_valid_i       (in_valid),
+      .in_meta_i        (in_meta),
+      .in_shade_i       (in_shade),
+      .free_row_o       (free_row),
+      .opq_query_valid_i(query_valid),
+      .opq_query_row_i  (query_row),
+      .opq_query_seq_i  (query_seq),
+      .opq_rsp_valid_o  (opq_rsp_valid),
+      .opq_rsp_opaque_o (opq_rsp_opaque),
+      .bp_req_o         (bp_req),
+      .bp_rsp_i         (bp_rsp),
+      .bp_writes_done_o (writes_done),
+      .bp_signature_o   (signature),
+      .bp_axi_error_o   (axi_error),
+      .abort_done_o     (abort_done),
+      .poison_used_o    (poison_used),
+      .ecc_acc_o        (ecc_acc),
+      .ecc_opq_o        (ecc_opq)
+  );
+
+  int errors = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stop a hung job
+  longint unsigned job_started = 0;
+
+  always @(posedge clk) begin
+    if (cycle - job_started > WatchdogCycles) begin
+      $fatal(1, "watchdog: job did not finish in %0d cycles", WatchdogCycles);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Reference CRC-32 and signature
+  // ---------------------------------------------------------------------
+
+  function automatic logic [31:0] crc32(input byte unsigned data[$]);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (data[index]) begin
+      crc = crc ^ 32'(data[index]);
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // AXI subordinate with random ready and response delay
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+  } burst_t;
+
+  byte unsigned memory[longint unsigned];
+  burst_t aw_queue[$];
+  axi_w_t w_queue[$];
+  longint unsigned b_due[$];
+  int beat_index = 0;
+  logic [31:0] model_signature = '0;
+  longint unsigned check_base;
+  longint unsigned check_pitch;
+  int check_width;
+  int check_height;
+  int outstanding = 0;
+
+  function automatic void store_beat(longint unsigned addr, axi_w_t beat);
+    byte unsigned message[$];
+    longint unsigned offset;
+    for (int index = 0; index < 5; index++) message.push_back(8'(addr >> (4 + 8 * index)));
+    for (int index = 0; index < 16; index++) message.push_back(beat.data[8*index+:8]);
+    model_signature = model_signature + crc32(message);
+    for (int index = 0; index < 16; index++) begin
+      if (beat.strb[index]) begin
+        offset = addr + longint'(index) - check_base;
+        if (addr + longint'(index) < check_base || offset / check_pitch >= longint'(check_height) ||
+            offset % check_pitch >= longint'(check_width * 8)) begin
+          $error("write outside the base plane at 0x%0h", addr + longint'(index));
+          errors++;
+        end
+        memory[addr+longint'(index)] = beat.data[8*index+:8];
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bp_rsp <= '0;
+      aw_queue.delete();
+      w_queue.delete();
+      b_due.delete();
+      beat_index  = 0;
+      outstanding = 0;
+    end else begin
+      if (bp_req.ar_valid) begin
+        $error("read request on the base-plane port");
+        errors++;
+      end
+      if (bp_req.aw_valid && bp_rsp.aw_ready) begin
+        if (bp_req.aw.id != AXI_ID_W'(2) || bp_req.aw.size != 3'd4 ||
+            bp_req.aw.burst != AXI_BURST_INCR) begin
+          $error("bad write burst id %0d size %0d burst %0d", bp_req.aw.id, bp_req.aw.size,
+                 bp_req.aw.burst);
+          errors++;
+        end
+        if ((bp_req.aw.addr & 40'hFFF) + (longint'(bp_req.aw.len) + 1) * 16 > 4096) begin
+          $error("burst at 0x%0h crosses 4 KB", bp_req.aw.addr);
+          errors++;
+        end
+        aw_queue.push_back('{addr: bp_req.aw.addr, beats: int'(bp_req.aw.len) + 1});
+        outstanding++;
+      end
+      if (bp_req.w_valid && bp_rsp.w_ready) w_queue.push_back(bp_req.w);
+      while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+        axi_w_t beat;
+        beat = w_queue.pop_front();
+        store_beat(aw_queue[0].addr + 16 * longint'(beat_index), beat);
+        if (beat.last != (beat_index == aw_queue[0].beats - 1)) begin
+          $error("WLAST wrong on beat %0d of %0d", beat_index, aw_queue[0].beats);
+          errors++;
+        end
+        beat_index++;
+        if (beat_index == aw_queue[0].beats) begin
+          void'(aw_queue.pop_front());
+          beat_index = 0;
+          b_due.push_back(cycle + longint'($urandom_range(1, 30)));
+        end
+      end
+      if (bp_rsp.b_valid && bp_req.b_ready) begin
+        bp_rsp.b_valid <= 1'b0;
+        outstanding--;
+      end else if (!bp_rsp.b_valid && b_due.size() > 0 && b_due[0] <= cycle) begin
+        void'(b_due.pop_front());
+        bp_rsp.b_valid <= 1'b1;
+        bp_rsp.b.id <= AXI_ID_W'(2);
+        bp_rsp.b.resp <= AXI_RESP_OKAY;
+      end
+      bp_rsp.aw_ready <= $urandom_range(0, 3) != 0;
+      bp_rsp.w_ready  <= $urandom_range(0, 4) != 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Reference compositor
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned red;
+    int unsigned green;
+    int unsigned blue;
+    int unsigned alpha;
+  } ray_t;
+
+  ray_t rays[longint];
+
+  function automatic longint ray_key(int u, int v);
+    return longint'(u) * 65536 + longint'(v);
+  endfunction
+
+  function automatic void model_sample(int u, int v, lane_shade_t shade, render_mode_e mode,
+                                       int unsigned threshold);
+    ray_t ray;
+    int unsigned transparency;
+    int unsigned weight;
+    ray = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
+    if (!shade.take) return;
+    if (mode == MODE_COMPOSITE) begin
+      if ((ray.alpha >> 4) >= threshold) return;
+      transparency = 32'hFFF0 - ray.alpha;
+      weight = (transparency * shade.alpha + 2048) >> 12;
+      ray.red += (weight * shade.red + 2048) >> 12;
+      ray.green += (weight * shade.green + 2048) >> 12;
+      ray.blue += (weight * shade.blue + 2048) >> 12;
+      ray.alpha += weight;
+    end else begin
+      if (ray.alpha != 0 && (mode == MODE_MIP ? shade.index <= (ray.red >> 4) :
+                             shade.index >= (ray.red >> 4)))
+        return;
+      ray.red   = shade.index << 4;
+      ray.green = shade.index << 4;
+      ray.blue  = shade.index << 4;
+      ray.alpha = 32'hFFF0;
+    end
+    rays[ray_key(u, v)] = ray;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------
+
+  int unsigned alloc_count = 0;
+  int unsigned strip_seq = 0;
+  longint unsigned strip_ends[$];
+  longint unsigned last_slot[int][int];
+  longint unsigned slot = 0;
+  int samples = 0;
+
+  task automatic send_idle();
+    @(posedge clk);
+    #1;
+    in_valid = 1'b0;
+    slot++;
+  endtask
+
+  lane_shade_t next_shade[Npipe];
+
+  task automatic send_token(lane_meta_t meta);
+    @(posedge clk);
+    #1;
+    in_valid = 1'b1;
+    in_meta  = meta;
+    for (int lane = 0; lane < Npipe; lane++) in_shade[lane] = next_shade[lane];
+    slot++;
+  endtask
+
+  task automatic send_scrub_or_idle();
+    lane_meta_t meta;
+    if ($urandom_range(0, 1) == 0) send_idle();
+    else begin
+      meta = '0;
+      meta.kind = TOK_SCRUB;
+      send_token(meta);
+    end
+  endtask
+
+  bit dense = 1'b0;
+  bit narrow = 1'b0;
+
+  function automatic lane_shade_t random_shade(bit exists);
+    lane_shade_t shade;
+    shade.take = exists && (dense || $urandom_range(0, 9) != 0);
+    shade.poisoned = 1'b0;
+    shade.index = $urandom_range(0, 3) == 0 ? 12'($urandom_range(0, 7)) : 12'($urandom);
+    case (dense ? 0 : $urandom_range(
+        0, 3
+    ))
+      0: shade.alpha = 12'hFFF;
+      1: shade.alpha = 12'($urandom_range(0, 64));
+      default: shade.alpha = 12'($urandom);
+    endcase
+    shade.red   = 12'($urandom);
+    shade.green = 12'($urandom);
+    shade.blue  = 12'($urandom);
+    return shade;
+  endfunction
+
+  // Issue one strip in layer, block, plane, beam and group order
+  task automatic run_strip(int strip, int planes, int width, int height, bit stop_early,
+                           output bit stopped);
+    int base;
+    int layer_planes;
+    int first_group;
+    int last_group;
+    int groups_in;
+    lane_meta_t meta;
+    stopped = 1'b0;
+
+    // Wait for ring rows and a drain slot
+    while (((alloc_count + height - free_row) & 11'h7FF) > RingRows || strip_ends.size() >= 4) begin
+      while (strip_ends.size() > 0 && ((free_row - strip_ends[0]) & 11'h400) == 0) begin
+        void'(strip_ends.pop_front());
+      end
+      send_idle();
+    end
+    base = alloc_count % RingRows;
+    alloc_count += height;
+    strip_ends.push_back(alloc_count);
+    groups_in = 0;
+    for (int group = 0; group < Groups; group++) begin
+      if (strip * StripW + group * Npipe < width) groups_in++;
+    end
+    layer_planes = narrow ? 1 : $urandom_range(1, 4);
+    strip_base = base;
+    strip_height = height;
+    strip_seq_now = strip_seq;
+    strip_now = strip;
+
+    for (int layer_start = 0; layer_start < planes; layer_start += layer_planes) begin
+      for (int block = 0; block < height; block += 4) begin
+        for (int m = layer_start; m < planes && m < layer_start + layer_planes; m++) begin
+          for (int v = block; v < height && v < block + 4; v++) begin
+            if (!dense && $urandom_range(0, 9) == 0) continue;
+            first_group = dense ? 0 : $urandom_range(0, groups_in - 1);
+            last_group  = dense ? groups_in - 1 : $urandom_range(first_group, groups_in - 1);
+            for (int group = first_group; group <= last_group; group++) begin
+              while (last_slot.exists(
+                  v
+              ) && last_slot[v].exists(
+                  group
+              ) && slot + 1 - last_slot[v][group] < 4) begin
+                send_idle();
+              end
+              if ($urandom_range(0, 19) == 0) send_scrub_or_idle();
+              meta = '0;
+              meta.kind = TOK_GROUP;
+              meta.m = PLANE_W'(m);
+              meta.v = BP_COORD_W'(v);
+              meta.u0 = BP_COORD_W'(strip * StripW + group * Npipe);
+              meta.group = GROUP_IDX_W'(group);
+              meta.acc_row = ACC_ROW_W'((base + v) % RingRows);
+              meta.strip_seq = STRIP_SEQ_W'(strip_seq);
+              meta.strip = STRIP_IDX_W'(strip);
+              for (int lane = 0; lane < Npipe; lane++) begin
+                int u;
+                u = strip * StripW + group * Npipe + lane;
+                next_shade[lane] = random_shade(u < width);
+                model_sample(u, v, next_shade[lane], job.desc.mode, job.desc.threshold);
+              end
+              send_token(meta);
+              samples += Npipe;
+              last_slot[v][group] = slot;
+              if (stop_early && $urandom_range(0, 299) == 0) begin
+                stopped = 1'b1;
+                return;
+              end
+            end
+          end
+        end
+      end
+    end
+    last_slot.delete();
+
+    strip_now = -1;
+    meta = '0;
+    meta.kind = TOK_STRIP_END;
+    meta.acc_row = ACC_ROW_W'(base);
+    meta.u0 = BP_COORD_W'(strip * StripW);
+    meta.strip_seq = STRIP_SEQ_W'(strip_seq);
+    meta.strip = STRIP_IDX_W'(strip);
+    send_token(meta);
+    strip_seq++;
+  endtask
+
+  // Compare every base-plane pixel with the model
+  task automatic check_image(int width, int height);
+    int bad;
+    bad = 0;
+    for (int v = 0; v < height; v++) begin
+      for (int u = 0; u < width; u++) begin
+        ray_t want;
+        logic [63:0] got;
+        logic [63:0] expected;
+        longint unsigned addr;
+        want = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
+        expected = {16'(want.alpha), 16'(want.blue), 16'(want.green), 16'(want.red)};
+        addr = job.desc.bp_base + longint'(v) * job.desc.bp_pitch + longint'(u) * 8;
+        for (int index = 0; index < 8; index++) begin
+          if (!memory.exists(addr + index)) begin
+            got = 'x;
+            break;
+          end
+          got[8*index+:8] = memory[addr+index];
+        end
+        if (got !== expected) begin
+          if (bad < 10) $error("pixel (%0d, %0d): got %h, expected %h", u, v, got, expected);
+          bad++;
+        end
+      end
+    end
+    errors += bad;
+    $display("  %0d x %0d pixels checked, %0d wrong", width, height, bad);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) send_idle();
+  endtask
+
+  // One job; an aborted job is only checked for a clean recovery
+  task automatic run_job(int index, bit do_abort, bit do_reset);
+    int width;
+    int height;
+    int planes;
+    int strips;
+    bit stopped;
+    lane_meta_t meta;
+    longint unsigned start;
+
+    width  = dense ? 2 * StripW : $urandom_range(1, 3 * StripW);
+    height = $urandom_range(0, 2) == 0 ? $urandom_range(1, 6) : $urandom_range(1, RingRows);
+    planes = dense ? 4 : $urandom_range(1, 8);
+    if (narrow) begin
+      width  = Npipe;
+      height = RingRows;
+      planes = 32;
+    end
+    strips = (width + StripW - 1) / StripW;
+    job = '0;
+    job.desc.mode = render_mode_e'($urandom_range(0, 4) < 3 ? 0 : $urandom_range(1, 2));
+    job.desc.threshold = $urandom_range(0, 1) ? 12'hFFF : 12'($urandom_range(0, 4095));
+    if (dense) begin
+      job.desc.mode = MODE_COMPOSITE;
+      job.desc.threshold = 12'd2000;
+    end
+    job.desc.bp_base = 40'h10_0000_0000 + 40'(index) * 40'h10_0000 +
+        40'($urandom_range(0, 300)) * 16;
+    job.desc.bp_pitch = 32'((width * 8 + 15) / 16 * 16 + 16 * $urandom_range(0, 3));
+    job.setup.bp_width = BP_COORD_W'(width);
+    job.setup.bp_height = BP_COORD_W'(height);
+    check_base = job.desc.bp_base;
+    check_pitch = job.desc.bp_pitch;
+    check_width = width;
+    check_height = height;
+    rays.delete();
+    model_signature = '0;
+    $display("job %0d: %s threshold %0d, %0d x %0d, %0d planes, %0d strips%s%s%s", index,
+             job.desc.mode.name(), job.desc.threshold, width, height, planes, strips,
+             do_abort ? ", aborted" : "", do_reset ? ", reset" : "",
+             dense ? ", opaque" : narrow ? ", one group" : "");
+
+    @(posedge clk);
+    #1;
+    job_start = 1'b1;
+    @(posedge clk);
+    #1;
+    job_start = 1'b0;
+    start = cycle;
+    job_started = cycle;
+
+    for (int strip = 0; strip < strips; strip++) begin
+      run_strip(strip, planes, width, height, do_abort || do_reset, stopped);
+      if (stopped) break;
+    end
+    strip_now = -1;
+
+    if (do_reset) begin
+      // Reset in mid-traffic and restart the ring
+      wait_cycles($urandom_range(0, 40));
+      rst_n = 1'b0;
+      in_valid = 1'b0;
+      wait_cycles(3);
+      rst_n = 1'b1;
+      alloc_count = 0;
+      strip_ends.delete();
+      memory.delete();
+      return;
+    end
+
+    if (do_abort) begin
+      wait_cycles($urandom_range(0, 20));
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      abort = 1'b1;
+      @(posedge clk);
+      #1;
+      abort = 1'b0;
+      while (!abort_done) @(posedge clk);
+      #1;
+      if (outstanding != 0) begin
+        $error("abort done with %0d bursts outstanding", outstanding);
+        errors++;
+      end
+      alloc_count = free_row;
+      strip_ends.delete();
+      $display("  abort done after %0d cycles", cycle - start);
+      return;
+    end
+
+    meta = '0;
+    meta.kind = TOK_JOB_END;
+    send_token(meta);
+    @(posedge clk);
+    #1;
+    in_valid = 1'b0;
+    while (!writes_done) @(posedge clk);
+    #1;
+    if (outstanding != 0) begin
+      $error("writes done with %0d bursts outstanding", outstanding);
+      errors++;
+    end
+    if (signature !== model_signature) begin
+      $error("write signature %h, expected %h", signature, model_signature);
+      errors++;
+    end
+    $display("  done after %0d cycles, signature %h", cycle - start, signature);
+    check_image(width, height);
+    strip_ends.delete();
+  endtask
+
+  // Count the hazard cases the test reached
+  int pushes = 0;
+  int captures = 0;
+  int buffer_reads = 0;
+  int early_forwards = 0;
+  int four_cycle_returns = 0;
+  int drain_overlaps = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.push) pushes++;
+      if (dut.is_group[dut.StData] && dut.ctl_q[dut.StData].first && dut.capture[dut.StData])
+        captures++;
+      for (int slot = 0; slot < dut.BufDepth; slot++) begin
+        if (dut.is_group[dut.StData] && dut.ctl_q[dut.StData].first && dut.buf_valid_q[slot] &&
+            dut.buf_row_q[slot] == dut.ctl_q[dut.StData].row)
+          buffer_reads++;
+      end
+      for (int ahead = 0; ahead < 4; ahead++) begin
+        if (dut.is_group[dut.StBase] && dut.is_group[dut.StEarly+ahead] &&
+            dut.ctl_q[dut.StEarly+ahead].row == dut.ctl_q[dut.StBase].row &&
+            dut.ctl_q[dut.StEarly+ahead].group == dut.ctl_q[dut.StBase].group) begin
+          early_forwards++;
+          if (ahead == 0) four_cycle_returns++;
+          break;
+        end
+      end
+      if (dut.drain_read && dut.is_group[0]) drain_overlaps++;
+      if (dut.push && !dut.push_hit && dut.buf_valid_q == '1 && !dut.retire) begin
+        $error("accumulator write buffer full, a row write is lost");
+        errors++;
+      end
+    end
+  end
+
+  // Ask for opaque flags of the strip being issued; a row reported opaque must have every
+  // ray of the strip at the threshold in the model, which runs ahead of the compositor
+  int strip_now = -1;
+  int strip_base = 0;
+  int strip_height = 0;
+  int strip_seq_now = 0;
+  int opaque_rows = 0;
+  int query_v[$];
+  int query_strip[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (opq_rsp_valid) begin
+        int v;
+        int strip;
+        v = query_v.pop_front();
+        strip = query_strip.pop_front();
+        if (opq_rsp_opaque) begin
+          opaque_rows++;
+          for (int u = strip * StripW; u < (strip + 1) * StripW; u++) begin
+            ray_t ray;
+            ray = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
+            if (job.desc.mode != MODE_COMPOSITE || (ray.alpha >> 4) < job.desc.threshold) begin
+              $error("row of beam %0d reported opaque, ray %0d has alpha %h", v, u, ray.alpha);
+              errors++;
+              break;
+            end
+          end
+        end
+      end
+      #1;
+      query_valid = strip_now >= 0 && $urandom_range(0, 1) == 0;
+      if (query_valid) begin
+        int v;
+        v = $urandom_range(0, strip_height - 1);
+        query_row = ACC_ROW_W'((strip_base + v) % RingRows);
+        query_seq = STRIP_SEQ_W'(strip_seq_now);
+        query_v.push_back(v);
+        query_strip.push_back(strip_now);
+      end
+    end else begin
+      query_v.delete();
+      query_strip.delete();
+      query_valid = 1'b0;
+    end
+  end
+
+  // Flip single bits in written accumulator words while flips are on; every read must
+  // correct them, and no event may come otherwise
+  bit flips_on = 1'b0;
+  int flips = 0;
+  int corrected_events = 0;
+  int flipped_rows[int];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (ecc_acc[index]) begin
+        if (ecc_acc[index].uncorrected || (ecc_acc[index].corrected && flips == 0)) begin
+          $error("unexpected accumulator ECC event on array %0d", index);
+          errors++;
+        end
+        if (ecc_acc[index].corrected) corrected_events++;
+      end
+      if (flips_on && $urandom_range(0, 39) == 0) begin
+        int row;
+        row = 2 * $urandom_range(0, RingRows / 2 - 1);
+        if (dut.fresh_q[row] != '1 && !flipped_rows.exists(row)) begin
+          flipped_rows[row] = 1;
+          dut.g_lane[0].g_bank[0].u_bank.flip_bit(row / 2, $urandom_range(0, Groups * 64 - 1));
+          flips++;
+        end
+      end
+    end
+  end
+
+  initial begin
+    for (int lane = 0; lane < Npipe; lane++) begin
+      in_shade[lane]   = '0;
+      next_shade[lane] = '0;
+    end
+    job = '0;
+    $display("tb_composite: %0d lanes, strip width %0d, ring of %0d rows", Npipe, StripW, RingRows);
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // The first job is cut short by a reset so later jobs start on stale RAM contents
+    run_job(0, 1'b0, 1'b1);
+    for (int index = 1; index <= Jobs; index++) begin
+      dense = index == 2;
+      flips_on = index inside {3, 5, 6, 7};
+      flipped_rows.delete();
+      run_job(index, index == 4, 1'b0);
+      flips_on = 1'b0;
+    end
+    dense  = 1'b0;
+
+    // One-group passes back to back with isolated beams left out
+    narrow = 1'b1;
+    run_job(Jobs + 1, 1'b0, 1'b0);
+    narrow = 1'b0;
+
+    $display("%0d samples sent", samples);
+    $display("hazards: %0d buffered writes, %0d buffered rows read, %0d captured writes,", pushes,
+             buffer_reads, captures);
+    $display("  %0d alpha forwards (%0d after four cycles), %0d drain reads beside samples",
+             early_forwards, four_cycle_returns, drain_overlaps);
+    $display("%0d opaque rows reported, %0d bits flipped, %0d corrected reads", opaque_rows, flips,
+             corrected_events);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,443 @@
+// Illumination unit test
+
+module tb_illum;
+
+  import mvr_pkg::*;
+
+  localparam cfg_t CFG = CFG_P4_W16;
+  localparam int Npipe = CFG.npipe;
+  localparam int WatchdogCycles = 100000;
+  localparam int RandomTokens = 3000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  job_cfg_t job;
+  logic active_bank = 1'b0;
+  logic abort = 1'b0;
+  logic lut_we = 1'b0;
+  lut_kind_e lut_kind = LUT_REFL;
+  logic lut_bank = 1'b0;
+  logic [11:0] lut_index = '0;
+  logic [63:0] lut_data = '0;
+  logic in_valid = 1'b0;
+  lane_meta_t in_meta = '0;
+  lane_class_t in_class[Npipe];
+  lane_class_t next_class[Npipe];
+  logic out_valid;
+  lane_meta_t out_meta;
+  lane_shade_t out_shade[Npipe];
+  ecc_event_t ecc_refl[4*Npipe];
+  logic lut_uncorr;
+  logic lut_uncorr_bank;
+
+  mvr_illum #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .job_i            (job),
+      .active_bank_i    (active_bank),
+      .abort_i          (abort),
+      .lut_we_i         (lut_we),
+      .lut_kind_i       (lut_kind),
+      .lut_bank_i       (lut_bank),
+      .lut_index_i      (lut_index),
+      .lut_data_i       (lut_data),
+      .in_valid_i       (in_valid),
+      .in_meta_i        (in_meta),
+      .in_class_i       (in_class),
+      .out_valid_o      (out_valid),
+      .out_meta_o       (out_meta),
+      .out_shade_o      (out_shade),
+      .ecc_refl_o       (ecc_refl),
+      .lut_uncorr_o     (lut_uncorr),
+      .lut_uncorr_bank_o(lut_uncorr_bank)
+  );
+
+  int errors = 0;
+  int checked = 0;
+  int saturated = 0;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WatchdogCycles);
+  end
+
+  // ---------------------------------------------------------------------
+  // Reference model of the reflectance lookup and the lighting formula
+  // ---------------------------------------------------------------------
+
+  int unsigned refl_id[2][REFL_LUT_ENTRIES];
+  int unsigned refl_is[2][REFL_LUT_ENTRIES];
+
+  typedef struct {
+    lane_meta_t  meta;
+    lane_shade_t lanes[Npipe];
+    bit          ignore;
+  } expect_t;
+
+  expect_t expected[$];
+  bit ignore_next = 1'b0;
+
+  function automatic int unsigned round12(longint unsigned value);
+    return int'((value + 2048) >> 12);
+  endfunction
+
+  function automatic int unsigned bilinear(int unsigned table_values[REFL_LUT_ENTRIES], int face,
+                                           int qa, int qb);
+    int ia;
+    int ib;
+    int fa;
+    int fb;
+    longint unsigned e00;
+    longint unsigned e10;
+    longint unsigned e01;
+    longint unsigned e11;
+    ia  = qa / 64 > 15 ? 15 : qa / 64;
+    ib  = qb / 64 > 15 ? 15 : qb / 64;
+    fa  = qa - 64 * ia;
+    fb  = qb - 64 * ib;
+    e00 = table_values[face*289+ia*17+ib];
+    e10 = table_values[face*289+(ia+1)*17+ib];
+    e01 = table_values[face*289+ia*17+ib+1];
+    e11 = table_values[face*289+(ia+1)*17+ib+1];
+    return round12((e00 * (64 - fa) + e10 * fa) * (64 - fb) + (e01 * (64 - fa) + e11 * fa) * fb);
+  endfunction
+
+  function automatic int unsigned widen(int unsigned value);
+    return (value << 4) | (value >> 4);
+  endfunction
+
+  function automatic lane_shade_t model_lane(lane_class_t sample);
+    lane_shade_t result;
+    int unsigned id;
+    int unsigned is;
+    int unsigned diffuse;
+    int unsigned emissive_diffuse;
+    int unsigned specular;
+    int unsigned color[3];
+    int unsigned lit;
+    id = bilinear(refl_id[active_bank], sample.face, sample.qa, sample.qb);
+    is = bilinear(refl_is[active_bank], sample.face, sample.qa, sample.qb);
+    diffuse = round12(longint'(id) * sample.gd);
+    emissive_diffuse = job.desc.ke + round12(longint'(job.desc.kd) * diffuse);
+    specular = round12(longint'(job.desc.ks) * round12(longint'(is) * sample.gs));
+    color = '{sample.red, sample.green, sample.blue};
+    result.take = sample.take;
+    result.poisoned = sample.poisoned;
+    result.index = sample.index;
+    result.alpha = sample.alpha;
+    for (int channel = 0; channel < 3; channel++) begin
+      lit = round12(longint'(emissive_diffuse) * color[channel]) +
+          round12(longint'(specular) * widen(int'(job.desc.spec_rgb[8*channel+:8])));
+      if (lit > 4095) begin
+        lit = 4095;
+        saturated++;
+      end
+      case (channel)
+        0: result.red = 12'(lit);
+        1: result.green = 12'(lit);
+        default: result.blue = 12'(lit);
+      endcase
+    end
+    return result;
+  endfunction
+
+  // Compare every output token with the model, in order
+  always @(posedge clk) begin
+    if (rst_n && out_valid) begin
+      expect_t want;
+      if (expected.size() == 0) begin
+        $error("output token with none expected");
+        errors++;
+      end else begin
+        want = expected.pop_front();
+        if (out_meta !== want.meta) begin
+          $error("token metadata differs");
+          errors++;
+        end
+        if (out_meta.kind == TOK_GROUP && !want.ignore) begin
+          for (int lane = 0; lane < Npipe; lane++) begin
+            if (out_shade[lane] !== want.lanes[lane]) begin
+              if (errors < 10)
+                $error("lane %0d: got %p, expected %p", lane, out_shade[lane], want.lanes[lane]);
+              errors++;
+            end
+          end
+          checked++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------
+
+  task automatic load_set(logic bank);
+    $display("loading reflectance set %0d", bank);
+    for (int index = 0; index < REFL_LUT_ENTRIES; index++) begin
+      int unsigned id;
+      int unsigned is;
+      id = $urandom_range(0, 9) == 0 ? 4095 : $urandom_range(0, 4095);
+      is = $urandom_range(0, 4095);
+      refl_id[bank][index] = id;
+      refl_is[bank][index] = is;
+      @(posedge clk);
+      #1;
+      lut_we = 1'b1;
+      lut_kind = LUT_REFL;
+      lut_bank = bank;
+      lut_index = 12'(index);
+      lut_data = {$urandom, 4'($urandom), 12'(is), 4'($urandom), 12'(id)};
+    end
+    @(posedge clk);
+    #1;
+    lut_we = 1'b0;
+  endtask
+
+  task automatic send(lane_meta_t meta);
+    expect_t want;
+    want.meta   = meta;
+    want.ignore = ignore_next;
+    for (int lane = 0; lane < Npipe; lane++) begin
+      if (meta.kind == TOK_GROUP) want.lanes[lane] = model_lane(next_class[lane]);
+    end
+    expected.push_back(want);
+    @(posedge clk);
+    #1;
+    in_valid = 1'b1;
+    in_meta  = meta;
+    for (int lane = 0; lane < Npipe; lane++) in_class[lane] = next_class[lane];
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+    end
+  endtask
+
+  function automatic cube_q_t random_q();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return cube_q_t'(1024);
+      1: return cube_q_t'(0);
+      2: return cube_q_t'(64 * $urandom_range(0, 16));
+      default: return cube_q_t'($urandom_range(0, 1024));
+    endcase
+  endfunction
+
+  task automatic random_job();
+    job = '0;
+    job.desc.ke = 12'($urandom);
+    job.desc.kd = 12'($urandom);
+    job.desc.ks = 12'($urandom);
+    job.desc.spec_rgb = 24'($urandom);
+    if ($urandom_range(0, 3) == 0) job.desc.ke = 12'h000;
+    $display("job: ke %0d kd %0d ks %0d specular %h", job.desc.ke, job.desc.kd, job.desc.ks,
+             job.desc.spec_rgb);
+  endtask
+
+  task automatic random_tokens_no_idle(int count);
+    random_tokens_body(count);
+  endtask
+
+  task automatic random_tokens(int count);
+    random_tokens_body(count);
+    idle(30);
+  endtask
+
+  task automatic random_tokens_body(int count);
+    lane_meta_t meta;
+    for (int token = 0; token < count; token++) begin
+      meta = '0;
+      meta.kind = $urandom_range(0, 19) == 0 ? TOK_SCRUB : TOK_GROUP;
+      meta.v = BP_COORD_W'($urandom);
+      meta.group = GROUP_IDX_W'($urandom);
+      for (int lane = 0; lane < Npipe; lane++) begin
+        next_class[lane] = '0;
+        next_class[lane].take = 1'($urandom);
+        next_class[lane].poisoned = $urandom_range(0, 19) == 0;
+        next_class[lane].index = 12'($urandom);
+        next_class[lane].alpha = 12'($urandom);
+        next_class[lane].red = 12'($urandom);
+        next_class[lane].green = 12'($urandom);
+        next_class[lane].blue = 12'($urandom);
+        next_class[lane].gd = $urandom_range(0, 3) == 0 ? 12'hFFF : 12'($urandom);
+        next_class[lane].gs = 12'($urandom);
+        if ($urandom_range(0, 9) == 0) begin
+          next_class[lane].face = 3'd4;
+          next_class[lane].qa   = cube_q_t'(512);
+          next_class[lane].qb   = cube_q_t'(512);
+        end else begin
+          next_class[lane].face = 3'($urandom_range(0, 5));
+          next_class[lane].qa   = random_q();
+          next_class[lane].qb   = random_q();
+        end
+      end
+      send(meta);
+      if ($urandom_range(0, 7) == 0) idle($urandom_range(1, 3));
+    end
+  endtask
+
+  // Abort: tokens in flight are dropped and the next ones come through
+  task automatic abort_test();
+    int dropped;
+    $display("abort with tokens in flight");
+    random_tokens_no_idle(12);
+    @(posedge clk);
+    #1;
+    in_valid = 1'b0;
+    abort = 1'b1;
+    @(posedge clk);
+    #1;
+    abort   = 1'b0;
+    dropped = expected.size();
+    expected.delete();
+    $display("  %0d tokens dropped", dropped);
+    random_tokens(20);
+  endtask
+
+  // Count ECC events
+  int corrected_events = 0;
+  int uncorrected_events = 0;
+  int uncorrected_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (ecc_refl[index]) begin
+        if (ecc_refl[index].corrected) corrected_events++;
+        if (ecc_refl[index].uncorrected) uncorrected_events++;
+      end
+      if (lut_uncorr) begin
+        uncorrected_pulses++;
+        if (lut_uncorr_bank !== active_bank) begin
+          $error("uncorrectable pulse names set %0d, not the active set", lut_uncorr_bank);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Scrub: a flipped bit in bank (even, even) is corrected by a scrub read and written back
+  task automatic scrub_test();
+    lane_meta_t meta;
+    int face;
+    int row;
+    int column;
+    int addr;
+    int previous;
+    face = dut.scrub_face_q;
+    row = dut.scrub_row_q;
+    column = dut.scrub_column_q + 2;
+    if (column > 8) begin
+      column -= 9;
+      row++;
+      if (row > 8) begin
+        row  = 0;
+        face = (face + 1) % 6;
+      end
+    end
+    addr = face * 81 + row * 9 + column;
+    $display("scrub: single flip at bank 0 address %0d of lane 2", addr);
+    dut.g_lane[2].g_bank[0].g_set[0].u_refl.flip_bit(addr, 3);
+    previous = corrected_events;
+    meta = '0;
+    meta.kind = TOK_SCRUB;
+    for (int token = 0; token < 6; token++) begin
+      send(meta);
+      idle(6);
+    end
+    if (corrected_events - previous != 1) begin
+      $error("scrub saw %0d corrected events, expected 1", corrected_events - previous);
+      errors++;
+    end
+    // A second flip next to the first is a single error only if the word was written back
+    dut.g_lane[2].g_bank[0].g_set[0].u_refl.flip_bit(addr, 4);
+    previous  = corrected_events;
+    meta.kind = TOK_GROUP;
+    for (int lane = 0; lane < Npipe; lane++) begin
+      next_class[lane] = '0;
+      next_class[lane].face = 3'(face);
+      next_class[lane].qa = cube_q_t'(128 * row);
+      next_class[lane].qb = cube_q_t'(128 * column);
+    end
+    send(meta);
+    idle(30);
+    if (uncorrected_events != 0 || corrected_events - previous != 1) begin
+      $error("scrub write-back missing: %0d corrected, %0d uncorrectable events",
+             corrected_events - previous, uncorrected_events);
+      errors++;
+    end
+
+    $display("scrub: double flip in bank 3 of lane 0 at face 1, entry (1, 1)");
+    dut.g_lane[0].g_bank[3].g_set[0].u_refl.flip_bit(81, 0);
+    dut.g_lane[0].g_bank[3].g_set[0].u_refl.flip_bit(81, 1);
+    meta.kind = TOK_GROUP;
+    for (int lane = 0; lane < Npipe; lane++) begin
+      next_class[lane] = '0;
+      next_class[lane].face = 3'd1;
+      next_class[lane].qa = cube_q_t'(32);
+      next_class[lane].qb = cube_q_t'(32);
+    end
+    ignore_next = 1'b1;
+    send(meta);
+    ignore_next = 1'b0;
+    idle(30);
+    if (uncorrected_pulses != 1) begin
+      $error("%0d uncorrectable pulses, expected 1", uncorrected_pulses);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    for (int lane = 0; lane < Npipe; lane++) begin
+      in_class[lane]   = '0;
+      next_class[lane] = '0;
+    end
+    job = '0;
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    load_set(1'b0);
+    for (int round = 0; round < 3; round++) begin
+      random_job();
+      random_tokens(RandomTokens / 4);
+    end
+
+    $display("loading set 1 beside traffic");
+    fork
+      load_set(1'b1);
+      begin
+        random_job();
+        random_tokens(RandomTokens / 4);
+      end
+    join
+    idle(5);
+    active_bank = 1'b1;
+    random_job();
+    random_tokens(RandomTokens / 4);
+    active_bank = 1'b0;
+    idle(5);
+
+    abort_test();
+    scrub_test();
+
+    if (expected.size() != 0) begin
+      $error("%0d tokens never came out", expected.size());
+      errors++;
+    end
+    $display("%0d sample tokens checked, %0d saturated channels, %0d corrected events", checked,
+             saturated, corrected_events);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,495 @@
+// Classification lanes
+
+module mvr_classify #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  mvr_pkg::job_cfg_t           job_i,
+    input  logic                        active_bank_i,
+    input  logic                        abort_i,
+    // LUT DMA broadcast into the inactive set
+    input  logic                        lut_we_i,
+    input  mvr_pkg::lut_kind_e          lut_kind_i,
+    input  logic                        lut_bank_i,
+    input  logic                 [11:0] lut_index_i,
+    input  logic                 [63:0] lut_data_i,
+    // Samples from the gradient unit
+    input  logic                        in_valid_i,
+    input  mvr_pkg::lane_meta_t         in_meta_i,
+    input  mvr_pkg::lane_grad_t         in_grad_i        [CFG.npipe],
+    // Classified samples to illumination
+    output logic                        out_valid_o,
+    output mvr_pkg::lane_meta_t         out_meta_o,
+    output mvr_pkg::lane_class_t        out_class_o      [CFG.npipe],
+    // Error events
+    output mvr_pkg::ecc_event_t         ecc_color_o      [CFG.npipe],
+    output mvr_pkg::ecc_event_t         ecc_gm_o         [CFG.npipe],
+    output logic                        lut_uncorr_o,
+    output logic                        lut_uncorr_bank_o
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned Npipe = CFG.npipe;
+  localparam int unsigned WindowW = VOXEL_W + 1;
+  localparam int unsigned WindowLatency = mul_latency(WindowW, WindowW, 1'b1);
+  localparam int unsigned OpacityLatency = mul_latency(CHAN_W, CHAN_W, 1'b0);
+  localparam int unsigned StIndex = WindowLatency + 1;
+  localparam int unsigned StColor = StIndex + RAM_READ_LATENCY;
+  localparam int unsigned StGm = RAM_READ_LATENCY;
+  localparam int unsigned StOut = StColor + OpacityLatency + 1;
+  localparam int unsigned RegionLatency = mvr_cl_region_latency();
+  localparam int unsigned ColorAddrW = $clog2(COLOR_LUT_ENTRIES);
+  localparam int unsigned GmAddrW = $clog2(GM_LUT_ENTRIES);
+  localparam int unsigned EntryW = 36;
+  localparam logic [2*CHAN_W-1:0] Half = (2 * CHAN_W)'(2048);
+
+  function automatic int unsigned mvr_cl_region_latency();
+    return mul_latency(16, POS_W - 24, 1'b1) + 3;
+  endfunction
+
+  typedef struct packed {
+    logic exists;
+    logic skipped;
+    logic poisoned;
+    logic [2:0] face;
+    cube_q_t qa;
+    cube_q_t qb;
+  } carry_t;
+
+  logic [StOut:0] valid_q;
+  logic [StOut:0] group_q;
+  tok_kind_e kind_q[StOut+1];
+  lane_meta_t meta_q[StOut+1];
+
+  // Carry tokens and their metadata
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      if (abort_i) valid_q <= '0;
+      else valid_q <= {valid_q[StOut-1:0], in_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    meta_q[0] <= in_meta_i;
+    for (int unsigned stage = 1; stage <= StOut; stage++) meta_q[stage] <= meta_q[stage-1];
+  end
+
+  for (genvar stage = 0; stage <= StOut; stage++) begin : g_kind
+    assign kind_q[stage]  = meta_q[stage].kind;
+    assign group_q[stage] = valid_q[stage] && meta_q[stage].kind == TOK_GROUP;
+  end
+
+  // ---------------------------------------------------------------------
+  // Scrub state, shared by every lane: one address and one pending write-back per array
+  // ---------------------------------------------------------------------
+
+  logic gm_scrub;
+  logic color_scrub;
+  logic gm_writeback;
+  logic color_writeback;
+  logic [GmAddrW-1:0] gm_scrub_addr_q;
+  logic [ColorAddrW-1:0] color_scrub_addr_q;
+  logic [GmAddrW-1:0] gm_fix_addr_q;
+  logic [ColorAddrW-1:0] color_fix_addr_q;
+  logic [Npipe-1:0] gm_fix_q;
+  logic [Npipe-1:0] color_fix_q;
+  logic [EntryW-1:0] gm_fix_data_q[Npipe];
+  logic [EntryW-1:0] color_fix_data_q[Npipe];
+  logic [RAM_READ_LATENCY-1:0] gm_scrub_read_q;
+  logic [RAM_READ_LATENCY-1:0] color_scrub_read_q;
+  logic [GmAddrW-1:0] gm_scrub_read_addr_q[RAM_READ_LATENCY];
+  logic [ColorAddrW-1:0] color_scrub_read_addr_q[RAM_READ_LATENCY];
+  logic active_q;
+  logic [RAM_READ_LATENCY-1:0] read_set_q;
+  logic read_set;
+  logic [Npipe-1:0] gm_corrected;
+  logic [Npipe-1:0] color_corrected;
+  logic [EntryW-1:0] gm_read_data[Npipe];
+  logic [EntryW-1:0] color_read_data[Npipe];
+
+  // The GM LUT is free while a scrub token is at the input, the colour LUT when it reaches
+  // the index stage; a pending write-back takes the bubble instead of the next read
+  assign gm_scrub = valid_q[0] && kind_q[0] == TOK_SCRUB;
+  assign color_scrub = valid_q[StIndex] && kind_q[StIndex] == TOK_SCRUB;
+  assign gm_writeback = gm_scrub && gm_fix_q != '0;
+  assign color_writeback = color_scrub && color_fix_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q           <= 1'b0;
+      read_set_q         <= '0;
+      gm_scrub_addr_q    <= '0;
+      color_scrub_addr_q <= '0;
+      gm_fix_q           <= '0;
+      color_fix_q        <= '0;
+      gm_scrub_read_q    <= '0;
+      color_scrub_read_q <= '0;
+    end else begin
+      active_q <= active_bank_i;
+      read_set_q <= {read_set_q[RAM_READ_LATENCY-2:0], active_bank_i};
+      gm_scrub_read_q <= {gm_scrub_read_q[RAM_READ_LATENCY-2:0], gm_scrub && !gm_writeback};
+      color_scrub_read_q <= {
+        color_scrub_read_q[RAM_READ_LATENCY-2:0], color_scrub && !color_writeback
+      };
+
+      if (gm_scrub && !gm_writeback) gm_scrub_addr_q <= gm_scrub_addr_q + 1'b1;
+      if (color_scrub && !color_writeback) color_scrub_addr_q <= color_scrub_addr_q + 1'b1;
+
+      // Drop a pending write-back once its set is no longer the one being read
+      if (active_bank_i != active_q || gm_writeback) gm_fix_q <= '0;
+      else if (gm_scrub_read_q[RAM_READ_LATENCY-1] && read_set == active_bank_i) begin
+        gm_fix_q <= gm_corrected;
+      end
+      if (active_bank_i != active_q || color_writeback) color_fix_q <= '0;
+      else if (color_scrub_read_q[RAM_READ_LATENCY-1] && read_set == active_bank_i) begin
+        color_fix_q <= color_corrected;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gm_scrub_read_addr_q[0] <= gm_scrub_addr_q;
+    color_scrub_read_addr_q[0] <= color_scrub_addr_q;
+    for (int unsigned stage = 1; stage < RAM_READ_LATENCY; stage++) begin
+      gm_scrub_read_addr_q[stage] <= gm_scrub_read_addr_q[stage-1];
+      color_scrub_read_addr_q[stage] <= color_scrub_read_addr_q[stage-1];
+    end
+    if (gm_scrub_read_q[RAM_READ_LATENCY-1]) begin
+      gm_fix_addr_q <= gm_scrub_read_addr_q[RAM_READ_LATENCY-1];
+      for (int unsigned lane = 0; lane < Npipe; lane++) gm_fix_data_q[lane] <= gm_read_data[lane];
+    end
+    if (color_scrub_read_q[RAM_READ_LATENCY-1]) begin
+      color_fix_addr_q <= color_scrub_read_addr_q[RAM_READ_LATENCY-1];
+      for (int unsigned lane = 0; lane < Npipe; lane++) begin
+        color_fix_data_q[lane] <= color_read_data[lane];
+      end
+    end
+  end
+
+  // Reads return from the set that was active when they were issued
+  assign read_set = read_set_q[RAM_READ_LATENCY-1];
+
+  // ---------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------
+
+  logic [Npipe-1:0] lane_uncorr;
+  logic [Npipe-1:0] lane_uncorr_bank;
+
+  for (genvar lane = 0; lane < Npipe; lane++) begin : g_lane
+    carry_t carry_q[StOut+1];
+    logic signed [WindowW-1:0] window_diff;
+    logic [2*WindowW-1:0] window_product;
+    logic signed [2*WindowW-1:0] window_shifted;
+    index_t index_q[StIndex:StOut];
+    gm_entry_t gm_q[StGm+1:StOut];
+    color_entry_t color;
+    logic [2*CHAN_W-1:0] opacity_product;
+    chan_t color12_q[StColor+1:StOut][3];
+    logic [StOut:StGm+1] gm_poison_q;
+    logic [StOut:StColor+1] color_poison_q;
+    logic remove;
+    logic [StOut:RegionLatency+1] remove_q;
+    logic [VOXEL_W-1:0] sample_q;
+    logic [7:0] gm_index_q;
+    logic unused_window_valid;
+    logic unused_opacity_valid;
+    logic [1:0] gm_poison;
+    logic [1:0] color_poison;
+    logic [1:0] gm_uncorr;
+    logic [1:0] color_uncorr;
+    logic [1:0] gm_corr;
+    logic [1:0] color_corr;
+    logic [EntryW-1:0] gm_rdata[2];
+    logic [EntryW-1:0] color_rdata[2];
+    logic [GmAddrW-1:0] gm_ecc_addr[2];
+    logic [ColorAddrW-1:0] color_ecc_addr[2];
+    logic [1:0] unused_gm_rvalid;
+    logic [1:0] unused_color_rvalid;
+
+    always_ff @(posedge clk_i) begin
+      carry_q[0] <= '{
+          exists: in_grad_i[lane].s.exists,
+          skipped: in_grad_i[lane].s.skipped,
+          poisoned: in_grad_i[lane].s.poisoned,
+          face: in_grad_i[lane].face,
+          qa: in_grad_i[lane].qa,
+          qb: in_grad_i[lane].qb
+      };
+      for (int unsigned stage = 1; stage <= StOut; stage++) carry_q[stage] <= carry_q[stage-1];
+    end
+
+    // Window the sample to the 12-bit index
+    always_ff @(posedge clk_i) begin
+      sample_q   <= in_grad_i[lane].s.value;
+      gm_index_q <= in_grad_i[lane].gm_index;
+    end
+
+    assign window_diff = $signed({1'b0, sample_q}) - $signed({1'b0, job_i.desc.win_lo});
+
+    mvr_mul #(
+        .A_W   (WindowW),
+        .B_W   (WindowW),
+        .SIGNED(1'b1)
+    ) u_window_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(group_q[0]),
+        .a_i    (window_diff),
+        .b_i    ({1'b0, job_i.desc.win_scale}),
+        .valid_o(unused_window_valid),
+        .p_o    (window_product)
+    );
+
+    assign window_shifted = $signed(window_product) >>> job_i.desc.win_shift;
+
+    always_ff @(posedge clk_i) begin
+      if (window_shifted < 0) index_q[StIndex] <= '0;
+      else if (window_shifted > (2 * WindowW)'(COLOR_LUT_ENTRIES - 1)) index_q[StIndex] <= '1;
+      else index_q[StIndex] <= index_t'(window_shifted);
+      for (int unsigned stage = StIndex + 1; stage <= StOut; stage++) begin
+        index_q[stage] <= index_q[stage-1];
+      end
+    end
+
+    // LUT sets: the active one is read, the other written by the DMA
+    for (genvar bank = 0; bank < 2; bank++) begin : g_set
+      logic gm_read;
+      logic gm_write;
+      logic gm_fix;
+      logic color_read;
+      logic color_write;
+      logic color_fix;
+      logic [GmAddrW-1:0] gm_addr;
+      logic [ColorAddrW-1:0] color_addr;
+      logic [EntryW-1:0] gm_wdata;
+      logic [EntryW-1:0] color_wdata;
+
+      always_comb begin
+        gm_read = active_bank_i == bank[0] && valid_q[0] &&
+            (kind_q[0] == TOK_GROUP || (gm_scrub && !gm_writeback));
+        gm_fix = active_bank_i == bank[0] && gm_writeback && gm_fix_q[lane];
+        gm_write = (lut_we_i && lut_kind_i == LUT_GM && lut_bank_i == bank[0]) || gm_fix;
+        if (gm_fix) begin
+          gm_addr  = gm_fix_addr_q;
+          gm_wdata = gm_fix_data_q[lane];
+        end else if (gm_write) begin
+          gm_addr  = GmAddrW'(lut_index_i);
+          gm_wdata = lut_data_i[EntryW-1:0];
+        end else begin
+          gm_addr  = kind_q[0] == TOK_GROUP ? gm_index_q : gm_scrub_addr_q;
+          gm_wdata = lut_data_i[EntryW-1:0];
+        end
+
+        color_read = active_bank_i == bank[0] && valid_q[StIndex] &&
+            (kind_q[StIndex] == TOK_GROUP || (color_scrub && !color_writeback));
+        color_fix = active_bank_i == bank[0] && color_writeback && color_fix_q[lane];
+        color_write = (lut_we_i && lut_kind_i == LUT_COLOR && lut_bank_i == bank[0]) || color_fix;
+        if (color_fix) begin
+          color_addr  = color_fix_addr_q;
+          color_wdata = color_fix_data_q[lane];
+        end else if (color_write) begin
+          color_addr  = ColorAddrW'(lut_index_i);
+          color_wdata = lut_data_i[EntryW-1:0];
+        end else begin
+          color_addr  = kind_q[StIndex] == TOK_GROUP ? index_q[StIndex] : color_scrub_addr_q;
+          color_wdata = lut_data_i[EntryW-1:0];
+        end
+      end
+
+      mvr_ram_sp #(
+          .DEPTH   (GM_LUT_ENTRIES),
+          .DATA_W  (EntryW),
+          .ARRAY_ID(ARR_GM_LUT)
+      ) u_gm (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .req_i       (gm_read || gm_write),
+          .we_i        (gm_write),
+          .addr_i      (gm_addr),
+          .wdata_i     (gm_wdata),
+          .rvalid_o    (unused_gm_rvalid[bank]),
+          .rdata_o     (gm_rdata[bank]),
+          .rpoison_o   (gm_poison[bank]),
+          .ecc_corr_o  (gm_corr[bank]),
+          .ecc_uncorr_o(gm_uncorr[bank]),
+          .ecc_addr_o  (gm_ecc_addr[bank])
+      );
+
+      mvr_ram_sp #(
+          .DEPTH   (COLOR_LUT_ENTRIES),
+          .DATA_W  (EntryW),
+          .ARRAY_ID(ARR_COLOR_LUT)
+      ) u_color (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .req_i       (color_read || color_write),
+          .we_i        (color_write),
+          .addr_i      (color_addr),
+          .wdata_i     (color_wdata),
+          .rvalid_o    (unused_color_rvalid[bank]),
+          .rdata_o     (color_rdata[bank]),
+          .rpoison_o   (color_poison[bank]),
+          .ecc_corr_o  (color_corr[bank]),
+          .ecc_uncorr_o(color_uncorr[bank]),
+          .ecc_addr_o  (color_ecc_addr[bank])
+      );
+
+`ifndef SYNTHESIS
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(gm_read && gm_write))
+      else $error("lane %0d GM set %0d read and written in one cycle", lane, bank);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(color_read && color_write))
+      else $error("lane %0d colour set %0d read and written in one cycle", lane, bank);
+`endif
+    end
+
+    // Only the active set is read, so the two sets never report in the same cycle
+    assign gm_read_data[lane] = gm_rdata[read_set];
+    assign color_read_data[lane] = color_rdata[read_set];
+    assign gm_corrected[lane] = |gm_corr;
+    assign color_corrected[lane] = |color_corr;
+    assign lane_uncorr[lane] = |gm_uncorr || |color_uncorr;
+    assign lane_uncorr_bank[lane] = gm_uncorr[1] || color_uncorr[1];
+
+    assign ecc_gm_o[lane] = '{
+            corrected: |gm_corr,
+            uncorrected: |gm_uncorr,
+            array_id: ARR_GM_LUT,
+            index: 16'(gm_corr[1] || gm_uncorr[1] ? gm_ecc_addr[1] : gm_ecc_addr[0])
+        };
+    assign ecc_color_o[lane] = '{
+            corrected: |color_corr,
+            uncorrected: |color_uncorr,
+            array_id: ARR_COLOR_LUT,
+            index: 16'(color_corr[1] || color_uncorr[1] ? color_ecc_addr[1] : color_ecc_addr[0])
+        };
+
+    // Hold the GM entry until the colour entry arrives
+    always_ff @(posedge clk_i) begin
+      gm_q[StGm+1] <= gm_entry_t'(gm_read_data[lane]);
+      for (int unsigned stage = StGm + 2; stage <= StOut; stage++) gm_q[stage] <= gm_q[stage-1];
+    end
+
+    always_ff @(posedge clk_i) begin
+      gm_poison_q[StGm+1] <= gm_poison[read_set];
+      for (int unsigned stage = StGm + 2; stage <= StOut; stage++) begin
+        gm_poison_q[stage] <= gm_poison_q[stage-1];
+      end
+      color_poison_q[StColor+1] <= color_poison[read_set];
+      for (int unsigned stage = StColor + 2; stage <= StOut; stage++) begin
+        color_poison_q[stage] <= color_poison_q[stage-1];
+      end
+    end
+
+    // Modulate opacity by the gradient magnitude
+    assign color = color_entry_t'(color_read_data[lane]);
+
+    mvr_mul #(
+        .A_W   (CHAN_W),
+        .B_W   (CHAN_W),
+        .SIGNED(1'b0)
+    ) u_opacity_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(group_q[StColor]),
+        .a_i    (color.alpha),
+        .b_i    (gm_q[StColor].ga),
+        .valid_o(unused_opacity_valid),
+        .p_o    (opacity_product)
+    );
+
+    always_ff @(posedge clk_i) begin
+      color12_q[StColor+1][0] <= {color.red, color.red[7:4]};
+      color12_q[StColor+1][1] <= {color.green, color.green[7:4]};
+      color12_q[StColor+1][2] <= {color.blue, color.blue[7:4]};
+      for (int unsigned stage = StColor + 2; stage <= StOut; stage++) begin
+        color12_q[stage] <= color12_q[stage-1];
+      end
+    end
+
+    // Crop slab and cut plane on the sample position
+    mvr_cl_region u_region (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .job_i   (job_i),
+        .valid_i (group_q[0]),
+        .u_i     (meta_q[0].u0 + BP_COORD_W'(lane)),
+        .v_i     (meta_q[0].v),
+        .m_i     (meta_q[0].m),
+        .fx_i    (meta_q[0].fx_exact),
+        .fy_i    (meta_q[0].fy_exact),
+        .remove_o(remove)
+    );
+
+    always_ff @(posedge clk_i) begin
+      remove_q[RegionLatency+1] <= remove;
+      for (int unsigned stage = RegionLatency + 2; stage <= StOut; stage++) begin
+        remove_q[stage] <= remove_q[stage-1];
+      end
+    end
+
+    // Assemble the output
+    always_ff @(posedge clk_i) begin
+      out_class_o[lane] <= '{
+          take: carry_q[StOut-1].exists && !carry_q[StOut-1].skipped && !remove_q[StOut-1],
+          poisoned: carry_q[StOut-1].poisoned || gm_poison_q[StOut-1] || color_poison_q[StOut-1],
+          index: index_q[StOut-1],
+          alpha: chan_t'((opacity_product + Half) >> 12),
+          red: color12_q[StOut-1][0],
+          green: color12_q[StOut-1][1],
+          blue: color12_q[StOut-1][2],
+          gd: gm_q[StOut-1].gd,
+          gs: gm_q[StOut-1].gs,
+          face: carry_q[StOut-1].face,
+          qa: carry_q[StOut-1].qa,
+          qb: carry_q[StOut-1].qb
+      };
+    end
+
+    logic unused_lane;
+    assign unused_lane = ^{unused_gm_rvalid, unused_color_rvalid, unused_window_valid,
+                           unused_opacity_valid};
+  end
+
+  assign out_valid_o = valid_q[StOut];
+  assign out_meta_o  = meta_q[StOut];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lut_uncorr_o      <= 1'b0;
+      lut_uncorr_bank_o <= 1'b0;
+    end else begin
+      lut_uncorr_o      <= |lane_uncorr;
+      lut_uncorr_bank_o <= |lane_uncorr_bank;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{lut_data_i[63:EntryW], lut_index_i, job_i};
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (RegionLatency + 1 < StOut)
+    else $fatal(1, "crop and cut results arrive after the output stage");
+    assert (RegionLatency == g_lane[0].u_region.LATENCY)
+    else $fatal(1, "crop and cut latency differs from the region block");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lut_we_i && lut_kind_i inside {LUT_COLOR, LUT_GM} |-> lut_bank_i != active_bank_i ||
+      valid_q == '0)
+  else $error("LUT DMA writes the active set while samples are in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_meta_o.kind == TOK_GROUP |-> !$isunknown(
+      out_class_o[0]
+  ))
+  else $error("unknown classification output");
+`endif
+
+endmodule

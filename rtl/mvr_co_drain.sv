@@ -1,0 +1,287 @@
+// Base-plane row writer
+
+module mvr_co_drain #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
+    parameter type axi_req_t = mvr_pkg::axi_req_t,
+    parameter type axi_rsp_t = mvr_pkg::axi_rsp_t
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  mvr_pkg::axi_addr_t                      bp_base_i,
+    input  logic               [              31:0] bp_pitch_i,
+    input  mvr_pkg::bp_coord_t                      bp_width_i,
+    input  logic                                    job_start_i,
+    input  logic                                    abort_i,
+    // One row of the strip, pixel k of the strip in bits 64k+63:64k
+    input  logic                                    row_valid_i,
+    output logic                                    row_ready_o,
+    input  logic                                    row_first_i,
+    input  mvr_pkg::bp_coord_t                      row_u0_i,
+    input  logic               [CFG.strip_w*64-1:0] row_pixels_i,
+    // Base-plane writes
+    output axi_req_t                                bp_req_o,
+    input  axi_rsp_t                                bp_rsp_i,
+    output logic                                    idle_o,
+    output logic               [              31:0] signature_o,
+    output logic                                    axi_error_o
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned StripW = CFG.strip_w;
+  localparam int unsigned BeatsMax = StripW / 2;
+  localparam int unsigned BeatW = $clog2(BeatsMax + 1);
+  localparam int unsigned BeatIndexW = $clog2(BeatsMax);
+  localparam int unsigned PixW = $clog2(StripW + 1);
+  localparam int unsigned PendW = 8;
+  localparam logic [AXI_ID_W-1:0] WriteId = AXI_ID_W'(2);
+  localparam int unsigned PageBeats = 4096 / 16;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StBurst,
+    StAddr,
+    StData,
+    StHold
+  } state_e;
+
+  state_e state_q;
+  logic [StripW*64-1:0] pixels_q;
+  logic [BeatsMax-1:0][AXI_DATA_W-1:0] beats;
+  logic full_q;
+  logic [PixW-1:0] cols_q;
+  logic [BeatW-1:0] beats_q;
+  logic [BeatW-1:0] beat_q;
+  logic [BeatW-1:0] left_q;
+  axi_addr_t line_q;
+  axi_addr_t row_addr_q;
+  axi_addr_t beat_addr;
+  logic [PendW-1:0] pending_q;
+  logic aw_valid_q;
+  axi_addr_t aw_addr_q;
+  logic [AXI_LEN_W-1:0] aw_len_q;
+  logic w_valid_q;
+  axi_data_t w_data_q;
+  axi_strb_t w_strb_q;
+  logic w_last_q;
+  logic aborting_q;
+  logic [CRC32_LATENCY-1:0] sum_q;
+  logic [31:0] signature_q;
+  logic [31:0] crc;
+  logic crc_init;
+  logic crc_valid;
+  logic [127:0] crc_data;
+  logic [4:0] crc_bytes;
+  axi_data_t beat_data;
+  axi_strb_t beat_strb;
+  logic aw_free;
+  logic w_free;
+  logic aw_fire;
+  logic b_fire;
+  logic [BeatW-1:0] burst_beats;
+  logic [BeatW-1:0] room;
+  logic [PixW-1:0] cols;
+  logic [BP_COORD_W:0] cols_wide;
+  axi_addr_t line;
+
+  assign aw_free = !aw_valid_q || bp_rsp_i.aw_ready;
+  assign w_free  = !w_valid_q || bp_rsp_i.w_ready;
+  assign aw_fire = aw_valid_q && bp_rsp_i.aw_ready;
+  assign b_fire  = bp_rsp_i.b_valid;
+
+  // Clip the row to the base-plane width
+  always_comb begin
+    cols_wide = {1'b0, bp_width_i} - {1'b0, row_u0_i};
+    if (cols_wide >= (BP_COORD_W + 1)'(StripW)) cols = PixW'(StripW);
+    else cols = PixW'(cols_wide);
+    line = row_first_i ? bp_base_i : line_q + AXI_ADDR_W'(bp_pitch_i);
+  end
+
+  assign beats = pixels_q;
+
+  assign beat_addr = row_addr_q + AXI_ADDR_W'({beat_q, 4'h0});
+
+  // Size the burst to the row and the 4 KB page
+  always_comb begin
+    room = BeatW'(PageBeats - 32'(beat_addr[11:4]));
+    if (PageBeats - 32'(beat_addr[11:4]) > 32'(beats_q - beat_q)) room = beats_q - beat_q;
+    burst_beats = room;
+  end
+
+  // Select the beat's two pixels
+  always_comb begin
+    logic [31:0] second;
+    second    = 32'({beat_q, 1'b1});
+    beat_data = beats[beat_q[BeatIndexW-1:0]];
+    beat_strb = '1;
+    if (second >= 32'(cols_q)) begin
+      beat_data[127:64] = '0;
+      beat_strb[15:8]   = '0;
+    end
+  end
+
+  // Sign each beat with its address and data; the sum takes the CRC once its data step has
+  // left the CRC pipeline
+  always_comb begin
+    crc_init  = 1'b0;
+    crc_valid = 1'b0;
+    crc_data  = '0;
+    crc_bytes = 5'd16;
+    if (state_q == StAddr) begin
+      crc_init  = 1'b1;
+      crc_valid = 1'b1;
+      crc_data  = 128'(beat_addr[AXI_ADDR_W-1:4]);
+      crc_bytes = 5'd5;
+    end else if (state_q == StData) begin
+      crc_valid = 1'b1;
+      crc_data  = beat_data;
+    end
+  end
+
+  mvr_crc32 u_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (crc_init),
+      .valid_i(crc_valid),
+      .data_i (crc_data),
+      .bytes_i(crc_bytes),
+      .crc_o  (crc)
+  );
+
+  // Walk rows, bursts and beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      full_q      <= 1'b0;
+      aw_valid_q  <= 1'b0;
+      w_valid_q   <= 1'b0;
+      pending_q   <= '0;
+      aborting_q  <= 1'b0;
+      sum_q       <= '0;
+      signature_q <= '0;
+      axi_error_o <= 1'b0;
+      line_q      <= '0;
+    end else begin
+      axi_error_o <= b_fire && bp_rsp_i.b.resp[1];
+      sum_q       <= {sum_q[CRC32_LATENCY-2:0], crc_valid && !crc_init};
+
+      if (job_start_i) signature_q <= '0;
+      else if (sum_q[CRC32_LATENCY-1]) signature_q <= signature_q + crc;
+
+      if (abort_i) aborting_q <= 1'b1;
+      else if (job_start_i) aborting_q <= 1'b0;
+
+      pending_q <= pending_q + PendW'(aw_fire) - PendW'(b_fire);
+
+      if (aw_fire) aw_valid_q <= 1'b0;
+      if (w_valid_q && bp_rsp_i.w_ready) w_valid_q <= 1'b0;
+
+      if (row_valid_i && row_ready_o) begin
+        full_q     <= 1'b1;
+        pixels_q   <= row_pixels_i;
+        cols_q     <= cols;
+        beats_q    <= BeatW'((32'(cols) + 1) >> 1);
+        beat_q     <= '0;
+        line_q     <= line;
+        row_addr_q <= line + AXI_ADDR_W'({row_u0_i, 3'b000});
+      end
+
+      case (state_q)
+        StIdle: begin
+          if (full_q) state_q <= StBurst;
+        end
+        StBurst: begin
+          if (aborting_q || abort_i) begin
+            full_q  <= 1'b0;
+            state_q <= StIdle;
+          end else if (aw_free) begin
+            aw_valid_q <= 1'b1;
+            aw_addr_q  <= beat_addr;
+            aw_len_q   <= AXI_LEN_W'(burst_beats - 1'b1);
+            left_q     <= burst_beats;
+            state_q    <= StAddr;
+          end
+        end
+        StAddr: begin
+          state_q <= StData;
+        end
+        default: begin
+          if (w_free) begin
+            w_valid_q <= 1'b1;
+            w_data_q  <= beat_data;
+            w_strb_q  <= beat_strb;
+            w_last_q  <= left_q == BeatW'(1);
+            beat_q    <= beat_q + 1'b1;
+            left_q    <= left_q - 1'b1;
+            if (left_q != BeatW'(1)) state_q <= StAddr;
+            else if (beat_q + 1'b1 == beats_q) begin
+              full_q  <= 1'b0;
+              state_q <= StIdle;
+            end else state_q <= StBurst;
+          end else begin
+            state_q <= StHold;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign row_ready_o = !full_q && !aborting_q;
+  assign idle_o = !full_q && state_q == StIdle && !aw_valid_q && !w_valid_q && pending_q == '0 &&
+      sum_q == '0;
+  assign signature_o = signature_q;
+
+  logic unused_rsp;
+  assign unused_rsp = ^{bp_rsp_i.ar_ready, bp_rsp_i.r, bp_rsp_i.r_valid, bp_rsp_i.b.resp[0]};
+
+  // Drive the write channels only
+  always_comb begin
+    bp_req_o          = '0;
+    bp_req_o.aw_valid = aw_valid_q;
+    bp_req_o.aw.id    = WriteId;
+    bp_req_o.aw.addr  = aw_addr_q;
+    bp_req_o.aw.len   = aw_len_q;
+    bp_req_o.aw.size  = 3'd4;
+    bp_req_o.aw.burst = AXI_BURST_INCR;
+    bp_req_o.w_valid  = w_valid_q;
+    bp_req_o.w.data   = w_data_q;
+    bp_req_o.w.strb   = w_strb_q;
+    bp_req_o.w.last   = w_last_q;
+    bp_req_o.b_ready  = 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_q && !bp_rsp_i.aw_ready |=>
+      aw_valid_q && $stable(
+      aw_addr_q
+  ) && $stable(
+      aw_len_q
+  ))
+  else $error("write address changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q && !bp_rsp_i.w_ready |=>
+      w_valid_q && $stable(
+      w_data_q
+  ) && $stable(
+      w_last_q
+  ))
+  else $error("write data changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> pending_q != '0 || aw_fire)
+  else $error("write response without a burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> bp_rsp_i.b.id == WriteId)
+  else $error("write response with a foreign ID");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_q |-> 32'(aw_addr_q[11:4]) + 32'(aw_len_q) < PageBeats)
+  else $error("burst crosses a 4 KB page");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> row_ready_o)
+  else $error("row offered while the writer is busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> row_u0_i < bp_width_i)
+  else $error("row starts past the base-plane width");
+`endif
+
+endmodule

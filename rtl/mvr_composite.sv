@@ -1,0 +1,851 @@
+// Compositor
+
+module mvr_composite #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
+    parameter type axi_req_t = mvr_pkg::axi_req_t,
+    parameter type axi_rsp_t = mvr_pkg::axi_rsp_t
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  mvr_pkg::job_cfg_t                               job_i,
+    input  logic                                            job_start_i,
+    input  logic                                            abort_i,
+    // Shaded samples and tokens
+    input  logic                                            in_valid_i,
+    input  mvr_pkg::lane_meta_t                             in_meta_i,
+    input  mvr_pkg::lane_shade_t                            in_shade_i       [  CFG.npipe],
+    // Accumulator ring
+    output logic                 [  mvr_pkg::ACC_ROW_W-1:0] free_row_o,
+    // Opaque flags
+    input  logic                                            opq_query_valid_i,
+    input  logic                 [  mvr_pkg::ACC_ROW_W-1:0] opq_query_row_i,
+    input  logic                 [mvr_pkg::STRIP_SEQ_W-1:0] opq_query_seq_i,
+    output logic                                            opq_rsp_valid_o,
+    output logic                                            opq_rsp_opaque_o,
+    // Base-plane writes
+    output axi_req_t                                        bp_req_o,
+    input  axi_rsp_t                                        bp_rsp_i,
+    output logic                                            bp_writes_done_o,
+    output logic                 [                    31:0] bp_signature_o,
+    output logic                                            bp_axi_error_o,
+    output logic                                            abort_done_o,
+    output logic                                            poison_used_o,
+    // Error events, two banks per lane
+    output mvr_pkg::ecc_event_t                             ecc_acc_o        [2*CFG.npipe],
+    output mvr_pkg::ecc_event_t                             ecc_opq_o
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned Npipe = CFG.npipe;
+  localparam int unsigned StripW = CFG.strip_w;
+  localparam int unsigned Groups = StripW / Npipe;
+  localparam int unsigned GroupW = Groups > 1 ? $clog2(Groups) : 1;
+  localparam int unsigned RingRows = 2 * CFG.max_dim;
+  localparam int unsigned RowW = $clog2(RingRows);
+  localparam int unsigned BankDepth = RingRows / 2;
+  localparam int unsigned BankAddrW = RowW - 1;
+  localparam int unsigned RayW = 4 * ACC_W;
+  localparam int unsigned WordW = Groups * RayW;
+  localparam int unsigned BufDepth = 4;
+  localparam int unsigned StripDepth = 4;
+
+  // Pipeline stages: sample in, ray state at StBase, new alpha from StEarly, colour read at
+  // StColor, merge into the row at StResult, row write at StWrite
+  localparam int unsigned StData = RAM_READ_LATENCY;
+  localparam int unsigned StBase = StData + 1;
+  localparam int unsigned StEarly = StBase + 4;
+  localparam int unsigned StColor = StBase + 6;
+  localparam int unsigned StResult = StBase + 7;
+  localparam int unsigned StWrite = StResult + 1;
+
+  typedef logic [RowW-1:0] row_t;
+  typedef logic [WordW-1:0] word_t;
+  typedef logic [Groups-1:0] groups_t;
+
+  typedef struct packed {
+    logic                   valid;
+    tok_kind_e              kind;
+    row_t                   row;
+    logic [GroupW-1:0]      group;
+    logic [PLANE_W-1:0]     m;
+    logic                   first;
+    logic                   last;
+    logic [STRIP_SEQ_W-1:0] seq;
+    bp_coord_t              u0;
+  } ctl_t;
+
+  typedef struct packed {
+    row_t      row;
+    bp_coord_t u0;
+  } strip_t;
+
+  // ---------------------------------------------------------------------
+  // Control pipeline
+  // ---------------------------------------------------------------------
+
+  ctl_t ctl_q[StWrite+1];
+  logic aborting_q;
+  logic flush;
+  logic [StWrite:0] is_group;
+  logic first_in;
+  logic continues;
+
+  assign flush = abort_i || aborting_q;
+
+  for (genvar stage = 0; stage <= StWrite; stage++) begin : g_is_group
+    assign is_group[stage] = ctl_q[stage].valid && ctl_q[stage].kind == TOK_GROUP;
+  end
+
+  // Find pass boundaries: a pass is a run of groups of one row on one plane
+  assign first_in = is_group[0] && !(is_group[1] && ctl_q[1].row == ctl_q[0].row &&
+      ctl_q[1].m == ctl_q[0].m);
+  assign continues = is_group[0] && is_group[1] && ctl_q[1].row == ctl_q[0].row &&
+      ctl_q[1].m == ctl_q[0].m;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 0; stage <= StWrite; stage++) ctl_q[stage] <= '0;
+    end else begin
+      ctl_q[0] <= '{
+          valid: in_valid_i && !flush,
+          kind: in_meta_i.kind,
+          row: row_t'(in_meta_i.acc_row),
+          group: GroupW'(in_meta_i.group),
+          m: in_meta_i.m,
+          first: 1'b0,
+          last: 1'b0,
+          seq: in_meta_i.strip_seq,
+          u0: in_meta_i.u0
+      };
+      ctl_q[1] <= ctl_q[0];
+      ctl_q[1].first <= first_in;
+      ctl_q[1].valid <= ctl_q[0].valid && !flush;
+      ctl_q[2] <= ctl_q[1];
+      ctl_q[2].last <= !continues;
+      ctl_q[2].valid <= ctl_q[1].valid && !flush;
+      for (int unsigned stage = 3; stage <= StWrite; stage++) begin
+        ctl_q[stage] <= ctl_q[stage-1];
+        ctl_q[stage].valid <= ctl_q[stage-1].valid && !flush;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Fresh bits, write buffer and bank use
+  // ---------------------------------------------------------------------
+
+  groups_t fresh_q[RingRows];
+  logic [BufDepth-1:0] buf_valid_q;
+  row_t buf_row_q[BufDepth];
+  word_t buf_data_q[Npipe][BufDepth];
+  word_t asm_q[Npipe];
+  row_t asm_row_q;
+  logic asm_valid_q;
+  groups_t asm_groups_q;
+
+  logic write_valid;
+  row_t write_row;
+  logic read_now;
+  row_t read_row;
+  logic direct;
+  logic push;
+  logic retire;
+  logic [$clog2(BufDepth)-1:0] retire_slot;
+  logic [$clog2(BufDepth)-1:0] push_slot;
+  logic push_hit;
+  logic drain_read;
+  row_t drain_row;
+  logic drain_wanted;
+  logic [1:0] bank_busy;
+  logic [BufDepth-1:0] buf_blocked;
+  logic [BufDepth-1:0] buf_hit_write;
+  logic [BufDepth-1:0] buf_hit_drain;
+  logic [BufDepth-1:0] buf_hit_read;
+  logic row_freed;
+  row_t freed_row;
+  logic opaque_write;
+
+  // Issue a pass read only when some group of the row is in the RAM: a row still in the
+  // write buffer, or written in this cycle, is taken from there instead
+  assign read_now = first_in && !flush && fresh_q[ctl_q[0].row] != '1 && buf_hit_read == '0 &&
+      !(write_valid && write_row == ctl_q[0].row);
+  assign read_row = ctl_q[0].row;
+  assign write_valid = is_group[StWrite] && ctl_q[StWrite].last && !flush;
+  assign write_row = ctl_q[StWrite].row;
+
+  // The read owns its bank, so a write that meets it waits in the buffer
+  assign direct = write_valid && !(read_now && read_row[0] == write_row[0]);
+  assign push = write_valid && !direct;
+
+  // A buffered row is held while a pass read of the same row is in flight
+  always_comb begin
+    for (int unsigned slot = 0; slot < BufDepth; slot++) begin
+      buf_hit_write[slot] = buf_valid_q[slot] && buf_row_q[slot] == write_row;
+      buf_hit_drain[slot] = buf_valid_q[slot] && buf_row_q[slot] == drain_row;
+      buf_hit_read[slot] = buf_valid_q[slot] && buf_row_q[slot] == ctl_q[0].row;
+      buf_blocked[slot] = (is_group[0] && first_in && ctl_q[0].row == buf_row_q[slot]) ||
+          (is_group[1] && ctl_q[1].first && ctl_q[1].row == buf_row_q[slot]);
+    end
+  end
+
+  always_comb begin
+    bank_busy = '0;
+    if (read_now) bank_busy[read_row[0]] = 1'b1;
+    if (direct) bank_busy[write_row[0]] = 1'b1;
+    retire = 1'b0;
+    retire_slot = '0;
+    for (int unsigned slot = 0; slot < BufDepth; slot++) begin
+      if (!retire && buf_valid_q[slot] && !buf_blocked[slot] && !bank_busy[buf_row_q[slot][0]] &&
+          !(direct && buf_hit_write[slot])) begin
+        retire = 1'b1;
+        retire_slot = slot[$clog2(BufDepth)-1:0];
+      end
+    end
+    if (retire) bank_busy[buf_row_q[retire_slot][0]] = 1'b1;
+    drain_read = drain_wanted && !bank_busy[drain_row[0]] && buf_hit_drain == '0 && !flush;
+    push_hit   = 1'b0;
+    push_slot  = '0;
+    for (int unsigned slot = 0; slot < BufDepth; slot++) begin
+      if (buf_hit_write[slot]) begin
+        push_hit  = 1'b1;
+        push_slot = slot[$clog2(BufDepth)-1:0];
+      end
+    end
+    if (!push_hit) begin
+      for (int unsigned slot = BufDepth; slot > 0; slot--) begin
+        if (!buf_valid_q[slot-1] || (retire && 32'(retire_slot) == slot - 1)) begin
+          push_slot = $clog2(BufDepth)'(slot - 1);
+        end
+      end
+    end
+  end
+
+  // Keep one buffered word per row, the newest
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_valid_q <= '0;
+    end else if (flush) begin
+      buf_valid_q <= '0;
+    end else begin
+      if (retire) buf_valid_q[retire_slot] <= 1'b0;
+      if (direct) buf_valid_q <= buf_valid_q & ~buf_hit_write & ~(BufDepth'(retire) << retire_slot);
+      if (push) begin
+        buf_valid_q[push_slot] <= 1'b1;
+        buf_row_q[push_slot]   <= write_row;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      for (int unsigned lane = 0; lane < Npipe; lane++) buf_data_q[lane][push_slot] <= asm_q[lane];
+    end
+  end
+
+  // Mark groups written, and whole rows fresh again once drained
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned row = 0; row < RingRows; row++) fresh_q[row] <= '1;
+    end else if (flush) begin
+      for (int unsigned row = 0; row < RingRows; row++) fresh_q[row] <= '1;
+    end else begin
+      if (write_valid) fresh_q[write_row] <= fresh_q[write_row] & ~asm_groups_q;
+      if (row_freed) fresh_q[freed_row] <= '1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------
+
+  logic [1:0] read_issue_q;
+  groups_t merge_fresh;
+  logic [StData:1] capture;
+  word_t drain_word[Npipe];
+  logic [Npipe-1:0] lane_opaque;
+  logic [Npipe-1:0] lane_poison;
+  logic [Npipe-1:0] read_poison;
+  groups_t drain_fresh_q[1:StData];
+  logic [BP_COORD_W-1:0] drain_v_q;
+  logic drain_busy_q;
+  row_t drain_row_q[1:StData];
+  logic [StData:1] drain_live_q;
+  logic [StData:1] drain_first_q;
+  bp_coord_t drain_u0_q[1:StData];
+
+  assign merge_fresh = fresh_q[ctl_q[StData].row];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_issue_q <= '0;
+    else read_issue_q <= {read_issue_q[0], read_now};
+  end
+
+  // Note writes of a row whose pass read is in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture <= '0;
+    end else begin
+      capture[1] <= write_valid && ctl_q[0].row == write_row;
+      for (int unsigned stage = 2; stage <= StData; stage++) begin
+        capture[stage] <= capture[stage-1] || (write_valid && ctl_q[stage-1].row == write_row);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Npipe; lane++) begin : g_lane
+    word_t rdata[2];
+    logic [1:0] rvalid;
+    logic [1:0] rpoison;
+    logic [1:0] corr;
+    logic [1:0] uncorr;
+    logic [BankAddrW-1:0] ecc_addr[2];
+    word_t cap_q[1:StData];
+    word_t merged;
+    word_t word_q[StBase:StResult];
+    lane_shade_t shade_q[StBase+1];
+    acc_t state_alpha;
+    acc_t state_red;
+    acc_t early_alpha[4];
+    acc_t early_red[4];
+    logic [3*ACC_W-1:0] color_ray;
+    logic [RayW-1:0] result;
+    word_t merge_base;
+    word_t asm_next;
+    logic [Groups-1:0] ray_opaque;
+
+    // Accumulator banks by row parity
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic req;
+      logic we;
+      logic [BankAddrW-1:0] addr;
+      word_t wdata;
+      always_comb begin
+        req = 1'b0;
+        we = 1'b0;
+        addr = '0;
+        wdata = asm_q[lane];
+        if (read_now && read_row[0] == bank[0]) begin
+          req  = 1'b1;
+          addr = read_row[RowW-1:1];
+        end else if (direct && write_row[0] == bank[0]) begin
+          req  = 1'b1;
+          we   = 1'b1;
+          addr = write_row[RowW-1:1];
+        end else if (retire && buf_row_q[retire_slot][0] == bank[0]) begin
+          req   = 1'b1;
+          we    = 1'b1;
+          addr  = buf_row_q[retire_slot][RowW-1:1];
+          wdata = buf_data_q[lane][retire_slot];
+        end else if (drain_read && drain_row[0] == bank[0] && fresh_q[drain_row] != '1) begin
+          req  = 1'b1;
+          addr = drain_row[RowW-1:1];
+        end
+      end
+
+      mvr_ram_sp #(
+          .DEPTH   (BankDepth),
+          .DATA_W  (WordW),
+          .ARRAY_ID(ARR_ACCUM)
+      ) u_bank (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .req_i       (req),
+          .we_i        (we),
+          .addr_i      (addr),
+          .wdata_i     (wdata),
+          .rvalid_o    (rvalid[bank]),
+          .rdata_o     (rdata[bank]),
+          .rpoison_o   (rpoison[bank]),
+          .ecc_corr_o  (corr[bank]),
+          .ecc_uncorr_o(uncorr[bank]),
+          .ecc_addr_o  (ecc_addr[bank])
+      );
+
+      assign ecc_acc_o[2*lane+bank] = '{
+              corrected: corr[bank],
+              uncorrected: uncorr[bank],
+              array_id: ARR_ACCUM,
+              index: 16'({ecc_addr[bank], bank[0]})
+          };
+    end
+
+    assign read_poison[lane] = |(rvalid & rpoison);
+
+    // Capture writes that the pass read missed
+    always_ff @(posedge clk_i) begin
+      if (write_valid && ctl_q[0].row == write_row) cap_q[1] <= asm_q[lane];
+      for (int unsigned stage = 2; stage <= StData; stage++) begin
+        if (write_valid && ctl_q[stage-1].row == write_row) cap_q[stage] <= asm_q[lane];
+        else cap_q[stage] <= cap_q[stage-1];
+      end
+    end
+
+    // Build the pass word: RAM data with fresh groups as zero, then newer writes
+    always_comb begin
+      merged = '0;
+      if (read_issue_q[1]) merged = rdata[ctl_q[StData].row[0]];
+      for (int unsigned group = 0; group < Groups; group++) begin
+        if (merge_fresh[group]) merged[group*RayW+:RayW] = '0;
+      end
+      if (capture[StData]) merged = cap_q[StData];
+      for (int unsigned slot = 0; slot < BufDepth; slot++) begin
+        if (buf_valid_q[slot] && buf_row_q[slot] == ctl_q[StData].row) begin
+          merged = buf_data_q[lane][slot];
+        end
+      end
+      if (write_valid && write_row == ctl_q[StData].row) merged = asm_q[lane];
+    end
+
+    // Carry the pass word, updated by every write of the same row
+    always_ff @(posedge clk_i) begin
+      if (is_group[StData] && ctl_q[StData].first) word_q[StBase] <= merged;
+      else if (write_valid && write_row == ctl_q[StBase].row) word_q[StBase] <= asm_q[lane];
+      for (int unsigned stage = StBase + 1; stage <= StResult; stage++) begin
+        if (write_valid && write_row == ctl_q[stage-1].row) word_q[stage] <= asm_q[lane];
+        else word_q[stage] <= word_q[stage-1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      shade_q[0] <= in_shade_i[lane];
+      for (int unsigned stage = 1; stage <= StBase; stage++) shade_q[stage] <= shade_q[stage-1];
+    end
+
+    // Read the ray's alpha and red: in-flight samples first, then the row being assembled
+    always_comb begin
+      logic  found;
+      word_t word;
+      found = 1'b0;
+      if (asm_valid_q && asm_row_q == ctl_q[StBase].row) word = asm_q[lane];
+      else word = word_q[StBase];
+      state_alpha = word[ctl_q[StBase].group*RayW+3*ACC_W+:ACC_W];
+      state_red   = word[ctl_q[StBase].group*RayW+:ACC_W];
+      for (int unsigned ahead = 0; ahead < 4; ahead++) begin
+        if (!found && is_group[StEarly+ahead] && ctl_q[StEarly+ahead].row == ctl_q[StBase].row &&
+            ctl_q[StEarly+ahead].group == ctl_q[StBase].group) begin
+          found = 1'b1;
+          state_alpha = early_alpha[ahead];
+          state_red = early_red[ahead];
+        end
+      end
+    end
+
+    // Read the ray's colour
+    always_comb begin
+      if (asm_valid_q && asm_row_q == ctl_q[StColor].row) begin
+        color_ray = asm_q[lane][ctl_q[StColor].group*RayW+:3*ACC_W];
+      end else begin
+        color_ray = word_q[StColor][ctl_q[StColor].group*RayW+:3*ACC_W];
+      end
+    end
+
+    mvr_co_blend u_blend (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .mode_i       (job_i.desc.mode),
+        .threshold_i  (job_i.desc.threshold),
+        .valid_i      (is_group[StBase] && !flush),
+        .shade_i      (shade_q[StBase]),
+        .alpha_i      (state_alpha),
+        .red_i        (state_red),
+        .early_alpha_o(early_alpha),
+        .early_red_o  (early_red),
+        .base_red_i   (color_ray[0+:ACC_W]),
+        .base_green_i (color_ray[ACC_W+:ACC_W]),
+        .base_blue_i  (color_ray[2*ACC_W+:ACC_W]),
+        .result_o     (result),
+        .poison_used_o(lane_poison[lane])
+    );
+
+    // Merge the result into the row being assembled
+    always_comb begin
+      if (asm_valid_q && asm_row_q == ctl_q[StResult].row) merge_base = asm_q[lane];
+      else merge_base = word_q[StResult];
+      asm_next = ctl_q[StResult].first ? merge_base : asm_q[lane];
+      asm_next[ctl_q[StResult].group*RayW+:RayW] = result;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (is_group[StResult]) asm_q[lane] <= asm_next;
+    end
+
+    // Row is opaque when every ray has reached the threshold
+    always_comb begin
+      for (int unsigned group = 0; group < Groups; group++) begin
+        ray_opaque[group] = asm_q[lane][group*RayW+3*ACC_W+4+:CHAN_W] >= job_i.desc.threshold;
+      end
+    end
+    assign lane_opaque[lane] = &ray_opaque;
+
+    // Drained word, fresh groups as zero
+    always_comb begin
+      drain_word[lane] = rdata[drain_row_q[StData][0]];
+      for (int unsigned group = 0; group < Groups; group++) begin
+        if (drain_fresh_q[StData][group]) drain_word[lane][group*RayW+:RayW] = '0;
+      end
+    end
+  end
+
+  // Track the row being assembled
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_valid_q  <= 1'b0;
+      asm_row_q    <= '0;
+      asm_groups_q <= '0;
+    end else if (flush) begin
+      asm_valid_q <= 1'b0;
+    end else if (is_group[StResult]) begin
+      asm_valid_q <= 1'b1;
+      asm_row_q <= ctl_q[StResult].row;
+      asm_groups_q <= (ctl_q[StResult].first ? '0 : asm_groups_q) |
+          (groups_t'(1) << ctl_q[StResult].group);
+    end else if (ctl_q[StResult].valid && ctl_q[StResult].kind != TOK_GROUP &&
+                 ctl_q[StResult].kind != TOK_SCRUB) begin
+      asm_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) poison_used_o <= 1'b0;
+    else poison_used_o <= |lane_poison || |read_poison;
+  end
+
+  // ---------------------------------------------------------------------
+  // Drain
+  // ---------------------------------------------------------------------
+
+  logic strip_push;
+  logic strip_ready;
+  logic strip_valid;
+  strip_t strip_head;
+  logic strip_pop;
+  logic [$clog2(StripDepth+1)-1:0] strip_count;
+  logic row_ready;
+  logic drain_idle;
+  logic [StripW*64-1:0] row_pixels;
+  logic [ACC_ROW_W-1:0] free_count_q;
+  logic job_end_q;
+  logic [31:0] signature;
+
+  assign strip_push = ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_STRIP_END && !flush;
+
+  mvr_fifo #(
+      .T    (strip_t),
+      .DEPTH(StripDepth)
+  ) u_strips (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(strip_push),
+      .push_ready_o(strip_ready),
+      .push_data_i ('{row: ctl_q[StWrite].row, u0: ctl_q[StWrite].u0}),
+      .pop_valid_o (strip_valid),
+      .pop_ready_i (strip_pop || (flush && strip_valid)),
+      .pop_data_o  (strip_head),
+      .count_o     (strip_count)
+  );
+
+  assign drain_row = strip_head.row + row_t'(drain_v_q);
+  assign drain_wanted = strip_valid && !drain_busy_q && row_ready && !aborting_q;
+  assign strip_pop = drain_read && drain_v_q == job_i.setup.bp_height - 1'b1;
+
+  // Read one row at a time, then free it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_v_q     <= '0;
+      drain_busy_q  <= 1'b0;
+      drain_live_q  <= '0;
+      drain_first_q <= '0;
+    end else begin
+      drain_live_q  <= {drain_live_q[StData-1:1], drain_read};
+      drain_first_q <= {drain_first_q[StData-1:1], drain_v_q == '0};
+      if (flush) begin
+        drain_v_q    <= '0;
+        drain_busy_q <= 1'b0;
+        drain_live_q <= '0;
+      end else begin
+        if (drain_read) begin
+          drain_busy_q <= 1'b1;
+          drain_v_q    <= strip_pop ? '0 : drain_v_q + 1'b1;
+        end
+        if (drain_live_q[StData]) drain_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    drain_row_q[1] <= drain_row;
+    drain_u0_q[1] <= strip_head.u0;
+    drain_fresh_q[1] <= fresh_q[drain_row];
+    for (int unsigned stage = 2; stage <= StData; stage++) begin
+      drain_row_q[stage] <= drain_row_q[stage-1];
+      drain_u0_q[stage] <= drain_u0_q[stage-1];
+      drain_fresh_q[stage] <= drain_fresh_q[stage-1];
+    end
+  end
+
+  // Rows with no written group are not read and drain as zero
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned lane = 0; lane < Npipe; lane++) begin
+        row_pixels[(group*Npipe+lane)*RayW+:RayW] = drain_fresh_q[StData] == '1 ? '0 :
+            drain_word[lane][group*RayW+:RayW];
+      end
+    end
+  end
+
+  assign row_freed = drain_live_q[StData] && !flush;
+  assign freed_row = drain_row_q[StData];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) free_count_q <= '0;
+    else if (row_freed) free_count_q <= free_count_q + 1'b1;
+  end
+
+  assign free_row_o = free_count_q;
+
+  mvr_co_drain #(
+      .CFG      (CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_drain (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .bp_base_i   (job_i.desc.bp_base),
+      .bp_pitch_i  (job_i.desc.bp_pitch),
+      .bp_width_i  (job_i.setup.bp_width),
+      .job_start_i (job_start_i),
+      .abort_i     (abort_i),
+      .row_valid_i (row_freed),
+      .row_ready_o (row_ready),
+      .row_first_i (drain_first_q[StData]),
+      .row_u0_i    (drain_u0_q[StData]),
+      .row_pixels_i(row_pixels),
+      .bp_req_o    (bp_req_o),
+      .bp_rsp_i    (bp_rsp_i),
+      .idle_o      (drain_idle),
+      .signature_o (signature),
+      .axi_error_o (bp_axi_error_o)
+  );
+
+  // Report the job's writes once all have their responses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_end_q        <= 1'b0;
+      aborting_q       <= 1'b0;
+      bp_writes_done_o <= 1'b0;
+      abort_done_o     <= 1'b0;
+      bp_signature_o   <= '0;
+    end else begin
+      bp_writes_done_o <= 1'b0;
+      abort_done_o     <= 1'b0;
+      if (abort_i) begin
+        aborting_q <= 1'b1;
+        job_end_q  <= 1'b0;
+      end else if (aborting_q) begin
+        if (drain_idle && !drain_busy_q) begin
+          aborting_q   <= 1'b0;
+          abort_done_o <= 1'b1;
+        end
+      end else if (job_start_i) begin
+        job_end_q <= 1'b0;
+      end else if (ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_JOB_END) begin
+        job_end_q <= 1'b1;
+      end else if (job_end_q && !strip_valid && !drain_busy_q && drain_idle) begin
+        job_end_q        <= 1'b0;
+        bp_writes_done_o <= 1'b1;
+        bp_signature_o   <= signature;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Opaque flags
+  // ---------------------------------------------------------------------
+
+  assign opaque_write = write_valid && job_i.desc.mode == MODE_COMPOSITE && &lane_opaque;
+
+  mvr_co_opaque #(
+      .CFG(CFG)
+  ) u_opaque (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .set_i        (opaque_write),
+      .set_row_i    (write_row),
+      .set_seq_i    (ctl_q[StWrite].seq),
+      .clear_i      (row_freed),
+      .clear_row_i  (freed_row),
+      .query_valid_i(opq_query_valid_i),
+      .query_row_i  (row_t'(opq_query_row_i)),
+      .query_seq_i  (opq_query_seq_i),
+      .rsp_valid_o  (opq_rsp_valid_o),
+      .rsp_opaque_o (opq_rsp_opaque_o),
+      .ecc_o        (ecc_opq_o)
+  );
+
+  logic unused_inputs;
+  assign unused_inputs = ^{in_meta_i, opq_query_row_i, strip_count, job_i.ring_slot};
+
+  // ---------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  word_t shadow_q[RingRows][Npipe];
+  acc_t alpha_shadow_q[RingRows][Groups][Npipe];
+  logic [3*ACC_W-1:0] color_shadow_q[RingRows][Groups][Npipe];
+  acc_t early_alpha_at[Npipe];
+  logic [RayW-1:0] result_at[Npipe];
+  logic [1:0] bank_uses[2];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      bank_uses[bank] = 2'(read_now && read_row[0] == bank[0]) +
+          2'(direct && write_row[0] == bank[0]) +
+          2'(retire && buf_row_q[retire_slot][0] == bank[0]) +
+          2'(drain_read && drain_row[0] == bank[0] && fresh_q[drain_row] != '1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid) begin
+      for (int unsigned lane = 0; lane < Npipe; lane++) shadow_q[write_row][lane] <= asm_q[lane];
+    end
+  end
+
+  function automatic word_t shadow_masked(word_t shadow, groups_t fresh);
+    word_t word;
+    word = shadow;
+    for (int unsigned group = 0; group < Groups; group++) begin
+      if (fresh[group]) word[group*RayW+:RayW] = '0;
+    end
+    return word;
+  endfunction
+
+  for (genvar lane = 0; lane < Npipe; lane++) begin : g_check
+    assign early_alpha_at[lane] = g_lane[lane].early_alpha[0];
+    assign result_at[lane] = g_lane[lane].result;
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        is_group[StData] && ctl_q[StData].first && !flush &&
+        !(write_valid && write_row == ctl_q[StData].row) |->
+        g_lane[lane].merged == shadow_masked(
+        shadow_q[ctl_q[StData].row][lane], merge_fresh
+    ))
+    else $error("lane %0d: pass read of row %0d missed a write in flight", lane, ctl_q[StData].row);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drain_live_q[StData] && !flush && drain_fresh_q[StData] != '1 |->
+        drain_word[lane] == shadow_masked(
+        shadow_q[drain_row_q[StData]][lane], drain_fresh_q[StData]
+    ))
+    else $error("lane %0d: drained row %0d differs from its last write", lane, drain_row_q[StData]);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        is_group[StBase] && !flush |->
+        g_lane[lane].state_alpha == ((is_group[StEarly] && ctl_q[StEarly].row == ctl_q[StBase].row &&
+        ctl_q[StEarly].group == ctl_q[StBase].group) ? early_alpha_at[lane] :
+        alpha_shadow_q[ctl_q[StBase].row][ctl_q[StBase].group][lane]))
+    else
+      $error(
+          "lane %0d: alpha of ray (row %0d, group %0d) not forwarded",
+          lane,
+          ctl_q[StBase].row,
+          ctl_q[StBase].group
+      );
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        is_group[StColor] && !flush |->
+        g_lane[lane].color_ray ==
+        color_shadow_q[ctl_q[StColor].row][ctl_q[StColor].group][lane])
+    else
+      $error(
+          "lane %0d: colour of ray (row %0d, group %0d) not forwarded",
+          lane,
+          ctl_q[StColor].row,
+          ctl_q[StColor].group
+      );
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        is_group[StEarly] && !flush |->
+        g_lane[lane].early_alpha[0] >=
+        alpha_shadow_q[ctl_q[StEarly].row][ctl_q[StEarly].group][lane] &&
+        g_lane[lane].early_alpha[0] <= ACC_ONE)
+    else $error("lane %0d: ray alpha decreased or passed one", lane);
+  end
+
+  // Follow every ray's alpha and colour as the samples leave the blend
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush) begin
+      for (int unsigned row = 0; row < RingRows; row++) begin
+        for (int unsigned group = 0; group < Groups; group++) begin
+          for (int unsigned lane = 0; lane < Npipe; lane++) begin
+            alpha_shadow_q[row][group][lane] <= '0;
+            color_shadow_q[row][group][lane] <= '0;
+          end
+        end
+      end
+    end else begin
+      for (int unsigned lane = 0; lane < Npipe; lane++) begin
+        if (is_group[StEarly]) begin
+          alpha_shadow_q[ctl_q[StEarly].row][ctl_q[StEarly].group][lane] <= early_alpha_at[lane];
+        end
+        if (is_group[StResult]) begin
+          color_shadow_q[ctl_q[StResult].row][ctl_q[StResult].group][lane] <=
+              result_at[lane][0+:3*ACC_W];
+        end
+      end
+      if (row_freed) begin
+        for (int unsigned group = 0; group < Groups; group++) begin
+          for (int unsigned lane = 0; lane < Npipe; lane++) begin
+            alpha_shadow_q[freed_row][group][lane] <= '0;
+            color_shadow_q[freed_row][group][lane] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_uses[bank] <= 2'd1)
+    else $error("accumulator bank %0d accessed twice in one cycle", bank);
+  end
+
+  // A ray may return no sooner than four cycles after its previous sample
+  for (genvar ahead = 1; ahead < 4; ahead++) begin : g_return_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(is_group[StBase] && is_group[StBase+ahead] &&
+        ctl_q[StBase+ahead].row == ctl_q[StBase].row &&
+        ctl_q[StBase+ahead].group == ctl_q[StBase].group))
+    else
+      $error(
+          "ray (row %0d, group %0d) returned after %0d cycles",
+          ctl_q[StBase].row,
+          ctl_q[StBase].group,
+          ahead
+      );
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push |-> push_hit || buf_valid_q != '1 || retire)
+  else $error("accumulator write buffer overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) strip_push |-> strip_ready)
+  else $error("more strips waiting to drain than the queue holds");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_freed |-> freed_row == row_t'(free_count_q))
+  else $error("drained row %0d is not the oldest allocated row", freed_row);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(is_group[0] && ctl_q[0].row == drain_row && strip_valid))
+  else $error("sample for row %0d while it waits to drain", drain_row);
+
+  initial begin
+    assert (StripW % Npipe == 0 && Groups <= 16 && RingRows == (1 << RowW))
+    else $fatal(1, "unsupported strip width, lane count or ring size");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,9 @@
+-f rtl/common.f
+rtl/mvr_cl_region.sv
+rtl/mvr_classify.sv
+rtl/mvr_il_light.sv
+rtl/mvr_illum.sv
+rtl/mvr_co_blend.sv
+rtl/mvr_co_opaque.sv
+rtl/mvr_co_drain.sv
+rtl/mvr_composite.sv

@@ -11,6 +11,7 @@ module mvr_fe_recq #(
 
     input mvr_pkg::axi_addr_t        rec_base_i,
     input logic               [15:0] ring_size_i,
+    input logic                      ring_reset_i,
 
     input  logic                     alloc_valid_i,
     output logic                     alloc_ready_o,
@@ -222,6 +223,9 @@ module mvr_fe_recq #(
       for (int source = 0; source < NUM_POST; source++) begin
         if (post_valid_i[source]) pending_q[source] <= 1'b1;
       end
+
+      // Restart at slot 0 when the ring is resized; the registers allow it only when idle
+      if (ring_reset_i) tail_q <= '0;
 
       unique case (state_q)
         REC_IDLE: begin

@@ -11,6 +11,7 @@ module mvr_fe_ring #(
     input mvr_pkg::axi_addr_t        ring_base_i,
     input logic               [15:0] ring_size_i,
     input logic               [15:0] ring_head_i,
+    input logic                      ring_reset_i,
     input logic                      abort_i,
 
     output logic                     alloc_valid_o,
@@ -73,6 +74,8 @@ module mvr_fe_ring #(
       aborted_q   <= 1'b0;
       full_q      <= 1'b0;
     end else begin
+      // Restart at slot 0 when the ring is resized; the registers allow it only when idle
+      if (ring_reset_i) fetch_ptr_q <= '0;
       unique case (state_q)
         FETCH_IDLE: begin
           if (start && alloc_ready_i) begin

@@ -14,6 +14,7 @@ module mvr_frontend #(
     input  mvr_pkg::axi_addr_t                      ring_base_i,
     input  logic               [              15:0] ring_size_i,
     input  logic               [              15:0] ring_head_i,
+    input  logic                                    ring_reset_i,
     input  mvr_pkg::axi_addr_t                      rec_base_i,
     input  mvr_pkg::axi_addr_t                      win_base_i,
     input  mvr_pkg::axi_addr_t                      win_limit_i,
@@ -224,6 +225,7 @@ module mvr_frontend #(
   ) u_ring (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .ring_reset_i (ring_reset_i),
       .enable_i     (enable_i),
       .ring_base_i  (ring_base_i),
       .ring_size_i  (ring_size_i),
@@ -534,6 +536,7 @@ module mvr_frontend #(
   ) u_recq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .ring_reset_i    (ring_reset_i),
       .rec_base_i      (rec_base_i),
       .ring_size_i     (ring_size_i),
       .alloc_valid_i   (alloc_valid),

@@ -147,6 +147,7 @@ module tb_frontend;
       .ring_base_i      (RingBase),
       .ring_size_i      (ring_size),
       .ring_head_i      (ring_head),
+      .ring_reset_i     (1'b0),
       .rec_base_i       (RecBase),
       .win_base_i       (WinBase),
       .win_limit_i      (WinLimit),

@@ -1,0 +1,204 @@
+# Unit synthesis at the slow corner
+
+# Read the arguments
+# Sources and parameters are Tcl lists, and the stages folder may be left out.
+lassign $argv unit_name top out_dir sdc_file sources parameters stages_dir
+
+# Name the kit views and the cells the layout platform bars
+set kit $env(PDK_ROOT)/ihp-sg13g2/libs.ref
+set corner slow_1p08V_125C
+set dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+
+file mkdir $out_dir
+
+proc progress {text} {
+  puts "synth: $text"
+  flush stdout
+}
+
+# Expand file lists, keeping the order of first appearance
+proc expand_sources {words} {
+  set files {}
+  foreach word $words {
+    if {[string match *.f $word]} {
+      set handle [open $word r]
+      set text [read $handle]
+      close $handle
+      set listed {}
+      foreach line [split $text "\n"] {
+        set line [string trim [regsub {(//|#).*$} $line {}]]
+        if {$line eq ""} {
+          continue
+        }
+        if {[regexp {^-[fF]\s+(\S+)} $line -> nested]} {
+          lappend listed $nested
+        } else {
+          lappend listed $line
+        }
+      }
+      set files [concat $files [expand_sources $listed]]
+    } else {
+      lappend files $word
+    }
+  }
+  set unique {}
+  foreach file $files {
+    if {[lsearch -exact $unique $file] < 0} {
+      lappend unique $file
+    }
+  }
+  return $unique
+}
+
+# Keep synthesizable RTL only
+# Simulation models are dropped, so the kit's timing views stand for the SRAM macros.
+set rtl_files {}
+foreach file [expand_sources $sources] {
+  if {[string match rtl/models/* $file] || [string match dv/* $file]} {
+    continue
+  }
+  lappend rtl_files $file
+}
+progress "$unit_name: $top from [llength $rtl_files] files, parameters {$parameters}"
+
+# Keep the file list for the equivalence reference
+set listing [open $out_dir/sources.f w]
+puts $listing [join $rtl_files "\n"]
+close $listing
+
+# Read cell and macro views
+# The standard cell library goes first because the first library sets the units.
+read_liberty -dont_use $dont_use $kit/sg13g2_stdcell/lib/sg13g2_stdcell_$corner.lib
+set macro_libs [lsort [glob $kit/sg13g2_sram/lib/RM_IHPSG13_*_$corner.lib]]
+read_liberty $macro_libs
+read_lef $kit/sg13g2_stdcell/lef/sg13g2_tech.lef $kit/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+read_lef [lsort [glob $kit/sg13g2_sram/lef/RM_IHPSG13_*.lef]]
+
+# Set synthesis options
+set_thread_count 4
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+
+# Read the design
+set read_options [list -top $top]
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
+}
+read_rtl {*}$read_options -ignore_assertions {*}$rtl_files
+
+# Time data pins only, since the reset net is unbuffered before placement
+set reset_untimed 1
+read_sdc $sdc_file
+
+# Synthesize, keeping the stages for the equivalence checker when asked
+progress "$unit_name: synthesizing"
+if {$stages_dir ne ""} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
+
+# Write reports and netlist
+report_results > $out_dir/results.txt
+report_checks -path_count 1 -digits 3 > $out_dir/worst_path.txt
+report_checks -path_count 2000 -format end -slack_max 0 -digits 3 > $out_dir/failing.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+write_netlist $out_dir/netlist.v
+
+proc read_text {path} {
+  set handle [open $path r]
+  set text [read $handle]
+  close $handle
+  return $text
+}
+
+# Read cell count, area and worst slack
+set results [read_text $out_dir/results.txt]
+regexp -line {^cells\s+(\S+)} $results -> cells
+regexp -line {^registers\s+(\S+)} $results -> registers
+regexp -line {^area\s+(\S+)} $results -> area
+set slack [worst_slack]
+if {$slack > 1e29} {
+  set slack none
+} else {
+  set slack [format %.3f $slack]
+}
+
+# Count the cells of the worst path, leaving out the launching register or macro
+set start -
+set end -
+set depth 0
+foreach line [split [read_text $out_dir/worst_path.txt] "\n"] {
+  if {[regexp {^Startpoint\s+([^,]+)} $line -> pin]} {
+    set start $pin
+  } elseif {[regexp {^Endpoint\s+([^,]+)} $line -> pin]} {
+    set end $pin
+  } elseif {[regexp {\S+/\S+ -> \S+ \(} $line] && ![regexp {/[A-Z_]*CLK -> } $line]} {
+    incr depth
+  }
+}
+
+# List the macros and their area
+set macros {}
+set macro_area 0.0
+foreach line [split [read_text $out_dir/cells.txt] "\n"] {
+  if {[regexp {^\s*(\d+)\s+(\S+)\s+(RM_IHPSG13_\S+)} $line -> count cell_area cell]} {
+    lappend macros "${count}x$cell"
+    set macro_area [expr {$macro_area + $cell_area}]
+  }
+}
+if {$macros eq ""} {
+  set macros none
+}
+
+# Group failing endpoints by register, worst first
+proc register_of {pin} {
+  regsub {/[A-Za-z_0-9]+(\[\d+\])?$} $pin {} name
+  regsub {(\[\d+\])?\$\S*$} $name {} name
+  regsub -all {(\mg_[A-Za-z_0-9]*)\[\d+\]} $name {\1[*]} name
+  return $name
+}
+
+set groups [dict create]
+foreach line [split [read_text $out_dir/failing.txt] "\n"] {
+  if {![regexp {^Endpoint\s+([^,]+), slack (\S+), from (\S+)} $line -> end_pin path_slack start_pin]} {
+    continue
+  }
+  set key "[register_of $end_pin] <- [register_of $start_pin]"
+  if {[dict exists $groups $key]} {
+    lassign [dict get $groups $key] worst count
+    dict set groups $key [list [expr {min($worst, $path_slack)}] [incr count]]
+  } else {
+    dict set groups $key [list $path_slack 1]
+  }
+}
+# Sort the groups by their worst slack
+set rows {}
+dict for {key value} $groups {
+  lappend rows [list {*}$value $key]
+}
+set grouped [open $out_dir/failing_groups.txt w]
+foreach row [lsort -real -index 0 $rows] {
+  lassign $row worst count key
+  puts $grouped [format "%8.3f %5d  %s" $worst $count $key]
+}
+close $grouped
+
+# Write one record of the figures
+set record [open $out_dir/record.txt w]
+puts $record "unit=$unit_name"
+puts $record "top=$top"
+puts $record "parameters=[join $parameters ,]"
+puts $record "cells=$cells"
+puts $record "registers=$registers"
+puts $record "area=$area"
+puts $record "macro_area=[format %.1f $macro_area]"
+puts $record "slack=$slack"
+puts $record "start=$start"
+puts $record "end=$end"
+puts $record "depth=$depth"
+puts $record "macros=[join $macros ,]"
+close $record
+progress "$unit_name: $cells cells, area $area, worst slack $slack"

@@ -1,6 +1,7 @@
 # Mildura-VR build and check targets
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD     := build
 JOBS      ?= $(shell nproc)
@@ -13,7 +14,7 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all lint test elab clean versions
+.PHONY: all lint test elab clean versions synth pnr equiv
 
 all: lint test elab
 
@@ -43,6 +44,18 @@ elab: $(BUILD)/blackbox.sv
 	    || { cat $(BUILD)/elab_$$top.log; exit 1; }; \
 	  tail -n 3 $(BUILD)/elab_$$top.log; \
 	done; echo "elab: clean"
+
+# Unit synthesis and timing at the slow corner
+synth:
+	@$(synth_all)
+
+# Layout of PNR_UNITS with the stock flow, outside CI
+pnr:
+	@$(pnr_all)
+
+# Equivalence of synthesized and routed netlists to the RTL, outside CI
+equiv:
+	@$(equiv_all)
 
 versions:
 	@$(tool_versions)

@@ -1,0 +1,38 @@
+# Block constraints
+
+# Clock
+set clk_period 10.417
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+set_clock_uncertainty -setup 0.30 [get_clocks clk_i]
+set_clock_uncertainty -hold 0.05 [get_clocks clk_i]
+set_clock_transition 0.15 [get_clocks clk_i]
+
+# Port budgets as shares of the period
+set input_max_share 0.30
+set input_min_share 0.05
+set output_max_share 0.30
+set output_min_share 0.05
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set data_outputs [all_outputs]
+
+# Data inputs
+set_input_delay -clock clk_i -max [expr {$input_max_share * $clk_period}] $data_inputs
+set_input_delay -clock clk_i -min [expr {$input_min_share * $clk_period}] $data_inputs
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs
+
+# Data outputs
+set_output_delay -clock clk_i -max [expr {$output_max_share * $clk_period}] $data_outputs
+set_output_delay -clock clk_i -min [expr {$output_min_share * $clk_period}] $data_outputs
+set_load 0.010 $data_outputs
+
+# Reset input
+# The reset is released synchronously to clk_i by the integrator, so its recovery and
+# removal are timed like an input from the layout on. Before placement the reset net has
+# no buffers yet, and its thousands of loads would swamp the data paths in synthesis, so
+# a run that sets reset_untimed cuts the path instead.
+set_input_delay -clock clk_i -max [expr {$input_max_share * $clk_period}] [get_ports rst_ni]
+set_input_delay -clock clk_i -min [expr {$input_min_share * $clk_period}] [get_ports rst_ni]
+if {[info exists ::reset_untimed] && $::reset_untimed} {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -882,31 +882,31 @@ package mvr_pkg;
 
   // One plane of a block, ready to walk beam by beam and group by group
   typedef struct packed {
-    logic                      groups;       // walk beams and groups; else release only
-    logic                      block_last;   // release the staging half afterwards
+    logic                      groups;        // walk beams and groups; else release only
+    logic                      block_last;    // release the staging half afterwards
     logic                      half;
     logic                      strip_end;
     logic                      job_end;
-    logic                      reverse;      // beams walk toward smaller v
+    logic                      reverse;       // beams walk toward smaller v
     plane_idx_t                m;
     logic                      first_plane;
     logic                      last_plane;
     pos_t                      fx_exact;
     pos_t                      fy_exact;
     sample_weights_t           weights;
-    logic signed [COORD_W-1:0] ix0;          // floor(u_first + Fx(m))
-    logic signed [COORD_W-1:0] x_round;      // floor(Fx(m) + 0.5)
-    logic signed [COORD_W-1:0] y_round;      // floor(Fy(m) + 0.5)
-    logic                      trigger_only; // plane SS*Nz: gradient triggers, no samples
-    logic signed [COORD_W-1:0] iy0;          // floor(Fy(m))
-    logic signed [COORD_W-1:0] v_first;      // in walking order
+    logic signed [COORD_W-1:0] ix0;           // floor(u_first + Fx(m))
+    logic signed [COORD_W-1:0] x_round;       // floor(Fx(m) + 0.5)
+    logic signed [COORD_W-1:0] y_round;       // floor(Fy(m) + 0.5)
+    logic                      trigger_only;  // plane SS*Nz: gradient triggers, no samples
+    logic signed [COORD_W-1:0] iy0;           // floor(Fy(m))
+    logic signed [COORD_W-1:0] v_first;       // in walking order
     logic signed [COORD_W-1:0] v_last;
     logic [GROUP_IDX_W-1:0]    g_first;
     logic [GROUP_IDX_W-1:0]    g_last;
-    logic signed [COORD_W-1:0] y_base;       // y of staged row 0
-    logic [2:0]                slice_a;      // staged slices of iz0 and iz0 + 1
+    logic signed [COORD_W-1:0] y_base;        // y of staged row 0
+    logic [2:0]                slice_a;       // staged slices of iz0 and iz0 + 1
     logic [2:0]                slice_b;
-    logic signed [COORD_W-1:0] col_base;     // x of staged column 0
+    logic signed [COORD_W-1:0] col_base;      // x of staged column 0
     bp_coord_t                 u_first;
     logic [STRIP_IDX_W-1:0]    strip;
     logic [STRIP_SEQ_W-1:0]    strip_seq;
@@ -977,6 +977,5 @@ package mvr_pkg;
     logic [7:0]       fv;
     logic [3:0][63:0] tap;
   } wp_taps_t;
-
 
 endpackage

@@ -16,9 +16,13 @@ module mvr_warp #(
     input  logic                     abort_i,
     input  logic              [ 1:0] abort_policy_i,
 
-    // CRC reads on the shared manager
+    // CRC reads, tile reads and image writes on the shared manager
     output axi_req_t crc_req_o,
     input  axi_rsp_t crc_rsp_i,
+    output axi_req_t tile_req_o,
+    input  axi_rsp_t tile_rsp_i,
+    output axi_req_t img_req_o,
+    input  axi_rsp_t img_rsp_i,
 
     // Result to the record queue
     output logic                       crc_valid_o,
@@ -26,6 +30,7 @@ module mvr_warp #(
     output logic                [31:0] crc_o,
     output mvr_pkg::status_e           crc_status_o,
     output mvr_pkg::ecc_event_t        evt_o,
+    output mvr_pkg::ecc_event_t        wp_evt_o    [mvr_pkg::WP_EVT_N],
     output logic                       busy_o
 );
 
@@ -38,6 +43,7 @@ module mvr_warp #(
   localparam int unsigned SigBits = 8 * 21;
   localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
   localparam int unsigned FlushCycles = 3;
+  localparam int unsigned WriteBeats = 8;
 
   typedef logic [RowBeatsW-1:0] row_beats_t;
 
@@ -47,19 +53,50 @@ module mvr_warp #(
     WARP_CRC,
     WARP_FLUSH,
     WARP_DRAIN,
+    WARP_JOIN,
     WARP_RESULT
   } warp_state_e;
 
-  // CRC-32 of one signature message: address[39:4] in five bytes, then sixteen data bytes
+  typedef logic [31:0][SigBits-1:0] sig_masks_t;
+
+  // CRC-32 of a message by the bit-serial rule, for the constants below
+  function automatic logic [31:0] serial_crc(input logic [SigBits-1:0] message,
+                                             input logic [31:0] seed);
+    logic [31:0] crc;
+    crc = seed;
+    for (int unsigned bit_index = 0; bit_index < SigBits; bit_index++) begin
+      crc = (crc >> 1) ^ ((crc[0] ^ message[bit_index]) ? CrcPoly : 32'h0);
+    end
+    return crc;
+  endfunction
+
+  // Message bits that feed each CRC bit
+  function automatic sig_masks_t signature_masks();
+    sig_masks_t masks;
+    for (int unsigned bit_index = 0; bit_index < SigBits; bit_index++) begin
+      logic [31:0] column;
+      column = serial_crc(SigBits'(1) << bit_index, 32'h0);
+      for (int unsigned crc_bit = 0; crc_bit < 32; crc_bit++) begin
+        masks[crc_bit][bit_index] = column[crc_bit];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam sig_masks_t SigMasks = signature_masks();
+  localparam logic [31:0] SigOffset = ~serial_crc('0, 32'hFFFF_FFFF);
+
+  // CRC-32 of one signature message: address[39:4] in five bytes, then sixteen data bytes.
+  // Each CRC bit is written as one parity of the message, so synthesis builds balanced XOR
+  // trees rather than the long chain of the bit-serial loop.
   function automatic logic [31:0] beat_signature(input logic [35:0] line, input logic [127:0] data);
     logic [SigBits-1:0] message;
     logic [31:0] crc;
     message = {data, 4'h0, line};
-    crc = 32'hFFFF_FFFF;
-    for (int unsigned bit_index = 0; bit_index < SigBits; bit_index++) begin
-      crc = (crc >> 1) ^ ((crc[0] ^ message[bit_index]) ? CrcPoly : 32'h0);
+    for (int unsigned crc_bit = 0; crc_bit < 32; crc_bit++) begin
+      crc[crc_bit] = SigOffset[crc_bit] ^ ^(message & SigMasks[crc_bit]);
     end
-    return ~crc;
+    return crc;
   endfunction
 
   warp_state_e state_q;
@@ -112,6 +149,36 @@ module mvr_warp #(
   logic crc_init;
   logic crc_beat;
   logic [31:0] crc_value;
+
+  // Resampling
+  logic rs_stop;
+  logic rs_idle;
+  logic rs_error;
+  logic walk_idle;
+  logic fill_idle;
+  logic write_idle;
+  logic box_valid;
+  logic box_ready;
+  wp_box_t box;
+  logic fill_done;
+  logic pix_valid;
+  wp_pixel_t pix;
+  logic burst_valid;
+  logic burst_ready;
+  wp_aw_t burst;
+  logic [1:0] beat_free;
+  logic cache_write;
+  logic cache_parity;
+  logic [7:0] cache_addr;
+  logic [127:0] cache_data;
+  logic taps_valid;
+  wp_taps_t taps;
+  logic filtered_valid;
+  logic filtered_dummy;
+  logic [31:0] filtered_rgba;
+  logic fill_error;
+  logic cache_error;
+  logic write_error;
 
   assign start = state_q == WARP_WAIT && bp_writes_done_i && !abort_i;
   assign stop = abort_i || (crc_rsp_i.r.resp[1] && r_fire && abort_policy_i[POLICY_ABORT_AXI]);
@@ -206,15 +273,20 @@ module mvr_warp #(
         end
         WARP_FLUSH: begin
           flush_q <= flush_q + 1'b1;
-          if (32'(flush_q) == FlushCycles - 1) begin
+          if (32'(flush_q) == FlushCycles - 1) state_q <= WARP_JOIN;
+        end
+        WARP_JOIN: begin
+          if (abort_i) begin
+            aborted_q <= 1'b1;
+          end else if (rs_idle) begin
             state_q <= WARP_RESULT;
-            if (error_q) status_q <= ST_ERROR;
+            if (error_q || rs_error) status_q <= ST_ERROR;
             else if (sig_sum_q != expect_sig_q) status_q <= ST_INTEGRITY;
             else status_q <= ST_OK;
           end
         end
         WARP_DRAIN: begin
-          if (outstanding_q == '0 && !ar_hold_q) state_q <= WARP_RESULT;
+          if (outstanding_q == '0 && !ar_hold_q && rs_idle) state_q <= WARP_RESULT;
         end
         WARP_RESULT: begin
           if (crc_ready_i) state_q <= WARP_IDLE;
@@ -223,6 +295,8 @@ module mvr_warp #(
       endcase
       if (aborted_q && state_q != WARP_RESULT) status_q <= ST_ABORTED;
       if (state_q == WARP_WAIT && abort_i) status_q <= ST_ABORTED;
+
+      if (rs_error) error_q <= 1'b1;
 
       // Walk requests in raster order
       if (ar_fire) begin
@@ -300,6 +374,106 @@ module mvr_warp #(
     if (state_q == WARP_FLUSH) crc_value_q <= crc_value;
   end
 
+  // Resampling runs beside the read-back and stops with it on an abort
+  assign rs_stop  = abort_i || stop || aborted_q;
+  assign rs_idle  = walk_idle && fill_idle && write_idle;
+  assign rs_error = fill_error || cache_error || write_error;
+
+  mvr_wp_walk #(
+      .WRITE_BEATS(WriteBeats)
+  ) u_walk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .stop_i     (rs_stop),
+      .job_i      (job_q),
+      .idle_o     (walk_idle),
+      .box_valid_o(box_valid),
+      .box_ready_i(box_ready),
+      .box_o      (box),
+      .fill_done_i(fill_done),
+      .pix_valid_o(pix_valid),
+      .pix_o      (pix),
+      .aw_valid_o (burst_valid),
+      .aw_ready_i (burst_ready),
+      .aw_o       (burst),
+      .beat_free_i(beat_free)
+  );
+
+  mvr_wp_fill #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_fill (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stop_i        (rs_stop),
+      .job_i         (job_q),
+      .idle_o        (fill_idle),
+      .box_valid_i   (box_valid),
+      .box_ready_o   (box_ready),
+      .box_i         (box),
+      .done_o        (fill_done),
+      .tile_req_o    (tile_req_o),
+      .tile_rsp_i    (tile_rsp_i),
+      .write_o       (cache_write),
+      .write_parity_o(cache_parity),
+      .write_addr_o  (cache_addr),
+      .write_data_o  (cache_data),
+      .error_o       (fill_error),
+      .evt_o         (wp_evt_o[0])
+  );
+
+  mvr_wp_cache u_cache (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .bp_width_i    (job_q.setup.bp_width),
+      .bp_height_i   (job_q.setup.bp_height),
+      .write_i       (cache_write),
+      .write_parity_i(cache_parity),
+      .write_addr_i  (cache_addr),
+      .write_data_i  (cache_data),
+      .pix_valid_i   (pix_valid),
+      .pix_i         (pix),
+      .taps_valid_o  (taps_valid),
+      .taps_o        (taps),
+      .error_o       (cache_error),
+      .evt_o         (wp_evt_o[2:5])
+  );
+
+  mvr_wp_filter u_filter (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .taps_valid_i(taps_valid),
+      .taps_i      (taps),
+      .pix_valid_o (filtered_valid),
+      .pix_dummy_o (filtered_dummy),
+      .pix_rgba_o  (filtered_rgba)
+  );
+
+  mvr_wp_write #(
+      .axi_req_t  (axi_req_t),
+      .axi_rsp_t  (axi_rsp_t),
+      .WRITE_BEATS(WriteBeats)
+  ) u_write (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .stop_i     (rs_stop),
+      .walk_idle_i(walk_idle),
+      .idle_o     (write_idle),
+      .aw_valid_i (burst_valid),
+      .aw_ready_o (burst_ready),
+      .aw_i       (burst),
+      .issue_i    (pix_valid),
+      .pix_valid_i(filtered_valid),
+      .pix_dummy_i(filtered_dummy),
+      .pix_rgba_i (filtered_rgba),
+      .beat_free_o(beat_free),
+      .img_req_o  (img_req_o),
+      .img_rsp_i  (img_rsp_i),
+      .error_o    (write_error),
+      .evt_o      (wp_evt_o[1])
+  );
+
   // Read requests
   always_comb begin
     crc_req_o = '0;
@@ -365,6 +539,20 @@ module mvr_warp #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !crc_req_o.aw_valid && !crc_req_o.w_valid)
   else $error("write on the CRC port");
+
+  // The resampling is finished before the result, and nothing of it starts early
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == WARP_RESULT |-> rs_idle)
+  else $error("warp result while resampling");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == WARP_IDLE || state_q == WARP_WAIT |-> !tile_req_o.ar_valid && !img_req_o.aw_valid)
+  else $error("resampling before the base plane is complete");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      img_req_o.aw_valid |-> img_req_o.aw.addr >= job_q.desc.img_base &&
+      img_req_o.aw.addr + AXI_ADDR_W'({img_req_o.aw.len, 4'h0}) < job_q.desc.img_base +
+      AXI_ADDR_W'(job_q.desc.img_pitch) * AXI_ADDR_W'(job_q.desc.img_height))
+  else $error("image write beyond the image rows");
 `endif
 
 endmodule

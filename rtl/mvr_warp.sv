@@ -14,7 +14,6 @@ module mvr_warp #(
     input  logic                     bp_writes_done_i,
     input  logic              [31:0] bp_signature_i,
     input  logic                     abort_i,
-    input  logic              [ 1:0] abort_policy_i,
 
     // CRC reads, tile reads and image writes on the shared manager
     output axi_req_t crc_req_o,
@@ -181,7 +180,8 @@ module mvr_warp #(
   logic write_error;
 
   assign start = state_q == WARP_WAIT && bp_writes_done_i && !abort_i;
-  assign stop = abort_i || (crc_rsp_i.r.resp[1] && r_fire && abort_policy_i[POLICY_ABORT_AXI]);
+  // Errors in this stage never abort the job, whatever the policy
+  assign stop = abort_i;
 
   // Burst size: up to sixteen beats, inside the row and inside a 4 KiB page
   assign ar_left = row_beats_q - ar_col_q;
@@ -198,8 +198,10 @@ module mvr_warp #(
   // The last beat of a row with an odd width holds one pixel
   assign r_row_last = r_col_q == row_beats_q - 1'b1;
   assign beat_bytes = (r_row_last && odd_width_q) ? 5'd8 : 5'd16;
-  assign beat_masked = (r_row_last && odd_width_q) ? {64'h0, crc_rsp_i.r.data[63:0]} :
-                                                      crc_rsp_i.r.data;
+  // An erroring beat enters the CRC and the read-back sum as zero data
+  assign beat_masked = crc_rsp_i.r.resp[1] ? '0 :
+                       (r_row_last && odd_width_q) ? {64'h0, crc_rsp_i.r.data[63:0]} :
+                       crc_rsp_i.r.data;
 
   assign crc_init = start;
   assign crc_beat = state_q == WARP_CRC && r_fire;
@@ -482,6 +484,7 @@ module mvr_warp #(
     crc_req_o.ar.len = AXI_LEN_W'(burst_beats - 5'd1);
     crc_req_o.ar.size = 3'd4;
     crc_req_o.ar.burst = AXI_BURST_INCR;
+    crc_req_o.ar.cache = 4'b0011;
     crc_req_o.ar_valid = (state_q == WARP_CRC && !ar_done_q && !stop &&
                           32'(outstanding_q) < MaxOutstanding) ||
         ar_hold_q;

@@ -90,7 +90,6 @@ module tb_warp;
       .bp_writes_done_i(bp_writes_done),
       .bp_signature_i  (bp_signature),
       .abort_i         (abort),
-      .abort_policy_i  (abort_policy),
       .crc_req_o       (req[CrcPort]),
       .crc_rsp_i       (rsp[CrcPort]),
       .tile_req_o      (req[TilePort]),
@@ -271,7 +270,7 @@ module tb_warp;
         axi_data_t data;
         int len;
         addr = base + v * pitch + 16 * beat;
-        data = u_mem.read_beat(addr);
+        data = u_mem.is_error(addr) ? '0 : u_mem.read_beat(addr);
         len  = (2 * beat + 1 == width) ? 8 : 16;
         if (len == 8) data[127:64] = '0;
         frame_crc =
@@ -698,7 +697,7 @@ module tb_warp;
       errors++;
     end
     abort_policy = 2'b10;
-    run_plane("read error, abort policy", 40'h00_3800_0000, 40, 24, 512, 1'b0, ST_ABORTED);
+    run_plane("read error, abort policy", 40'h00_3800_0000, 40, 24, 512, 1'b0, ST_ERROR);
     abort_policy = 2'b00;
     u_mem.clear_errors();
     u_mem.stall_percent = 0;

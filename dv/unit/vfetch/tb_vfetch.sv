@@ -1,0 +1,621 @@
+// Voxel fetch unit test
+
+module tb_vfetch;
+
+  import mvr_pkg::*;
+  import vf_tb_pkg::*;
+
+  localparam int StripBricks = 3;
+  localparam int Watchdog = 400_000;
+  localparam int AbortBound = 1500;
+
+  typedef struct {
+    brick_pos_t                        pos;
+    logic                              skipped;
+    logic                              poisoned;
+    logic [BRICK_VOX-1:0][VOXEL_W-1:0] voxels;
+  } expect_brick_t;
+
+  typedef struct {
+    axi_addr_t addr;
+    int        strip;
+  } expect_fetch_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  job_cfg_t            job_cfg;
+  logic                cmd_valid;
+  logic                cmd_ready;
+  block_cmd_t          cmd;
+  logic                brick_valid;
+  logic                brick_ready;
+  fetch_brick_t        brick;
+  axi_req_t            vox0_req;
+  axi_rsp_t            vox0_rsp;
+  axi_req_t            vox1_req;
+  axi_rsp_t            vox1_rsp;
+  logic                abort;
+  logic                abort_done;
+  logic                idle;
+  logic         [31:0] rsp_timeout;
+  logic         [ 1:0] fatal;
+  ecc_event_t   [ 1:0] axi_err;
+  ecc_event_t   [ 1:0] rob_ecc;
+
+  mvr_vfetch dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_cfg_i    (job_cfg),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_ready_o  (cmd_ready),
+      .cmd_i        (cmd),
+      .brick_valid_o(brick_valid),
+      .brick_ready_i(brick_ready),
+      .brick_o      (brick),
+      .vox0_req_o   (vox0_req),
+      .vox0_rsp_i   (vox0_rsp),
+      .vox1_req_o   (vox1_req),
+      .vox1_rsp_i   (vox1_rsp),
+      .abort_i      (abort),
+      .abort_done_o (abort_done),
+      .idle_o       (idle),
+      .rsp_timeout_i(rsp_timeout),
+      .fatal_o      (fatal),
+      .axi_err_o    (axi_err),
+      .rob_ecc_o    (rob_ecc)
+  );
+
+  vf_axi_mem #(
+      .PORT(0)
+  ) u_mem0 (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (vox0_req),
+      .rsp_o (vox0_rsp)
+  );
+
+  vf_axi_mem #(
+      .PORT(1)
+  ) u_mem1 (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (vox1_req),
+      .rsp_o (vox1_rsp)
+  );
+
+  // Scoreboard state
+  block_cmd_t    cmd_queue         [$];
+  expect_brick_t expect_queue      [$];
+  expect_fetch_t fetch_queue       [2]      [$];
+  int            strip_expected    [int];
+  int            strip_fetched     [int];
+  bit            strip_seen        [string];
+  int            errors_expected   [2];
+  int            errors_seen       [2];
+  int            map_reads;
+  int            map_error_bricks;
+  int            map_errors_seen;
+  bit            bad_lines         [int];
+  int            last_job_bricks;
+  bit            ar_valid_before   [2];
+  bit            flush_before;
+  int            bricks_seen;
+  int            failures;
+  bit            ready_always;
+  bit            stop_checks;
+  longint        cycle;
+  longint        first_brick_cycle;
+  longint        last_brick_cycle;
+
+  always @(posedge clk) cycle++;
+
+  // Watchdog
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog: test ran past %0d cycles", Watchdog);
+  end
+
+  // Model of the rules in the memory layout and permutation
+  function automatic void to_object(axis_e major, int px, int py, int pz, output int ox,
+                                    output int oy, output int oz);
+    case (major)
+      AXIS_X: begin  // (x, y, z) = (Y, Z, X)
+        oy = px;
+        oz = py;
+        ox = pz;
+      end
+      AXIS_Y: begin  // (x, y, z) = (Z, X, Y)
+        oz = px;
+        ox = py;
+        oy = pz;
+      end
+      default: begin
+        ox = px;
+        oy = py;
+        oz = pz;
+      end
+    endcase
+  endfunction
+
+  function automatic int ceil4(int n);
+    return (n + 3) / 4;
+  endfunction
+
+  function automatic axi_addr_t brick_addr(job_cfg_t c, int bx, int by, int bz);
+    int grid_x, grid_y, padded, slot, bytes;
+    grid_x = ceil4(int'(c.desc.nx));
+    grid_y = ceil4(int'(c.desc.ny));
+    padded = (grid_x + 7) / 8 * 8;
+    slot   = (bx / 8) * 8 + (bx + by + bz) % 8;
+    bytes  = c.desc.format == FMT_U8 ? 64 : 128;
+    return c.desc.vol_base + axi_addr_t'(((bz * grid_y + by) * padded + slot) * bytes);
+  endfunction
+
+  function automatic int map_index(job_cfg_t c, int bx, int by, int bz);
+    return bx + ceil4(int'(c.desc.nx)) * (by + ceil4(int'(c.desc.ny)) * bz);
+  endfunction
+
+  function automatic logic [VOXEL_W-1:0] normalise(vox_fmt_e format, axi_addr_t base, int v);
+    logic [15:0] word;
+    if (format == FMT_U8) return {memory_byte(base + axi_addr_t'(v)), 8'h00};
+    word = {memory_byte(base + axi_addr_t'(2 * v + 1)), memory_byte(base + axi_addr_t'(2 * v))};
+    if (format == FMT_U12) return {word[11:0], 4'h0};
+    return word;
+  endfunction
+
+  // Set up one job: its bitmap, errors, block commands and expected bricks
+  task automatic plan_job(vox_fmt_e format, axis_e major, int nx, int ny, int nz, bit skip,
+                          int error_permille, int occupancy_percent, bit map_errors = 1'b0);
+    int dims[3];
+    int grid[3];
+    int strips;
+    int bricks_total;
+    bit decided[axi_addr_t];
+    job_cfg = '0;
+    job_cfg.desc.format = format;
+    job_cfg.desc.skip_en = skip;
+    job_cfg.desc.nx = dim_t'(nx);
+    job_cfg.desc.ny = dim_t'(ny);
+    job_cfg.desc.nz = dim_t'(nz);
+    job_cfg.desc.vol_base = axi_addr_t'(40'h01_0000_0000) +
+        axi_addr_t'($urandom_range(255, 0) * 128);
+    job_cfg.desc.map_base = axi_addr_t'(40'h00_4000_0000) +
+        axi_addr_t'($urandom_range(255, 0) * 16);
+    job_cfg.setup.major = major;
+    map_base = job_cfg.desc.map_base;
+
+    // Occupancy bitmap
+    bricks_total = ceil4(nx) * ceil4(ny) * ceil4(nz);
+    map_bytes = (bricks_total + 7) / 8;
+    map_image.delete();
+    for (int i = 0; i < map_bytes; i++) map_image[i] = 8'h00;
+    for (int i = 0; i < bricks_total; i++) begin
+      if ($urandom_range(99, 0) < occupancy_percent) map_image[i/8] |= 8'(1 << (i % 8));
+    end
+    error_beat.delete();
+    error_code.delete();
+    decided.delete();
+
+    // Bitmap lines that answer with an error
+    bad_lines.delete();
+    if (map_errors) begin
+      for (int line = 0; line <= bricks_total / 128; line++) begin
+        if ($urandom_range(2, 0) == 0) begin
+          bad_lines[line] = 1'b1;
+          error_beat[map_base+axi_addr_t'(16*line)] = 0;
+          error_code[map_base+axi_addr_t'(16*line)] = AXI_RESP_SLVERR;
+        end
+      end
+    end
+
+    // Permuted grid
+    case (major)
+      AXIS_X:  dims = '{ny, nz, nx};
+      AXIS_Y:  dims = '{nz, nx, ny};
+      default: dims = '{nx, ny, nz};
+    endcase
+    foreach (grid[i]) grid[i] = ceil4(dims[i]);
+    strips = (grid[0] - 2) / StripBricks + 1;
+    if (strips < 1) strips = 1;
+
+    for (int strip = 0; strip < strips; strip++) begin
+      int base_first;
+      int base_last;
+      bit reverse_rows;
+      bit reverse_layers;
+      base_first = strip * StripBricks;
+      base_last  = strip == strips - 1 ? grid[0] - 1 : base_first + StripBricks;
+      if (base_last > grid[0] - 1) base_last = grid[0] - 1;
+      reverse_rows = $urandom_range(1, 0);
+      reverse_layers = $urandom_range(1, 0);
+      strip_expected[strip] = 0;
+      for (int layer = 0; layer < grid[2]; layer++) begin
+        for (int row = 0; row < grid[1]; row++) begin
+          block_cmd_t block;
+          block = '0;
+          block.strip = STRIP_IDX_W'(strip);
+          block.layer = brick_idx_t'(layer);
+          block.bz = brick_idx_t'(reverse_layers ? grid[2] - 1 - layer : layer);
+          block.brow = brick_idx_t'(reverse_rows ? grid[1] - 1 - row : row);
+          block.bx_first = brick_idx_t'(base_first);
+          block.bx_last = brick_idx_t'(base_last);
+          block.first_layer = layer == 0;
+          block.last_layer = layer == grid[2] - 1;
+          block.first_brow = row == 0;
+          block.last_brow = row == grid[1] - 1;
+          block.empty = $urandom_range(19, 0) == 0;
+          cmd_queue.push_back(block);
+          if (!block.empty) begin
+            for (int px = base_first; px <= base_last; px++) begin
+              int ox, oy, oz;
+              expect_brick_t e;
+              axi_addr_t addr;
+              bit occupied;
+              to_object(major, px, int'(block.brow), int'(block.bz), ox, oy, oz);
+              addr = brick_addr(job_cfg, ox, oy, oz);
+              occupied =
+                  map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8];
+              e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
+              e.skipped = skip && !occupied;
+              e.poisoned = 1'b0;
+              e.voxels = '0;
+              if (skip && bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
+                e.skipped  = 1'b0;
+                e.poisoned = 1'b1;
+                map_error_bricks++;
+              end else if (!e.skipped) begin
+                int port;
+                port = ((ox / 8) * 8 + (ox + oy + oz) % 8) % 2;
+                // Decide a brick's error once, since strips share bricks
+                if (!decided.exists(addr) && $urandom_range(999, 0) < error_permille) begin
+                  error_beat[addr] = $urandom_range(format == FMT_U8 ? 3 : 7, 0);
+                  error_code[addr] = $urandom_range(1, 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+                end
+                decided[addr] = 1'b1;
+                if (error_beat.exists(addr)) begin
+                  e.poisoned = 1'b1;
+                  errors_expected[port]++;
+                end else begin
+                  for (int v = 0; v < BRICK_VOX; v++) e.voxels[v] = normalise(format, addr, v);
+                end
+                fetch_queue[port].push_back('{addr: addr, strip: strip});
+                strip_expected[strip]++;
+              end
+              expect_queue.push_back(e);
+            end
+          end
+        end
+      end
+      // Flush block after the last layer
+      begin
+        block_cmd_t block;
+        block = '0;
+        block.strip = STRIP_IDX_W'(strip);
+        block.flush = 1'b1;
+        block.empty = 1'b1;
+        block.last_of_strip = 1'b1;
+        cmd_queue.push_back(block);
+      end
+    end
+    $display("[%0t] job: format %s, major %s, %0dx%0dx%0d, skip %0d, %0d strips, %0d bricks",
+             $time, format.name(), major.name(), nx, ny, nz, skip, strips, expect_queue.size());
+  endtask
+
+  // Drive block commands
+  initial begin
+    cmd_valid = 1'b0;
+    cmd = '0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) cmd_valid <= 1'b0;
+      else if (cmd_valid && cmd_ready && cmd_queue.size() > 0) begin
+        void'(cmd_queue.pop_front());
+        cmd_valid <= 1'b0;
+      end
+      if (rst_n && (!cmd_valid || cmd_ready) && cmd_queue.size() > 0 && !abort &&
+          (ready_always || $urandom_range(
+              3, 0
+          ) != 0)) begin
+        cmd_valid <= 1'b1;
+        cmd <= cmd_queue[0];
+      end
+    end
+  end
+
+  // Check bricks in order
+  always @(posedge clk) begin
+    brick_ready <= ready_always || $urandom_range(3, 0) != 0;
+    if (rst_n && brick_valid && brick_ready && !stop_checks) begin
+      expect_brick_t e;
+      if (expect_queue.size() == 0) begin
+        $error("brick (%0d,%0d,%0d) delivered but none expected", brick.pos.px, brick.pos.py,
+               brick.pos.pz);
+        failures++;
+      end else begin
+        e = expect_queue.pop_front();
+        if (brick.pos != e.pos || brick.skipped != e.skipped || brick.poisoned != e.poisoned ||
+            brick.voxels != e.voxels) begin
+          $error(
+              "brick %0d: got (%0d,%0d,%0d) skipped %0d poisoned %0d, expected (%0d,%0d,%0d) skipped %0d poisoned %0d%s",
+              bricks_seen, brick.pos.px, brick.pos.py, brick.pos.pz, brick.skipped, brick.poisoned,
+              e.pos.px, e.pos.py, e.pos.pz, e.skipped, e.poisoned,
+              brick.voxels != e.voxels ? ", voxels differ" : "");
+          failures++;
+        end
+      end
+      bricks_seen++;
+      if (bricks_seen == 1) first_brick_cycle = cycle;
+      last_brick_cycle = cycle;
+      if (bricks_seen % 500 == 0) $display("[%0t] %0d bricks checked", $time, bricks_seen);
+    end
+  end
+
+  // Check every fetch against the request order and count it per strip
+  task automatic watch_ar(int port, axi_req_t req, axi_rsp_t rsp);
+    if (req.ar_valid && rsp.ar_ready) begin
+      if (flush_before && !ar_valid_before[port]) begin
+        $error("port %0d: read address issued after the abort", port);
+        failures++;
+      end
+      if (is_map_addr(req.ar.addr)) begin
+        map_reads++;
+        if (port != 0 || req.ar.len != 0) begin
+          $error("bitmap read on port %0d with length %0d", port, req.ar.len);
+          failures++;
+        end
+      end else if (!stop_checks) begin
+        expect_fetch_t f;
+        string key;
+        if (fetch_queue[port].size() == 0) begin
+          $error("port %0d: unexpected fetch of %h", port, req.ar.addr);
+          failures++;
+        end else begin
+          f = fetch_queue[port].pop_front();
+          if (f.addr != req.ar.addr) begin
+            $error("port %0d: fetch of %h, expected %h", port, req.ar.addr, f.addr);
+            failures++;
+          end
+          if (req.ar.len != (job_cfg.desc.format == FMT_U8 ? 3 : 7)) begin
+            $error("port %0d: burst length %0d", port, req.ar.len + 1);
+            failures++;
+          end
+          key = $sformatf("%0d:%h", f.strip, req.ar.addr);
+          if (strip_seen.exists(key)) begin
+            $error("strip %0d fetched brick %h twice", f.strip, req.ar.addr);
+            failures++;
+          end
+          strip_seen[key] = 1'b1;
+          strip_fetched[f.strip]++;
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      watch_ar(0, vox0_req, vox0_rsp);
+      watch_ar(1, vox1_req, vox1_rsp);
+      ar_valid_before[0] = vox0_req.ar_valid && !vox0_rsp.ar_ready;
+      ar_valid_before[1] = vox1_req.ar_valid && !vox1_rsp.ar_ready;
+      flush_before = dut.flush;
+      for (int port = 0; port < 2; port++) begin
+        // Bitmap line errors carry bit 15 of the index
+        if (axi_err[port].uncorrected && port == 0 && axi_err[port].index[15]) map_errors_seen++;
+        else if (axi_err[port].uncorrected) errors_seen[port]++;
+        if (rob_ecc[port].corrected || rob_ecc[port].uncorrected) begin
+          $error("unexpected ECC event on port %0d", port);
+          failures++;
+        end
+      end
+      if (fatal != 2'b00 && rsp_timeout == 32'd0) begin
+        $error("fatal raised with the timeout off");
+        failures++;
+      end
+    end
+  end
+
+  // Run the planned job to the end and check the counts
+  task automatic finish_job(string name);
+    longint start;
+    start = cycle;
+    while (expect_queue.size() > 0 || cmd_queue.size() > 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    while (!idle) @(posedge clk);
+    foreach (strip_expected[strip]) begin
+      if (strip_fetched[strip] != strip_expected[strip]) begin
+        $error("%s: strip %0d fetched %0d bricks, expected %0d", name, strip, strip_fetched[strip],
+               strip_expected[strip]);
+        failures++;
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (errors_seen[port] != errors_expected[port]) begin
+        $error("%s: port %0d raised %0d error events, expected %0d", name, port, errors_seen[port],
+               errors_expected[port]);
+        failures++;
+      end
+      if (fetch_queue[port].size() != 0) begin
+        $error("%s: port %0d left %0d bricks unfetched", name, port, fetch_queue[port].size());
+        failures++;
+      end
+    end
+    if ((map_errors_seen != 0) != (map_error_bricks != 0)) begin
+      $error("%s: %0d bitmap error events for %0d bricks behind bad lines", name, map_errors_seen,
+             map_error_bricks);
+      failures++;
+    end
+    $display(
+        "[%0t] %s: %0d bricks in %0d cycles, strips %0d, bitmap reads %0d, errors %0d/%0d, bitmap errors %0d",
+        $time, name, bricks_seen, cycle - start, strip_expected.size(), map_reads, errors_seen[0],
+        errors_seen[1], map_errors_seen);
+    map_error_bricks = 0;
+    map_errors_seen  = 0;
+    last_job_bricks  = bricks_seen;
+    strip_expected.delete();
+    strip_fetched.delete();
+    strip_seen.delete();
+    errors_expected = '{0, 0};
+    errors_seen = '{0, 0};
+    map_reads = 0;
+    bricks_seen = 0;
+  endtask
+
+  initial begin
+    vox_fmt_e formats[3];
+    axis_e majors[3];
+    real cycles_per_brick;
+    int seed_vol;
+    formats = '{FMT_U8, FMT_U12, FMT_U16};
+    majors = '{AXIS_X, AXIS_Y, AXIS_Z};
+    abort = 1'b0;
+    rsp_timeout = 32'd0;
+    ready_always = 1'b0;
+    stop_checks = 1'b0;
+    job_cfg = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Every format and permutation against the reordering memory
+    foreach (formats[f]) begin
+      foreach (majors[m]) begin
+        plan_job(formats[f], majors[m], $urandom_range(40, 5), $urandom_range(40, 5),
+                 $urandom_range(24, 5), 1'b0, 0, 100);
+        finish_job($sformatf("plain %s %s", formats[f].name(), majors[m].name()));
+      end
+    end
+
+    // Skipped bricks from the bitmap
+    foreach (majors[m]) begin
+      plan_job(formats[m], majors[m], $urandom_range(40, 9), $urandom_range(40, 9), $urandom_range(
+               24, 9), 1'b1, 0, 60);
+      finish_job($sformatf("skip %s", majors[m].name()));
+    end
+
+    // Error responses poison their bricks
+    foreach (majors[m]) begin
+      plan_job(formats[2-m], majors[m], $urandom_range(32, 9), $urandom_range(32, 9),
+               $urandom_range(20, 9), m == 1, 80, 80);
+      finish_job($sformatf("poison %s", majors[m].name()));
+    end
+
+    // Bitmap lines that answer with an error poison their bricks
+    plan_job(FMT_U16, AXIS_Z, $urandom_range(40, 20), $urandom_range(40, 20), $urandom_range(24, 12
+             ), 1'b1, 0, 70, 1'b1);
+    finish_job("bitmap errors");
+
+    if (failures != 0) $fatal(1, "%0d checks failed", failures);
+
+    // Sustained rate against the fixed 40-cycle memory with full ready
+    mem_mode = MEM_FIXED40;
+    ready_always = 1'b1;
+    plan_job(FMT_U16, AXIS_Z, 96, 64, 32, 1'b0, 0, 100);
+    finish_job("rate");
+    cycles_per_brick = real'(last_brick_cycle - first_brick_cycle) / real'(last_job_bricks - 1);
+    $display("[%0t] sustained rate: %0.2f cycles per 16-bit brick (target 6.0 or less)", $time,
+             cycles_per_brick);
+    if (cycles_per_brick > 6.0) begin
+      $error("brick rate %0.2f cycles per brick misses the target", cycles_per_brick);
+      failures++;
+    end
+    mem_mode = MEM_RANDOM;
+    ready_always = 1'b0;
+
+    // Abort in mid-traffic, then a clean job
+    plan_job(FMT_U16, AXIS_X, 40, 40, 24, 1'b1, 20, 70);
+    while (bricks_seen < 40) @(posedge clk);
+    stop_checks = 1'b1;
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    cmd_queue.delete();
+    begin
+      longint start;
+      start = cycle;
+      while (!abort_done) begin
+        @(posedge clk);
+        if (cycle - start > AbortBound) begin
+          $error("abort did not drain within %0d cycles", AbortBound);
+          failures++;
+          break;
+        end
+      end
+      $display("[%0t] abort drained in %0d cycles", $time, cycle - start);
+    end
+    @(posedge clk);
+    if (u_mem0.outstanding() != 0 || u_mem1.outstanding() != 0) begin
+      $error("abort left %0d and %0d bursts outstanding", u_mem0.outstanding(),
+             u_mem1.outstanding());
+      failures++;
+    end
+    repeat (3) @(posedge clk);
+    if (!idle) begin
+      $error("not idle after the abort");
+      failures++;
+    end
+    stop_checks = 1'b0;
+    expect_queue.delete();
+    fetch_queue[0].delete();
+    fetch_queue[1].delete();
+    strip_expected.delete();
+    strip_fetched.delete();
+    strip_seen.delete();
+    errors_expected = '{0, 0};
+    errors_seen = '{0, 0};
+    bricks_seen = 0;
+    plan_job(FMT_U12, AXIS_Y, 24, 20, 16, 1'b1, 20, 70);
+    finish_job("after abort");
+
+    // Reset in mid-traffic, then a clean job
+    plan_job(FMT_U8, AXIS_X, 32, 32, 16, 1'b1, 20, 70);
+    while (bricks_seen < 30) @(posedge clk);
+    stop_checks = 1'b1;
+    rst_n <= 1'b0;
+    cmd_queue.delete();
+    repeat (2) @(posedge clk);
+    if (vox0_req.ar_valid || vox1_req.ar_valid || vox0_req.r_ready || vox1_req.r_ready ||
+        brick_valid || cmd_ready) begin
+      $error("ports active during reset");
+      failures++;
+    end
+    rst_n <= 1'b1;
+    expect_queue.delete();
+    fetch_queue[0].delete();
+    fetch_queue[1].delete();
+    strip_expected.delete();
+    strip_fetched.delete();
+    strip_seen.delete();
+    errors_expected = '{0, 0};
+    errors_seen = '{0, 0};
+    map_error_bricks = 0;
+    map_errors_seen = 0;
+    bricks_seen = 0;
+    stop_checks = 1'b0;
+    plan_job(FMT_U16, AXIS_X, 20, 28, 12, 1'b1, 20, 70);
+    finish_job("after reset");
+
+    // A burst that never returns sets the fatal output
+    rsp_timeout = 32'd300;
+    plan_job(FMT_U16, AXIS_Z, 16, 16, 8, 1'b0, 0, 100);
+    dropped_addr = fetch_queue[1][2].addr;
+    begin
+      longint start;
+      start = cycle;
+      while (fatal != 2'b10 && cycle - start < 5000) @(posedge clk);
+      if (fatal != 2'b10) begin
+        $error("timeout not raised on port 1 (fatal %b)", fatal);
+        failures++;
+      end else begin
+        $display("[%0t] port 1 timeout raised %0d cycles after the job started", $time,
+                 cycle - start);
+      end
+    end
+
+    if (failures != 0) $fatal(1, "%0d checks failed", failures);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,49 @@
+// Voxel fetch testbench memory contents
+
+package vf_tb_pkg;
+
+  import mvr_pkg::*;
+
+  // Latency modes of the memory model
+  typedef enum int {
+    MEM_RANDOM,
+    MEM_FIXED40
+  } mem_mode_e;
+
+  mem_mode_e mem_mode = MEM_RANDOM;
+
+  // Occupancy bitmap image
+  axi_addr_t map_base;
+  int unsigned map_bytes;
+  byte unsigned map_image[int unsigned];
+
+  // Injected error responses: brick address to beat and response code
+  int unsigned error_beat[axi_addr_t];
+  logic [1:0] error_code[axi_addr_t];
+
+  // Burst that is never answered
+  axi_addr_t dropped_addr = '1;
+
+  // Voxel memory contents as a hash of the byte address
+  function automatic byte unsigned volume_byte(axi_addr_t addr);
+    logic [31:0] value;
+    value = addr[31:0] * 32'h9E37_79B1;
+    value = value ^ (value >> 15) ^ 32'(addr[39:32]);
+    value = value * 32'h85EB_CA6B;
+    return value[23:16];
+  endfunction
+
+  function automatic byte unsigned memory_byte(axi_addr_t addr);
+    if (addr >= map_base && addr < map_base + map_bytes) begin
+      int unsigned offset;
+      offset = int'(addr - map_base);
+      return map_image.exists(offset) ? map_image[offset] : 8'h00;
+    end
+    return volume_byte(addr);
+  endfunction
+
+  function automatic bit is_map_addr(axi_addr_t addr);
+    return addr >= map_base && addr < map_base + map_bytes + 16;
+  endfunction
+
+endpackage

@@ -1,0 +1,503 @@
+// Voxel fetch
+
+module mvr_vfetch #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
+    parameter type axi_req_t = mvr_pkg::axi_req_t,
+    parameter type axi_rsp_t = mvr_pkg::axi_rsp_t
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  mvr_pkg::job_cfg_t            job_cfg_i,
+    // Block commands
+    input  logic                         cmd_valid_i,
+    output logic                         cmd_ready_o,
+    input  mvr_pkg::block_cmd_t          cmd_i,
+    // Bricks to the slice buffer
+    output logic                         brick_valid_o,
+    input  logic                         brick_ready_i,
+    output mvr_pkg::fetch_brick_t        brick_o,
+    // Voxel read managers
+    output axi_req_t                     vox0_req_o,
+    input  axi_rsp_t                     vox0_rsp_i,
+    output axi_req_t                     vox1_req_o,
+    input  axi_rsp_t                     vox1_rsp_i,
+    // Control and status
+    input  logic                         abort_i,
+    output logic                         abort_done_o,
+    output logic                         idle_o,
+    input  logic                  [31:0] rsp_timeout_i,
+    output logic                  [ 1:0] fatal_o,
+    output mvr_pkg::ecc_event_t   [ 1:0] axi_err_o,
+    output mvr_pkg::ecc_event_t   [ 1:0] rob_ecc_o
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned Ports = 2;
+  localparam int unsigned Ids = 2 ** AXI_ID_W;
+  localparam int unsigned TagW = $clog2(CFG.rob_depth);
+  localparam int unsigned BeatW = 3;
+  localparam int unsigned OrderDepth = 2 * CFG.rob_depth;
+  localparam int unsigned OutstandingW = $clog2(CFG.vox_outstanding + 1);
+  localparam int unsigned CountW = TagW + 1;
+
+  typedef enum logic [1:0] {
+    SrcPort0,
+    SrcPort1,
+    SrcNone
+  } source_e;
+
+  typedef struct packed {
+    brick_pos_t pos;
+    source_e    source;
+    logic       skipped;
+    logic       poisoned;
+  } order_t;
+
+  typedef enum logic {
+    StRun,
+    StAbort
+  } state_e;
+
+  state_e state_q;
+  logic flush;
+  logic run_q;
+
+  // Address generation
+  logic addr_ready_cmd;
+  logic addr_valid;
+  logic addr_ready;
+  vf_req_t addr_req;
+  logic addr_idle;
+
+  // Bitmap lookup
+  logic map_valid;
+  logic map_ready;
+  vf_req_t map_req;
+  logic map_empty;
+  logic map_error;
+  logic map_ar_valid;
+  logic map_ar_ready;
+  axi_addr_t map_ar_addr;
+  axi_id_t map_ar_id;
+  logic [Ids-1:0] map_busy;
+  logic map_r_valid;
+  logic map_timeout;
+  logic map_axi_err;
+  axi_id_t map_axi_err_id;
+  logic map_idle;
+
+  // Reorder buffers
+  logic [Ports-1:0] alloc_valid;
+  logic [Ports-1:0] alloc_ready;
+  logic [BeatW-1:0] alloc_len;
+  logic [Ports-1:0][Ids-1:0] rob_busy;
+  axi_id_t [Ports-1:0] rob_next_id;
+  logic [Ports-1:0][Ids-1:0] rob_reserved;
+  logic [Ports-1:0] rob_ar_valid;
+  logic [Ports-1:0] rob_ar_ready;
+  axi_addr_t [Ports-1:0] rob_ar_addr;
+  axi_id_t [Ports-1:0] rob_ar_id;
+  logic [Ports-1:0][BeatW-1:0] rob_ar_len;
+  logic [Ports-1:0] rob_r_valid;
+  axi_rsp_t [Ports-1:0] rsp;
+  logic [Ports-1:0] beat_valid;
+  logic [Ports-1:0] beat_ready;
+  axi_data_t [Ports-1:0] beat_data;
+  logic [Ports-1:0] beat_last;
+  logic [Ports-1:0] beat_poison;
+  logic [Ports-1:0][TagW-1:0] beat_tag;
+  logic [Ports-1:0] rob_timeout;
+  logic [Ports-1:0] rob_axi_err;
+  logic [Ports-1:0][TagW-1:0] rob_axi_err_tag;
+  logic [Ports-1:0][OutstandingW-1:0] rob_outstanding;
+  logic [Ports-1:0][CountW-1:0] rob_count;
+  logic [Ports-1:0] rob_idle;
+
+  // Brick assembly
+  logic [Ports-1:0] packed_valid;
+  logic [Ports-1:0] packed_ready;
+  logic [Ports-1:0][BRICK_VOX-1:0][VOXEL_W-1:0] packed_voxels;
+  logic [Ports-1:0] packed_poison;
+
+  // Request order
+  logic order_push_valid;
+  logic order_push_ready;
+  order_t order_in;
+  logic order_valid;
+  logic order_pop;
+  order_t order_out;
+  logic [$clog2(OrderDepth+1)-1:0] order_count;
+  logic no_fetch;
+  logic head_ready;
+  logic load;
+
+  // Port 0 read address arbitration
+  logic ar0_valid;
+  logic ar0_ready;
+  logic ar0_from_map;
+  logic ar0_lock_q;
+  logic ar0_lock_map_q;
+
+  logic out_valid_q;
+  fetch_brick_t out_q;
+  logic abort_done_q;
+  logic fatal_q0;
+  logic fatal_q1;
+  logic drained;
+  logic unused_fields;
+
+  assign flush  = state_q == StAbort || abort_i;
+  assign rsp[0] = vox0_rsp_i;
+  assign rsp[1] = vox1_rsp_i;
+
+  // Accept and drop commands while aborting
+  mvr_vf_addr u_addr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .job_cfg_i  (job_cfg_i),
+      .cmd_valid_i(cmd_valid_i && run_q && !flush),
+      .cmd_ready_o(addr_ready_cmd),
+      .cmd_i      (cmd_i),
+      .req_valid_o(addr_valid),
+      .req_ready_i(addr_ready),
+      .req_o      (addr_req),
+      .idle_o     (addr_idle)
+  );
+
+  assign cmd_ready_o = run_q && (flush || addr_ready_cmd);
+
+  // Look up occupancy
+  mvr_vf_bmp u_bmp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .job_cfg_i    (job_cfg_i),
+      .in_valid_i   (addr_valid),
+      .in_ready_o   (addr_ready),
+      .in_i         (addr_req),
+      .out_valid_o  (map_valid),
+      .out_ready_i  (map_ready),
+      .out_o        (map_req),
+      .out_empty_o  (map_empty),
+      .out_error_o  (map_error),
+      .ar_valid_o   (map_ar_valid),
+      .ar_ready_i   (map_ar_ready),
+      .ar_addr_o    (map_ar_addr),
+      .ar_id_o      (map_ar_id),
+      .id_used_i    (rob_busy[0]),
+      .id_next_i    (rob_next_id[0]),
+      .id_busy_o    (map_busy),
+      .r_valid_i    (map_r_valid),
+      .r_id_i       (vox0_rsp_i.r.id),
+      .r_data_i     (vox0_rsp_i.r.data),
+      .r_err_i      (vox0_rsp_i.r.resp[1]),
+      .r_last_i     (vox0_rsp_i.r.last),
+      .rsp_timeout_i(rsp_timeout_i),
+      .timeout_o    (map_timeout),
+      .axi_err_o    (map_axi_err),
+      .axi_err_id_o (map_axi_err_id),
+      .idle_o       (map_idle)
+  );
+
+  // Dispatch each brick to its port or straight to the order queue
+  assign no_fetch = map_empty || map_error;
+  assign alloc_len = job_cfg_i.desc.format == FMT_U8 ? BeatW'(3) : BeatW'(7);
+  assign map_ready = order_push_ready && (no_fetch || alloc_ready[map_req.port]);
+  assign order_push_valid = map_valid && (no_fetch || alloc_ready[map_req.port]);
+  assign alloc_valid[0] = map_valid && !no_fetch && !map_req.port && order_push_ready;
+  assign alloc_valid[1] = map_valid && !no_fetch && map_req.port && order_push_ready;
+  assign order_in = '{
+          pos: map_req.pos,
+          source: no_fetch ? SrcNone : (map_req.port ? SrcPort1 : SrcPort0),
+          skipped: map_empty,
+          poisoned: map_error
+      };
+
+  assign rob_reserved[0] = map_busy;
+  assign rob_reserved[1] = '0;
+  assign rob_r_valid[0] = run_q && vox0_rsp_i.r_valid && !map_busy[vox0_rsp_i.r.id];
+  assign rob_r_valid[1] = run_q && vox1_rsp_i.r_valid;
+  assign map_r_valid = run_q && vox0_rsp_i.r_valid && map_busy[vox0_rsp_i.r.id];
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    mvr_vf_rob #(
+        .CFG          (CFG),
+        .ARRAY_ID     (ARR_ROB),
+        .ECC_INDEX_TAG(4'(port))
+    ) u_rob (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .flush_i      (flush),
+        .alloc_valid_i(alloc_valid[port]),
+        .alloc_ready_o(alloc_ready[port]),
+        .alloc_addr_i (map_req.addr),
+        .alloc_len_i  (alloc_len),
+        .id_reserved_i(rob_reserved[port]),
+        .id_busy_o    (rob_busy[port]),
+        .next_id_o    (rob_next_id[port]),
+        .ar_valid_o   (rob_ar_valid[port]),
+        .ar_ready_i   (rob_ar_ready[port]),
+        .ar_addr_o    (rob_ar_addr[port]),
+        .ar_id_o      (rob_ar_id[port]),
+        .ar_len_o     (rob_ar_len[port]),
+        .r_valid_i    (rob_r_valid[port]),
+        .r_id_i       (rsp[port].r.id),
+        .r_data_i     (rsp[port].r.data),
+        .r_err_i      (rsp[port].r.resp[1]),
+        .r_last_i     (rsp[port].r.last),
+        .out_valid_o  (beat_valid[port]),
+        .out_ready_i  (beat_ready[port]),
+        .out_data_o   (beat_data[port]),
+        .out_last_o   (beat_last[port]),
+        .out_poison_o (beat_poison[port]),
+        .out_tag_o    (beat_tag[port]),
+        .rsp_timeout_i(rsp_timeout_i),
+        .timeout_o    (rob_timeout[port]),
+        .axi_err_o    (rob_axi_err[port]),
+        .axi_err_tag_o(rob_axi_err_tag[port]),
+        .ecc_event_o  (rob_ecc_o[port]),
+        .outstanding_o(rob_outstanding[port]),
+        .count_o      (rob_count[port]),
+        .idle_o       (rob_idle[port])
+    );
+
+    mvr_vf_pack u_pack (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .flush_i       (flush),
+        .format_i      (job_cfg_i.desc.format),
+        .beat_valid_i  (beat_valid[port]),
+        .beat_ready_o  (beat_ready[port]),
+        .beat_data_i   (beat_data[port]),
+        .beat_last_i   (beat_last[port]),
+        .beat_poison_i (beat_poison[port]),
+        .brick_valid_o (packed_valid[port]),
+        .brick_ready_i (packed_ready[port]),
+        .brick_voxels_o(packed_voxels[port]),
+        .brick_poison_o(packed_poison[port])
+    );
+  end
+
+  // Keep request order across both ports
+  mvr_fifo #(
+      .T    (order_t),
+      .DEPTH(OrderDepth)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(order_push_valid),
+      .push_ready_o(order_push_ready),
+      .push_data_i (order_in),
+      .pop_valid_o (order_valid),
+      .pop_ready_i (order_pop),
+      .pop_data_o  (order_out),
+      .count_o     (order_count)
+  );
+
+  always_comb begin
+    case (order_out.source)
+      SrcPort0: head_ready = packed_valid[0];
+      SrcPort1: head_ready = packed_valid[1];
+      default:  head_ready = 1'b1;
+    endcase
+  end
+
+  assign load = !flush && order_valid && head_ready && (!out_valid_q || brick_ready_i);
+  assign order_pop = load || (flush && order_valid);
+  assign packed_ready[0] = load && order_out.source == SrcPort0;
+  assign packed_ready[1] = load && order_out.source == SrcPort1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (flush) begin
+      out_valid_q <= 1'b0;
+    end else if (load) begin
+      out_valid_q <= 1'b1;
+    end else if (brick_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      out_q.pos <= order_out.pos;
+      out_q.skipped <= order_out.skipped;
+      case (order_out.source)
+        SrcPort0: begin
+          out_q.poisoned <= packed_poison[0];
+          out_q.voxels   <= packed_voxels[0];
+        end
+        SrcPort1: begin
+          out_q.poisoned <= packed_poison[1];
+          out_q.voxels   <= packed_voxels[1];
+        end
+        default: begin
+          out_q.poisoned <= order_out.poisoned;
+          out_q.voxels   <= '0;
+        end
+      endcase
+    end
+  end
+
+  assign brick_valid_o = out_valid_q;
+  assign brick_o = out_q;
+
+  // Share port 0 between line reads and bricks
+  // The grant holds while an address waits, so the channel never changes
+  // under a valid request.
+  assign ar0_from_map = ar0_lock_q ? ar0_lock_map_q : map_ar_valid;
+  assign ar0_valid = ar0_from_map ? map_ar_valid : rob_ar_valid[0];
+  assign ar0_ready = run_q && vox0_rsp_i.ar_ready;
+  assign map_ar_ready = ar0_from_map && ar0_ready;
+  assign rob_ar_ready[0] = !ar0_from_map && ar0_ready;
+  assign rob_ar_ready[1] = run_q && vox1_rsp_i.ar_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar0_lock_q     <= 1'b0;
+      ar0_lock_map_q <= 1'b0;
+    end else begin
+      ar0_lock_q     <= ar0_valid && !ar0_ready;
+      ar0_lock_map_q <= ar0_from_map;
+    end
+  end
+
+  // Drive the managers
+  always_comb begin
+    vox0_req_o = '0;
+    vox0_req_o.ar_valid = run_q && ar0_valid;
+    vox0_req_o.ar.id = ar0_from_map ? map_ar_id : rob_ar_id[0];
+    vox0_req_o.ar.addr = ar0_from_map ? map_ar_addr : rob_ar_addr[0];
+    vox0_req_o.ar.len = ar0_from_map ? '0 : AXI_LEN_W'(rob_ar_len[0]);
+    vox0_req_o.ar.size = 3'd4;
+    vox0_req_o.ar.burst = AXI_BURST_INCR;
+    vox0_req_o.r_ready = run_q;
+    vox0_req_o.b_ready = run_q;
+
+    vox1_req_o = '0;
+    vox1_req_o.ar_valid = run_q && rob_ar_valid[1];
+    vox1_req_o.ar.id = rob_ar_id[1];
+    vox1_req_o.ar.addr = rob_ar_addr[1];
+    vox1_req_o.ar.len = AXI_LEN_W'(rob_ar_len[1]);
+    vox1_req_o.ar.size = 3'd4;
+    vox1_req_o.ar.burst = AXI_BURST_INCR;
+    vox1_req_o.r_ready = run_q;
+    vox1_req_o.b_ready = run_q;
+  end
+
+  // Report error responses to the RAS
+  always_comb begin
+    axi_err_o[0] = '0;
+    axi_err_o[0].array_id = ARR_AXI_VOX0;
+    if (rob_axi_err[0]) begin
+      axi_err_o[0].uncorrected = 1'b1;
+      axi_err_o[0].index = 16'(rob_axi_err_tag[0]);
+    end else if (map_axi_err) begin
+      axi_err_o[0].uncorrected = 1'b1;
+      axi_err_o[0].index = 16'h8000 | 16'(map_axi_err_id);
+    end
+    axi_err_o[1] = '0;
+    axi_err_o[1].array_id = ARR_AXI_VOX1;
+    axi_err_o[1].uncorrected = rob_axi_err[1];
+    axi_err_o[1].index = 16'(rob_axi_err_tag[1]);
+  end
+
+  // Tags and block flags are for checks only
+  assign unused_fields = ^{beat_tag, map_req.map_bit, map_req.first, map_req.last, rob_busy[1],
+                          rob_next_id[1]};
+
+  // Abort and drain
+  assign drained = addr_idle && map_idle && (&rob_idle) && !order_valid && !(|packed_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q        <= 1'b0;
+      state_q      <= StRun;
+      abort_done_q <= 1'b0;
+      fatal_q0     <= 1'b0;
+      fatal_q1     <= 1'b0;
+    end else begin
+      run_q        <= 1'b1;
+      abort_done_q <= 1'b0;
+      if (state_q == StRun && abort_i) begin
+        state_q <= StAbort;
+      end else if (state_q == StAbort && drained) begin
+        state_q      <= StRun;
+        abort_done_q <= 1'b1;
+      end
+      if (rob_timeout[0] || map_timeout) fatal_q0 <= 1'b1;
+      if (rob_timeout[1]) fatal_q1 <= 1'b1;
+    end
+  end
+
+  assign abort_done_o = abort_done_q;
+  assign fatal_o = {fatal_q1, fatal_q0};
+  assign idle_o = state_q == StRun && drained && !out_valid_q && !cmd_valid_i;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rob_axi_err[0] && map_axi_err))
+  else $error("two error events on port 0 in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (map_ar_valid && rob_ar_valid[0]) |-> map_ar_id != rob_ar_id[0])
+  else $error("line read and brick share an ID");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (map_busy & rob_busy[0]) == '0)
+  else $error("ID in flight twice on port 0");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) order_count >= ($clog2(
+      OrderDepth + 1
+  ))'(rob_count[0]) + ($clog2(
+      OrderDepth + 1
+  ))'(rob_count[1]))
+  else $error("reorder buffer entry without its place in the order queue");
+
+  for (genvar port = 0; port < Ports; port++) begin : g_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rob_outstanding[port] <= OutstandingW'(CFG.vox_outstanding))
+    else $error("too many bursts outstanding on one port");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vox0_req_o.ar_valid && !vox0_rsp_i.ar_ready |=> vox0_req_o.ar_valid && $stable(
+      vox0_req_o.ar
+  ))
+  else $error("port 0 read address changed before acceptance");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vox1_req_o.ar_valid && !vox1_rsp_i.ar_ready |=> vox1_req_o.ar_valid && $stable(
+      vox1_req_o.ar
+  ))
+  else $error("port 1 read address changed before acceptance");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      flush
+  ) |-> !vox0_req_o.ar_valid || $past(
+      vox0_req_o.ar_valid && !vox0_rsp_i.ar_ready
+  ))
+  else $error("port 0 read address issued during an abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      flush
+  ) |-> !vox1_req_o.ar_valid || $past(
+      vox1_req_o.ar_valid && !vox1_rsp_i.ar_ready
+  ))
+  else $error("port 1 read address issued during an abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush || abort_i)
+      brick_valid_o && !brick_ready_i |=> brick_valid_o && $stable(
+      brick_o
+  ))
+  else $error("brick changed before acceptance");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+      cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_i
+  ))
+  else $error("block command withdrawn before acceptance");
+`endif
+
+endmodule

@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+"""Mutant runs on copies of the RTL"""
+
+import argparse
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import draw  # noqa: E402
+
+ROOT = draw.ROOT
+OUT = ROOT / "build" / "mutants"
+PASS_MARK = "TEST PASSED"
+MAX_WAIVED = 2
+
+
+def locate(lines, row):
+    """Return the line index holding the row's old text, or None when it is gone."""
+    recorded = int(row["Line"]) - 1
+    if 0 <= recorded < len(lines) and lines[recorded].strip() == row["Old text"]:
+        return recorded
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["Old text"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda i: abs(i - recorded))
+
+
+def make_copy(row, folder):
+    """Copy rtl/ and dv/ into the folder and apply the row's fault to the copy."""
+    folder = folder.resolve()
+    if OUT.resolve() not in folder.parents:
+        raise SystemExit(f"refusing to write outside {OUT}: {folder}")
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    shutil.copytree(ROOT / "dv", folder / "dv",
+                    ignore=shutil.ignore_patterns("__pycache__", "mutants"))
+
+    target = folder / row["File"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return None
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    ending = "\n" if text.endswith("\n") else ""
+    lines[index] = indent + row["New text"] + ending
+    target.write_text("".join(lines))
+    return index + 1
+
+
+def fill(template, row, seed):
+    unit = row["Test"].split("/", 1)[1]
+    folder = ROOT / "dv" / "unit" / unit
+    cfiles = " ".join(sorted(str(p.relative_to(ROOT)) for p in folder.glob("*.c")))
+    return template.format(filelist=f"dv/unit/{unit}/test.f", cfiles=cfiles,
+                           top=f"tb_{unit}", seed=seed, args="")
+
+
+def run_command(command, folder, log, timeout):
+    """Return the exit code and output, or None for the code after a time-out."""
+    try:
+        proc = subprocess.run(command, shell=True, cwd=folder, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, errors="replace",
+                              timeout=timeout)
+        code, output = proc.returncode, proc.stdout
+    except subprocess.TimeoutExpired as exc:
+        output = exc.stdout if isinstance(exc.stdout, str) else ""
+        output += f"\n[mutants] wall-clock limit of {timeout} s reached\n"
+        code = None
+    with log.open("a") as handle:
+        handle.write(f"$ {command}\n{output}\n")
+    return code, output
+
+
+def run_row(row, opts, folder):
+    """Apply one row to a copy and run its test; return the verdict and a note."""
+    print(f"{row['ID']}: {row['File']}:{row['Line']} {row['Operator']} -> {row['Test']}",
+          flush=True)
+    original = (ROOT / row["File"]).read_bytes() if (ROOT / row["File"]).is_file() else None
+    line = make_copy(row, folder)
+    log = folder / "run.log"
+    if line is None:
+        return "line-gone", "the old text is no longer in the file"
+    note = f"applied at line {line}" if line == int(row["Line"]) else f"line moved to {line}"
+
+    # A build failure is never a kill
+    if opts.build_template:
+        command = fill(opts.build_template, row, row["Seeds"].split()[0])
+        code, _ = run_command(command, folder, log, opts.timeout)
+        if code != 0:
+            return "no-build", note
+
+    verdict = "survived"
+    for seed in row["Seeds"].split():
+        print(f"{row['ID']}: seed {seed}", flush=True)
+        code, output = run_command(fill(opts.template, row, seed), folder, log, opts.timeout)
+        if code is None:
+            verdict = "timeout"
+            note += f", seed {seed} reached the wall-clock limit"
+            break
+        if code != 0 or PASS_MARK not in output:
+            verdict = "killed"
+            note += f", seed {seed} failed"
+            break
+
+    if original is not None and (ROOT / row["File"]).read_bytes() != original:
+        raise SystemExit(f"{row['File']} changed during the run")
+    return verdict, note
+
+
+def baseline(unit, seeds, opts):
+    """Run a unit test unchanged on its own copy, so a kill means the fault."""
+    row = {"ID": f"baseline-{unit}", "File": "", "Test": f"unit/{unit}", "Seeds": seeds}
+    folder = OUT / "baseline" / unit
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    shutil.copytree(ROOT / "dv", folder / "dv",
+                    ignore=shutil.ignore_patterns("__pycache__", "mutants"))
+    log = folder / "run.log"
+    for seed in seeds.split():
+        code, output = run_command(fill(opts.template, row, seed), folder, log, opts.timeout)
+        if code != 0 or PASS_MARK not in output:
+            print(f"baseline: unit/{unit} seed {seed} fails without a fault, see "
+                  f"{log.relative_to(ROOT)}", flush=True)
+            return False
+    print(f"baseline: unit/{unit} passes", flush=True)
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply mutants to copies and run their tests")
+    parser.add_argument("ids", nargs="*", help="row IDs (default: every row of --units)")
+    parser.add_argument("--template", required=True,
+                        help="simulator command with {filelist} {cfiles} {top} {seed} {args}")
+    parser.add_argument("--build-template", default="",
+                        help="command that only builds the test, same fields")
+    parser.add_argument("--units", default="", help="comma list of enabled units")
+    parser.add_argument("--table", default=str(draw.TABLE))
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run, s")
+    parser.add_argument("--no-baseline", action="store_true",
+                        help="skip the unchanged run of each unit")
+    opts = parser.parse_args()
+
+    tables = draw.read_tables(Path(opts.table))
+    rows = tables.get(draw.TABLE_TITLE, [])
+    waivers = {w["ID"]: w["Reason"] for w in tables.get(draw.WAIVER_TITLE, [])}
+    if len(waivers) > MAX_WAIVED or not all(waivers.values()):
+        print(f"mutants: at most {MAX_WAIVED} waivers, each with a reason")
+        return 1
+    if opts.ids:
+        rows = [r for r in rows if r["ID"] in opts.ids]
+        missing = set(opts.ids) - {r["ID"] for r in rows}
+        if missing:
+            print(f"mutants: no rows {', '.join(sorted(missing))}")
+            return 1
+    if opts.units:
+        units = {u.strip() for u in opts.units.replace(",", " ").split()}
+        rows = [r for r in rows if r["Unit"] in units]
+    if not rows:
+        print("mutants: no rows to run")
+        return 1
+    print(f"mutants: {len(rows)} rows", flush=True)
+
+    # Check each unit unchanged first
+    healthy = {}
+    if not opts.no_baseline:
+        for unit in sorted({r["Unit"] for r in rows}):
+            seeds = next(r["Seeds"] for r in rows if r["Unit"] == unit)
+            healthy[unit] = baseline(unit, seeds, opts)
+
+    results = []
+    for row in rows:
+        start = time.time()
+        if healthy.get(row["Unit"], True):
+            verdict, note = run_row(row, opts, OUT / row["ID"])
+        else:
+            verdict, note = "not-run", "the unit test fails without a fault"
+        if verdict == "survived" and row["ID"] in waivers:
+            verdict, note = "waived", waivers[row["ID"]]
+        results.append((row["ID"], verdict, note))
+        print(f"{row['ID']}: {verdict} ({note}) {time.time() - start:.1f} s", flush=True)
+
+    summary = OUT / "summary.txt"
+    summary.parent.mkdir(parents=True, exist_ok=True)
+    summary.write_text("".join(f"{i} {v} {n}\n" for i, v, n in results))
+    counts = {}
+    for _, verdict, _ in results:
+        counts[verdict] = counts.get(verdict, 0) + 1
+    print("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())))
+    for ident, verdict, note in results:
+        if verdict in ("no-build", "line-gone"):
+            print(f"mutants: {ident} {verdict}: the row leaves the table")
+    failing = [i for i, v, _ in results if v not in ("killed", "waived")]
+    if failing:
+        print(f"mutants: FAILED: {' '.join(failing)}")
+        return 1
+    print("mutants: every mutant killed or waived")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -10,3 +10,6 @@ elab_cmd = $(ELAB_TOOL) $(ELAB_FLAGS) --top $(1) -D SYNTHESIS --ours $(2) --empt
 
 # Version report
 tool_versions = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Simulation: build only, so a mutant that does not compile is told from a killed one
+SIM_BUILD_TEMPLATE := poppy sim --lint-only -f {filelist} {cfiles} --top {top}

@@ -78,10 +78,14 @@ module mvr_sb_issue #(
   lane_meta_t                    meta;
   logic        [  ACC_ROW_W-1:0] acc_row;
   logic        [    ACC_ROW_W:0] acc_sum;
+  wide_t                         acc_wide;
 
   // Lane geometry
   wide_t                         nx;
   wide_t                         ny;
+  wide_t                         bh;
+  wide_t                         v_centre;
+  logic                          beam_exists;
   wide_t                         iy;
   wide_t                         row_a;
   wide_t                         row_b;
@@ -93,6 +97,7 @@ module mvr_sb_issue #(
 
   assign nx = wide_t'(job_cfg_i.setup.px);
   assign ny = wide_t'(job_cfg_i.setup.py);
+  assign bh = wide_t'(job_cfg_i.setup.bp_height);
 
   // Pick the group in walking order
   assign v_now = walking_q ? v_q : desc_i.v_first;
@@ -108,7 +113,9 @@ module mvr_sb_issue #(
     end
   end
 
-  assign rows_free = v_now >= 0 && wide_t'(v_now) < wide_t'({1'b0, acc_rows_free_i});
+  // Check the row of the ray whose gradient the slot carries, one beam back
+  assign v_centre = desc_i.reverse ? wide_t'(v_now) + wide_t'(1) : wide_t'(v_now) - wide_t'(1);
+  assign rows_free = v_centre < 0 || v_centre >= bh || v_centre < wide_t'({1'b0, acc_rows_free_i});
   assign scrub_due = scrub_extra_q || (scrub_ival_i != '0 && scrub_count_q >= scrub_ival_i);
   assign token_phase = desc_valid_i && (tokens_q || !desc_i.groups) && staged_i[desc_i.half];
   assign can_issue = desc_valid_i && desc_i.groups && !tokens_q && staged_i[desc_i.half] &&
@@ -231,12 +238,12 @@ module mvr_sb_issue #(
   // Address the accumulator ring
   assign acc_sum = {1'b0, strip_base_q} + (ACC_ROW_W + 1)'(job_cfg_i.setup.bp_height);
 
+  // Trigger beams may lie a few rows before the strip's first row, so the sum is signed.
   always_comb begin
-    acc_row = strip_base_q + ACC_ROW_W'(v_now);
-    if ({1'b0, strip_base_q} + (ACC_ROW_W + 1)'(unsigned'(ACC_ROW_W'(v_now))) >=
-        (ACC_ROW_W + 1)'(RingRows))
-      acc_row = ACC_ROW_W'({1'b0, strip_base_q} + (ACC_ROW_W + 1)'(ACC_ROW_W'(v_now)) -
-                           (ACC_ROW_W + 1)'(RingRows));
+    acc_wide = wide_t'({1'b0, strip_base_q}) + wide_t'(v_now);
+    if (acc_wide < 0) acc_wide = acc_wide + wide_t'(RingRows);
+    else if (acc_wide >= wide_t'(RingRows)) acc_wide = acc_wide - wide_t'(RingRows);
+    acc_row = ACC_ROW_W'(acc_wide);
   end
 
   // Build the slot's metadata
@@ -259,6 +266,10 @@ module mvr_sb_issue #(
   end
 
   // Locate each lane's cell in the staged columns
+  // Slots of the appended plane read no voxels, so their cells point at column and row 0.
+  assign beam_exists = !desc_i.trigger_only && wide_t'(v_now) + wide_t'(desc_i.y_round) >= 0 &&
+      wide_t'(v_now) + wide_t'(desc_i.y_round) <= ny - 1;
+
   always_comb begin
     iy = wide_t'(desc_i.iy0) + wide_t'(v_now);
     row_a = iy < 0 ? wide_t'(0) : (iy > ny - 1 ? ny - 1 : iy);
@@ -272,8 +283,16 @@ module mvr_sb_issue #(
       col_b[lane] = ix_lane + 1 < 0 ? wide_t'(0) : (ix_lane + 1 > nx - 1 ? nx - 1 : ix_lane + 1);
       col_a[lane] = col_a[lane] - wide_t'(desc_i.col_base);
       col_b[lane] = col_b[lane] - wide_t'(desc_i.col_base);
-      exists[lane] = u_lane + wide_t'(desc_i.x_round) >= 0 &&
+      exists[lane] = beam_exists && u_lane + wide_t'(desc_i.x_round) >= 0 &&
           u_lane + wide_t'(desc_i.x_round) <= nx - 1;
+      if (desc_i.trigger_only) begin
+        col_a[lane] = '0;
+        col_b[lane] = '0;
+      end
+    end
+    if (desc_i.trigger_only) begin
+      row_a = '0;
+      row_b = '0;
     end
   end
 

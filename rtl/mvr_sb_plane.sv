@@ -28,38 +28,64 @@ module mvr_sb_plane #(
 
   typedef logic signed [WideW-1:0] wide_t;
 
-  logic                         started_q;
-  logic       [     CountW-1:0] remaining_q;
-  logic                         pending_valid_q;
-  sb_plane_t                    pending_q;
-  logic                         take_plane;
-  logic                         finish_block;
-  sb_plane_t                    plane;
-  sb_plane_t                    last_desc;
+  logic                           started_q;
+  logic         [     CountW-1:0] remaining_q;
+  logic                           extra_q;
+  logic                           take_extra;
+  logic                           take;
+  plane_idx_t                     last_m_q;
+  pos_t                           last_fx_q;
+  pos_t                           last_fy_q;
+  plane_const_t                   extra_plane;
+  plane_const_t                   source;
+  logic         [           16:0] step_num;
+  logic                           pending_valid_q;
+  sb_plane_t                      pending_q;
+  logic                           take_plane;
+  logic                           finish_block;
+  sb_plane_t                      plane;
+  sb_plane_t                      last_desc;
 
   // Plane geometry
-  wide_t                        nx;
-  wide_t                        ny;
-  wide_t                        nz;
-  wide_t                        pad;
-  wide_t                        w_low;
-  wide_t                        iz0;
-  wide_t                        iy0;
-  wide_t                        x_round;
-  wide_t                        y_round;
-  wide_t                        row_low;
-  wide_t                        row_high;
-  wide_t                        v_low;
-  wide_t                        v_high;
-  wide_t                        slice_a;
-  wide_t                        slice_b;
-  wide_t                        u0;
-  logic                         in_layer;
-  logic                         forward;
-  logic       [     GROUPS-1:0] group_any;
-  logic       [GROUP_IDX_W-1:0] g_first;
-  logic       [GROUP_IDX_W-1:0] g_last;
-  plane_idx_t                   plane_count;
+  wide_t                          nx;
+  wide_t                          ny;
+  wide_t                          nz;
+  wide_t                          pad;
+  wide_t                          w_low;
+  wide_t                          iz0;
+  wide_t                          iy0;
+  wide_t                          x_round;
+  wide_t                          y_round;
+  pos_t                           fx_prev;
+  pos_t                           fy_prev;
+  wide_t                          x_round_prev;
+  wide_t                          y_round_prev;
+  logic                           has_prev;
+  wide_t                          delta;
+  wide_t                          own_low;
+  wide_t                          own_high;
+  wide_t                          prev_low;
+  wide_t                          prev_high;
+  wide_t                          hull_low;
+  wide_t                          hull_high;
+  logic                           own_any;
+  logic                           prev_any;
+  logic         [     GROUPS-1:0] group_prev;
+  logic         [     GROUPS-1:0] group_hull;
+  wide_t                          row_low;
+  wide_t                          row_high;
+  wide_t                          v_low;
+  wide_t                          v_high;
+  wide_t                          slice_a;
+  wide_t                          slice_b;
+  wide_t                          u0;
+  logic                           in_layer;
+  logic                           trigger_plane;
+  logic                           forward;
+  logic         [     GROUPS-1:0] group_any;
+  logic         [GROUP_IDX_W-1:0] g_first;
+  logic         [GROUP_IDX_W-1:0] g_last;
+  plane_idx_t                     plane_count;
 
   // Read the job geometry
   assign nx = wide_t'(job_cfg_i.setup.px);
@@ -71,7 +97,8 @@ module mvr_sb_plane #(
 
   // Place the plane in the layer
   assign w_low = (wide_t'(cmd_i.layer) <<< 2) - pad - wide_t'(1);
-  assign iz0 = wide_t'(plane_i.iz0);
+  assign iz0 = wide_t'(source.iz0);
+  assign trigger_plane = extra_q && remaining_q == '0;
   assign in_layer = !cmd_i.flush && !cmd_i.empty && iz0 >= w_low &&
       (iz0 <= w_low + wide_t'(3) || cmd_i.last_layer);
 
@@ -82,71 +109,120 @@ module mvr_sb_plane #(
     slice_b = slice_b - w_low;
   end
 
-  // Round the offsets to the nearest voxel for existence
-  assign x_round = wide_t'((plane_i.fx_exact + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
-  assign y_round = wide_t'((plane_i.fy_exact + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
-  assign iy0 = wide_t'(plane_i.iy0);
+  // Append plane SS*Nz after the last plane of the last layer
+  // Its rays sample nothing, but its slots carry the gradients of the last plane.
+  assign step_num = (17'(last_m_q) + 17'd1 << 1) + 17'd1 - (17'd1 << job_cfg_i.desc.ss_log2);
 
-  // Clip beams to the block rows and the volume
+  always_comb begin
+    extra_plane = '0;
+    extra_plane.m = last_m_q + 1'b1;
+    extra_plane.fx_exact = last_fx_q + job_cfg_i.setup.dax;
+    extra_plane.fy_exact = last_fy_q + job_cfg_i.setup.day;
+    extra_plane.iz0 = COORD_W'($signed(step_num) >>> (job_cfg_i.desc.ss_log2 + 1'b1));
+    extra_plane.ix0 = COORD_W'(((pos_t'(cmd_i.u_first) <<< POS_FRAC) + extra_plane.fx_exact) >>>
+                               POS_FRAC);
+    extra_plane.iy0 = COORD_W'(extra_plane.fy_exact >>> POS_FRAC);
+    extra_plane.fx = extra_plane.fx_exact[POS_FRAC-1-:WEIGHT_W];
+    extra_plane.fy = extra_plane.fy_exact[POS_FRAC-1-:WEIGHT_W];
+    extra_plane.fz = weight_t'(step_num << (4'd11 - 4'(job_cfg_i.desc.ss_log2)));
+  end
+
+  assign source = trigger_plane ? extra_plane : plane_i;
+
+  // Round the offsets to the nearest voxel for existence
+  assign x_round = wide_t'((source.fx_exact + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
+  assign y_round = wide_t'((source.fy_exact + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
+  assign iy0 = wide_t'(source.iy0);
+
+  // Locate the previous plane, whose gradients this plane's slots carry
+  assign has_prev = source.m != '0;
+  assign fx_prev = source.fx_exact - job_cfg_i.setup.dax;
+  assign fy_prev = source.fy_exact - job_cfg_i.setup.day;
+  assign x_round_prev = wide_t'((fx_prev + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
+  assign y_round_prev = wide_t'((fy_prev + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
+  assign delta = forward ? wide_t'(1) : wide_t'(-1);
+
+  // Take the beams of this plane and those one beam past the previous plane's
+  always_comb begin
+    own_low   = -y_round;
+    own_high  = ny - 1 - y_round;
+    prev_low  = delta - y_round_prev;
+    prev_high = ny - 1 - y_round_prev + delta;
+    hull_low  = own_any ? own_low : prev_low;
+    hull_high = own_any ? own_high : prev_high;
+    if (prev_any && prev_low < hull_low) hull_low = prev_low;
+    if (prev_any && prev_high > hull_high) hull_high = prev_high;
+  end
+
+  // Clip beams to the block rows
+  // The last row walk also takes the beams past the volume, up to two rows out.
   always_comb begin
     if (forward) begin
       row_low  = (wide_t'(cmd_i.brow) <<< 2) - wide_t'(1);
-      row_high = (wide_t'(cmd_i.brow) <<< 2) + wide_t'(2) + wide_t'(cmd_i.last_brow);
+      row_high = (wide_t'(cmd_i.brow) <<< 2) + wide_t'(2) + (cmd_i.last_brow ? wide_t'(3) : '0);
     end else begin
-      row_low  = (wide_t'(cmd_i.brow) <<< 2) - wide_t'(cmd_i.last_brow);
+      row_low  = (wide_t'(cmd_i.brow) <<< 2) - (cmd_i.last_brow ? wide_t'(3) : '0);
       row_high = (wide_t'(cmd_i.brow) <<< 2) + wide_t'(3);
     end
     v_low  = row_low - iy0;
     v_high = row_high - iy0;
-    if (v_low < -y_round) v_low = -y_round;
-    if (v_high > ny - 1 - y_round) v_high = ny - 1 - y_round;
+    if (v_low < hull_low) v_low = hull_low;
+    if (v_high > hull_high) v_high = hull_high;
   end
 
-  // Find groups with a ray inside the volume
+  // Find groups with a ray inside the volume on this plane or the previous one
   always_comb begin
     g_first = '0;
     g_last  = '0;
     for (int unsigned group = 0; group < GROUPS; group++) begin
       u0 = wide_t'(cmd_i.u_first) + (wide_t'(group) <<< $clog2(NPIPE));
-      group_any[group] = u0 <= wide_t'(cmd_i.u_last) && u0 + x_round <= nx - 1 &&
-          u0 + wide_t'(NPIPE - 1) + x_round >= 0;
+      group_any[group] = !trigger_plane && u0 <= wide_t'(cmd_i.u_last) &&
+          u0 + x_round <= nx - 1 && u0 + wide_t'(NPIPE - 1) + x_round >= 0;
+      group_prev[group] = has_prev && u0 <= wide_t'(cmd_i.u_last) &&
+          u0 + x_round_prev <= nx - 1 && u0 + wide_t'(NPIPE - 1) + x_round_prev >= 0;
     end
+    group_hull = group_any | group_prev;
     for (int group = GROUPS - 1; group >= 0; group--) begin
-      if (group_any[group]) g_first = GROUP_IDX_W'(group);
+      if (group_hull[group]) g_first = GROUP_IDX_W'(group);
     end
     for (int unsigned group = 0; group < GROUPS; group++) begin
-      if (group_any[group]) g_last = GROUP_IDX_W'(group);
+      if (group_hull[group]) g_last = GROUP_IDX_W'(group);
     end
   end
 
+  assign own_any  = group_any != '0;
+  assign prev_any = group_prev != '0;
+
   // Describe the plane
   always_comb begin
-    plane             = '0;
-    plane.groups      = in_layer && v_low <= v_high && group_any != '0;
-    plane.half        = cmd_half_i;
-    plane.reverse     = !forward;
-    plane.m           = plane_i.m;
-    plane.first_plane = plane_i.m == '0;
-    plane.last_plane  = plane_i.m == plane_count - 1'b1;
-    plane.fx_exact    = plane_i.fx_exact;
-    plane.fy_exact    = plane_i.fy_exact;
-    plane.weights.fx  = plane_i.fx;
-    plane.weights.fy  = plane_i.fy;
-    plane.weights.fz  = plane_i.fz;
-    plane.ix0         = plane_i.ix0;
-    plane.x_round     = COORD_W'(x_round);
-    plane.iy0         = plane_i.iy0;
-    plane.v_first     = COORD_W'(forward ? v_low : v_high);
-    plane.v_last      = COORD_W'(forward ? v_high : v_low);
-    plane.g_first     = g_first;
-    plane.g_last      = g_last;
-    plane.y_base      = COORD_W'(row_low_base(cmd_i.brow, forward));
-    plane.slice_a     = 3'(slice_a);
-    plane.slice_b     = 3'(slice_b);
-    plane.col_base    = COORD_W'(wide_t'(cmd_i.bx_first) <<< 2);
-    plane.u_first     = cmd_i.u_first;
-    plane.strip       = cmd_i.strip;
-    plane.strip_seq   = cmd_i.strip_seq;
+    plane              = '0;
+    plane.groups       = in_layer && v_low <= v_high && group_hull != '0;
+    plane.half         = cmd_half_i;
+    plane.reverse      = !forward;
+    plane.m            = source.m;
+    plane.first_plane  = source.m == '0;
+    plane.last_plane   = source.m == plane_count - 1'b1;
+    plane.fx_exact     = source.fx_exact;
+    plane.fy_exact     = source.fy_exact;
+    plane.weights.fx   = source.fx;
+    plane.weights.fy   = source.fy;
+    plane.weights.fz   = source.fz;
+    plane.ix0          = source.ix0;
+    plane.x_round      = COORD_W'(x_round);
+    plane.y_round      = COORD_W'(y_round);
+    plane.trigger_only = trigger_plane;
+    plane.iy0          = source.iy0;
+    plane.v_first      = COORD_W'(forward ? v_low : v_high);
+    plane.v_last       = COORD_W'(forward ? v_high : v_low);
+    plane.g_first      = g_first;
+    plane.g_last       = g_last;
+    plane.y_base       = COORD_W'(row_low_base(cmd_i.brow, forward));
+    plane.slice_a      = 3'(slice_a);
+    plane.slice_b      = 3'(slice_b);
+    plane.col_base     = COORD_W'(wide_t'(cmd_i.bx_first) <<< 2);
+    plane.u_first      = cmd_i.u_first;
+    plane.strip        = cmd_i.strip;
+    plane.strip_seq    = cmd_i.strip_seq;
   end
 
   function automatic wide_t row_low_base(brick_idx_t brow, logic fwd);
@@ -168,16 +244,21 @@ module mvr_sb_plane #(
 
   // Step through the block's planes
   assign take_plane = !abort_i && cmd_valid_i && started_q && remaining_q != '0 && plane_valid_i && out_ready_i;
-  assign finish_block = !abort_i && cmd_valid_i && started_q && remaining_q == '0 && out_ready_i;
+  assign take_extra = !abort_i && cmd_valid_i && started_q && remaining_q == '0 && extra_q &&
+      out_ready_i;
+  assign take = take_plane || take_extra;
+  assign finish_block = !abort_i && cmd_valid_i && started_q && remaining_q == '0 && !extra_q &&
+      out_ready_i;
   assign plane_ready_o = take_plane;
   assign cmd_pop_o = finish_block;
-  assign out_valid_o = finish_block || (take_plane && plane.groups && pending_valid_q);
+  assign out_valid_o = finish_block || (take && plane.groups && pending_valid_q);
   assign out_o = finish_block ? last_desc : pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q       <= 1'b0;
       remaining_q     <= '0;
+      extra_q         <= 1'b0;
       pending_valid_q <= 1'b0;
     end else begin
       if (abort_i) begin
@@ -186,11 +267,11 @@ module mvr_sb_plane #(
       end else if (cmd_valid_i && !started_q) begin
         started_q   <= 1'b1;
         remaining_q <= CountW'(cmd_i.pm_last) - CountW'(cmd_i.pm_first) + 1'b1;
+        extra_q     <= cmd_i.last_layer && !cmd_i.flush && !cmd_i.empty;
       end
-      if (take_plane) begin
-        remaining_q <= remaining_q - 1'b1;
-        if (plane.groups) pending_valid_q <= 1'b1;
-      end
+      if (take_plane) remaining_q <= remaining_q - 1'b1;
+      if (take_extra) extra_q <= 1'b0;
+      if (take && plane.groups) pending_valid_q <= 1'b1;
       if (finish_block) begin
         started_q       <= 1'b0;
         pending_valid_q <= 1'b0;
@@ -199,7 +280,12 @@ module mvr_sb_plane #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_plane && plane.groups) pending_q <= plane;
+    if (take && plane.groups) pending_q <= plane;
+    if (take_plane) begin
+      last_m_q  <= plane_i.m;
+      last_fx_q <= plane_i.fx_exact;
+      last_fy_q <= plane_i.fy_exact;
+    end
   end
 
   // Fields read elsewhere
@@ -207,9 +293,13 @@ module mvr_sb_plane #(
   assign unused_inputs = ^{job_cfg_i, cmd_i};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_plane && in_layer |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && in_layer |->
                    slice_a >= 0 && slice_b <= wide_t'(SB_SPAN - 1))
   else $error("plane cell outside the staged slices");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_extra |->
+                   last_m_q == plane_count - 1'b1)
+  else $error("extra plane after a plane other than the last");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid_i && !started_q |->
                    cmd_i.pm_last >= cmd_i.pm_first)

@@ -8,3 +8,4 @@ rtl/mvr_ip_lerp.sv
 rtl/mvr_interp.sv
 rtl/mvr_gr_delay.sv
 rtl/mvr_gr_lane.sv
+rtl/mvr_gradient.sv

@@ -208,8 +208,8 @@ module sb_harness #(
     longint y;
     x = u * One + shear_x(m);
     y = v * One + shear_y(m);
-    return x >= -HalfVoxel && x < px * One - HalfVoxel && y >= -HalfVoxel &&
-        y < py * One - HalfVoxel;
+    return m >= 0 && m < ss * pz && x >= -HalfVoxel && x < px * One - HalfVoxel &&
+        y >= -HalfVoxel && y < py * One - HalfVoxel;
   endfunction
 
   // Map permuted voxel coordinates to object ones
@@ -370,6 +370,8 @@ module sb_harness #(
     job_cfg.setup.y0        = pos_t'(y0);
     job_cfg.setup.bp_width  = bp_coord_t'(bw);
     job_cfg.setup.bp_height = bp_coord_t'(bh);
+    job_cfg.setup.dax       = pos_t'(sx * 16 / ss);
+    job_cfg.setup.day       = pos_t'(sy * 16 / ss);
   endtask
 
   // Brick of the permuted brick grid as the fetch delivers it
@@ -592,11 +594,11 @@ module sb_harness #(
   end
 
   task automatic check_group();
-    int m, v, u0;
+    int m, v, u0, v_centre;
     longint key;
     sample_weights_t weights;
     m  = int'(issue_meta.m);
-    v  = int'(issue_meta.v);
+    v  = int'($signed(issue_meta.v));
     u0 = int'(issue_meta.u0);
     checked_groups++;
     groups_since_scrub++;
@@ -612,8 +614,10 @@ module sb_harness #(
       $error("group of strip %0d u0 %0d out of place", issue_meta.strip, u0);
       errors++;
     end
-    if (int'(issue_meta.acc_row) != (ring_base + v) % (2 * CFG.max_dim) ||
-        v >= rows_free_recent) begin
+    // The slot carries the gradient of the ray one beam back against the drift
+    v_centre = sy >= 0 ? v - 1 : v + 1;
+    if (int'(issue_meta.acc_row) != (ring_base + v + 2 * CFG.max_dim) % (2 * CFG.max_dim) ||
+        (v_centre >= 0 && v_centre < bh && v_centre >= rows_free_recent)) begin
       $error("beam %0d on accumulator row %0d", v, issue_meta.acc_row);
       errors++;
     end

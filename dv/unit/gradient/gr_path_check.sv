@@ -1,0 +1,861 @@
+// Sample path check: slice buffer, interpolation and gradients
+
+module gr_path_check #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
+    parameter int ID = 0
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  import mvr_pkg::*;
+  import gr_model_pkg::*;
+
+  localparam int unsigned NPIPE = CFG.npipe;
+  localparam int unsigned W = CFG.strip_w;
+  localparam int unsigned LANES = NPIPE + 2;
+  localparam longint One = 64'sd1 <<< POS_FRAC;
+  localparam longint HalfVoxel = 64'sd1 <<< (POS_FRAC - 1);
+  localparam int unsigned Jobs = 14;
+
+  logic rst_n;
+  logic abort;
+
+  job_cfg_t job_cfg;
+  logic block_valid;
+  logic block_ready;
+  block_cmd_t block;
+  logic plane_valid;
+  logic plane_ready;
+  plane_const_t plane;
+  logic brick_valid;
+  logic brick_ready;
+  fetch_brick_t brick;
+  logic [ACC_ROW_W:0] acc_rows_free;
+  logic [31:0] scrub_ival;
+  logic scrub_extra;
+  logic issue_valid;
+  lane_meta_t issue_meta;
+  sample_weights_t issue_weights;
+  sample_cell_t issue_lane[LANES];
+  ecc_event_t staging_ecc;
+  ecc_event_t slice_ecc;
+  ecc_event_t beam_ecc;
+  logic sample_valid;
+  lane_meta_t sample_meta;
+  lane_sample_t sample_lane[LANES];
+  logic out_valid;
+  lane_meta_t out_meta;
+  lane_grad_t out_lane[NPIPE];
+  ecc_event_t block_ecc;
+  ecc_event_t layer_ecc;
+
+  mvr_slicebuf #(
+      .CFG(CFG)
+  ) u_slicebuf (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .abort_i        (abort),
+      .job_cfg_i      (job_cfg),
+      .block_valid_i  (block_valid),
+      .block_ready_o  (block_ready),
+      .block_i        (block),
+      .plane_valid_i  (plane_valid),
+      .plane_ready_o  (plane_ready),
+      .plane_i        (plane),
+      .brick_valid_i  (brick_valid),
+      .brick_ready_o  (brick_ready),
+      .brick_i        (brick),
+      .acc_rows_free_i(acc_rows_free),
+      .scrub_ival_i   (scrub_ival),
+      .scrub_extra_i  (scrub_extra),
+      .issue_valid_o  (issue_valid),
+      .issue_meta_o   (issue_meta),
+      .issue_weights_o(issue_weights),
+      .issue_lane_o   (issue_lane),
+      .staging_ecc_o  (staging_ecc),
+      .slice_ecc_o    (slice_ecc),
+      .beam_ecc_o     (beam_ecc)
+  );
+
+  mvr_interp #(
+      .CFG(CFG)
+  ) u_interp (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .in_valid_i  (issue_valid),
+      .in_meta_i   (issue_meta),
+      .in_weights_i(issue_weights),
+      .in_lane_i   (issue_lane),
+      .out_valid_o (sample_valid),
+      .out_meta_o  (sample_meta),
+      .out_lane_o  (sample_lane)
+  );
+
+  mvr_gradient #(
+      .CFG(CFG)
+  ) u_gradient (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .job_cfg_i  (job_cfg),
+      .in_valid_i (sample_valid),
+      .in_meta_i  (sample_meta),
+      .in_lane_i  (sample_lane),
+      .out_valid_o(out_valid),
+      .out_meta_o (out_meta),
+      .out_lane_o (out_lane),
+      .block_ecc_o(block_ecc),
+      .layer_ecc_o(layer_ecc)
+  );
+
+  // Job geometry, permuted axes
+  int px, py, pz, ss, ss_log2, major, dir_neg, gm_shift;
+  longint sx, sy, x0, y0;
+  int bw, bh;
+  int obj_nx, obj_ny, obj_nz, obj_bx, obj_by, obj_bz;
+  int unsigned volume[];
+  bit brick_skip[];
+  bit brick_poison[];
+
+  // Stimulus queues
+  block_cmd_t block_queue[$];
+  plane_const_t plane_queue[$];
+  fetch_brick_t brick_queue[$];
+
+  // Checker state
+  longint cycle;
+  int checked_groups;
+  int checked_lanes;
+  int samples_seen;
+  int samples_expected;
+  int strip_samples[int];
+  int strip_expected[int];
+  bit job_ended;
+  bit seen[longint];
+  longint last_pass_cycle[longint];
+  int last_pass_plane[longint];
+  int ring_base;
+  int strip_seq_next;
+  int current_strip;
+  bit full_rate;
+  int flagged_lanes;
+  int missing_neighbours;
+  int issued_slots;
+  int sample_slots;
+  int layer_reads;
+  bit flipping;
+  int flips;
+  int corrected_events;
+
+  function automatic longint floor_div(longint a, longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && (a < 0)) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic int clamp(longint value, int high);
+    if (value < 0) return 0;
+    if (value > high) return high;
+    return int'(value);
+  endfunction
+
+  function automatic longint shear_x(int m);
+    return x0 + sx * (2 * m + 1 - ss) * (8 / ss);
+  endfunction
+
+  function automatic longint shear_y(int m);
+    return y0 + sy * (2 * m + 1 - ss) * (8 / ss);
+  endfunction
+
+  function automatic int step_floor(int m);
+    return int'(floor_div(2 * m + 1 - ss, 2 * ss));
+  endfunction
+
+  function automatic int step_weight(int m);
+    longint num;
+    num = 2 * m + 1 - ss;
+    return int'((num - floor_div(num, 2 * ss) * 2 * ss) * 4096 / (2 * ss));
+  endfunction
+
+  function automatic bit sample_exists(longint u, longint v, int m);
+    longint x;
+    longint y;
+    x = u * One + shear_x(m);
+    y = v * One + shear_y(m);
+    return m >= 0 && m < ss * pz && x >= -HalfVoxel && x < px * One - HalfVoxel &&
+        y >= -HalfVoxel && y < py * One - HalfVoxel;
+  endfunction
+
+  // Map permuted voxel coordinates to object ones
+  task automatic to_object(input int x, input int y, input int zp, output int ox, output int oy,
+                           output int oz);
+    case (major)
+      0: begin
+        ox = zp;
+        oy = x;
+        oz = y;
+      end
+      1: begin
+        ox = y;
+        oy = zp;
+        oz = x;
+      end
+      default: begin
+        ox = x;
+        oy = y;
+        oz = zp;
+      end
+    endcase
+  endtask
+
+  function automatic int brick_index(int ox, int oy, int oz);
+    return (ox / 4) + obj_bx * ((oy / 4) + obj_by * (oz / 4));
+  endfunction
+
+  // Expected lane_cell of a lane
+  task automatic expected_cell(input longint u, input longint v, input int m,
+                               output sample_cell_t lane_cell);
+    longint ix, iy;
+    int iw;
+    lane_cell = '0;
+    ix = floor_div(u * One + shear_x(m), One);
+    iy = floor_div(v * One + shear_y(m), One);
+    iw = step_floor(m);
+    lane_cell.exists = sample_exists(u, v, m);
+    for (int index = 0; index < 8; index++) begin
+      int cx, cy, cw, zp, ox, oy, oz, b;
+      cx = clamp(ix + index % 2, px - 1);
+      cy = clamp(iy + (index / 2) % 2, py - 1);
+      cw = clamp(iw + index / 4, pz - 1);
+      zp = dir_neg ? pz - 1 - cw : cw;
+      to_object(cx, cy, zp, ox, oy, oz);
+      b = brick_index(ox, oy, oz);
+      lane_cell.skipped |= brick_skip[b];
+      lane_cell.poisoned |= brick_poison[b];
+      lane_cell.voxels[index] = (brick_skip[b] || brick_poison[b]) ? '0 :
+          16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
+    end
+  endtask
+
+  // Random job in permuted axes
+  task automatic make_job(input int job);
+    int dims[3];
+    longint ax0, axl, ay0, ayl;
+    int r;
+    ss_log2 = $urandom_range(2, 0);
+    ss = 1 << ss_log2;
+    major = $urandom_range(2, 0);
+    dir_neg = $urandom_range(1, 0);
+    px = $urandom_range(14, 1);
+    py = $urandom_range(14, 1);
+    pz = $urandom_range(14, 1);
+    if ($urandom_range(3, 0) == 0) px = $urandom_range(2, 1);
+    else if ($urandom_range(2, 0) == 0) px = $urandom_range(3 * W / 2, W - 4);
+    if ($urandom_range(3, 0) == 0) py = $urandom_range(2, 1);
+    r = $urandom_range(5, 0);
+    sx = r == 0 ? 0 : r == 1 ? (64'sd1 <<< 24) : r == 2 ? -(64'sd1 <<< 24) :
+        longint'($urandom_range(1 << 25, 0)) - (64'sd1 <<< 24);
+    r = $urandom_range(5, 0);
+    sy = r == 0 ? 0 : r == 1 ? (64'sd1 <<< 24) : r == 2 ? -(64'sd1 <<< 24) :
+        longint'($urandom_range(1 << 25, 0)) - (64'sd1 <<< 24);
+    if (job == 0) begin
+      // Thin along y: one beam per plane, 8x1x64 along z
+      major = 2;
+      px = 8;
+      py = 1;
+      pz = 64;
+    end
+    if (job == 1) begin
+      // One voxel thick along the slice axis
+      pz = 1;
+    end
+    if (job == 2) begin
+      // One voxel thick across the beams
+      px = 1;
+    end
+    if (job == 3) begin
+      // Wider than a strip, full shear, beams ending on a brick row
+      ss_log2 = 0;
+      ss = 1;
+      py = 8;
+      px = W + 6;
+      sx = (job & 1) != 0 ? (64'sd1 <<< 24) : -(64'sd1 <<< 24);
+      sy = (64'sd1 <<< 24);
+    end
+    if (job == 4) sy = -(64'sd1 <<< 24);
+    if (job == 6) begin
+      // Long enough for the flipped bits to be read back
+      px = W + 4;
+      py = 12;
+      pz = 12;
+      ss_log2 = 1;
+      ss = 2;
+    end
+    gm_shift = $urandom_range(4, 0);
+    full_rate = job == 5;
+    x0 = 0;
+    y0 = 0;
+    ax0 = shear_x(0);
+    axl = shear_x(ss * pz - 1);
+    ay0 = shear_y(0);
+    ayl = shear_y(ss * pz - 1);
+    x0 = -HalfVoxel - (ax0 > axl ? ax0 : axl);
+    y0 = -HalfVoxel - (ay0 > ayl ? ay0 : ayl);
+    bw = px + int'(floor_div((axl > ax0 ? axl - ax0 : ax0 - axl) + One - 1, One));
+    bh = py + int'(floor_div((ayl > ay0 ? ayl - ay0 : ay0 - ayl) + One - 1, One));
+
+    case (major)
+      0: begin
+        obj_nx = pz;
+        obj_ny = px;
+        obj_nz = py;
+      end
+      1: begin
+        obj_nx = py;
+        obj_ny = pz;
+        obj_nz = px;
+      end
+      default: begin
+        obj_nx = px;
+        obj_ny = py;
+        obj_nz = pz;
+      end
+    endcase
+    obj_bx = (obj_nx + 3) / 4;
+    obj_by = (obj_ny + 3) / 4;
+    obj_bz = (obj_nz + 3) / 4;
+    volume = new[obj_nx * obj_ny * obj_nz];
+    foreach (volume[i]) volume[i] = $urandom_range(16'hFFFF, 0);
+    brick_skip   = new[obj_bx * obj_by * obj_bz];
+    brick_poison = new[obj_bx * obj_by * obj_bz];
+    foreach (brick_skip[i]) begin
+      brick_skip[i]   = $urandom_range(15, 0) == 0;
+      brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
+    end
+
+    job_cfg                 = '0;
+    job_cfg.desc.ss_log2    = 2'(ss_log2);
+    job_cfg.desc.gm_shift   = 4'(gm_shift);
+    job_cfg.setup.major     = axis_e'(major);
+    job_cfg.setup.dir_neg   = dir_neg[0];
+    job_cfg.setup.px        = dim_t'(px);
+    job_cfg.setup.py        = dim_t'(py);
+    job_cfg.setup.pz        = dim_t'(pz);
+    job_cfg.setup.sx        = shear_t'(sx);
+    job_cfg.setup.sy        = shear_t'(sy);
+    job_cfg.setup.x0        = pos_t'(x0);
+    job_cfg.setup.y0        = pos_t'(y0);
+    job_cfg.setup.bp_width  = bp_coord_t'(bw);
+    job_cfg.setup.bp_height = bp_coord_t'(bh);
+    job_cfg.setup.dax       = pos_t'(sx * 16 / ss);
+    job_cfg.setup.day       = pos_t'(sy * 16 / ss);
+  endtask
+
+  // Brick of the permuted brick grid as the fetch delivers it
+  function automatic fetch_brick_t make_brick(int bx, int by, int bz);
+    fetch_brick_t result;
+    int obx, oby, obz, b;
+    result = '0;
+    result.pos.px = brick_idx_t'(bx);
+    result.pos.py = brick_idx_t'(by);
+    result.pos.pz = brick_idx_t'(bz);
+    case (major)
+      0: begin
+        obx = bz;
+        oby = bx;
+        obz = by;
+      end
+      1: begin
+        obx = by;
+        oby = bz;
+        obz = bx;
+      end
+      default: begin
+        obx = bx;
+        oby = by;
+        obz = bz;
+      end
+    endcase
+    b = obx + obj_bx * (oby + obj_by * obz);
+    result.skipped = brick_skip[b];
+    result.poisoned = brick_poison[b];
+    for (int index = 0; index < 64; index++) begin
+      int ox, oy, oz;
+      ox = 4 * obx + index % 4;
+      oy = 4 * oby + (index / 4) % 4;
+      oz = 4 * obz + index / 16;
+      if (!result.skipped && !result.poisoned && ox < obj_nx && oy < obj_ny && oz < obj_nz)
+        result.voxels[index] = 16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
+      else result.voxels[index] = 16'($urandom());
+    end
+    return result;
+  endfunction
+
+  // Block, plane and brick streams of the job
+  task automatic make_streams();
+    int strips, layers, brows, pad;
+    strips = (bw + W - 1) / W;
+    layers = (pz + 3) / 4;
+    brows = (py + 3) / 4;
+    pad = dir_neg ? 4 * layers - pz : 0;
+    samples_expected = ss * px * py * pz;
+    strip_samples.delete();
+    strip_expected.delete();
+    for (int s = 0; s < strips; s++) begin
+      int u_first, u_last;
+      block_cmd_t cmd;
+      u_first = s * W;
+      u_last = (s + 1) * W - 1 < bw - 1 ? (s + 1) * W - 1 : bw - 1;
+      strip_expected[s] = 0;
+      for (int m = 0; m < ss * pz; m++)
+      for (int v = 0; v < bh; v++)
+      for (int u = u_first; u <= u_last; u++) if (sample_exists(u, v, m)) strip_expected[s]++;
+      for (int layer = 0; layer < layers; layer++) begin
+        int first_step, last_step, pm_first, pm_last;
+        longint col_low, col_high;
+        first_step = 4 * layer - pad < 0 ? 0 : 4 * layer - pad;
+        last_step = 4 * layer - pad + 3 > pz - 1 ? pz - 1 : 4 * layer - pad + 3;
+        pm_first = -1;
+        pm_last = -1;
+        col_low = 64'sh7FFF_FFFF;
+        col_high = -64'sh7FFF_FFFF;
+        for (int m = 0; m < ss * pz; m++) begin
+          if (step_floor(m) >= first_step - 1 && step_floor(m) <= last_step) begin
+            longint low, high;
+            if (pm_first < 0) pm_first = m;
+            pm_last = m;
+            low = floor_div(u_first * One + shear_x(m), One) - 1;
+            high = floor_div(u_last * One + shear_x(m), One) + 2;
+            if (low < col_low) col_low = low;
+            if (high > col_high) col_high = high;
+          end
+        end
+        for (int row = 0; row < brows; row++) begin
+          int brow;
+          brow = sy >= 0 ? row : brows - 1 - row;
+          cmd = '0;
+          cmd.strip = STRIP_IDX_W'(s);
+          cmd.strip_seq = STRIP_SEQ_W'(strip_seq_next);
+          cmd.u_first = bp_coord_t'(u_first);
+          cmd.u_last = bp_coord_t'(u_last);
+          cmd.layer = brick_idx_t'(layer);
+          cmd.bz = brick_idx_t'(dir_neg ? layers - 1 - layer : layer);
+          cmd.brow = brick_idx_t'(brow);
+          cmd.empty = col_high < 0 || col_low > px - 1;
+          cmd.bx_first = brick_idx_t'(clamp(col_low, px - 1) / 4);
+          cmd.bx_last = brick_idx_t'(clamp(col_high, px - 1) / 4);
+          cmd.m_first = plane_idx_t'(first_step * ss);
+          cmd.m_last = plane_idx_t'((last_step + 1) * ss - 1);
+          cmd.pm_first = plane_idx_t'(pm_first);
+          cmd.pm_last = plane_idx_t'(pm_last);
+          cmd.first_layer = layer == 0;
+          cmd.last_layer = layer == layers - 1;
+          cmd.first_brow = row == 0;
+          cmd.last_brow = row == brows - 1;
+          block_queue.push_back(cmd);
+          for (int m = pm_first; m <= pm_last; m++) plane_queue.push_back(make_plane(m, u_first));
+          if (!cmd.empty)
+            for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++)
+            brick_queue.push_back(make_brick(bx, brow, cmd.bz));
+        end
+      end
+      cmd.flush = 1'b1;
+      cmd.empty = 1'b1;
+      cmd.last_of_strip = 1'b1;
+      cmd.last_of_job = s == strips - 1;
+      block_queue.push_back(cmd);
+      for (int m = cmd.pm_first; m <= cmd.pm_last; m++)
+      plane_queue.push_back(make_plane(m, u_first));
+      strip_seq_next++;
+    end
+  endtask
+
+  function automatic plane_const_t make_plane(int m, int u_first);
+    plane_const_t pc;
+    longint fx_exact, fy_exact;
+    fx_exact = shear_x(m);
+    fy_exact = shear_y(m);
+    pc = '0;
+    pc.m = plane_idx_t'(m);
+    pc.ix0 = COORD_W'(floor_div(u_first * One + fx_exact, One));
+    pc.iy0 = COORD_W'(floor_div(fy_exact, One));
+    pc.iz0 = COORD_W'(step_floor(m));
+    pc.fx = weight_t'(fx_exact >>> 16);
+    pc.fy = weight_t'(fy_exact >>> 16);
+    pc.fz = weight_t'(step_weight(m));
+    pc.fx_exact = pos_t'(fx_exact);
+    pc.fy_exact = pos_t'(fy_exact);
+    return pc;
+  endfunction
+
+  // Drive the streams with random gaps
+  always @(posedge clk) begin
+    if (rst_n && abort) begin
+      block_queue.delete();
+      plane_queue.delete();
+      brick_queue.delete();
+      block_valid <= 1'b0;
+      plane_valid <= 1'b0;
+      brick_valid <= 1'b0;
+    end else if (rst_n) begin
+      if (block_valid && block_ready) void'(block_queue.pop_front());
+      if (plane_valid && plane_ready) void'(plane_queue.pop_front());
+      if (brick_valid && brick_ready) void'(brick_queue.pop_front());
+      block_valid <= block_queue.size() > (block_valid && block_ready ? 1 : 0) &&
+          (full_rate || $urandom_range(
+          3, 0
+      ) != 0);
+      plane_valid <= plane_queue.size() > (plane_valid && plane_ready ? 1 : 0) &&
+          (full_rate || $urandom_range(
+          7, 0
+      ) != 0);
+      brick_valid <= brick_queue.size() > (brick_valid && brick_ready ? 1 : 0) &&
+          (full_rate || $urandom_range(
+          3, 0
+      ) != 0);
+      scrub_extra <= !full_rate && $urandom_range(499, 0) == 0;
+      if (full_rate) acc_rows_free <= (ACC_ROW_W + 1)'(2 * CFG.max_dim);
+      else if ($urandom_range(63, 0) == 0) begin
+        if ($urandom_range(1, 0) != 0) acc_rows_free <= (ACC_ROW_W + 1)'(2 * CFG.max_dim);
+        else acc_rows_free <= (ACC_ROW_W + 1)'($urandom_range(bh, 0));
+      end
+    end
+  end
+
+  always_comb begin
+    block = block_queue.size() > 0 ? block_queue[0] : '0;
+    plane = plane_queue.size() > 0 ? plane_queue[0] : '0;
+    brick = brick_queue.size() > 0 ? brick_queue[0] : '0;
+  end
+
+  // Trilinear sample from the cell, x first, then y, then z
+  function automatic int lerp(int a, int b, int f);
+    return a + ((((b - a) * f) + 2048) >>> 12);
+  endfunction
+
+  task automatic expected_sample(input longint u, input longint v, input int m,
+                                 output lane_sample_t sample);
+    sample_cell_t lane_cell;
+    int fx, fy, fz, c00, c10, c01, c11, c0, c1;
+    expected_cell(u, v, m, lane_cell);
+    fx = int'((shear_x(m) >>> 16) & 12'hFFF);
+    fy = int'((shear_y(m) >>> 16) & 12'hFFF);
+    fz = step_weight(m);
+    c00 = lerp(lane_cell.voxels[0], lane_cell.voxels[1], fx);
+    c10 = lerp(lane_cell.voxels[2], lane_cell.voxels[3], fx);
+    c01 = lerp(lane_cell.voxels[4], lane_cell.voxels[5], fx);
+    c11 = lerp(lane_cell.voxels[6], lane_cell.voxels[7], fx);
+    c0 = lerp(c00, c10, fy);
+    c1 = lerp(c01, c11, fy);
+    sample.exists = lane_cell.exists;
+    sample.skipped = lane_cell.skipped;
+    sample.poisoned = lane_cell.poisoned;
+    sample.value = sample_t'(lerp(c0, c1, fz));
+  endtask
+
+  // Gradient of one sample from its six neighbours; flags join over the samples used
+  task automatic expected_grad(input longint u, input longint v, input int m,
+                               output lane_grad_t grad);
+    gr_stencil_t stencil;
+    lane_sample_t centre;
+    lane_sample_t near[6];
+    int offsets[6][3];
+    offsets = '{'{-1, 0, 0}, '{1, 0, 0}, '{0, -1, 0}, '{0, 1, 0}, '{0, 0, -1}, '{0, 0, 1}};
+    expected_sample(u, v, m, centre);
+    stencil.centre = centre;
+    foreach (near[index]) begin
+      if (sample_exists(u + offsets[index][0], v + offsets[index][1], m + offsets[index][2])) begin
+        expected_sample(u + offsets[index][0], v + offsets[index][1], m + offsets[index][2],
+                        near[index]);
+        stencil.centre.skipped |= near[index].skipped;
+        stencil.centre.poisoned |= near[index].poisoned;
+      end else begin
+        near[index] = '0;
+        missing_neighbours++;
+      end
+    end
+    stencil.x_low  = '{exists: near[0].exists, value: near[0].value};
+    stencil.x_high = '{exists: near[1].exists, value: near[1].value};
+    stencil.y_low  = '{exists: near[2].exists, value: near[2].value};
+    stencil.y_high = '{exists: near[3].exists, value: near[3].value};
+    stencil.w_low  = '{exists: near[4].exists, value: near[4].value};
+    stencil.w_high = '{exists: near[5].exists, value: near[5].value};
+    if (stencil.centre.skipped || stencil.centre.poisoned) flagged_lanes++;
+    grad = model(stencil, job_cfg);
+  endtask
+
+  // Count issue slots, and those that carry samples of their own
+  always @(posedge clk) begin
+    if (rst_n && issue_valid && issue_meta.kind == TOK_GROUP) begin
+      bit any;
+      any = 1'b0;
+      for (int lane = 1; lane <= NPIPE; lane++) any |= issue_lane[lane].exists;
+      issued_slots++;
+      if (any) sample_slots++;
+    end
+    if (rst_n) layer_reads += $countones(u_gradient.layer_re);
+  end
+
+  // Check the gradient stream against the model
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && $isunknown(out_valid)) begin
+      $error("gradient valid unknown");
+      errors++;
+    end
+    if (rst_n && out_valid) begin
+      case (out_meta.kind)
+        TOK_GROUP: check_group();
+        TOK_STRIP_END: begin
+          if (strip_samples[current_strip] != strip_expected[current_strip]) begin
+            $error("strip %0d ended after %0d of %0d gradients", current_strip,
+                   strip_samples[current_strip], strip_expected[current_strip]);
+            errors++;
+          end
+          $display("[%0t] config %0d strip %0d done, %0d gradients", $time, ID, current_strip,
+                   strip_samples[current_strip]);
+          ring_base = (ring_base + bh) % (2 * CFG.max_dim);
+          current_strip++;
+        end
+        TOK_JOB_END: job_ended = 1'b1;
+        default: ;
+      endcase
+    end
+    if (rst_n && (staging_ecc.corrected || slice_ecc.corrected || beam_ecc.corrected ||
+                  staging_ecc.uncorrected || slice_ecc.uncorrected || beam_ecc.uncorrected ||
+                  block_ecc.uncorrected || layer_ecc.uncorrected)) begin
+      $error("unexpected ECC event");
+      errors++;
+    end
+    if (rst_n && (block_ecc.corrected || layer_ecc.corrected)) begin
+      corrected_events++;
+      if (!flipping) begin
+        $error("corrected ECC event without a flipped bit");
+        errors++;
+      end
+    end
+  end
+
+  task automatic check_group();
+    int m, v, u0;
+    longint key;
+    m  = int'(out_meta.m);
+    v  = int'($signed(out_meta.v));
+    u0 = int'(out_meta.u0);
+    checked_groups++;
+    if ($isunknown(out_meta)) begin
+      $error("gradient metadata has unknown bits: %h", out_meta);
+      errors++;
+    end
+    if (int'(out_meta.strip) != current_strip ||
+        u0 != current_strip * W + int'(out_meta.group) * NPIPE) begin
+      $error("gradient group of strip %0d u0 %0d out of place", out_meta.strip, u0);
+      errors++;
+    end
+    if (int'(out_meta.acc_row) != (ring_base + v) % (2 * CFG.max_dim)) begin
+      $error("beam %0d on accumulator row %0d", v, out_meta.acc_row);
+      errors++;
+    end
+    if (out_meta.first_plane != (m == 0) || out_meta.last_plane != (m == ss * pz - 1) ||
+        out_meta.fx_exact != pos_t'(shear_x(
+            m
+        )) || out_meta.fy_exact != pos_t'(shear_y(
+            m
+        ))) begin
+      $error("plane %0d metadata wrong", m);
+      errors++;
+    end
+
+    // Spacing and order of a ray's gradients
+    key = longint'(u0) * 65536 + v;
+    if (last_pass_cycle.exists(key)) begin
+      if (cycle - last_pass_cycle[key] < 4 || m <= last_pass_plane[key]) begin
+        $error("group u0 %0d v %0d: plane %0d after plane %0d, %0d cycles apart", u0, v, m,
+               last_pass_plane[key], cycle - last_pass_cycle[key]);
+        errors++;
+      end
+    end
+    last_pass_cycle[key] = cycle;
+    last_pass_plane[key] = m;
+
+    // Every lane's gradient
+    for (int lane = 0; lane < NPIPE; lane++) begin
+      lane_grad_t expected;
+      longint u, sample_key;
+      u = u0 + lane;
+      if (!sample_exists(u, v, m)) begin
+        if (out_lane[lane].s.exists !== 1'b0) begin
+          $error("m %0d v %0d u %0d: gradient of a missing sample", m, v, u);
+          errors++;
+        end
+        continue;
+      end
+      expected_grad(u, v, m, expected);
+      checked_lanes++;
+      if (out_lane[lane] !== expected) begin
+        $error("m %0d v %0d u %0d: gradient %h, expected %h", m, v, u, out_lane[lane], expected);
+        errors++;
+      end
+      sample_key = (longint'(m) * 4096 + v) * 4096 + u;
+      if (seen.exists(sample_key)) begin
+        $error("sample m %0d v %0d u %0d has two gradients", m, v, u);
+        errors++;
+      end
+      seen[sample_key] = 1'b1;
+      samples_seen++;
+      strip_samples[current_strip]++;
+    end
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Flip single bits in the gradient stores while a job runs; each word at most once
+  localparam int unsigned EntryBits = PLANE_W + BP_COORD_W + LANES * $bits(lane_sample_t);
+
+  task automatic flip_block(int bank, int addr, int position);
+    case (bank)
+      0: u_gradient.g_block[0].u_bank.flip_bit(addr, position);
+      1: u_gradient.g_block[1].u_bank.flip_bit(addr, position);
+      2: u_gradient.g_block[2].u_bank.flip_bit(addr, position);
+      3: u_gradient.g_block[3].u_bank.flip_bit(addr, position);
+      4: u_gradient.g_block[4].u_bank.flip_bit(addr, position);
+      5: u_gradient.g_block[5].u_bank.flip_bit(addr, position);
+      6: u_gradient.g_block[6].u_bank.flip_bit(addr, position);
+      7: u_gradient.g_block[7].u_bank.flip_bit(addr, position);
+      8: u_gradient.g_block[8].u_bank.flip_bit(addr, position);
+      9: u_gradient.g_block[9].u_bank.flip_bit(addr, position);
+      10: u_gradient.g_block[10].u_bank.flip_bit(addr, position);
+      11: u_gradient.g_block[11].u_bank.flip_bit(addr, position);
+      12: u_gradient.g_block[12].u_bank.flip_bit(addr, position);
+      13: u_gradient.g_block[13].u_bank.flip_bit(addr, position);
+      14: u_gradient.g_block[14].u_bank.flip_bit(addr, position);
+      15: u_gradient.g_block[15].u_bank.flip_bit(addr, position);
+      default: ;
+    endcase
+  endtask
+
+  task automatic flip_layer(int bank, int addr, int position);
+    case (bank)
+      0: u_gradient.g_layer[0].u_bank.flip_bit(addr, position);
+      1: u_gradient.g_layer[1].u_bank.flip_bit(addr, position);
+      2: u_gradient.g_layer[2].u_bank.flip_bit(addr, position);
+      3: u_gradient.g_layer[3].u_bank.flip_bit(addr, position);
+      4: u_gradient.g_layer[4].u_bank.flip_bit(addr, position);
+      5: u_gradient.g_layer[5].u_bank.flip_bit(addr, position);
+      6: u_gradient.g_layer[6].u_bank.flip_bit(addr, position);
+      7: u_gradient.g_layer[7].u_bank.flip_bit(addr, position);
+      default: ;
+    endcase
+  endtask
+
+  // Each flip hits the word the gradient unit has just written, so most are read back
+  task automatic flip_bits();
+    bit used[string];
+    forever begin
+      string key;
+      int layer, bank, addr;
+      repeat ($urandom_range(12, 2)) @(posedge clk);
+      layer = $urandom_range(2, 0) == 0;
+      do @(posedge clk); while (!(u_gradient.own_real && (!layer || u_gradient.tail2_q)));
+      if (layer) begin
+        bank = int'(u_gradient.tail_acc.bank[2:0]);
+        addr = int'(u_gradient.tail_acc.addr);
+      end else begin
+        bank = int'(u_gradient.write_acc.bank);
+        addr = int'(u_gradient.write_acc.addr);
+      end
+      @(posedge clk);
+      key = $sformatf("%0d/%0d/%0d", layer, bank, addr);
+      if (!used.exists(key)) begin
+        used[key] = 1'b1;
+        flips++;
+        if (layer) flip_layer(bank, addr, $urandom_range(EntryBits - 1, 0));
+        else flip_block(bank, addr, $urandom_range(EntryBits - 1, 0));
+      end
+    end
+  endtask
+
+  // Run the jobs
+  initial begin
+    errors = 0;
+    done = 1'b0;
+    abort = 1'b0;
+    cycle = 0;
+    block_valid = 1'b0;
+    plane_valid = 1'b0;
+    brick_valid = 1'b0;
+    scrub_extra = 1'b0;
+    acc_rows_free = (ACC_ROW_W + 1)'(2 * CFG.max_dim);
+    ring_base = 0;
+    strip_seq_next = 0;
+    flagged_lanes = 0;
+    missing_neighbours = 0;
+    layer_reads = 0;
+    flipping = 1'b0;
+    flips = 0;
+    corrected_events = 0;
+    job_cfg = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int job = 0; job < Jobs; job++) begin
+      make_job(job);
+      scrub_ival = $urandom_range(1, 0) || full_rate ? 0 : $urandom_range(40, 1);
+      seen.delete();
+      last_pass_cycle.delete();
+      last_pass_plane.delete();
+      samples_seen = 0;
+      issued_slots = 0;
+      sample_slots = 0;
+      current_strip = 0;
+      job_ended = 1'b0;
+      make_streams();
+      $display(
+          "[%0t] config %0d job %0d: %0dx%0dx%0d major %0d dir_neg %0d SS %0d sx %0d sy %0d, %0d blocks",
+          $time, ID, job, px, py, pz, major, dir_neg, ss, sx, sy, block_queue.size());
+      if (job == 6) begin
+        flipping = 1'b1;
+        fork
+          begin
+            wait (job_ended);
+          end
+          flip_bits();
+        join_any
+        disable fork;
+      end
+      wait (job_ended);
+      @(posedge clk);
+      if (samples_seen != samples_expected) begin
+        $error("job %0d: %0d gradients, expected %0d", job, samples_seen, samples_expected);
+        errors++;
+      end
+      if (block_queue.size() != 0 || plane_queue.size() != 0 || brick_queue.size() != 0) begin
+        $error("job %0d ended with input left", job);
+        errors++;
+      end
+      $display("[%0t] config %0d job %0d done: %0d gradients, %0d groups, %0d lanes checked",
+               $time, ID, job, samples_seen, checked_groups, checked_lanes);
+      $display("[%0t] config %0d job %0d: %0d slots issued, %0d of them with samples", $time, ID,
+               job, issued_slots, sample_slots);
+    end
+    $display("[%0t] config %0d: %0d flagged lanes, %0d missing neighbours", $time, ID,
+             flagged_lanes, missing_neighbours);
+    $display("[%0t] config %0d: %0d bits flipped, %0d corrected reads", $time, ID, flips,
+             corrected_events);
+    if (corrected_events == 0) begin
+      $error("no flipped bit was read back");
+      errors++;
+    end
+    $display("[%0t] config %0d: %0d reads of the previous layer's last planes", $time, ID,
+             layer_reads);
+    if (flagged_lanes == 0 || missing_neighbours == 0 || layer_reads == 0) begin
+      $error("skip, poison, missing-neighbour or layer-boundary cases not exercised");
+      errors++;
+    end
+    $display("[%0t] configuration %0d (NPIPE %0d, W %0d) finished with %0d errors", $time, ID,
+             NPIPE, W, errors);
+    done = 1'b1;
+  end
+
+endmodule

@@ -14,7 +14,7 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all lint test elab clean versions synth pnr equiv
+.PHONY: all lint test elab clean versions synth pnr equiv mutants
 
 all: lint test elab
 
@@ -44,6 +44,14 @@ elab: $(BUILD)/blackbox.sv
 	    || { cat $(BUILD)/elab_$$top.log; exit 1; }; \
 	  tail -n 3 $(BUILD)/elab_$$top.log; \
 	done; echo "elab: clean"
+
+# Units whose mutants run, added when their own tests first pass
+MUTANT_UNITS ?= regs ras axi_shared frontend warp traverse vfetch interp fifo skid rr_arb \
+  mul div div_pipe sqrt crc32 secded ram
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --template '$(SIM_TEMPLATE)' \
+	  --build-template '$(SIM_BUILD_TEMPLATE)' --units '$(MUTANT_UNITS)'
 
 # Unit synthesis and timing at the slow corner
 synth:

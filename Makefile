@@ -14,7 +14,7 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all lint test elab clean versions synth pnr equiv mutants
+.PHONY: all lint test elab clean versions synth pnr equiv mutants coverage formal
 
 all: lint test elab
 
@@ -44,6 +44,14 @@ elab: $(BUILD)/blackbox.sv
 	    || { cat $(BUILD)/elab_$$top.log; exit 1; }; \
 	  tail -n 3 $(BUILD)/elab_$$top.log; \
 	done; echo "elab: clean"
+
+# Line and branch coverage of the unit tests against the 90% target
+coverage:
+	@$(PYTHON) dv/coverage.py --jobs $(JOBS) --out $(BUILD)/coverage
+
+# Every formal/*/*.sby task; fails on a failed, undecided or broken proof
+formal:
+	@$(PYTHON) formal/run.py --jobs 4 --out $(BUILD)/formal
 
 # Units whose mutants run, added when their own tests first pass
 MUTANT_UNITS ?= regs ras axi_shared frontend warp traverse vfetch interp fifo skid rr_arb \

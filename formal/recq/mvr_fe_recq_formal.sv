@@ -1,0 +1,216 @@
+// Record queue proof harness
+
+module mvr_fe_recq_formal #(
+    parameter int unsigned REC_DEPTH = 3,
+    localparam int unsigned NumPost = 3,
+    localparam int unsigned PtrW = REC_DEPTH > 1 ? $clog2(REC_DEPTH) : 1
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         ring_reset_i,
+    input logic                         alloc_valid_i,
+    input logic [NumPost-1:0]           post_valid_i,
+    input logic [NumPost-1:0][PtrW-1:0] post_index_i,
+    input logic                         aw_ready_i,
+    input logic                         w_ready_i,
+    input logic                         b_valid_i
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned SeqW = PtrW + 2;  // acceptance numbers wrap well beyond the depth
+  localparam int unsigned GapW = $clog2(NumPost + 2);
+
+  localparam cfg_t Cfg = '{
+      npipe: CFG_DEFAULT.npipe,
+      strip_w: CFG_DEFAULT.strip_w,
+      max_dim: CFG_DEFAULT.max_dim,
+      vox_outstanding: CFG_DEFAULT.vox_outstanding,
+      rob_depth: CFG_DEFAULT.rob_depth,
+      rec_depth: REC_DEPTH,
+      shr_outstanding: CFG_DEFAULT.shr_outstanding
+  };
+
+  typedef logic [SeqW-1:0] seq_t;
+
+  logic                               started_q = 1'b0;
+  logic                               alloc_ready;
+  rec_idx_t                           alloc_index;
+  logic                               post_valid       [NumPost];
+  fe_done_t                           post             [NumPost];
+  axi_req_t                           axi_req;
+  axi_rsp_t                           axi_rsp;
+  logic     [          3:0]           count;
+  logic                               written;
+
+  seq_t                               accepted_q;
+  seq_t                               expect_q;
+  logic     [REC_DEPTH-1:0]           busy_q;
+  logic     [REC_DEPTH-1:0]           posted_q;
+  logic     [REC_DEPTH-1:0][SeqW-1:0] seq_q;
+  logic     [  NumPost-1:0][GapW-1:0] gap_q;
+  logic                               aw_done_q;
+  logic     [          1:0]           beats_q;
+  logic                               b_fire_q;
+
+  logic                               alloc;
+  logic                               aw_fire;
+  logic                               w_fire;
+  logic                               b_fire;
+  logic                               head_posted;
+  seq_t                               held;
+
+  // Start in reset
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  // Post each entry once, after its allocation, from a source that has been quiet
+  always_comb begin
+    for (int source = 0; source < NumPost; source++) begin
+      if (post_valid_i[source]) begin
+        assume (32'(post_index_i[source]) < REC_DEPTH);
+        assume (busy_q[post_index_i[source]] && !posted_q[post_index_i[source]]);
+        assume (gap_q[source] == '0);
+        for (int other = 0; other < source; other++) begin
+          assume (!post_valid_i[other] || post_index_i[other] != post_index_i[source]);
+        end
+      end
+    end
+  end
+
+  // Answer a write only once its address and both beats are taken
+  always_comb begin
+    if (b_valid_i) assume (aw_done_q && beats_q == 2'd2);
+  end
+
+  // Post the acceptance number as the job ID
+  always_comb begin
+    for (int source = 0; source < NumPost; source++) begin
+      post_valid[source]  = post_valid_i[source];
+      post[source]        = '0;
+      post[source].index  = rec_idx_t'(post_index_i[source]);
+      post[source].job_id = job_id_t'(seq_q[post_index_i[source]]);
+      post[source].status = ST_OK;
+    end
+  end
+
+  always_comb begin
+    axi_rsp          = '0;
+    axi_rsp.aw_ready = aw_ready_i;
+    axi_rsp.w_ready  = w_ready_i;
+    axi_rsp.b_valid  = b_valid_i;
+    axi_rsp.b.id     = AXI_ID_W'(7);
+  end
+
+  mvr_fe_recq #(
+      .CFG     (Cfg),
+      .NUM_POST(NumPost)
+  ) dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rec_base_i      ('0),
+      .ring_size_i     (16'hFFFF),
+      .ring_reset_i    (ring_reset_i),
+      .alloc_valid_i   (alloc_valid_i),
+      .alloc_ready_o   (alloc_ready),
+      .alloc_slot_i    (16'(accepted_q)),
+      .alloc_index_o   (alloc_index),
+      .post_valid_i    (post_valid),
+      .post_i          (post),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
+      .tail_o          (),
+      .count_o         (count),
+      .record_written_o(written),
+      .irq_set_o       (),
+      .ecc_evt_o       ()
+  );
+
+  assign alloc   = alloc_valid_i && alloc_ready;
+  assign aw_fire = axi_req.aw_valid && aw_ready_i;
+  assign w_fire  = axi_req.w_valid && w_ready_i;
+  assign b_fire  = b_valid_i && axi_req.b_ready;
+  assign held    = accepted_q - expect_q;
+
+  // Find whether the oldest unwritten job has its result
+  always_comb begin
+    head_posted = 1'b0;
+    for (int entry = 0; entry < REC_DEPTH; entry++) begin
+      if (busy_q[entry] && posted_q[entry] && seq_q[entry] == expect_q) head_posted = 1'b1;
+    end
+  end
+
+  // Track entries, sources and the write in progress
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      accepted_q <= '0;
+      expect_q   <= '0;
+      busy_q     <= '0;
+      posted_q   <= '0;
+      gap_q      <= '0;
+      aw_done_q  <= 1'b0;
+      beats_q    <= '0;
+      b_fire_q   <= 1'b0;
+    end else begin
+      b_fire_q <= b_fire;
+      if (alloc) begin
+        accepted_q                   <= accepted_q + 1'b1;
+        busy_q[PtrW'(alloc_index)]   <= 1'b1;
+        posted_q[PtrW'(alloc_index)] <= 1'b0;
+        seq_q[PtrW'(alloc_index)]    <= accepted_q;
+      end
+      for (int source = 0; source < NumPost; source++) begin
+        if (post_valid_i[source]) begin
+          posted_q[post_index_i[source]] <= 1'b1;
+          gap_q[source]                  <= GapW'(NumPost + 1);
+        end else if (gap_q[source] != '0) begin
+          gap_q[source] <= gap_q[source] - 1'b1;
+        end
+      end
+      if (aw_fire) aw_done_q <= 1'b1;
+      if (w_fire) beats_q <= beats_q + 1'b1;
+      if (b_fire) begin
+        expect_q  <= expect_q + 1'b1;
+        aw_done_q <= 1'b0;
+        beats_q   <= '0;
+        for (int entry = 0; entry < REC_DEPTH; entry++) begin
+          if (seq_q[entry] == expect_q) busy_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Records go out in acceptance order, each once, with the result of its own entry
+  ap_order :
+  assert property (@(posedge clk_i)
+      !rst_ni || !axi_req.aw_valid || axi_req.aw.addr == AXI_ADDR_W'({expect_q, 5'h00}));
+  ap_payload :
+  assert property (@(posedge clk_i)
+      !rst_ni || !axi_req.w_valid || axi_req.w.last ||
+      axi_req.w.data[15:0] == 16'(expect_q));
+  ap_ready :
+  assert property (@(posedge clk_i) !rst_ni || !axi_req.aw_valid || head_posted);
+  ap_one_address :
+  assert property (@(posedge clk_i) !rst_ni || !aw_fire || !aw_done_q);
+  ap_two_beats :
+  assert property (@(posedge clk_i) !rst_ni || !w_fire || beats_q != 2'd2);
+  ap_last :
+  assert property (@(posedge clk_i)
+      !rst_ni || !axi_req.w_valid || axi_req.w.last == (beats_q == 2'd1));
+  ap_written :
+  assert property (@(posedge clk_i) !rst_ni || written == b_fire_q);
+
+  // Occupancy matches the jobs accepted and not yet written
+  ap_count :
+  assert property (@(posedge clk_i) !rst_ni || SeqW'(count) == held);
+  ap_room :
+  assert property (@(posedge clk_i) !rst_ni || alloc_ready == (32'(held) < REC_DEPTH));
+
+  cp_full_wrap :
+  cover property (@(posedge clk_i) rst_ni && b_fire && 32'(held) == REC_DEPTH &&
+      expect_q == seq_t'(REC_DEPTH));
+
+endmodule

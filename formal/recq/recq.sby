@@ -1,0 +1,32 @@
+# Record queue writes each accepted job's record once, in acceptance order,
+# with three posting sources, at 3 and 4 entries. A source posts again only
+# after four quiet cycles, as the stages do. The SECDED RAM wrapper is replaced
+# by an ideal RAM of the same read latency, so ECC paths are not covered here.
+# prove: unbounded, by property-directed reachability (abc pdr).
+# cover: depth 40, a full queue written out past a wrap of the entries.
+
+[tasks]
+e3 prove
+e4 prove
+e3_cover cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+e3: read_slang -DSYNTHESIS -G REC_DEPTH=3 mvr_pkg.sv ram_dp_model.sv mvr_fe_recq.sv mvr_fe_recq_formal.sv --top mvr_fe_recq_formal
+e3_cover: read_slang -DSYNTHESIS -G REC_DEPTH=3 mvr_pkg.sv ram_dp_model.sv mvr_fe_recq.sv mvr_fe_recq_formal.sv --top mvr_fe_recq_formal
+e4: read_slang -DSYNTHESIS -G REC_DEPTH=4 mvr_pkg.sv ram_dp_model.sv mvr_fe_recq.sv mvr_fe_recq_formal.sv --top mvr_fe_recq_formal
+prep -top mvr_fe_recq_formal
+
+[files]
+../../rtl/mvr_pkg.sv
+../rob/ram_dp_model.sv
+../../rtl/mvr_fe_recq.sv
+mvr_fe_recq_formal.sv

@@ -263,6 +263,12 @@ module mvr_sb_issue #(
       meta.first_plane = desc_i.first_plane;
       meta.last_plane  = desc_i.last_plane;
     end
+
+    // A strip end names the strip's first ring row and first column for its drain
+    if (!issue_group && token_kind == TOK_STRIP_END) begin
+      meta.acc_row = strip_base_q;
+      meta.u0      = desc_i.u_first;
+    end
   end
 
   // Locate each lane's cell in the staged columns

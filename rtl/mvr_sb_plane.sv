@@ -240,6 +240,7 @@ module mvr_sb_plane #(
     last_desc.job_end    = cmd_i.last_of_job;
     last_desc.strip      = cmd_i.strip;
     last_desc.strip_seq  = cmd_i.strip_seq;
+    last_desc.u_first    = cmd_i.u_first;
   end
 
   // Step through the block's planes

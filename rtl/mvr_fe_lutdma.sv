@@ -48,7 +48,8 @@ module mvr_fe_lutdma #(
   localparam int unsigned ReflFirst = ColorBeats + GmBeats;
   localparam int unsigned LutBeats = ReflFirst + ReflBeats;
   localparam int unsigned ReflLastPieces = REFL_LUT_ENTRIES - 4 * (ReflBeats - 1);
-  localparam int unsigned BeatIdxW = $clog2(LutBeats + 1);
+  localparam int unsigned ReadBeats = LUT_IMAGE_BYTES / BeatBytes;
+  localparam int unsigned BeatIdxW = $clog2(ReadBeats + 1);
   localparam int unsigned MaxBurst = 16;
   localparam int unsigned MaxOutstanding = 2;
 
@@ -108,7 +109,8 @@ module mvr_fe_lutdma #(
   assign accept = req_valid_i && req_ready_o;
 
   // Burst size: up to sixteen beats, never across a 4 KiB boundary
-  assign beats_left = beat_idx_t'(LutBeats) - ar_beat_q;
+  // The padding after the reflectance table is read and dropped
+  assign beats_left = beat_idx_t'(ReadBeats) - ar_beat_q;
   assign to_boundary = 9'd256 - 9'(ar_addr_q[11:4]);
   always_comb begin
     burst_beats = 5'(MaxBurst);
@@ -141,7 +143,7 @@ module mvr_fe_lutdma #(
     end
   end
   assign last_piece = piece_q == piece_last;
-  assign load_end   = state_q == DMA_LOAD && 32'(r_beat_q) == LutBeats && !hold_valid_q;
+  assign load_end   = state_q == DMA_LOAD && 32'(r_beat_q) == ReadBeats && !hold_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,7 +239,7 @@ module mvr_fe_lutdma #(
         lut_data_q  <= data;
         piece_q     <= piece_q + 1'b1;
       end
-      if (state_q == DMA_LOAD && r_fire && !abort_i) begin
+      if (state_q == DMA_LOAD && r_fire && !abort_i && 32'(r_beat_q) < LutBeats) begin
         hold_valid_q <= 1'b1;
         hold_beat_q  <= r_beat_q;
         piece_q      <= '0;
@@ -254,7 +256,8 @@ module mvr_fe_lutdma #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == DMA_LOAD && r_fire) hold_data_q <= axi_rsp_i.r.data;
+    // Entries of an erroring beat are stored as zero
+    if (state_q == DMA_LOAD && r_fire) hold_data_q <= axi_rsp_i.r.resp[1] ? '0 : axi_rsp_i.r.data;
   end
 
   // Read requests
@@ -265,7 +268,7 @@ module mvr_fe_lutdma #(
     axi_req_o.ar.len = AXI_LEN_W'(burst_beats - 5'd1);
     axi_req_o.ar.size = 3'd4;
     axi_req_o.ar.burst = AXI_BURST_INCR;
-    axi_req_o.ar_valid = (state_q == DMA_LOAD && !abort_i && 32'(ar_beat_q) < LutBeats &&
+    axi_req_o.ar_valid = (state_q == DMA_LOAD && !abort_i && 32'(ar_beat_q) < ReadBeats &&
                           32'(outstanding_q) < MaxOutstanding) ||
         ar_hold_q;
     axi_req_o.r_ready  = state_q == DMA_DRAIN ||

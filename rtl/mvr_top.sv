@@ -791,29 +791,49 @@ module mvr_top #(
     end
   end
 
-  function automatic axi_req_t gate(axi_req_t req, logic active, logic stop);
+  // Address valids already shown are held to their handshake even after a fatal error
+  logic [2:0] ar_held_q;
+  logic [2:0] aw_held_q;
+
+  function automatic axi_req_t gate(axi_req_t req, logic active, logic stop, logic ar_held,
+                                    logic aw_held);
     axi_req_t out;
     out          = req;
     // Every burst is modifiable and bufferable, whichever unit issued it
     out.ar.cache = 4'b0011;
     out.aw.cache = 4'b0011;
-    out.ar_valid = req.ar_valid && active && !stop;
-    out.aw_valid = req.aw_valid && active && !stop;
+    out.ar_valid = req.ar_valid && active && (!stop || ar_held);
+    out.aw_valid = req.aw_valid && active && (!stop || aw_held);
     out.w_valid  = req.w_valid && active;
     out.r_ready  = req.r_ready && active;
-    out.b_ready  = req.b_ready && active;
+    // Write responses are always taken once out of reset
+    out.b_ready  = rst_ni;
     return out;
   endfunction
 
-  // Voxel ports take write responses whenever out of reset, though they never write
   always_comb begin
-    vox0_req_o         = gate(vox0_req, active_q, fatal);
-    vox1_req_o         = gate(vox1_req, active_q, fatal);
-    vox0_req_o.b_ready = rst_ni;
-    vox1_req_o.b_ready = rst_ni;
+    vox0_req_o = gate(vox0_req, active_q, fatal, ar_held_q[0], aw_held_q[0]);
+    vox1_req_o = gate(vox1_req, active_q, fatal, ar_held_q[1], aw_held_q[1]);
+    shr_req_o  = gate(shr_req, active_q, fatal, ar_held_q[2], aw_held_q[2]);
   end
 
-  assign shr_req_o = gate(shr_req, active_q, fatal);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_held_q <= '0;
+      aw_held_q <= '0;
+    end else begin
+      ar_held_q <= {
+        shr_req_o.ar_valid && !shr_rsp_i.ar_ready,
+        vox1_req_o.ar_valid && !vox1_rsp_i.ar_ready,
+        vox0_req_o.ar_valid && !vox0_rsp_i.ar_ready
+      };
+      aw_held_q <= {
+        shr_req_o.aw_valid && !shr_rsp_i.aw_ready,
+        vox1_req_o.aw_valid && !vox1_rsp_i.aw_ready,
+        vox0_req_o.aw_valid && !vox0_rsp_i.aw_ready
+      };
+    end
+  end
 
 `ifndef SYNTHESIS
   // Manager ports are quiet while in reset

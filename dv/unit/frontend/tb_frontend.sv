@@ -16,7 +16,8 @@ module tb_frontend;
   localparam axi_addr_t WinBase = 40'h00_1000_0000;
   localparam axi_addr_t WinLimit = 40'h00_8000_0000;
   localparam axi_addr_t LutArea = 40'h00_2000_0000;
-  localparam int unsigned LutBeats = 2610;
+  // The load reads the whole image, the padding after the reflectance table included
+  localparam int unsigned LutBeats = LUT_IMAGE_BYTES / 16;
   localparam int unsigned ColorEntries = 4096;
   localparam int unsigned GmEntries = 256;
   localparam int unsigned ReflEntries = 1734;

@@ -35,9 +35,10 @@ module mvr_classify #(
   localparam int unsigned WindowW = VOXEL_W + 1;
   localparam int unsigned WindowLatency = mul_latency(WindowW, WindowW, 1'b1);
   localparam int unsigned OpacityLatency = mul_latency(CHAN_W, CHAN_W, 1'b0);
+  localparam int unsigned ReadLatency = RAM_READ_LATENCY + 1;
   localparam int unsigned StIndex = WindowLatency + 1;
-  localparam int unsigned StColor = StIndex + RAM_READ_LATENCY;
-  localparam int unsigned StGm = RAM_READ_LATENCY;
+  localparam int unsigned StColor = StIndex + ReadLatency;
+  localparam int unsigned StGm = ReadLatency;
   localparam int unsigned StOut = StColor + OpacityLatency + 1;
   localparam int unsigned RegionLatency = mvr_cl_region_latency();
   localparam int unsigned ColorAddrW = $clog2(COLOR_LUT_ENTRIES);
@@ -46,7 +47,7 @@ module mvr_classify #(
   localparam logic [2*CHAN_W-1:0] Half = (2 * CHAN_W)'(2048);
 
   function automatic int unsigned mvr_cl_region_latency();
-    return mul_latency(16, POS_W - 24, 1'b1) + 3;
+    return mul_latency(16, POS_W - 24, 1'b1) + 5;
   endfunction
 
   typedef struct packed {
@@ -58,6 +59,7 @@ module mvr_classify #(
     cube_q_t qb;
   } carry_t;
 
+  job_cfg_t job_q;
   logic [StOut:0] valid_q;
   logic [StOut:0] group_q;
   tok_kind_e kind_q[StOut+1];
@@ -71,6 +73,13 @@ module mvr_classify #(
       if (abort_i) valid_q <= '0;
       else valid_q <= {valid_q[StOut-1:0], in_valid_i};
     end
+  end
+
+  // Hold the job settings locally
+  // The job is stable while it renders, so one register stage only moves the port delay
+  // off the window and region paths.
+  always_ff @(posedge clk_i) begin
+    job_q <= job_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -99,12 +108,12 @@ module mvr_classify #(
   logic [Npipe-1:0] color_fix_q;
   logic [EntryW-1:0] gm_fix_data_q[Npipe];
   logic [EntryW-1:0] color_fix_data_q[Npipe];
-  logic [RAM_READ_LATENCY-1:0] gm_scrub_read_q;
-  logic [RAM_READ_LATENCY-1:0] color_scrub_read_q;
-  logic [GmAddrW-1:0] gm_scrub_read_addr_q[RAM_READ_LATENCY];
-  logic [ColorAddrW-1:0] color_scrub_read_addr_q[RAM_READ_LATENCY];
+  logic [ReadLatency-1:0] gm_scrub_read_q;
+  logic [ReadLatency-1:0] color_scrub_read_q;
+  logic [GmAddrW-1:0] gm_scrub_read_addr_q[ReadLatency];
+  logic [ColorAddrW-1:0] color_scrub_read_addr_q[ReadLatency];
   logic active_q;
-  logic [RAM_READ_LATENCY-1:0] read_set_q;
+  logic [ReadLatency-1:0] read_set_q;
   logic read_set;
   logic [Npipe-1:0] gm_corrected;
   logic [Npipe-1:0] color_corrected;
@@ -130,22 +139,20 @@ module mvr_classify #(
       color_scrub_read_q <= '0;
     end else begin
       active_q <= active_bank_i;
-      read_set_q <= {read_set_q[RAM_READ_LATENCY-2:0], active_bank_i};
-      gm_scrub_read_q <= {gm_scrub_read_q[RAM_READ_LATENCY-2:0], gm_scrub && !gm_writeback};
-      color_scrub_read_q <= {
-        color_scrub_read_q[RAM_READ_LATENCY-2:0], color_scrub && !color_writeback
-      };
+      read_set_q <= {read_set_q[ReadLatency-2:0], active_q};
+      gm_scrub_read_q <= {gm_scrub_read_q[ReadLatency-2:0], gm_scrub && !gm_writeback};
+      color_scrub_read_q <= {color_scrub_read_q[ReadLatency-2:0], color_scrub && !color_writeback};
 
       if (gm_scrub && !gm_writeback) gm_scrub_addr_q <= gm_scrub_addr_q + 1'b1;
       if (color_scrub && !color_writeback) color_scrub_addr_q <= color_scrub_addr_q + 1'b1;
 
       // Drop a pending write-back once its set is no longer the one being read
       if (active_bank_i != active_q || gm_writeback) gm_fix_q <= '0;
-      else if (gm_scrub_read_q[RAM_READ_LATENCY-1] && read_set == active_bank_i) begin
+      else if (gm_scrub_read_q[ReadLatency-1] && read_set == active_q) begin
         gm_fix_q <= gm_corrected;
       end
       if (active_bank_i != active_q || color_writeback) color_fix_q <= '0;
-      else if (color_scrub_read_q[RAM_READ_LATENCY-1] && read_set == active_bank_i) begin
+      else if (color_scrub_read_q[ReadLatency-1] && read_set == active_q) begin
         color_fix_q <= color_corrected;
       end
     end
@@ -154,24 +161,45 @@ module mvr_classify #(
   always_ff @(posedge clk_i) begin
     gm_scrub_read_addr_q[0] <= gm_scrub_addr_q;
     color_scrub_read_addr_q[0] <= color_scrub_addr_q;
-    for (int unsigned stage = 1; stage < RAM_READ_LATENCY; stage++) begin
+    for (int unsigned stage = 1; stage < ReadLatency; stage++) begin
       gm_scrub_read_addr_q[stage] <= gm_scrub_read_addr_q[stage-1];
       color_scrub_read_addr_q[stage] <= color_scrub_read_addr_q[stage-1];
     end
-    if (gm_scrub_read_q[RAM_READ_LATENCY-1]) begin
-      gm_fix_addr_q <= gm_scrub_read_addr_q[RAM_READ_LATENCY-1];
+    if (gm_scrub_read_q[ReadLatency-1]) begin
+      gm_fix_addr_q <= gm_scrub_read_addr_q[ReadLatency-1];
       for (int unsigned lane = 0; lane < Npipe; lane++) gm_fix_data_q[lane] <= gm_read_data[lane];
     end
-    if (color_scrub_read_q[RAM_READ_LATENCY-1]) begin
-      color_fix_addr_q <= color_scrub_read_addr_q[RAM_READ_LATENCY-1];
+    if (color_scrub_read_q[ReadLatency-1]) begin
+      color_fix_addr_q <= color_scrub_read_addr_q[ReadLatency-1];
       for (int unsigned lane = 0; lane < Npipe; lane++) begin
         color_fix_data_q[lane] <= color_read_data[lane];
       end
     end
   end
 
-  // Reads return from the set that was active when they were issued
+  // Reads return from the set that was active when they were decided
   assign read_set = read_set_q[RAM_READ_LATENCY-1];
+
+  // ---------------------------------------------------------------------
+  // Crop slab and cut plane, for every lane of a group at once
+  // ---------------------------------------------------------------------
+
+  logic [Npipe-1:0] remove;
+
+  mvr_cl_region #(
+      .CFG(CFG)
+  ) u_region (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .job_i   (job_q),
+      .valid_i (group_q[0]),
+      .u0_i    (meta_q[0].u0),
+      .v_i     (meta_q[0].v),
+      .m_i     (meta_q[0].m),
+      .fx_i    (meta_q[0].fx_exact),
+      .fy_i    (meta_q[0].fy_exact),
+      .remove_o(remove)
+  );
 
   // ---------------------------------------------------------------------
   // Lanes
@@ -192,7 +220,6 @@ module mvr_classify #(
     chan_t color12_q[StColor+1:StOut][3];
     logic [StOut:StGm+1] gm_poison_q;
     logic [StOut:StColor+1] color_poison_q;
-    logic remove;
     logic [StOut:RegionLatency+1] remove_q;
     logic [VOXEL_W-1:0] sample_q;
     logic [7:0] gm_index_q;
@@ -229,7 +256,7 @@ module mvr_classify #(
       gm_index_q <= in_grad_i[lane].gm_index;
     end
 
-    assign window_diff = $signed({1'b0, sample_q}) - $signed({1'b0, job_i.desc.win_lo});
+    assign window_diff = $signed({1'b0, sample_q}) - $signed({1'b0, job_q.desc.win_lo});
 
     mvr_mul #(
         .A_W   (WindowW),
@@ -240,12 +267,12 @@ module mvr_classify #(
         .rst_ni (rst_ni),
         .valid_i(group_q[0]),
         .a_i    (window_diff),
-        .b_i    ({1'b0, job_i.desc.win_scale}),
+        .b_i    ({1'b0, job_q.desc.win_scale}),
         .valid_o(unused_window_valid),
         .p_o    (window_product)
     );
 
-    assign window_shifted = $signed(window_product) >>> job_i.desc.win_shift;
+    assign window_shifted = $signed(window_product) >>> job_q.desc.win_shift;
 
     always_ff @(posedge clk_i) begin
       if (window_shifted < 0) index_q[StIndex] <= '0;
@@ -257,6 +284,8 @@ module mvr_classify #(
     end
 
     // LUT sets: the active one is read, the other written by the DMA
+    // Every request is decided one cycle ahead and registered, so each macro's address and
+    // controls come straight from flops that fan out to its rows.
     for (genvar bank = 0; bank < 2; bank++) begin : g_set
       logic gm_read;
       logic gm_write;
@@ -268,11 +297,20 @@ module mvr_classify #(
       logic [ColorAddrW-1:0] color_addr;
       logic [EntryW-1:0] gm_wdata;
       logic [EntryW-1:0] color_wdata;
+      logic gm_req_q;
+      logic gm_we_q;
+      logic [GmAddrW-1:0] gm_addr_q;
+      logic [EntryW-1:0] gm_wdata_q;
+      logic color_req_q;
+      logic color_we_q;
+      logic [ColorAddrW-1:0] color_addr_q;
+      logic [EntryW-1:0] color_wdata_q;
 
+      // Decide the next access of each array
       always_comb begin
-        gm_read = active_bank_i == bank[0] && valid_q[0] &&
+        gm_read = active_q == bank[0] && valid_q[0] &&
             (kind_q[0] == TOK_GROUP || (gm_scrub && !gm_writeback));
-        gm_fix = active_bank_i == bank[0] && gm_writeback && gm_fix_q[lane];
+        gm_fix = active_q == bank[0] && gm_writeback && gm_fix_q[lane];
         gm_write = (lut_we_i && lut_kind_i == LUT_GM && lut_bank_i == bank[0]) || gm_fix;
         if (gm_fix) begin
           gm_addr  = gm_fix_addr_q;
@@ -285,9 +323,9 @@ module mvr_classify #(
           gm_wdata = lut_data_i[EntryW-1:0];
         end
 
-        color_read = active_bank_i == bank[0] && valid_q[StIndex] &&
+        color_read = active_q == bank[0] && valid_q[StIndex] &&
             (kind_q[StIndex] == TOK_GROUP || (color_scrub && !color_writeback));
-        color_fix = active_bank_i == bank[0] && color_writeback && color_fix_q[lane];
+        color_fix = active_q == bank[0] && color_writeback && color_fix_q[lane];
         color_write = (lut_we_i && lut_kind_i == LUT_COLOR && lut_bank_i == bank[0]) || color_fix;
         if (color_fix) begin
           color_addr  = color_fix_addr_q;
@@ -301,6 +339,28 @@ module mvr_classify #(
         end
       end
 
+      // Register the requests
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          gm_req_q    <= 1'b0;
+          gm_we_q     <= 1'b0;
+          color_req_q <= 1'b0;
+          color_we_q  <= 1'b0;
+        end else begin
+          gm_req_q    <= gm_read || gm_write;
+          gm_we_q     <= gm_write;
+          color_req_q <= color_read || color_write;
+          color_we_q  <= color_write;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        gm_addr_q     <= gm_addr;
+        gm_wdata_q    <= gm_wdata;
+        color_addr_q  <= color_addr;
+        color_wdata_q <= color_wdata;
+      end
+
       mvr_ram_sp #(
           .DEPTH   (GM_LUT_ENTRIES),
           .DATA_W  (EntryW),
@@ -308,10 +368,10 @@ module mvr_classify #(
       ) u_gm (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .req_i       (gm_read || gm_write),
-          .we_i        (gm_write),
-          .addr_i      (gm_addr),
-          .wdata_i     (gm_wdata),
+          .req_i       (gm_req_q),
+          .we_i        (gm_we_q),
+          .addr_i      (gm_addr_q),
+          .wdata_i     (gm_wdata_q),
           .rvalid_o    (unused_gm_rvalid[bank]),
           .rdata_o     (gm_rdata[bank]),
           .rpoison_o   (gm_poison[bank]),
@@ -327,10 +387,10 @@ module mvr_classify #(
       ) u_color (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .req_i       (color_read || color_write),
-          .we_i        (color_write),
-          .addr_i      (color_addr),
-          .wdata_i     (color_wdata),
+          .req_i       (color_req_q),
+          .we_i        (color_we_q),
+          .addr_i      (color_addr_q),
+          .wdata_i     (color_wdata_q),
           .rvalid_o    (unused_color_rvalid[bank]),
           .rdata_o     (color_rdata[bank]),
           .rpoison_o   (color_poison[bank]),
@@ -360,13 +420,13 @@ module mvr_classify #(
             corrected: |gm_corr,
             uncorrected: |gm_uncorr,
             array_id: ARR_GM_LUT,
-            index: 16'(gm_corr[1] || gm_uncorr[1] ? gm_ecc_addr[1] : gm_ecc_addr[0])
+            index: 32'(gm_corr[1] || gm_uncorr[1] ? gm_ecc_addr[1] : gm_ecc_addr[0])
         };
     assign ecc_color_o[lane] = '{
             corrected: |color_corr,
             uncorrected: |color_uncorr,
             array_id: ARR_COLOR_LUT,
-            index: 16'(color_corr[1] || color_uncorr[1] ? color_ecc_addr[1] : color_ecc_addr[0])
+            index: 32'(color_corr[1] || color_uncorr[1] ? color_ecc_addr[1] : color_ecc_addr[0])
         };
 
     // Hold the GM entry until the colour entry arrives
@@ -412,22 +472,8 @@ module mvr_classify #(
       end
     end
 
-    // Crop slab and cut plane on the sample position
-    mvr_cl_region u_region (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .job_i   (job_i),
-        .valid_i (group_q[0]),
-        .u_i     (meta_q[0].u0 + BP_COORD_W'(lane)),
-        .v_i     (meta_q[0].v),
-        .m_i     (meta_q[0].m),
-        .fx_i    (meta_q[0].fx_exact),
-        .fy_i    (meta_q[0].fy_exact),
-        .remove_o(remove)
-    );
-
     always_ff @(posedge clk_i) begin
-      remove_q[RegionLatency+1] <= remove;
+      remove_q[RegionLatency+1] <= remove[lane];
       for (int unsigned stage = RegionLatency + 2; stage <= StOut; stage++) begin
         remove_q[stage] <= remove_q[stage-1];
       end
@@ -470,13 +516,13 @@ module mvr_classify #(
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{lut_data_i[63:EntryW], lut_index_i, job_i};
+  assign unused_inputs = ^{lut_data_i[63:EntryW], lut_index_i, job_q};
 
 `ifndef SYNTHESIS
   initial begin
     assert (RegionLatency + 1 < StOut)
     else $fatal(1, "crop and cut results arrive after the output stage");
-    assert (RegionLatency == g_lane[0].u_region.LATENCY)
+    assert (RegionLatency == u_region.LATENCY)
     else $fatal(1, "crop and cut latency differs from the region block");
   end
 

@@ -47,6 +47,8 @@ module mvr_composite #(
   localparam int unsigned BankAddrW = RowW - 1;
   localparam int unsigned RayW = 4 * ACC_W;
   localparam int unsigned WordW = Groups * RayW;
+  localparam int unsigned Parts = Groups % 2 == 0 ? 2 : 1;
+  localparam int unsigned PartW = WordW / Parts;
   localparam int unsigned BufDepth = 4;
   localparam int unsigned StripDepth = 4;
 
@@ -138,7 +140,6 @@ module mvr_composite #(
   groups_t fresh_q[RingRows];
   logic [BufDepth-1:0] buf_valid_q;
   row_t buf_row_q[BufDepth];
-  word_t buf_data_q[Npipe][BufDepth];
   word_t asm_q[Npipe];
   row_t asm_row_q;
   logic asm_valid_q;
@@ -156,7 +157,10 @@ module mvr_composite #(
   logic push_hit;
   logic drain_read;
   row_t drain_row;
+  logic drain_unwritten;
   logic drain_wanted;
+  groups_t fresh_in;
+  logic written_q;
   logic [1:0] bank_busy;
   logic [BufDepth-1:0] buf_blocked;
   logic [BufDepth-1:0] buf_hit_write;
@@ -166,12 +170,28 @@ module mvr_composite #(
   row_t freed_row;
   logic opaque_write;
 
+  // Look up the fresh bits of an arriving row, with this cycle's updates
+  // The lookup is registered beside the row so that no ring-wide select lies in front of
+  // the bank controls.
+  always_comb begin
+    fresh_in = fresh_q[row_t'(in_meta_i.acc_row)];
+    if (write_valid && write_row == row_t'(in_meta_i.acc_row)) fresh_in = fresh_in & ~asm_groups_q;
+    if (flush || (row_freed && freed_row == row_t'(in_meta_i.acc_row))) fresh_in = '1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    written_q <= fresh_in != '1;
+  end
+
   // Issue a pass read only when some group of the row is in the RAM: a row still in the
   // write buffer, or written in this cycle, is taken from there instead
-  assign read_now = first_in && !flush && fresh_q[ctl_q[0].row] != '1 && buf_hit_read == '0 &&
+  // Bank accesses leave out the abort input, which reaches them only in its own cycle. Such
+  // an access is harmless because the abort resets the fresh bits, the write buffer and the
+  // drain, and the input then stays off the paths to the bank controls.
+  assign read_now = first_in && !aborting_q && written_q && buf_hit_read == '0 &&
       !(write_valid && write_row == ctl_q[0].row);
   assign read_row = ctl_q[0].row;
-  assign write_valid = is_group[StWrite] && ctl_q[StWrite].last && !flush;
+  assign write_valid = is_group[StWrite] && ctl_q[StWrite].last && !aborting_q;
   assign write_row = ctl_q[StWrite].row;
 
   // The read owns its bank, so a write that meets it waits in the buffer
@@ -203,7 +223,7 @@ module mvr_composite #(
       end
     end
     if (retire) bank_busy[buf_row_q[retire_slot][0]] = 1'b1;
-    drain_read = drain_wanted && !bank_busy[drain_row[0]] && buf_hit_drain == '0 && !flush;
+    drain_read = drain_wanted && !bank_busy[drain_row[0]] && buf_hit_drain == '0;
     push_hit   = 1'b0;
     push_slot  = '0;
     for (int unsigned slot = 0; slot < BufDepth; slot++) begin
@@ -234,12 +254,6 @@ module mvr_composite #(
         buf_valid_q[push_slot] <= 1'b1;
         buf_row_q[push_slot]   <= write_row;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      for (int unsigned lane = 0; lane < Npipe; lane++) buf_data_q[lane][push_slot] <= asm_q[lane];
     end
   end
 
@@ -313,6 +327,13 @@ module mvr_composite #(
     word_t merge_base;
     word_t asm_next;
     logic [Groups-1:0] ray_opaque;
+    word_t buf_data_q[BufDepth];
+
+    // Hold this lane's share of the write buffer
+    // Each lane keeps its own slots, so no flop array grows past the limit for flop memories.
+    always_ff @(posedge clk_i) begin
+      if (push) buf_data_q[push_slot] <= asm_q[lane];
+    end
 
     // Accumulator banks by row parity
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -336,37 +357,56 @@ module mvr_composite #(
           req   = 1'b1;
           we    = 1'b1;
           addr  = buf_row_q[retire_slot][RowW-1:1];
-          wdata = buf_data_q[lane][retire_slot];
-        end else if (drain_read && drain_row[0] == bank[0] && fresh_q[drain_row] != '1) begin
+          wdata = buf_data_q[retire_slot];
+        end else if (drain_read && drain_row[0] == bank[0] && !drain_unwritten) begin
           req  = 1'b1;
           addr = drain_row[RowW-1:1];
         end
       end
 
-      mvr_ram_sp #(
-          .DEPTH   (BankDepth),
-          .DATA_W  (WordW),
-          .ARRAY_ID(ARR_ACCUM)
-      ) u_bank (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .req_i       (req),
-          .we_i        (we),
-          .addr_i      (addr),
-          .wdata_i     (wdata),
-          .rvalid_o    (rvalid[bank]),
-          .rdata_o     (rdata[bank]),
-          .rpoison_o   (rpoison[bank]),
-          .ecc_corr_o  (corr[bank]),
-          .ecc_uncorr_o(uncorr[bank]),
-          .ecc_addr_o  (ecc_addr[bank])
-      );
+      logic [Parts-1:0] part_rvalid;
+      logic [Parts-1:0] part_poison;
+      logic [Parts-1:0] part_corr;
+      logic [Parts-1:0] part_uncorr;
+      logic [BankAddrW-1:0] part_addr[Parts];
+
+      // Split the row word in halves with a code each
+      // A whole-word code decodes too slowly after the macro read at the slow corner.
+      for (genvar part = 0; part < Parts; part++) begin : g_part
+        mvr_ram_sp #(
+            .DEPTH   (BankDepth),
+            .DATA_W  (PartW),
+            .ARRAY_ID(ARR_ACCUM)
+        ) u_bank (
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .req_i       (req),
+            .we_i        (we),
+            .addr_i      (addr),
+            .wdata_i     (wdata[part*PartW+:PartW]),
+            .rvalid_o    (part_rvalid[part]),
+            .rdata_o     (rdata[bank][part*PartW+:PartW]),
+            .rpoison_o   (part_poison[part]),
+            .ecc_corr_o  (part_corr[part]),
+            .ecc_uncorr_o(part_uncorr[part]),
+            .ecc_addr_o  (part_addr[part])
+        );
+      end
+
+      assign rvalid[bank] = part_rvalid[0];
+      assign rpoison[bank] = |part_poison;
+      assign corr[bank] = |part_corr;
+      assign uncorr[bank] = |part_uncorr;
+      assign ecc_addr[bank] = part_addr[0];
+
+      logic unused_part;
+      assign unused_part = ^{part_rvalid, part_addr[Parts-1]};
 
       assign ecc_acc_o[2*lane+bank] = '{
               corrected: corr[bank],
               uncorrected: uncorr[bank],
               array_id: ARR_ACCUM,
-              index: 16'({ecc_addr[bank], bank[0]})
+              index: 32'({ecc_addr[bank], bank[0]})
           };
     end
 
@@ -391,7 +431,7 @@ module mvr_composite #(
       if (capture[StData]) merged = cap_q[StData];
       for (int unsigned slot = 0; slot < BufDepth; slot++) begin
         if (buf_valid_q[slot] && buf_row_q[slot] == ctl_q[StData].row) begin
-          merged = buf_data_q[lane][slot];
+          merged = buf_data_q[slot];
         end
       end
       if (write_valid && write_row == ctl_q[StData].row) merged = asm_q[lane];
@@ -518,6 +558,8 @@ module mvr_composite #(
   logic strip_push;
   logic strip_ready;
   logic strip_valid;
+  logic strip_valid_q;
+  groups_t drain_fresh;
   strip_t strip_head;
   logic strip_pop;
   logic [$clog2(StripDepth+1)-1:0] strip_count;
@@ -545,8 +587,22 @@ module mvr_composite #(
       .count_o     (strip_count)
   );
 
-  assign drain_row = strip_head.row + row_t'(drain_v_q);
-  assign drain_wanted = strip_valid && !drain_busy_q && row_ready && !aborting_q;
+  // Find the next row to drain and its fresh bits one cycle ahead
+  // A drain read keeps the drain busy for longer than that, and the head of the strip queue
+  // must be valid for two cycles, so the registered row is never stale when it is read. A
+  // finished strip's rows take no more writes, so their fresh bits hold.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) strip_valid_q <= 1'b0;
+    else strip_valid_q <= strip_valid && !flush;
+  end
+
+  always_ff @(posedge clk_i) begin
+    drain_row   <= strip_head.row + row_t'(drain_v_q);
+    drain_fresh <= fresh_q[strip_head.row+row_t'(drain_v_q)];
+  end
+
+  assign drain_unwritten = drain_fresh == '1;
+  assign drain_wanted = strip_valid && strip_valid_q && !drain_busy_q && row_ready && !aborting_q;
   assign strip_pop = drain_read && drain_v_q == job_i.setup.bp_height - 1'b1;
 
   // Read one row at a time, then free it
@@ -576,7 +632,7 @@ module mvr_composite #(
   always_ff @(posedge clk_i) begin
     drain_row_q[1] <= drain_row;
     drain_u0_q[1] <= strip_head.u0;
-    drain_fresh_q[1] <= fresh_q[drain_row];
+    drain_fresh_q[1] <= drain_fresh;
     for (int unsigned stage = 2; stage <= StData; stage++) begin
       drain_row_q[stage] <= drain_row_q[stage-1];
       drain_u0_q[stage] <= drain_u0_q[stage-1];
@@ -704,7 +760,7 @@ module mvr_composite #(
       bank_uses[bank] = 2'(read_now && read_row[0] == bank[0]) +
           2'(direct && write_row[0] == bank[0]) +
           2'(retire && buf_row_q[retire_slot][0] == bank[0]) +
-          2'(drain_read && drain_row[0] == bank[0] && fresh_q[drain_row] != '1);
+          2'(drain_read && drain_row[0] == bank[0] && !drain_unwritten);
     end
   end
 
@@ -827,6 +883,23 @@ module mvr_composite #(
       );
   end
 
+  // Check the issue rule: passes that start in adjacent cycles have rows of unequal parity
+  // Back-to-back pass starts of equal parity make pass reads and row writes meet in one bank,
+  // and a long run of them fills the write buffer faster than free cycles empty it. The
+  // issue stage must leave one cycle empty between such passes.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_in && !flush && is_group[1] && ctl_q[1].first |-> ctl_q[0].row[0] != ctl_q[1].row[0])
+  else
+    $error(
+        "pass of row %0d starts right after a pass of row %0d of the same parity",
+        $sampled(
+            ctl_q[0].row
+        ),
+        $sampled(
+            ctl_q[1].row
+        )
+    );
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push |-> push_hit || buf_valid_q != '1 || retire)
   else $error("accumulator write buffer overflow");
@@ -838,9 +911,16 @@ module mvr_composite #(
       row_freed |-> freed_row == row_t'(free_count_q))
   else $error("drained row %0d is not the oldest allocated row", freed_row);
 
+  row_t head_row;
+  assign head_row = strip_head.row + row_t'(drain_v_q);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(is_group[0] && ctl_q[0].row == drain_row && strip_valid))
-  else $error("sample for row %0d while it waits to drain", drain_row);
+      !(is_group[0] && ctl_q[0].row == head_row && strip_valid))
+  else $error("sample for row %0d while it waits to drain", $sampled(head_row));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_read |-> drain_row == head_row && drain_fresh == fresh_q[head_row])
+  else $error("drain read of a stale row");
 
   initial begin
     assert (StripW % Npipe == 0 && Groups <= 16 && RingRows == (1 << RowW))

@@ -58,6 +58,11 @@ module mvr_sb_issue #(
   logic                          scrub_extra_q;
   pass_t                         history_q     [History];
   logic        [  ACC_ROW_W-1:0] strip_base_q;
+  plane_idx_t                    prev_m_q;
+  logic                          prev_parity_q;
+  logic                          parity_clash;
+  logic                          pass_start;
+  logic                          prev_start_q;
 
   // Decision
   logic signed [    COORD_W-1:0] v_now;
@@ -119,7 +124,13 @@ module mvr_sb_issue #(
   assign scrub_due = scrub_extra_q || (scrub_ival_i != '0 && scrub_count_q >= scrub_ival_i);
   assign token_phase = desc_valid_i && (tokens_q || !desc_i.groups) && staged_i[desc_i.half];
   assign can_issue = desc_valid_i && desc_i.groups && !tokens_q && staged_i[desc_i.half] &&
-      rows_free && !hazard;
+      rows_free && !hazard && !parity_clash;
+
+  // Start back-to-back row passes in rows of opposite parity, because the compositor's two
+  // row-parity banks can take only one read and one write a cycle
+  assign pass_start = !(history_q[0].valid && history_q[0].v == v_now && prev_m_q == desc_i.m);
+  assign parity_clash = prev_start_q && history_q[0].valid && pass_start &&
+      acc_row[0] == prev_parity_q;
 
   // Choose this cycle's slot
   always_comb begin
@@ -179,6 +190,9 @@ module mvr_sb_issue #(
       scrub_count_q <= '0;
       scrub_extra_q <= 1'b0;
       strip_base_q  <= '0;
+      prev_m_q      <= '0;
+      prev_parity_q <= 1'b0;
+      prev_start_q  <= 1'b0;
       for (int unsigned slot = 0; slot < History; slot++) history_q[slot] <= '0;
     end else begin
       // Advance beams and groups
@@ -228,6 +242,9 @@ module mvr_sb_issue #(
       end
 
       // Remember recent passes
+      prev_m_q           <= desc_i.m;
+      prev_parity_q      <= acc_row[0];
+      prev_start_q       <= issue_group && pass_start;
       history_q[0].valid <= issue_group;
       history_q[0].v     <= v_now;
       history_q[0].u0    <= u0_now;

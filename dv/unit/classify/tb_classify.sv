@@ -4,7 +4,11 @@ module tb_classify;
 
   import mvr_pkg::*;
 
+`ifdef TB_CFG
+  localparam cfg_t CFG = `TB_CFG;
+`else
   localparam cfg_t CFG = CFG_P4_W16;
+`endif
   localparam int Npipe = CFG.npipe;
   localparam int WatchdogCycles = 200000;
   localparam int RandomTokens = 3000;

@@ -283,6 +283,12 @@ module tb_composite;
 
   bit dense = 1'b0;
   bit narrow = 1'b0;
+  bit break_rule = 1'b0;
+  longint unsigned start_slot = 0;
+  int start_row = -1;
+  longint unsigned group_slot = 0;
+  int group_row = -1;
+  int group_plane = -1;
 
   function automatic lane_shade_t random_shade(bit exists);
     lane_shade_t shade;
@@ -310,6 +316,8 @@ module tb_composite;
     int first_group;
     int last_group;
     int groups_in;
+    int row;
+    bit pass_start;
     lane_meta_t meta;
     stopped = 1'b0;
 
@@ -349,6 +357,15 @@ module tb_composite;
                 send_idle();
               end
               if ($urandom_range(0, 19) == 0) send_scrub_or_idle();
+
+              // Keep the issue rule: a pass that starts right after another pass start
+              // needs a row of the other parity, else one cycle stays empty. A group after
+              // a gap starts a pass of its own.
+              row = (base + v) % RingRows;
+              pass_start = !(slot == group_slot && row == group_row && m == group_plane);
+              if (pass_start && !break_rule && slot == start_slot && start_row % 2 == row % 2) begin
+                send_idle();
+              end
               meta = '0;
               meta.kind = TOK_GROUP;
               meta.m = PLANE_W'(m);
@@ -367,6 +384,13 @@ module tb_composite;
               send_token(meta);
               samples += Npipe;
               last_slot[v][group] = slot;
+              if (pass_start) begin
+                start_slot = slot;
+                start_row  = row;
+              end
+              group_slot  = slot;
+              group_row   = row;
+              group_plane = m;
               if (stop_early && $urandom_range(0, 299) == 0) begin
                 stopped = 1'b1;
                 return;
@@ -635,10 +659,16 @@ module tb_composite;
       end
       if (flips_on && $urandom_range(0, 39) == 0) begin
         int row;
+        int bit_index;
         row = 2 * $urandom_range(0, RingRows / 2 - 1);
         if (dut.fresh_q[row] != '1 && !flipped_rows.exists(row)) begin
           flipped_rows[row] = 1;
-          dut.g_lane[0].g_bank[0].u_bank.flip_bit(row / 2, $urandom_range(0, Groups * 64 - 1));
+          bit_index = $urandom_range(0, dut.PartW - 1);
+          if ($urandom_range(0, 1) == 0) begin
+            dut.g_lane[0].g_bank[0].g_part[0].u_bank.flip_bit(row / 2, bit_index);
+          end else begin
+            dut.g_lane[0].g_bank[0].g_part[dut.Parts-1].u_bank.flip_bit(row / 2, bit_index);
+          end
           flips++;
         end
       end
@@ -667,9 +697,14 @@ module tb_composite;
     end
     dense  = 1'b0;
 
-    // One-group passes back to back with isolated beams left out
+    // One-group passes back to back with isolated beams left out, first within the issue
+    // rule, then breaking it
     narrow = 1'b1;
     run_job(Jobs + 1, 1'b0, 1'b0);
+    $display("breaking the issue rule: the compositor must flag it");
+    break_rule = 1'b1;
+    run_job(Jobs + 2, 1'b0, 1'b0);
+    break_rule = 1'b0;
     narrow = 1'b0;
 
     $display("%0d samples sent", samples);

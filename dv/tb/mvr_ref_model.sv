@@ -1,0 +1,166 @@
+// Job-level reference model
+
+class mvr_ref_result;
+  mvr_ref_desc desc;
+  mvr_ref_view view;
+  int unsigned slot;
+  status_e status;
+  // Every status the specification allows when checks overlap or are loosely defined
+  status_e allowed[$];
+  bit lut_loaded;
+  bit poison_used;
+  int unsigned poisoned_bricks;
+  bit [31:0] crc;
+  int unsigned bw;
+  int unsigned bh;
+  bit [63:0] pixel[];
+
+  // Scoreboard expectations beyond the status: the base plane is not defined after an
+  // uncorrectable on-chip error, and a job that meets a flipped bit must count it
+  bit image_defined = 1;
+  bit need_corrected;
+  bit need_uncorrected;
+  bit allow_corrected;
+
+  function bit allows(status_e value);
+    foreach (allowed[i]) if (allowed[i] == value) return 1;
+    return 0;
+  endfunction
+
+  function string allowed_text();
+    string text = "";
+    foreach (allowed[i]) text = {text, (i == 0) ? "" : "/", allowed[i].name()};
+    return text;
+  endfunction
+endclass
+
+class mvr_ref_model;
+  mvr_ref_lut_state luts;
+  int unsigned max_dim;
+  longint unsigned win_base;
+  longint unsigned win_limit;
+
+  function new(int unsigned max_dim_value = MAX_DIM_MAX);
+    luts = new();
+    max_dim = max_dim_value;
+    win_base = 0;
+    win_limit = 64'd1 << AXI_ADDR_W;
+  endfunction
+
+  function void reset();
+    luts.reset();
+  endfunction
+
+  static function bit in_range(longint unsigned base, longint unsigned bytes, longint unsigned lo,
+                               longint unsigned hi);
+    return base >= lo && base + bytes <= hi && base + bytes >= base;
+  endfunction
+
+  static function void note(ref status_e list[$], input status_e value);
+    foreach (list[i]) if (list[i] == value) return;
+    list.push_back(value);
+  endfunction
+
+  // Run every check; definite faults go to the front, looser readings only allow a code
+  function void check(mvr_ref_result r, bit desc_error, bit loads_lut);
+    mvr_ref_desc d = r.desc;
+    mvr_ref_view v = r.view;
+    status_e definite[$];
+    status_e possible[$];
+    int unsigned dim_max = d.supervolume ? 2048 : max_dim;
+    longint unsigned bp_used;
+    bit view_fault = 0;
+
+    if (desc_error) note(definite, ST_REJ_DESC_ERR);
+    if (d.reserved0 != 0 || d.reserved1 != 0) note(definite, ST_REJ_RESERVED);
+    if (d.mode == 2'd3 || d.crop == 2'd3 || d.cut == 2'd3) begin
+      note(definite, ST_REJ_RESERVED);
+      note(possible, ST_REJ_FORMAT);
+    end
+    if (d.format == 2'd3) note(definite, ST_REJ_FORMAT);
+    if (d.ss_log2 == 2'd3) note(definite, ST_REJ_SS);
+    for (int k = 0; k < 3; k++) if (d.n[k] < 1 || d.n[k] > dim_max) note(definite, ST_REJ_DIMS);
+
+    if (d.vol_base % ((d.format == FMT_U8) ? 64 : 128) != 0 || d.map_base % 16 != 0 ||
+        d.lut_base % 16 != 0 || d.bp_base % 16 != 0 || d.bp_pitch % 16 != 0 ||
+        d.img_base % 16 != 0 || d.img_pitch % 16 != 0)
+      note(definite, ST_REJ_ALIGN);
+
+    for (int r = 0; r < 3; r++)
+    for (int c = 0; c < 3; c++)
+    if (d.m[r][c] >= (1 << 23) || d.m[r][c] < -(1 << 23)) view_fault = 1;
+    if (view_fault || !v.valid) note(definite, ST_REJ_VIEW);
+
+    // Address window
+    if (!in_range(d.vol_base, d.volume_bytes(), win_base, win_limit)) note(definite, ST_REJ_RANGE);
+    if (!in_range(d.map_base, d.bitmap_bytes(), win_base, win_limit)) begin
+      if (d.skip_en) note(definite, ST_REJ_RANGE);
+      else note(possible, ST_REJ_RANGE);
+    end
+    if (!in_range(d.lut_base, LUT_IMAGE_BYTES, win_base, win_limit)) begin
+      if (loads_lut) note(definite, ST_REJ_RANGE);
+      else note(possible, ST_REJ_RANGE);
+    end
+    if (!in_range(d.bp_base, d.bp_size, win_base, win_limit)) note(possible, ST_REJ_RANGE);
+    if (!in_range(d.img_base, d.img_pitch * d.img_height, win_base, win_limit))
+      note(possible, ST_REJ_RANGE);
+
+    // Fit of the base plane and image
+    if (v.valid && !view_fault) begin
+      bp_used = d.bp_pitch * (v.bh - 1) + 8 * v.bw;
+      if (!in_range(d.bp_base, bp_used, win_base, win_limit)) note(definite, ST_REJ_RANGE);
+      if (d.bp_pitch < 8 * v.bw || bp_used > d.bp_size) note(definite, ST_REJ_FIT);
+      if (d.bp_pitch * v.bh > d.bp_size) note(possible, ST_REJ_FIT);
+    end
+    if (d.img_pitch < 4 * d.img_width) note(possible, ST_REJ_FIT);
+
+    r.allowed.delete();
+    if (definite.size() == 0) begin
+      r.status = ST_OK;
+      r.allowed.push_back(ST_OK);
+    end else begin
+      r.status = definite[0];
+      foreach (definite[i]) r.allowed.push_back(definite[i]);
+    end
+    foreach (possible[i]) note(r.allowed, possible[i]);
+  endfunction
+
+  // Predict one job read from a ring slot
+  function mvr_ref_result run_job(mvr_tb_mem mem, longint unsigned desc_addr,
+                                  int unsigned slot = 0);
+    mvr_ref_result r = new();
+    mvr_ref_render render;
+    bit desc_error;
+    bit loads;
+
+    r.slot = slot;
+    r.desc = new();
+    r.desc.read_from(mem, desc_addr);
+    desc_error = mem.error_for(desc_addr, DESC_BYTES) != 2'b00;
+    r.view = new();
+    r.view.compute(r.desc);
+    loads = r.desc.reload || !((luts.bank[0].valid && luts.bank[0].tag == r.desc.lut_set) ||
+                               (luts.bank[1].valid && luts.bank[1].tag == r.desc.lut_set));
+    check(r, desc_error, loads);
+    if (r.status != ST_OK) begin
+      r.crc = 0;
+      r.bw  = 0;
+      r.bh  = 0;
+      return r;
+    end
+
+    r.lut_loaded = luts.select(mem, r.desc.lut_set, r.desc.reload, r.desc.lut_base);
+    render = new();
+    render.run(mem, r.desc, r.view, luts.current());
+    r.bw = r.view.bw;
+    r.bh = r.view.bh;
+    r.pixel = render.pixel;
+    r.crc = render.crc();
+    r.poison_used = render.poison_used;
+    r.poisoned_bricks = render.poisoned_bricks;
+    if (render.poisoned_bricks != 0 || luts.current().poisoned) r.status = ST_ERROR;
+    r.allowed.delete();
+    r.allowed.push_back(r.status);
+    return r;
+  endfunction
+endclass

@@ -1,0 +1,324 @@
+// AXI4 subordinate memory model
+
+class mvr_tb_axi_burst;
+  bit write;
+  bit [AXI_ID_W-1:0] id;
+  longint unsigned addr;
+  int len;
+  int beat;
+  longint unsigned ready_at;
+  longint unsigned issued_at;
+  bit [1:0] resp;
+endclass
+
+class mvr_tb_axi_sub;
+  string name;
+  virtual mvr_tb_axi_if vif;
+  mvr_tb_mem mem;
+
+  // Timing knobs
+  int fixed_latency = -1;
+  int latency_min = 2;
+  int latency_max = 60;
+  int ready_pct = 70;
+  int valid_pct = 80;
+  bit reorder = 1;
+  bit stop = 0;
+  bit write_allowed = 1;
+  int max_outstanding = 32;
+  int bank_busy = 4;
+
+  // State
+  longint unsigned cycle;
+  mvr_tb_axi_burst reads[$];
+  mvr_tb_axi_burst writes[$];
+  mvr_tb_axi_burst write_rsp[$];
+  mvr_tb_axi_burst read_active;
+  mvr_tb_axi_burst b_active;
+  longint unsigned bank_free[8];
+  int errors;
+
+  // Log of every request address, for checks on what a job fetched
+  longint unsigned ar_log_addr[$];
+  longint unsigned ar_log_bytes[$];
+  longint unsigned ar_log_cycle[$];
+  bit [AXI_ID_W-1:0] ar_log_id[$];
+  longint unsigned aw_log_addr[$];
+
+  // Write responses and erroring read beats, with the cycle of their handshake
+  longint unsigned b_log_addr[$];
+  longint unsigned b_log_cycle[$];
+  bit [AXI_ID_W-1:0] b_log_id[$];
+  longint unsigned r_error_cycle[$];
+  longint unsigned r_error_addr[$];
+  int beats_read;
+  int beats_written;
+  int bank_conflicts;
+
+  function new(string name_value, virtual mvr_tb_axi_if vif_value, mvr_tb_mem mem_value,
+               int unsigned seed);
+    name = name_value;
+    vif = vif_value;
+    mem = mem_value;
+    errors = 0;
+    void'($urandom(seed));
+  endfunction
+
+  function void set_throughput();
+    fixed_latency = 40;
+    ready_pct = 100;
+    valid_pct = 100;
+    reorder = 0;
+    bank_busy = 0;
+  endfunction
+
+  function bit chance(int pct);
+    return ($urandom_range(99, 0) < pct);
+  endfunction
+
+  function int latency();
+    return (fixed_latency >= 0) ? fixed_latency : $urandom_range(latency_max, latency_min);
+  endfunction
+
+  function void protocol_error(string text);
+    errors++;
+    $error("%s: %s", name, text);
+  endfunction
+
+  function void check_burst(mvr_pkg::axi_ax_t ax, string kind);
+    longint unsigned last = ax.addr + (longint'(ax.len) + 1) * 16 - 1;
+    if (ax.size != 3'd4)
+      protocol_error($sformatf("%s size %0d, expected 16-byte beats", kind, ax.size));
+    if (ax.burst != AXI_BURST_INCR) protocol_error($sformatf("%s burst type %0d", kind, ax.burst));
+    if (ax.addr[3:0] != 0)
+      protocol_error($sformatf("%s address %h not beat aligned", kind, ax.addr));
+    if ((ax.addr >> 12) != (last >> 12))
+      protocol_error($sformatf("%s at %h, %0d beats, crosses 4 KB", kind, ax.addr, ax.len + 1));
+  endfunction
+
+  function void clear();
+    reads.delete();
+    writes.delete();
+    write_rsp.delete();
+    read_active = null;
+    b_active = null;
+    foreach (bank_free[i]) bank_free[i] = 0;
+  endfunction
+
+  function int outstanding();
+    return reads.size() + writes.size() + write_rsp.size() + (read_active != null);
+  endfunction
+
+  // Accept a read; the bank is the low three bits of the 128-byte slot
+  function void accept_read(mvr_pkg::axi_ax_t ar);
+    mvr_tb_axi_burst burst = new();
+    int bank = (ar.addr >> 7) & 7;
+    longint unsigned start = cycle;
+    check_burst(ar, "read");
+    if (bank_busy != 0) begin
+      if (bank_free[bank] > start) begin
+        start = bank_free[bank];
+        bank_conflicts++;
+      end
+      bank_free[bank] = start + bank_busy;
+    end
+    burst.write = 0;
+    burst.id = ar.id;
+    burst.addr = ar.addr;
+    burst.len = ar.len + 1;
+    burst.beat = 0;
+    burst.issued_at = cycle;
+    burst.ready_at = start + latency();
+    burst.resp = mem.error_for(ar.addr, burst.len * 16);
+    reads.push_back(burst);
+    ar_log_addr.push_back(ar.addr);
+    ar_log_bytes.push_back(burst.len * 16);
+    ar_log_cycle.push_back(cycle);
+    ar_log_id.push_back(ar.id);
+  endfunction
+
+  function void accept_write(mvr_pkg::axi_ax_t aw);
+    mvr_tb_axi_burst burst = new();
+    check_burst(aw, "write");
+    if (!write_allowed)
+      protocol_error($sformatf("write request at %h on a read-only port", aw.addr));
+    burst.write = 1;
+    burst.id = aw.id;
+    burst.addr = aw.addr;
+    burst.len = aw.len + 1;
+    burst.beat = 0;
+    burst.issued_at = cycle;
+    burst.resp = mem.error_for(aw.addr, burst.len * 16);
+    writes.push_back(burst);
+    aw_log_addr.push_back(aw.addr);
+  endfunction
+
+  function void accept_beat(mvr_pkg::axi_w_t w);
+    mvr_tb_axi_burst burst;
+    if (writes.size() == 0) begin
+      protocol_error("write data before its address");
+      return;
+    end
+    burst = writes[0];
+    if (burst.resp == 2'b00) mem.wr_beat(burst.addr + 16 * burst.beat, w.data, w.strb);
+    burst.beat++;
+    beats_written++;
+    if (w.last != (burst.beat == burst.len))
+      protocol_error($sformatf(
+                     "wlast %0b on beat %0d of %0d at %h", w.last, burst.beat, burst.len, burst.addr
+                     ));
+    if (burst.beat == burst.len) begin
+      void'(writes.pop_front());
+      burst.ready_at = cycle + latency();
+      write_rsp.push_back(burst);
+    end
+  endfunction
+
+  // Choose the next read burst: any ID whose oldest burst is due, in order within an ID
+  function mvr_tb_axi_burst next_read();
+    int candidates[$];
+    bit seen[16];
+    foreach (seen[i]) seen[i] = 0;
+    foreach (reads[i]) begin
+      if (!seen[reads[i].id] && reads[i].ready_at <= cycle) candidates.push_back(i);
+      seen[reads[i].id] = 1;
+      if (!reorder) break;
+    end
+    if (candidates.size() == 0) return null;
+    begin
+      int pick = reorder ? candidates[$urandom_range(candidates.size()-1, 0)] : candidates[0];
+      mvr_tb_axi_burst burst = reads[pick];
+      reads.delete(pick);
+      return burst;
+    end
+  endfunction
+
+  function mvr_tb_axi_burst next_write_rsp();
+    bit seen[16];
+    foreach (seen[i]) seen[i] = 0;
+    foreach (write_rsp[i]) begin
+      if (!seen[write_rsp[i].id] && write_rsp[i].ready_at <= cycle && (reorder || i == 0)) begin
+        mvr_tb_axi_burst burst = write_rsp[i];
+        write_rsp.delete(i);
+        return burst;
+      end
+      seen[write_rsp[i].id] = 1;
+    end
+    return null;
+  endfunction
+
+  // Drive the response a step after the edge, so that every simulator sees it in the
+  // next cycle whatever order it runs the processes of one edge in
+  task drive(mvr_pkg::axi_rsp_t rsp);
+    #1 vif.rsp = rsp;
+  endtask
+
+  task run();
+    mvr_pkg::axi_rsp_t rsp;
+    mvr_pkg::axi_req_t req;
+    rsp = '0;
+    vif.rsp = '0;
+    forever begin
+      bit in_reset;
+
+      // Sample the request between edges, where it holds the value the next edge sees
+      @(negedge vif.clk_i);
+      req = vif.req;
+      in_reset = !vif.rst_ni;
+      @(posedge vif.clk_i);
+      cycle++;
+      if (in_reset || !vif.rst_ni) begin
+        clear();
+        rsp = '0;
+        drive(rsp);
+        continue;
+      end
+
+      // Transfers completed at this edge
+      if (req.ar_valid && rsp.ar_ready) accept_read(req.ar);
+      if (req.aw_valid && rsp.aw_ready) accept_write(req.aw);
+      if (req.w_valid && rsp.w_ready) accept_beat(req.w);
+      if (rsp.r_valid && req.r_ready) begin
+        if (rsp.r.resp != 2'b00) begin
+          r_error_cycle.push_back(cycle);
+          r_error_addr.push_back(read_active.addr + 16 * read_active.beat);
+        end
+        read_active.beat++;
+        beats_read++;
+        if (read_active.beat == read_active.len) read_active = null;
+      end
+      if (rsp.b_valid && req.b_ready) begin
+        b_log_addr.push_back(b_active.addr);
+        b_log_cycle.push_back(cycle);
+        b_log_id.push_back(b_active.id);
+        b_active = null;
+      end
+
+      // Next outputs
+      rsp.ar_ready = !stop && outstanding() < max_outstanding && chance(ready_pct);
+      rsp.aw_ready = !stop && write_allowed && outstanding() < max_outstanding && chance(ready_pct);
+      rsp.w_ready = !stop && writes.size() != 0 && chance(ready_pct);
+      if (!(rsp.r_valid && !req.r_ready)) begin
+        rsp.r_valid = 0;
+        if (read_active == null && !stop) read_active = next_read();
+        if (read_active != null && !stop && chance(valid_pct)) begin
+          rsp.r_valid = 1;
+          rsp.r.id = read_active.id;
+          rsp.r.data = mem.rd_beat(read_active.addr + 16 * read_active.beat);
+          rsp.r.resp = read_active.resp;
+          rsp.r.last = (read_active.beat + 1 == read_active.len);
+        end
+      end
+      if (!(rsp.b_valid && !req.b_ready)) begin
+        rsp.b_valid = 0;
+        if (b_active == null && !stop) b_active = next_write_rsp();
+        if (b_active != null && !stop && chance(valid_pct)) begin
+          rsp.b_valid = 1;
+          rsp.b.id = b_active.id;
+          rsp.b.resp = b_active.resp;
+        end
+      end
+      drive(rsp);
+    end
+  endtask
+
+  // Forget the logs, so that later checks see only later traffic
+  function void clear_logs();
+    ar_log_addr.delete();
+    ar_log_bytes.delete();
+    ar_log_cycle.delete();
+    ar_log_id.delete();
+    aw_log_addr.delete();
+    b_log_addr.delete();
+    b_log_cycle.delete();
+    b_log_id.delete();
+    r_error_cycle.delete();
+    r_error_addr.delete();
+  endfunction
+
+  // Cycle of the first read request at or after a cycle that touched a region, or 0
+  function longint unsigned first_read(longint unsigned base, longint unsigned bytes,
+                                       longint unsigned after = 0);
+    foreach (ar_log_addr[i])
+    if (ar_log_cycle[i] >= after && ar_log_addr[i] < base + bytes &&
+          base < ar_log_addr[i] + ar_log_bytes[i])
+      return ar_log_cycle[i];
+    return 0;
+  endfunction
+
+  // Cycle of the last write response for a burst that started in a region, or 0
+  function longint unsigned last_write_response(longint unsigned base, longint unsigned bytes);
+    longint unsigned last = 0;
+    foreach (b_log_addr[i])
+    if (b_log_addr[i] >= base && b_log_addr[i] < base + bytes && b_log_cycle[i] > last)
+      last = b_log_cycle[i];
+    return last;
+  endfunction
+
+  // True when any read request touched [base, base + bytes)
+  function bit read_touched(longint unsigned base, longint unsigned bytes);
+    foreach (ar_log_addr[i])
+    if (ar_log_addr[i] < base + bytes && base < ar_log_addr[i] + ar_log_bytes[i]) return 1;
+    return 0;
+  endfunction
+endclass

@@ -1,0 +1,80 @@
+// Testbench memory image
+
+class mvr_tb_mem;
+  byte unsigned data[longint unsigned];
+
+  // Error windows answer SLVERR or DECERR on reads and writes that touch them
+  longint unsigned err_lo[$];
+  longint unsigned err_hi[$];
+  bit [1:0] err_resp[$];
+
+  longint unsigned alloc_next;
+
+  function new(longint unsigned heap_base = 64'h0020_0000);
+    alloc_next = heap_base;
+  endfunction
+
+  // Reserve an aligned region and leave a guard gap behind it
+  function longint unsigned alloc(longint unsigned bytes, longint unsigned align = 256);
+    longint unsigned base;
+    base = (alloc_next + align - 1) / align * align;
+    alloc_next = base + bytes + 4096;
+    return base;
+  endfunction
+
+  function byte unsigned rd8(longint unsigned addr);
+    if (data.exists(addr)) return data[addr];
+    return 8'h00;
+  endfunction
+
+  function void wr8(longint unsigned addr, byte unsigned value);
+    data[addr] = value;
+  endfunction
+
+  function longint unsigned rd(longint unsigned addr, int bytes);
+    longint unsigned value = 0;
+    for (int i = bytes - 1; i >= 0; i--) value = (value << 8) | rd8(addr + i);
+    return value;
+  endfunction
+
+  function void wr(longint unsigned addr, longint unsigned value, int bytes);
+    for (int i = 0; i < bytes; i++) wr8(addr + i, byte'(value >> (8 * i)));
+  endfunction
+
+  function bit [127:0] rd_beat(longint unsigned addr);
+    bit [127:0] beat;
+    for (int i = 0; i < 16; i++) beat[8*i+:8] = rd8((addr & ~64'hF) + i);
+    return beat;
+  endfunction
+
+  function void wr_beat(longint unsigned addr, bit [127:0] beat, bit [15:0] strb);
+    for (int i = 0; i < 16; i++) if (strb[i]) wr8((addr & ~64'hF) + i, beat[8*i+:8]);
+  endfunction
+
+  function void add_error(longint unsigned lo, longint unsigned bytes, bit [1:0] resp);
+    err_lo.push_back(lo);
+    err_hi.push_back(lo + bytes);
+    err_resp.push_back(resp);
+  endfunction
+
+  function void clear_errors();
+    err_lo.delete();
+    err_hi.delete();
+    err_resp.delete();
+  endfunction
+
+  // Return the error response for [addr, addr + bytes), or OKAY
+  function bit [1:0] error_for(longint unsigned addr, longint unsigned bytes);
+    foreach (err_lo[i]) if (addr < err_hi[i] && err_lo[i] < addr + bytes) return err_resp[i];
+    return 2'b00;
+  endfunction
+
+  // Fill a region with a pattern that must never be read as data
+  function void fill_junk(longint unsigned addr, longint unsigned bytes, int unsigned seed);
+    int unsigned state = seed | 1;
+    for (longint unsigned i = 0; i < bytes; i++) begin
+      state = state * 1103515245 + 12345;
+      wr8(addr + i, byte'(state >> 16));
+    end
+  endfunction
+endclass

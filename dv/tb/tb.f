@@ -1,0 +1,8 @@
+-f rtl/mvr_top.f
+-f rtl/models.f
++incdir+dv/tb
+dv/tb/mvr_tb_if.sv
+dv/tb/mvr_tb_pkg.sv
+dv/tb/mvr_tb_backdoor.sv
+dv/tests/mvr_top_tests.sv
+dv/tests/tb_top.sv

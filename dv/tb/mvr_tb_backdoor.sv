@@ -4,8 +4,8 @@ module mvr_tb_backdoor;
   import mvr_tb_pkg::*;
 
   // Describe one entry of the list, or return 0 past its end
-  function automatic bit lookup(int entry, output string name, output int depth, output int width,
-                                output int bank);
+  function automatic bit lookup(int entry, output string name, output int depth,
+                                output int width, output int bank);
     case (entry)
       // ------------------------------------------------------------------------------
       // RAM instances to flip, numbered from 0 without gaps. Each entry names the
@@ -20,6 +20,18 @@ module mvr_tb_backdoor;
       //     bank  = 0;
       //   end
       // ------------------------------------------------------------------------------
+      0: begin
+        name  = "colour LUT lane 0 set 0";
+        depth = 4096;
+        width = 43;
+        bank  = 0;
+      end
+      1: begin
+        name  = "colour LUT lane 3 set 1";
+        depth = 4096;
+        width = 43;
+        bank  = 1;
+      end
       default: begin
         name  = "";
         depth = 0;
@@ -38,6 +50,8 @@ module mvr_tb_backdoor;
       //
       //   0: tb_top.u_dut.u_classify.g_lane[0].g_set[0].u_color.flip_bit(addr, bitpos);
       // ------------------------------------------------------------------------------
+      0: tb_top.u_dut.u_classify.g_lane[0].g_set[0].u_color.flip_bit(addr, bitpos);
+      1: tb_top.u_dut.u_classify.g_lane[3].g_set[1].u_color.flip_bit(addr, bitpos);
       default: $error("backdoor entry %0d is not in the list", entry);
     endcase
   endtask

@@ -23,22 +23,22 @@ Findings
      - A job that aborts (or is rejected) while the previous job is still warping held the render stage until that warp wrote its record, tens of thousands of cycles past the recovery bound.
      - Serious
      - Records are written by an in-order record queue separate from the stages. Aborted and rejected jobs leave their stage at once and wait only in the queue.
-     - dv/tests: abort during the previous job's warp, measuring recovery (planned). dv/tests: rejected descriptor between two good jobs, checking record order and the next image (planned).
+     - ``unit/frontend``: a rejected job between two good jobs, checking record order and that no LUT read issues for it, and aborts during a LUT load and in the render stage. Top level, abort during the previous job's warp with the recovery measured: planned.
    * - DR-2
      - The second of two jobs naming the same LUT set after reset swapped blindly to a bank that was never written, and a set with a double-bit error, a failed DMA or an in-place edit stayed marked as loaded.
      - Serious
      - Each bank has a tag and a valid bit, with fixed use, swap and load rules, a reload flag, and invalidation on uncorrectable errors, DMA errors and aborts during a load.
-     - dv/tests: set sequence A, A, B, A, B with and without reload (planned). dv/tests: double-bit flip in one LUT copy, then a job naming the same set, bit-exact (planned).
+     - ``unit/frontend``: set sequences A, A, B, A, B with and without reload, and an uncorrectable error dropping a set, with the lanes' LUT contents checked at each render start. Top-level double-bit flip in one LUT copy: planned.
    * - DR-3
      - A 256-cubed job whose base plane outgrows its buffer at a sheared view was found only after its LUT DMA had begun, and parallel first matrix rows gave a shear of 0/0.
      - Serious
      - The view setup runs in the check stage. A zero view direction, a base plane or image that does not fit, and a range outside the window are rejected before any fetch other than the descriptor.
-     - dv/tests: one rejection per check, asserting that no LUT, bitmap or voxel request issues (planned).
+     - ``unit/frontend``: 26 reject cases in precedence order with no LUT read for a rejected job. ``unit/traverse``: zero view direction, entries out of range, a base plane one pixel too wide and one that just fits.
    * - DR-4
      - A voxel port that stops answering with 16 bursts outstanding left the watchdog abort waiting forever for its drain, and a hung CRC or descriptor read had no watchdog at all.
      - Serious
      - Every manager has a response timeout and every stage a watchdog. Expiry sets a sticky fatal status and raises the interrupt, and only a reset clears it. The recovery bound excludes this case.
-     - dv/tests: memory stops answering on each manager in turn, checking FATAL, irq_o and a clean job after reset (planned).
+     - ``unit/axi_shared`` and ``unit/vfetch``: a memory that stops answering raises the timeout. ``unit/ras``: timeouts and stage watchdogs give the sticky fatal source. Top level, fatal status and a clean job after reset on each manager: planned.
    * - DR-5
      - In a 32x32x96 supervolume at MAX_DIM = 32 with an empty middle tile, partial-result reads overtook pending base-plane writes and the initial clear, so the image depended on memory timing.
      - Serious
@@ -48,22 +48,22 @@ Findings
      - A crop slab that excludes everything still gave the full MIP image, because crop and cut only cleared alpha.
      - Serious
      - A sample removed by crop or cut is not taken, in every mode.
-     - dv/tests: crop excluding everything in composite, MIP and MinIP, expecting an all-zero base plane (planned).
+     - ``top/crop_all``: crop excluding everything in composite, MIP and MinIP, six jobs, bit-exact against the reference model. ``unit/classify``: samples on the crop and cut boundaries.
    * - DR-7
      - At 128-cubed with sx = 0.05 and sy = 0.58 the last strip has one group per beam, so a ray returns after 4 cycles against a compositor latency of 9 or more and throughput misses the target.
      - Serious
      - The compositor forwards its accumulators, so a ray may return after 4 cycles without a stall.
-     - Throughput run including a view with a narrow last strip, and a compositor assertion that no unforwarded hazard occurs (planned).
+     - ``unit/composite``: a ray returning after exactly four cycles is forwarded. Throughput run with a narrow last strip: planned.
    * - DR-8
      - Single-port accumulator arrays had to take a read and a write per sample plus the drain and partial loads, and the reorder and slice buffers also read and write every cycle.
      - Serious
      - Accumulators are banked by row parity with one word per row and lane, an odd read-to-write latency and a write buffer. The reorder buffers and the slice buffer use dual-port macros or two banks.
-     - Throughput run at NPIPE 4, 8 and 16, and RAM wrapper assertions of one access per port and cycle (planned).
+     - RAM wrapper assertions of one access per port and cycle, on in every unit test. Throughput run at NPIPE 4, 8 and 16: planned.
    * - DR-9
      - With one fresh flag per accumulator row, a group first touched ten planes after its neighbour (sx = 0.6) read a stale or unwritten word, and untouched groups drained old data.
      - Serious
      - Each row has a fresh bit per group, and a fresh group reads and drains as zero.
-     - dv/tests: a job after a job with different data, and a first job after reset from random RAM contents, both bit-exact (planned).
+     - ``unit/composite``: a reset in the middle of a job, so later jobs start on stale accumulator contents, bit-exact. Top level, first job after reset from random RAM contents: planned.
    * - DR-10
      - At 512-cubed with sy = -0.3 the fetch, running ahead into the next strip, read opaque flags still set by the current strip and skipped blocks whose rays were not opaque.
      - Serious
@@ -73,7 +73,7 @@ Findings
      - For a 40x24x17 volume at sx = 0.6 (X0 = -10.25) the warp translation left out the base-plane origin and the front-slice term, shifting the image by about 10 pixels in both models alike.
      - Serious
      - The image position of a base-plane pixel is specified with both terms, and the setup engine computes them.
-     - dv/tests: one bright voxel whose image position is computed straight from the matrix, at front and back views (planned).
+     - ``unit/traverse``: the 40x24x17 case (X0 = -10.25 at SS 2) at front and back views, and base-plane corners mapped forward by the matrix and back by the inverse warp within 0.05 pixel. Top-level bright-voxel test: planned.
    * - DR-12
      - Rows drained as the last layer passed them, before the end-of-strip flush had finished their last one or two planes.
      - Minor
@@ -83,7 +83,7 @@ Findings
      - The lit colour can exceed 1.0 when ke + kd + ks is above 1 and would wrap in 12.4.
      - Minor
      - Each lit channel saturates at 4095 in both models.
-     - dv/tests: lighting coefficients summing above 1 against the model (planned).
+     - ``unit/illum``: lighting against the model, with saturation of every channel.
    * - DR-14
      - MAX_DIM + 4 rows exceed a 512-deep macro, and 64-bit words with SECDED need two 64-bit macros.
      - Minor
@@ -93,7 +93,7 @@ Findings
      - Adjacent strips share 2 or 3 bricks per row at brick granularity, not the 3 voxel columns the plan stated.
      - Minor
      - The specification gives the rule per plane (3 columns) and per brick (a brick reaching both windows).
-     - dv/tests: brick fetch count per strip against the rule (planned).
+     - ``unit/traverse``: brick fetches counted per strip, no brick twice in a strip, and a refetched brick meets both strips' windows. ``unit/vfetch``: fetch counts per strip.
    * - DR-16
      - The throughput conditions as first written narrowed the target.
      - Minor
@@ -108,12 +108,12 @@ Findings
      - Beams walked against the drift inside a block shorten a ray's return gap below four cycles.
      - Minor
      - Beams inside a block follow the drift direction too.
-     - Compositor assertion on the return distance, run in every top-level test with negative sy (planned).
+     - ``unit/slicebuf`` and ``unit/gradient``: every ray's passes in plane order and at least four slots apart, at NPIPE/W 8/32, 4/16 and 16/64, both drift directions.
    * - R2-1
      - When the slices run against the object axis, the shear and the along-ray gradient came out with the wrong sign.
      - Serious
      - The shear divides by the magnitude of the view direction's slice component, and the along-ray gradient is negated for a negative direction.
-     - dv/tests: views with a negative slice direction on each major axis against the model, and the bright-voxel test at back views (planned).
+     - ``unit/traverse``: every major axis in both directions against the setup model. ``dv/model/mvr_shear_check.py``: the reference renderer's samples match a plain object-space ray caster for views against the object axis. ``unit/gradient``: gradients with ``dir_neg`` against the rule model.
    * - R2-2
      - Opaque flags left by one job made the next job skip visible blocks where its strips reused the same accumulator rows.
      - Serious
@@ -123,31 +123,19 @@ Findings
      - A failed LUT reload left the old table valid under the same ID, and a successful one left two copies with the same tag.
      - Serious
      - A reload request invalidates every bank with that tag for later jobs before the load starts, whatever the load's outcome. A job already rendering from the old copy finishes with it.
-     - dv/tests: reload with an error response on the LUT DMA followed by a job naming the set, and a successful reload followed by two jobs naming it (planned).
+     - ``unit/frontend``: a failed reload with the abort policy off and on, then a job naming the set loads the new table.
    * - R2-4
      - A thin volume (8x1x64 along z) returned a ray to the compositor sooner than four cycles after its previous sample.
      - Serious
      - The issue stage spaces consecutive plane passes of a ray at least four cycles apart, inserting bubbles when a block's plane pass is shorter.
-     - dv/tests: thin volumes such as 8x1x64 and 1x1x64 at SS 1 and 4, with the compositor return-distance assertion (planned).
+     - ``unit/slicebuf`` and ``unit/gradient``: the 8x1x64 case along z with the four-slot spacing checked at the issue stage and at the gradient output.
    * - R2-5
      - The frame CRC, computed from the base plane read back, certified a base plane that had been corrupted in DRAM after it was written.
      - Serious
      - The compositor keeps a write signature over every base-plane write beat less every partial read beat, the CRC stage sums the same over its read-back, and a mismatch gives ST_INTEGRITY.
-     - dv/tests: memory model flips a base-plane byte between the write and the read-back, expecting ST_INTEGRITY (planned).
+     - ``unit/warp``: a write signature that does not match the read-back gives ST_INTEGRITY. Top level, a byte flipped in the memory model between write and read-back: planned.
    * - R2-6
      - Reading the nearest reflectance entry could not meet the 16-LSB accuracy limit, because a sign change of a small gradient component jumps across a bin boundary.
      - Serious
      - The reflectance table holds 17x17 grid points per face and is read with bilinear weights.
-     - Accuracy run on sphere, ramp and noise phantoms at SS 1 and 4 against the float renderer (planned).
-
-Keeping the table
------------------
-
-Each finding keeps its row and its ID for the life of the project. A new finding is
-added with the next free ID of its review, whether it comes from a later review of an
-architecture change or from a case found during verification. When a test or run that
-covers a finding lands, its entry replaces the word "planned" with the path of the test
-and its name, or with the make target of the run. A covering test that fails stays in the
-table and in the suite, and the failure is carried in the known-issues list until it
-passes. A finding with no fix states the reason, and is still covered by a test that
-shows the behaviour is as the specification describes.
+     - ``unit/illum``: bilinear reflectance against the model. ``dv/model/mvr_accuracy.py`` on the reference model: every phantom meets the limits with gradient-magnitude modulation; the sphere with flat-region lighting does not (see the known issues). Accuracy on the hardware's base plane: planned.

@@ -104,7 +104,7 @@ module mvr_co_opaque #(
           corrected: corrected,
           uncorrected: uncorrected,
           array_id: ARR_ACCUM,
-          index: 16'(ecc_addr)
+          index: 32'(ecc_addr)
       };
 
 `ifndef SYNTHESIS

@@ -388,7 +388,7 @@ module mvr_fe_check #(
     if (finish) begin
       done_q        <= '0;
       done_q.index  <= index_q;
-      done_q.job_id <= desc_error_q ? '0 : desc_q.job_id;
+      done_q.job_id <= desc_q.job_id;
       done_q.status <= finish_status;
     end
   end

@@ -241,7 +241,7 @@ module mvr_fe_recq #(
               evt_q.corrected <= (accept_corr || result_corr) && !(accept_uncorr || result_uncorr);
               evt_q.uncorrected <= accept_uncorr || result_uncorr;
               evt_q.array_id <= ARR_RECQ;
-              evt_q.index <= 16'(head_ptr_q);
+              evt_q.index <= 32'(head_ptr_q);
             end
           end
         end
@@ -305,7 +305,7 @@ module mvr_fe_recq #(
     axi_req_o.w.strb   = '1;
     axi_req_o.w.last   = w_beat_q;
     axi_req_o.w_valid  = state_q == REC_SEND && !w_sent_q;
-    axi_req_o.b_ready  = state_q == REC_RESP;
+    axi_req_o.b_ready  = 1'b1;
     axi_req_o.r_ready  = 1'b1;
   end
 

@@ -113,9 +113,10 @@ module mvr_fe_ring #(
   end
 
   // Capture the words that carry fields
+  // Store an erroring beat as zeros, so the job ID reads 0 only when the first beat failed
   always_ff @(posedge clk_i) begin
     if (state_q == FETCH_DATA && axi_rsp_i.r_valid && 32'(beat_q) < UsedBeats) begin
-      words_q[4*beat_q+:4] <= axi_rsp_i.r.data;
+      words_q[4*beat_q+:4] <= axi_rsp_i.r.resp[1] ? '0 : axi_rsp_i.r.data;
     end
   end
 

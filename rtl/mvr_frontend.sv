@@ -95,6 +95,7 @@ module mvr_frontend #(
   localparam int unsigned PostWarp = 3;
   localparam int unsigned NumPost = 4;
   localparam int unsigned EndW = 49;
+  localparam int unsigned BeatCountW = 12;
 
   typedef logic [EndW-1:0] end_t;
 
@@ -167,6 +168,9 @@ module mvr_frontend #(
   logic load_bank_q;
   logic load_loaded_q;
   logic load_error_q;
+  logic [BeatCountW-1:0] lut_beat_q;
+  axi_addr_t lut_beat_addr;
+  logic [31:0] load_uncorr;
 
   // Render stage
   logic render_valid_q;
@@ -337,20 +341,33 @@ module mvr_frontend #(
       !render_valid_q && !warp_overlap;
   assign load_leave = load_abort || render_enter;
 
+  // Address of the LUT beat now arriving
+  assign lut_beat_addr = load_cfg_q.desc.lut_base + axi_addr_t'({lut_beat_q, 4'h0});
+
+  // Add the erroring beat and the event the RAS has not counted yet. A policy abort
+  // happens in the cycle of the beat, two cycles before the count includes it.
+  assign load_uncorr = uncorr_count_i[StageLoad] + 32'(load_evt_q.uncorrected) +
+      32'(dma_error_beat);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_valid_q <= 1'b0;
       load_state_q <= LOAD_REQ;
       load_post_q  <= 1'b0;
       load_evt_q   <= '0;
+      lut_beat_q   <= '0;
     end else begin
       load_post_q <= load_abort;
       load_evt_q  <= '0;
       if (dma_error_beat) begin
         load_evt_q.uncorrected <= 1'b1;
         load_evt_q.array_id    <= ARR_AXI_SHARED;
-        load_evt_q.index       <= 16'd1;
+        load_evt_q.index       <= lut_beat_addr[35:4];
       end
+
+      // Count the beats of the load, dropped ones included. Bursts of one ID return in order.
+      if (dma_req_valid && dma_req_ready) lut_beat_q <= '0;
+      else if (lut_req_o.r_ready && lut_rsp_i.r_valid) lut_beat_q <= lut_beat_q + 1'b1;
 
       if (pass_valid && pass_ready) begin
         load_valid_q <= 1'b1;
@@ -387,7 +404,7 @@ module mvr_frontend #(
       load_post_data_q.job_id                   <= load_cfg_q.desc.job_id;
       load_post_data_q.status                   <= ST_ABORTED;
       load_post_data_q.corrected                <= corr_count_i[StageLoad];
-      load_post_data_q.uncorrected              <= uncorr_count_i[StageLoad];
+      load_post_data_q.uncorrected              <= load_uncorr;
       load_post_data_q.flags[REC_FLAG_POISONED] <= uncorr_count_i[StageLoad] != '0;
     end
   end
@@ -581,9 +598,9 @@ module mvr_frontend #(
   assign idle_o = !ring_busy && !check_busy && !load_valid_q && !render_valid_q &&
       !warp_valid_q && recq_count_o == '0;
 
-  // Set tags and DMA state are not needed at this level
+  // Set tags, DMA state and the beat address outside the log index are not needed here
   logic unused;
-  assign unused = ^{set_valid, set_tag, dma_busy};
+  assign unused = ^{set_valid, set_tag, dma_busy, lut_beat_addr[39:36], lut_beat_addr[3:0]};
 
 `ifndef SYNTHESIS
   // At most one job per stage

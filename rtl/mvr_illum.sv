@@ -343,7 +343,7 @@ module mvr_illum #(
               corrected: |set_corr,
               uncorrected: |set_uncorr,
               array_id: ARR_REFL_LUT,
-              index: 16'(set_corr[1] || set_uncorr[1] ? ecc_addr[1] : ecc_addr[0])
+              index: 32'(set_corr[1] || set_uncorr[1] ? ecc_addr[1] : ecc_addr[0])
           };
 
       logic unused_bank;

@@ -537,7 +537,7 @@ package mvr_pkg;
     logic        corrected;
     logic        uncorrected;
     array_id_e   array_id;
-    logic [15:0] index;
+    logic [31:0] index;        // RAM word, or beat address bits 35:4 for an AXI error
   } ecc_event_t;
 
   // ---------------------------------------------------------------------
@@ -977,5 +977,14 @@ package mvr_pkg;
     logic [7:0]       fv;
     logic [3:0][63:0] tap;
   } wp_taps_t;
+
+  // ---------------------------------------------------------------------
+  // Gradient types
+  // ---------------------------------------------------------------------
+
+  // Cycles from an issue bundle to its interpolated samples (three lerp stages)
+  function automatic int unsigned ip_latency();
+    return 3 * (mul_latency(VOXEL_W + 1, WEIGHT_W + 1, 1'b1) + 1);
+  endfunction
 
 endpackage

@@ -57,7 +57,7 @@ module mvr_ras #(
     job_id_t     job_id;
     array_id_e   array_id;
     logic [1:0]  kind;
-    logic [15:0] index;
+    logic [31:0] index;
   } log_entry_t;
 
   // Flatten the event sources with their stage
@@ -304,7 +304,7 @@ module mvr_ras #(
   assign log_head     = log_count_q != '0 ? log_q[log_rd_q] : '0;
   assign elog_count_o = log_count_q;
   assign elog_info_o  = {10'd0, log_head.kind, log_head.array_id, log_head.job_id};
-  assign elog_index_o = {16'd0, log_head.index};
+  assign elog_index_o = log_head.index;
 
   // Interrupt events
   always_comb begin

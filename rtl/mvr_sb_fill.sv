@@ -33,7 +33,10 @@ module mvr_sb_fill #(
   import mvr_pkg::*;
 
   localparam int unsigned RowsB = (CFG.max_dim + BRICK_W - 1) / BRICK_W;
-  localparam int unsigned SliceDepth = RowsB * SLOTS;
+  localparam int unsigned SliceBanks = 2;  // by brick row parity
+  localparam int unsigned SliceParts = 2;  // by pairs of rows
+  localparam int unsigned PartRows = BRICK_W / SliceParts;
+  localparam int unsigned SliceDepth = (RowsB + SliceBanks - 1) / SliceBanks * SLOTS;
   localparam int unsigned SliceAddrW = $clog2(SliceDepth);
   localparam int unsigned CountW = SLOT_W + 1;
   localparam int unsigned SlotProdW = BRICK_IDX_W + CountW;
@@ -54,7 +57,7 @@ module mvr_sb_fill #(
   logic                          fill_half_q;
   logic         [           1:0] owned_q;
   logic         [           1:0] staged_q;
-  logic         [    CountW-1:0] half_count_q     [2];
+  logic         [    CountW-1:0] half_count_q     [         2];
   logic                          accept_block;
   logic                          block_has_bricks;
 
@@ -70,6 +73,8 @@ module mvr_sb_fill #(
   logic         [SliceAddrW-1:0] row_base_q;
   logic                          base_valid;
   logic         [ SlotProdW-1:0] base_product;
+  logic         [    SLOT_W-1:0] read_slot_q;
+  logic         [SliceAddrW-1:0] read_addr_q;
 
   // Layer windows for slice buffer reads
   logic                          cur_valid_q;
@@ -85,34 +90,45 @@ module mvr_sb_fill #(
   // Brick pipeline
   logic                          accept_brick;
   brick_idx_t                    brick_x;
-  logic         [    CountW-1:0] phys_wide;
-  logic         [    SLOT_W-1:0] phys_slot;
   logic                          slice_read;
   logic                          beam_read;
   brick_lines_t                  lines;
   logic                          pipe1_valid_q;
   logic                          pipe2_valid_q;
+  logic                          pipe3_valid_q;
+  logic         [SliceBanks-1:0] slice_re_q;
+  logic         [SliceBanks-1:0] slice_we_q;
+  logic                          read_bank;
+  logic                          beam_re_q;
   logic         [    SLOT_W-1:0] slot1_q;
   logic         [    SLOT_W-1:0] slot2_q;
+  logic         [    SLOT_W-1:0] slot3_q;
   logic         [SliceAddrW-1:0] addr1_q;
   logic         [SliceAddrW-1:0] addr2_q;
+  logic         [SliceAddrW-1:0] addr3_q;
   logic                          slice_read1_q;
   logic                          slice_read2_q;
+  logic                          slice_read3_q;
   logic                          beam_read1_q;
   logic                          beam_read2_q;
+  logic                          beam_read3_q;
   logic                          last1_q;
   logic                          last2_q;
+  logic                          last3_q;
   brick_lines_t                  lines1_q;
   brick_lines_t                  lines2_q;
+  brick_lines_t                  lines3_q;
 
   // RAM ports
   sb_line_t     [   BRICK_W-1:0] slice_wdata;
   sb_line_t     [   BRICK_W-1:0] slice_rdata;
   logic                          slice_rpoison;
-  logic                          slice_corr;
-  logic                          slice_uncorr;
-  logic         [SliceAddrW-1:0] slice_ecc_addr;
-  logic                          slice_rvalid;
+  sb_line_t     [  PartRows-1:0] bank_rdata       [SliceBanks] [SliceParts];
+  logic                          bank_rpoison     [SliceBanks] [SliceParts];
+  logic                          bank_corr        [SliceBanks] [SliceParts];
+  logic                          bank_uncorr      [SliceBanks] [SliceParts];
+  logic         [SliceAddrW-1:0] bank_ecc_addr    [SliceBanks] [SliceParts];
+  logic                          bank_rvalid      [SliceBanks] [SliceParts];
   sb_slice_t                     beam_wdata;
   sb_slice_t                     beam_rdata;
   logic                          beam_rpoison;
@@ -167,7 +183,7 @@ module mvr_sb_fill #(
           owned_q[release_half_i]  <= 1'b0;
           staged_q[release_half_i] <= 1'b0;
         end
-        if (pipe2_valid_q && last2_q) staged_q[fill_half_q] <= 1'b1;
+        if (pipe3_valid_q && last3_q) staged_q[fill_half_q] <= 1'b1;
 
         case (state_q)
           FILL_IDLE: begin
@@ -199,7 +215,7 @@ module mvr_sb_fill #(
           default: begin
             // The next block reads the beam buffer from its first brick on, so it waits
             // until the last brick of this one is written.
-            if (!pipe1_valid_q && !pipe2_valid_q) state_q <= FILL_IDLE;
+            if (!pipe1_valid_q && !pipe2_valid_q && !pipe3_valid_q) state_q <= FILL_IDLE;
           end
         endcase
       end
@@ -225,6 +241,23 @@ module mvr_sb_fill #(
     if (base_valid) row_base_q <= SliceAddrW'(base_product);
   end
 
+  // Step the slice buffer address with the brick index
+  // Keeping the address a brick ahead takes the wrap decision off the path to the macros.
+  always_ff @(posedge clk_i) begin
+    if (base_valid) begin
+      read_slot_q <= phys_base_q;
+      read_addr_q <= SliceAddrW'(base_product) + SliceAddrW'(phys_base_q);
+    end else if (accept_brick) begin
+      if (read_slot_q == SLOT_W'(SLOTS - 1)) begin
+        read_slot_q <= '0;
+        read_addr_q <= row_base_q;
+      end else begin
+        read_slot_q <= read_slot_q + 1'b1;
+        read_addr_q <= read_addr_q + 1'b1;
+      end
+    end
+  end
+
   // Find the brick row in the slice buffer
   mvr_mul #(
       .A_W   (BRICK_IDX_W),
@@ -234,7 +267,7 @@ module mvr_sb_fill #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(accept_block && block_has_bricks),
-      .a_i    (block_i.brow),
+      .a_i    (block_i.brow >> 1),
       .b_i    (CountW'(SLOTS)),
       .valid_o(base_valid),
       .p_o    (base_product)
@@ -244,9 +277,6 @@ module mvr_sb_fill #(
   assign brick_ready_o = !abort_i && state_q == FILL_BRICKS;
   assign accept_brick = brick_valid_i && brick_ready_o;
   assign brick_x = bx_first_q + BRICK_IDX_W'(index_q);
-  assign phys_wide = CountW'(phys_base_q) + index_q;
-  assign phys_slot = phys_wide >= CountW'(SLOTS) ? SLOT_W'(phys_wide - CountW'(SLOTS)) :
-      SLOT_W'(phys_wide);
   assign slice_read = accept_brick && !first_layer_q && prev_valid_q &&
       brick_x >= prev_first_q && brick_x <= prev_last_q;
   assign beam_read = accept_brick && !first_brow_q;
@@ -273,20 +303,32 @@ module mvr_sb_fill #(
   end
 
   // Pipeline bricks past the buffer reads
+  // Both buffers are read a cycle after the brick is taken, from registered enables and
+  // addresses, because the slice buffer's macros cannot take logic in front of their pins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe1_valid_q <= 1'b0;
       pipe2_valid_q <= 1'b0;
+      pipe3_valid_q <= 1'b0;
+      slice_re_q    <= '0;
+      slice_we_q    <= '0;
+      beam_re_q     <= 1'b0;
     end else begin
       pipe1_valid_q <= accept_brick && !abort_i;
       pipe2_valid_q <= pipe1_valid_q && !abort_i;
+      pipe3_valid_q <= pipe2_valid_q && !abort_i;
+      for (int unsigned bank = 0; bank < SliceBanks; bank++) begin
+        slice_re_q[bank] <= slice_read && !abort_i && read_bank == bank[0];
+        slice_we_q[bank] <= pipe2_valid_q && !abort_i && read_bank == bank[0];
+      end
+      beam_re_q <= beam_read && !abort_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept_brick) begin
       slot1_q       <= SLOT_W'(index_q);
-      addr1_q       <= row_base_q + SliceAddrW'(phys_slot);
+      addr1_q       <= read_addr_q;
       slice_read1_q <= slice_read;
       beam_read1_q  <= beam_read;
       last1_q       <= index_q == count_q - 1'b1;
@@ -300,36 +342,62 @@ module mvr_sb_fill #(
       last2_q       <= last1_q;
       lines2_q      <= lines1_q;
     end
+    if (pipe2_valid_q) begin
+      slot3_q       <= slot2_q;
+      addr3_q       <= addr2_q;
+      slice_read3_q <= slice_read2_q;
+      beam_read3_q  <= beam_read2_q;
+      last3_q       <= last2_q;
+      lines3_q      <= lines2_q;
+    end
   end
 
   // Last slice of each brick row, kept for the next layer
-  assign slice_wdata = lines2_q[BRICK_W-1];
+  assign slice_wdata = lines3_q[BRICK_W-1];
 
-  mvr_ram_dp #(
-      .DEPTH   (SliceDepth),
-      .DATA_W  ($bits(slice_wdata)),
-      .ARRAY_ID(ARR_SLICE)
-  ) u_slice (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .we_i        (pipe2_valid_q),
-      .waddr_i     (addr2_q),
-      .wdata_i     (slice_wdata),
-      .re_i        (slice_read),
-      .raddr_i     (row_base_q + SliceAddrW'(phys_slot)),
-      .rvalid_o    (slice_rvalid),
-      .rdata_o     (slice_rdata),
-      .rpoison_o   (slice_rpoison),
-      .ecc_corr_o  (slice_corr),
-      .ecc_uncorr_o(slice_uncorr),
-      .ecc_addr_o  (slice_ecc_addr)
-  );
+  // Split the buffer by brick row and by row pairs
+  // Narrow, shallow banks keep the read decode inside the cycle after the macro access.
+  // A block stays in one bank, and its reads return before the next block is taken.
+  assign read_bank   = brow_q[0];
+
+  for (genvar bank = 0; bank < SliceBanks; bank++) begin : g_slice_bank
+    for (genvar part = 0; part < SliceParts; part++) begin : g_part
+      mvr_ram_dp #(
+          .DEPTH   (SliceDepth),
+          .DATA_W  ($bits(sb_line_t) * PartRows),
+          .ARRAY_ID(ARR_SLICE)
+      ) u_slice (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .we_i        (slice_we_q[bank]),
+          .waddr_i     (addr3_q),
+          .wdata_i     (slice_wdata[part*PartRows+:PartRows]),
+          .re_i        (slice_re_q[bank]),
+          .raddr_i     (addr1_q),
+          .rvalid_o    (bank_rvalid[bank][part]),
+          .rdata_o     (bank_rdata[bank][part]),
+          .rpoison_o   (bank_rpoison[bank][part]),
+          .ecc_corr_o  (bank_corr[bank][part]),
+          .ecc_uncorr_o(bank_uncorr[bank][part]),
+          .ecc_addr_o  (bank_ecc_addr[bank][part])
+      );
+    end
+  end
+
+  // Take the read bank's rows, poisoned together as one word
+  always_comb begin
+    slice_rpoison = 1'b0;
+    for (int unsigned part = 0; part < SliceParts; part++) begin
+      slice_rdata[part*PartRows+:PartRows] = bank_rdata[read_bank][part];
+      slice_rpoison |= bank_rpoison[read_bank][part];
+    end
+  end
 
   // Lag row of each brick column, kept for the next brick row
   always_comb begin
-    beam_wdata[0] = slice_read2_q ? slice_lines[forward_q?BRICK_W-1 : 0] : '0;
+    beam_wdata[0] = slice_read3_q ? slice_lines[forward_q?BRICK_W-1 : 0] : '0;
     for (int unsigned t = 0; t < BRICK_W; t++) begin
-      beam_wdata[t+1] = lines2_q[t][forward_q?BRICK_W-1 : 0];
+      beam_wdata[t+1] = lines3_q[t][forward_q?BRICK_W-1 : 0];
     end
   end
 
@@ -340,11 +408,11 @@ module mvr_sb_fill #(
   ) u_beam (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .we_i        (pipe2_valid_q),
-      .waddr_i     (slot2_q),
+      .we_i        (pipe3_valid_q),
+      .waddr_i     (slot3_q),
       .wdata_i     (beam_wdata),
-      .re_i        (beam_read),
-      .raddr_i     (SLOT_W'(index_q)),
+      .re_i        (beam_re_q),
+      .raddr_i     (slot1_q),
       .rvalid_o    (beam_rvalid),
       .rdata_o     (beam_rdata),
       .rpoison_o   (beam_rpoison),
@@ -370,13 +438,13 @@ module mvr_sb_fill #(
     sb_line_t lag_line;
     sb_line_t body_line[BRICK_W];
 
-    assign lag_line = beam_read2_q ? beam_lines[slice] : '0;
+    assign lag_line = beam_read3_q ? beam_lines[slice] : '0;
 
     for (genvar row = 0; row < BRICK_W; row++) begin : g_body
       if (slice == 0) begin : g_lag_slice
-        assign body_line[row] = slice_read2_q ? slice_lines[row] : '0;
+        assign body_line[row] = slice_read3_q ? slice_lines[row] : '0;
       end else begin : g_brick_slice
-        assign body_line[row] = lines2_q[slice-1][row];
+        assign body_line[row] = lines3_q[slice-1][row];
       end
     end
 
@@ -391,24 +459,30 @@ module mvr_sb_fill #(
     end
   end
 
-  assign stage_we_o    = pipe2_valid_q;
+  assign stage_we_o    = pipe3_valid_q;
   assign stage_half_o  = fill_half_q;
-  assign stage_slot_o  = slot2_q;
+  assign stage_slot_o  = slot3_q;
   assign staged_o      = staged_q;
   assign stage_count_o = half_count_q;
 
   // Report buffer errors
   always_comb begin
-    slice_ecc_o             = '0;
-    slice_ecc_o.corrected   = slice_corr;
-    slice_ecc_o.uncorrected = slice_uncorr;
-    slice_ecc_o.array_id    = ARR_SLICE;
-    slice_ecc_o.index       = 16'(slice_ecc_addr);
-    beam_ecc_o              = '0;
-    beam_ecc_o.corrected    = beam_corr;
-    beam_ecc_o.uncorrected  = beam_uncorr;
-    beam_ecc_o.array_id     = ARR_BEAM;
-    beam_ecc_o.index        = 16'(beam_ecc_addr);
+    slice_ecc_o          = '0;
+    slice_ecc_o.array_id = ARR_SLICE;
+    for (int bank = SliceBanks - 1; bank >= 0; bank--) begin
+      for (int part = SliceParts - 1; part >= 0; part--) begin
+        if (bank_corr[bank][part] || bank_uncorr[bank][part]) begin
+          slice_ecc_o.index = 32'({bank[0], bank_ecc_addr[bank][part]});
+        end
+        slice_ecc_o.corrected |= bank_corr[bank][part];
+        slice_ecc_o.uncorrected |= bank_uncorr[bank][part];
+      end
+    end
+    beam_ecc_o             = '0;
+    beam_ecc_o.corrected   = beam_corr;
+    beam_ecc_o.uncorrected = beam_uncorr;
+    beam_ecc_o.array_id    = ARR_BEAM;
+    beam_ecc_o.index       = 32'(beam_ecc_addr);
   end
 
   // Fields read elsewhere
@@ -421,19 +495,24 @@ module mvr_sb_fill #(
                    brick_i.pos.pz == bz_q)
   else $error("brick out of order");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_read && pipe2_valid_q |->
-                   row_base_q + SliceAddrW'(phys_slot) != addr2_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_re_q != '0 && pipe3_valid_q |->
+                   addr1_q != addr3_q)
   else $error("slice buffer read and write of one word in a cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beam_read && pipe2_valid_q |->
-                   SLOT_W'(index_q) != slot2_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_brick |->
+                   32'(read_slot_q) == (32'(phys_base_q) + 32'(index_q)) % SLOTS &&
+                   read_addr_q == row_base_q + SliceAddrW'(read_slot_q))
+  else $error("slice buffer address out of step with the brick index");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beam_re_q && pipe3_valid_q |->
+                   slot1_q != slot3_q)
   else $error("beam buffer read and write of one word in a cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe2_valid_q && slice_read2_q |->
-                   slice_rvalid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe3_valid_q && slice_read3_q |->
+                   bank_rvalid[read_bank][0] && bank_rvalid[read_bank][1])
   else $error("slice buffer read lost");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe2_valid_q && beam_read2_q |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe3_valid_q && beam_read3_q |->
                    beam_rvalid)
   else $error("beam buffer read lost");
 

@@ -28,14 +28,15 @@ module mvr_sb_plane #(
 
   typedef logic signed [WideW-1:0] wide_t;
 
+  localparam pos_t Half = pos_t'(1) <<< (POS_FRAC - 1);
+  localparam pos_t HalfPlusOne = Half + pos_t'(1);
+
   logic                           started_q;
   logic         [     CountW-1:0] remaining_q;
   logic                           extra_q;
   logic                           take_extra;
   logic                           take;
   plane_idx_t                     last_m_q;
-  pos_t                           last_fx_q;
-  pos_t                           last_fy_q;
   plane_const_t                   extra_plane;
   plane_const_t                   source;
   logic         [           16:0] step_num;
@@ -56,8 +57,6 @@ module mvr_sb_plane #(
   wide_t                          iy0;
   wide_t                          x_round;
   wide_t                          y_round;
-  pos_t                           fx_prev;
-  pos_t                           fy_prev;
   wide_t                          x_round_prev;
   wide_t                          y_round_prev;
   logic                           has_prev;
@@ -83,71 +82,145 @@ module mvr_sb_plane #(
   logic                           trigger_plane;
   logic                           forward;
   logic         [     GROUPS-1:0] group_any;
+
+  // Job fields
+  wide_t                          nx_last_q;
+  wide_t                          ny_last_q;
+  wide_t                          nz_last_q;
+  wide_t                          pad_q;
+  logic                           forward_q;
+  logic         [            1:0] ss_log2_q;
+  plane_idx_t                     plane_count_q;
+  pos_t                           dax_q;
+  pos_t                           day_q;
+  pos_t                           half_plus_dax_q;
+  pos_t                           half_plus_day_q;
+
+  // Registered plane and the appended plane
+  logic                           in_valid_q;
+  plane_const_t                   in_q;
+  wide_t                          in_x_round_q;
+  wide_t                          in_y_round_q;
+  wide_t                          in_x_prev_q;
+  wide_t                          in_y_prev_q;
+  wide_t                          in_x_next_q;
+  wide_t                          in_y_next_q;
+  pos_t                           in_fx_next_q;
+  pos_t                           in_fy_next_q;
+  wide_t                          last_x_round_q;
+  wide_t                          last_y_round_q;
+  wide_t                          extra_x_round_q;
+  wide_t                          extra_y_round_q;
+  pos_t                           extra_fx_q;
+  pos_t                           extra_fy_q;
   logic         [GROUP_IDX_W-1:0] g_first;
   logic         [GROUP_IDX_W-1:0] g_last;
   plane_idx_t                     plane_count;
 
-  // Read the job geometry
+  // Register the job geometry
+  // The configuration holds still through the job, and the first block reaches this stage
+  // through the command queue, so a copy one cycle late is never stale when read.
   assign nx = wide_t'(job_cfg_i.setup.px);
   assign ny = wide_t'(job_cfg_i.setup.py);
   assign nz = wide_t'(job_cfg_i.setup.pz);
   assign pad = job_cfg_i.setup.dir_neg ? wide_t'((-nz) & wide_t'(BRICK_W - 1)) : '0;
-  assign forward = !job_cfg_i.setup.sy[SHEAR_W-1];
-  assign plane_count = plane_idx_t'(job_cfg_i.setup.pz) << job_cfg_i.desc.ss_log2;
+  assign forward = forward_q;
+  assign plane_count = plane_count_q;
+
+  always_ff @(posedge clk_i) begin
+    nx_last_q       <= nx - 1;
+    ny_last_q       <= ny - 1;
+    nz_last_q       <= nz - 1;
+    pad_q           <= pad;
+    forward_q       <= !job_cfg_i.setup.sy[SHEAR_W-1];
+    ss_log2_q       <= job_cfg_i.desc.ss_log2;
+    plane_count_q   <= plane_idx_t'(job_cfg_i.setup.pz) << job_cfg_i.desc.ss_log2;
+    dax_q           <= job_cfg_i.setup.dax;
+    day_q           <= job_cfg_i.setup.day;
+    half_plus_dax_q <= Half + job_cfg_i.setup.dax;
+    half_plus_day_q <= Half + job_cfg_i.setup.day;
+  end
+
+  // Register each plane with its rounded offsets
+  // This plane and its two neighbours round to the nearest voxel here, a cycle before the
+  // group and beam hulls use them.
+  assign plane_ready_o = !abort_i && (!in_valid_q || take_plane);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      in_valid_q <= 1'b0;
+    end else if (plane_ready_o) begin
+      in_valid_q <= plane_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (plane_valid_i && plane_ready_o) begin
+      in_q         <= plane_i;
+      in_x_round_q <= wide_t'((plane_i.fx_exact + Half) >>> POS_FRAC);
+      in_y_round_q <= wide_t'((plane_i.fy_exact + Half) >>> POS_FRAC);
+      in_x_prev_q  <= wide_t'((plane_i.fx_exact + ~dax_q + HalfPlusOne) >>> POS_FRAC);
+      in_y_prev_q  <= wide_t'((plane_i.fy_exact + ~day_q + HalfPlusOne) >>> POS_FRAC);
+      in_x_next_q  <= wide_t'((plane_i.fx_exact + half_plus_dax_q) >>> POS_FRAC);
+      in_y_next_q  <= wide_t'((plane_i.fy_exact + half_plus_day_q) >>> POS_FRAC);
+      in_fx_next_q <= plane_i.fx_exact + dax_q;
+      in_fy_next_q <= plane_i.fy_exact + day_q;
+    end
+  end
 
   // Place the plane in the layer
-  assign w_low = (wide_t'(cmd_i.layer) <<< 2) - pad - wide_t'(1);
+  assign w_low = (wide_t'(cmd_i.layer) <<< 2) - pad_q - wide_t'(1);
   assign iz0 = wide_t'(source.iz0);
   assign trigger_plane = extra_q && remaining_q == '0;
   assign in_layer = !cmd_i.flush && !cmd_i.empty && iz0 >= w_low &&
       (iz0 <= w_low + wide_t'(3) || cmd_i.last_layer);
 
   always_comb begin
-    slice_a = iz0 < 0 ? wide_t'(0) : (iz0 > nz - 1 ? nz - 1 : iz0);
-    slice_b = iz0 + 1 > nz - 1 ? nz - 1 : iz0 + 1;
+    slice_a = iz0 < 0 ? wide_t'(0) : (iz0 > nz_last_q ? nz_last_q : iz0);
+    slice_b = iz0 + 1 > nz_last_q ? nz_last_q : iz0 + 1;
     slice_a = slice_a - w_low;
     slice_b = slice_b - w_low;
   end
 
   // Append plane SS*Nz after the last plane of the last layer
   // Its rays sample nothing, but its slots carry the gradients of the last plane.
-  assign step_num = (17'(last_m_q) + 17'd1 << 1) + 17'd1 - (17'd1 << job_cfg_i.desc.ss_log2);
+  assign step_num = (17'(last_m_q) + 17'd1 << 1) + 17'd1 - (17'd1 << ss_log2_q);
 
   always_comb begin
     extra_plane = '0;
     extra_plane.m = last_m_q + 1'b1;
-    extra_plane.fx_exact = last_fx_q + job_cfg_i.setup.dax;
-    extra_plane.fy_exact = last_fy_q + job_cfg_i.setup.day;
-    extra_plane.iz0 = COORD_W'($signed(step_num) >>> (job_cfg_i.desc.ss_log2 + 1'b1));
+    extra_plane.fx_exact = extra_fx_q;
+    extra_plane.fy_exact = extra_fy_q;
+    extra_plane.iz0 = COORD_W'($signed(step_num) >>> (ss_log2_q + 1'b1));
     extra_plane.ix0 = COORD_W'(((pos_t'(cmd_i.u_first) <<< POS_FRAC) + extra_plane.fx_exact) >>>
                                POS_FRAC);
     extra_plane.iy0 = COORD_W'(extra_plane.fy_exact >>> POS_FRAC);
     extra_plane.fx = extra_plane.fx_exact[POS_FRAC-1-:WEIGHT_W];
     extra_plane.fy = extra_plane.fy_exact[POS_FRAC-1-:WEIGHT_W];
-    extra_plane.fz = weight_t'(step_num << (4'd11 - 4'(job_cfg_i.desc.ss_log2)));
+    extra_plane.fz = weight_t'(step_num << (4'd11 - 4'(ss_log2_q)));
   end
 
-  assign source = trigger_plane ? extra_plane : plane_i;
+  assign source = trigger_plane ? extra_plane : in_q;
 
-  // Round the offsets to the nearest voxel for existence
-  assign x_round = wide_t'((source.fx_exact + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
-  assign y_round = wide_t'((source.fy_exact + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
+  // Pick the offsets rounded to the nearest voxel for existence
+  assign x_round = trigger_plane ? extra_x_round_q : in_x_round_q;
+  assign y_round = trigger_plane ? extra_y_round_q : in_y_round_q;
   assign iy0 = wide_t'(source.iy0);
 
   // Locate the previous plane, whose gradients this plane's slots carry
   assign has_prev = source.m != '0;
-  assign fx_prev = source.fx_exact - job_cfg_i.setup.dax;
-  assign fy_prev = source.fy_exact - job_cfg_i.setup.day;
-  assign x_round_prev = wide_t'((fx_prev + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
-  assign y_round_prev = wide_t'((fy_prev + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
+  assign x_round_prev = trigger_plane ? last_x_round_q : in_x_prev_q;
+  assign y_round_prev = trigger_plane ? last_y_round_q : in_y_prev_q;
   assign delta = forward ? wide_t'(1) : wide_t'(-1);
 
   // Take the beams of this plane and those one beam past the previous plane's
   always_comb begin
     own_low   = -y_round;
-    own_high  = ny - 1 - y_round;
+    own_high  = ny_last_q - y_round;
     prev_low  = delta - y_round_prev;
-    prev_high = ny - 1 - y_round_prev + delta;
+    prev_high = ny_last_q - y_round_prev + delta;
     hull_low  = own_any ? own_low : prev_low;
     hull_high = own_any ? own_high : prev_high;
     if (prev_any && prev_low < hull_low) hull_low = prev_low;
@@ -177,9 +250,9 @@ module mvr_sb_plane #(
     for (int unsigned group = 0; group < GROUPS; group++) begin
       u0 = wide_t'(cmd_i.u_first) + (wide_t'(group) <<< $clog2(NPIPE));
       group_any[group] = !trigger_plane && u0 <= wide_t'(cmd_i.u_last) &&
-          u0 + x_round <= nx - 1 && u0 + wide_t'(NPIPE - 1) + x_round >= 0;
+          u0 + x_round <= nx_last_q && u0 + wide_t'(NPIPE - 1) + x_round >= 0;
       group_prev[group] = has_prev && u0 <= wide_t'(cmd_i.u_last) &&
-          u0 + x_round_prev <= nx - 1 && u0 + wide_t'(NPIPE - 1) + x_round_prev >= 0;
+          u0 + x_round_prev <= nx_last_q && u0 + wide_t'(NPIPE - 1) + x_round_prev >= 0;
     end
     group_hull = group_any | group_prev;
     for (int group = GROUPS - 1; group >= 0; group--) begin
@@ -244,13 +317,13 @@ module mvr_sb_plane #(
   end
 
   // Step through the block's planes
-  assign take_plane = !abort_i && cmd_valid_i && started_q && remaining_q != '0 && plane_valid_i && out_ready_i;
+  assign take_plane = !abort_i && cmd_valid_i && started_q && remaining_q != '0 && in_valid_q &&
+      out_ready_i;
   assign take_extra = !abort_i && cmd_valid_i && started_q && remaining_q == '0 && extra_q &&
       out_ready_i;
   assign take = take_plane || take_extra;
   assign finish_block = !abort_i && cmd_valid_i && started_q && remaining_q == '0 && !extra_q &&
       out_ready_i;
-  assign plane_ready_o = take_plane;
   assign cmd_pop_o = finish_block;
   assign out_valid_o = finish_block || (take && plane.groups && pending_valid_q);
   assign out_o = finish_block ? last_desc : pending_q;
@@ -283,9 +356,13 @@ module mvr_sb_plane #(
   always_ff @(posedge clk_i) begin
     if (take && plane.groups) pending_q <= plane;
     if (take_plane) begin
-      last_m_q  <= plane_i.m;
-      last_fx_q <= plane_i.fx_exact;
-      last_fy_q <= plane_i.fy_exact;
+      last_m_q        <= in_q.m;
+      last_x_round_q  <= in_x_round_q;
+      last_y_round_q  <= in_y_round_q;
+      extra_fx_q      <= in_fx_next_q;
+      extra_fy_q      <= in_fy_next_q;
+      extra_x_round_q <= in_x_next_q;
+      extra_y_round_q <= in_y_next_q;
     end
   end
 

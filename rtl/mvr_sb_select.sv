@@ -30,14 +30,25 @@ module mvr_sb_select #(
 
   import mvr_pkg::*;
 
+  typedef sb_line_t [1:0][1:0] cell_lines_t;  // by slice, then row
+
+  // Staged read
   logic                        valid_q;
   lane_meta_t                  meta_q;
   sample_weights_t             weights_q;
-  logic            [      2:0] row_q     [    2];
-  logic            [      2:0] slice_q   [    2];
-  logic            [COL_W-1:0] col_q     [LANES] [2];
-  logic                        exists_q  [LANES];
-  sample_cell_t                lane_cell [LANES];
+  logic            [      2:0] row_q           [    2];
+  logic            [      2:0] slice_q         [    2];
+  logic            [COL_W-1:0] col_q           [LANES] [2];
+  logic                        exists_q        [LANES];
+
+  // Cell lines of every staged column
+  logic                        lines_valid_q;
+  lane_meta_t                  lines_meta_q;
+  sample_weights_t             lines_weights_q;
+  logic            [COL_W-1:0] lines_col_q     [LANES] [2];
+  logic                        lines_exists_q  [LANES];
+  cell_lines_t                 lines_q         [SLOTS];
+  sample_cell_t                lane_cell       [LANES];
 
   // Wait for the staged read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,46 +72,74 @@ module mvr_sb_select #(
     end
   end
 
+  // Keep the cell's two slices and two rows of each staged column
+  // Every lane of a group shares the slices and rows, so they are chosen once here and
+  // the lanes pick only a column and a voxel in the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lines_valid_q <= 1'b0;
+    else lines_valid_q <= valid_q && !abort_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q) begin
+      lines_meta_q    <= meta_q;
+      lines_weights_q <= weights_q;
+      lines_col_q     <= col_q;
+      lines_exists_q  <= exists_q;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        for (int unsigned z = 0; z < 2; z++) begin
+          for (int unsigned y = 0; y < 2; y++) begin
+            logic [2:0] slice;
+            logic [2:0] row;
+            slice = 32'(slice_q[z]) < SB_SPAN ? slice_q[z] : '0;
+            row   = 32'(row_q[y]) < SB_SPAN ? row_q[y] : '0;
+            lines_q[slot][z][y] <= stage_data_i[slot][slice][row];
+            lines_q[slot][z][y].poisoned <= stage_data_i[slot][slice][row].poisoned ||
+                stage_poison_i[slot][slice];
+          end
+        end
+      end
+    end
+  end
+
   // Gather each lane's eight voxels
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_cell[lane] = '0;
-      lane_cell[lane].exists = exists_q[lane];
+      lane_cell[lane].exists = lines_exists_q[lane];
       for (int unsigned index = 0; index < CELL_VOX; index++) begin
         logic [COL_W-1:0] column;
         logic [SLOT_W-1:0] slot;
-        logic [2:0] slice;
-        logic [2:0] row;
         sb_line_t line;
-        column = col_q[lane][index%2];
+        cell_lines_t column_lines;
+        column = lines_col_q[lane][index%2];
         slot = 32'(column[COL_W-1:2]) < SLOTS ? SLOT_W'(column[COL_W-1:2]) : '0;
-        slice = 32'(slice_q[index/4]) < SB_SPAN ? slice_q[index/4] : '0;
-        row = 32'(row_q[(index/2)%2]) < SB_SPAN ? row_q[(index/2)%2] : '0;
-        line = stage_data_i[slot][slice][row];
+        column_lines = lines_q[slot];
+        line = column_lines[index/4][(index/2)%2];
         lane_cell[lane].voxels[index] = line.voxels[column[1:0]];
         lane_cell[lane].skipped |= line.skipped;
-        lane_cell[lane].poisoned |= line.poisoned || stage_poison_i[slot][slice];
+        lane_cell[lane].poisoned |= line.poisoned;
       end
-      if (meta_q.kind != TOK_GROUP || !exists_q[lane]) lane_cell[lane] = '0;
+      if (lines_meta_q.kind != TOK_GROUP || !lines_exists_q[lane]) lane_cell[lane] = '0;
     end
   end
 
   // Register the bundle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) issue_valid_o <= 1'b0;
-    else issue_valid_o <= valid_q && !abort_i;
+    else issue_valid_o <= lines_valid_q && !abort_i;
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q) begin
-      issue_meta_o    <= meta_q;
-      issue_weights_o <= weights_q;
+    if (lines_valid_q) begin
+      issue_meta_o    <= lines_meta_q;
+      issue_weights_o <= lines_weights_q;
       issue_lane_o    <= lane_cell;
     end
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) slot_valid_i |-> ##2
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) slot_valid_i |-> ##3
                    issue_valid_o)
   else $error("issue pipeline dropped a bundle");
 

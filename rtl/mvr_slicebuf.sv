@@ -254,7 +254,7 @@ module mvr_slicebuf #(
         if (stage_corr[slot][slice] || stage_uncorr[slot][slice]) begin
           staging_ecc_o.corrected = stage_corr[slot][slice];
           staging_ecc_o.uncorrected = stage_uncorr[slot][slice];
-          staging_ecc_o.index = 16'(slot * SB_SPAN + slice);
+          staging_ecc_o.index = 32'(slot * SB_SPAN + slice);
         end
       end
     end

@@ -347,7 +347,7 @@ module mvr_vf_rob #(
           corrected: ram_corr,
           uncorrected: ram_uncorr,
           array_id: ARRAY_ID,
-          index: 16'({ECC_INDEX_TAG, ram_ecc_addr})
+          index: 32'({ECC_INDEX_TAG, ram_ecc_addr})
       };
 
   assign outstanding_o = outstanding_q;

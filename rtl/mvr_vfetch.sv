@@ -394,15 +394,15 @@ module mvr_vfetch #(
     axi_err_o[0].array_id = ARR_AXI_VOX0;
     if (rob_axi_err[0]) begin
       axi_err_o[0].uncorrected = 1'b1;
-      axi_err_o[0].index = 16'(rob_axi_err_tag[0]);
+      axi_err_o[0].index = 32'(rob_axi_err_tag[0]);
     end else if (map_axi_err) begin
       axi_err_o[0].uncorrected = 1'b1;
-      axi_err_o[0].index = 16'h8000 | 16'(map_axi_err_id);
+      axi_err_o[0].index = 32'h8000 | 32'(map_axi_err_id);
     end
     axi_err_o[1] = '0;
     axi_err_o[1].array_id = ARR_AXI_VOX1;
     axi_err_o[1].uncorrected = rob_axi_err[1];
-    axi_err_o[1].index = 16'(rob_axi_err_tag[1]);
+    axi_err_o[1].index = 32'(rob_axi_err_tag[1]);
   end
 
   // Tags and block flags are for checks only

@@ -317,7 +317,7 @@ module mvr_warp #(
           error_q           <= 1'b1;
           evt_q.uncorrected <= 1'b1;
           evt_q.array_id    <= ARR_AXI_SHARED;
-          evt_q.index       <= 16'd5;
+          evt_q.index       <= r_addr_q[35:4];
         end
         if (r_row_last) begin
           r_col_q <= '0;

@@ -149,7 +149,7 @@ module mvr_wp_cache (
     assign evt_o[bank].corrected = bank_corr[bank];
     assign evt_o[bank].uncorrected = bank_uncorr[bank];
     assign evt_o[bank].array_id = ARR_TILE;
-    assign evt_o[bank].index = 16'({2'(bank), bank_ecc_addr[bank]});
+    assign evt_o[bank].index = 32'({2'(bank), bank_ecc_addr[bank]});
   end
 
   // Taps back in filter order, zero outside the base plane or when poisoned

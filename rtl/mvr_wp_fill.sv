@@ -60,6 +60,8 @@ module mvr_wp_fill #(
   bp_coord_t ar_row_q;
   bp_coord_t r_row_q;
   beat_idx_t r_beat_q;
+  axi_addr_t r_row_addr_q;
+  axi_addr_t r_beat_addr;
 
   beat_idx_t beat_first;
   beat_idx_t beat_last;
@@ -166,7 +168,7 @@ module mvr_wp_fill #(
           error_q           <= 1'b1;
           evt_q.uncorrected <= 1'b1;
           evt_q.array_id    <= ARR_AXI_SHARED;
-          evt_q.index       <= 16'd4;
+          evt_q.index       <= r_beat_addr[35:4];
         end
         if (r_row_end) begin
           r_beat_q <= beat_first;
@@ -184,6 +186,10 @@ module mvr_wp_fill #(
     if (state_q == FILL_ROW && row_mul_valid) begin
       ar_row_addr_q <= job_i.desc.bp_base + AXI_ADDR_W'(row_offset);
       ar_addr_q <= job_i.desc.bp_base + AXI_ADDR_W'(row_offset) + AXI_ADDR_W'({beat_first, 4'h0});
+      r_row_addr_q <= job_i.desc.bp_base + AXI_ADDR_W'(row_offset);
+    end
+    if (r_fire && state_q == FILL_RUN && r_row_end) begin
+      r_row_addr_q <= r_row_addr_q + AXI_ADDR_W'(job_i.desc.bp_pitch);
     end
     if (ar_fire) begin
       if (burst_beats == ar_left_q) begin
@@ -222,8 +228,12 @@ module mvr_wp_fill #(
   assign error_o = error_q;
   assign evt_o = evt_q;
 
+  // Address of the beat now arriving, for the error log
+  assign r_beat_addr = r_row_addr_q + AXI_ADDR_W'({r_beat_q, 4'h0});
+
   logic unused;
-  assign unused = ^{tile_rsp_i.aw_ready, tile_rsp_i.w_ready, tile_rsp_i.b, tile_rsp_i.b_valid,
+  assign unused = ^{r_beat_addr[39:36], r_beat_addr[3:0],
+                    tile_rsp_i.aw_ready, tile_rsp_i.w_ready, tile_rsp_i.b, tile_rsp_i.b_valid,
                     tile_rsp_i.r.id, tile_rsp_i.r.resp[0], row_offset, job_i};
 
 `ifndef SYNTHESIS

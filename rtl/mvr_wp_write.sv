@@ -186,7 +186,7 @@ module mvr_wp_write #(
         error_q           <= 1'b1;
         evt_q.uncorrected <= 1'b1;
         evt_q.array_id    <= ARR_AXI_SHARED;
-        evt_q.index       <= 16'd6;
+        evt_q.index       <= 32'd6;
       end
     end
   end

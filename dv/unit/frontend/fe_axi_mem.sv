@@ -27,9 +27,10 @@ module fe_axi_mem #(
   // Sparse byte store, unwritten bytes read as a hash of the address
   logic [7:0] bytes[axi_addr_t];
 
-  // Address ranges that answer SLVERR
+  // Address ranges that answer an error, SLVERR unless given
   axi_addr_t error_lo[$];
   axi_addr_t error_hi[$];
+  logic [1:0] error_resp[$];
 
   // Every accepted request, per port, for the checks
   axi_ax_t ar_log[PORTS][$];
@@ -76,14 +77,24 @@ module fe_axi_mem #(
     return 1'b0;
   endfunction
 
-  function automatic void add_error(axi_addr_t lo, axi_addr_t hi);
+  function automatic logic [1:0] resp_of(axi_addr_t addr);
+    foreach (error_lo[i]) begin
+      if (addr >= error_lo[i] && addr < error_hi[i]) return error_resp[i];
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function automatic void add_error(axi_addr_t lo, axi_addr_t hi,
+                                    logic [1:0] resp = AXI_RESP_SLVERR);
     error_lo.push_back(lo);
     error_hi.push_back(hi);
+    error_resp.push_back(resp);
   endfunction
 
   function automatic void clear_errors();
     error_lo.delete();
     error_hi.delete();
+    error_resp.delete();
   endfunction
 
   function automatic logic ready_now();
@@ -134,7 +145,7 @@ module fe_axi_mem #(
           rsp.r_valid = 1'b1;
           rsp.r.id = ar_queue[port][0].ax.id;
           rsp.r.data = read_beat(addr);
-          rsp.r.resp = is_error(addr) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          rsp.r.resp = resp_of(addr);
           rsp.r.last = r_beat[port] == int'(ar_queue[port][0].ax.len);
         end
 

@@ -34,6 +34,8 @@ module tb_frontend;
     logic        loaded;
     logic        check_lut;
     logic [31:0] corrected;
+    logic [31:0] uncorrected;
+    logic        first_beat_failed;
     logic [31:0] crc;
     logic [15:0] bp_width;
     logic [15:0] bp_height;
@@ -116,6 +118,8 @@ module tb_frontend;
   int unsigned written_total;
   int unsigned render_elapsed;
   int unsigned irq_count[IRQ_W];
+  logic [31:0] load_uncorr;
+  ecc_event_t load_events[$];
 
   // Lane copies of the two physical LUT sets
   logic [63:0] color_lut[2][ColorEntries];
@@ -210,10 +214,22 @@ module tb_frontend;
   assign corr_count[0] = CorrLoad;
   assign corr_count[1] = CorrRender;
   assign corr_count[2] = CorrWarp;
-  assign uncorr_count[0] = '0;
+  assign uncorr_count[0] = load_uncorr;
   assign uncorr_count[1] = '0;
   assign uncorr_count[2] = '0;
   assign render_wdog = 1'b0;
+
+  // Count load-stage events as the RAS does, restarting when a job enters the stage
+  always @(posedge clk) begin
+    if (!rst_n) load_uncorr <= '0;
+    else if (stage_clear[0]) load_uncorr <= 32'(load_evt.uncorrected);
+    else load_uncorr <= load_uncorr + 32'(load_evt.uncorrected);
+  end
+
+  // Keep every load-stage event for the checks
+  always @(posedge clk) begin
+    if (rst_n && (load_evt.corrected || load_evt.uncorrected)) load_events.push_back(load_evt);
+  end
 
   // ---------------------------------------------------------------------
   // Stub setup engine
@@ -586,6 +602,7 @@ module tb_frontend;
     render_order.delete();
     lut_fetches = 0;
     abort_render_at = 0;
+    load_events.delete();
     model_reset();
     for (int i = 0; i < 64 * 32; i++) u_mem.write_byte(RecBase + i, 8'h00);
     repeat (5) @(posedge clk);
@@ -613,6 +630,8 @@ module tb_frontend;
     job.loaded = 1'b0;
     job.check_lut = 1'b0;
     job.corrected = 0;
+    job.uncorrected = 0;
+    job.first_beat_failed = 1'b0;
     job.crc = 0;
     job.bp_width = 0;
     job.bp_height = 0;
@@ -657,9 +676,10 @@ module tb_frontend;
       logic [31:0] word[8];
       addr = RecBase + 32 * i;
       for (int k = 0; k < 8; k++) word[k] = u_mem.read_word(addr + 4 * k);
-      if (word[0][15:0] !== (jobs[i].status == ST_REJ_DESC_ERR ? 16'h0 : jobs[i].w[DW_CTRL][15:0]) ||
+      if (word[0][15:0] !== (jobs[i].first_beat_failed ? 16'h0 : jobs[i].w[DW_CTRL][15:0]) ||
           word[0][23:16] !== jobs[i].status || word[0][24] !== jobs[i].loaded ||
-          word[1] !== jobs[i].corrected || word[2] !== 0 || word[3] !== jobs[i].crc ||
+          word[1] !== jobs[i].corrected || word[2] !== jobs[i].uncorrected ||
+          word[3] !== jobs[i].crc ||
           word[6] !== {jobs[i].bp_height, jobs[i].bp_width} || word[7] !== 0 ||
           word[4] == 0 || word[5] != 0) begin
         $error("%s: record %0d is %h %h %h %h %h %h %h %h, expected job %h status %h loaded %0d",
@@ -926,6 +946,8 @@ module tb_frontend;
         job.loaded = 1'b0;
         job.check_lut = 1'b0;
         job.corrected = 0;
+        job.uncorrected = 0;
+        job.first_beat_failed = 1'b0;
         job.crc = 0;
         job.bp_width = 0;
         job.bp_height = 0;
@@ -988,6 +1010,7 @@ module tb_frontend;
     fill_lut(1);
     u_mem.add_error(base + LUT_GM_OFFSET + 256, base + LUT_GM_OFFSET + 272);
     job = plan_job(make_desc(16'h0502, 1, 1'b1), 1'b1);
+    job.uncorrected = 1;
     if (abort_on_error) begin
       job.status = ST_ABORTED;
       job.loaded = 1'b0;
@@ -1169,6 +1192,125 @@ module tb_frontend;
     check_records("after reset");
   endtask
 
+  // Check that the load logged exactly these erroring beats, by bits 35:4 of their addresses
+  task automatic check_load_events(string label, axi_addr_t beats[$]);
+    if (load_events.size() != beats.size()) begin
+      $error("%s: %0d load events, expected %0d", label, load_events.size(), beats.size());
+      errors++;
+      return;
+    end
+    foreach (beats[i]) begin
+      logic [31:0] expected;
+      expected = beats[i][35:4];
+      if (!load_events[i].uncorrected || load_events[i].corrected ||
+          load_events[i].array_id != ARR_AXI_SHARED || load_events[i].index !== expected) begin
+        $error("%s: load event %0d is uncorrected %0d array %0d index %h, expected index %h",
+               label, i, load_events[i].uncorrected, load_events[i].array_id, load_events[i].index,
+               expected);
+        errors++;
+      end
+    end
+    $display("[%0d] %s: %0d load events checked", cycle, label, beats.size());
+  endtask
+
+  // Expected record of a descriptor whose read met an error
+  function automatic job_t plan_desc_error(desc_image_t w, logic first_beat_failed);
+    job_t job;
+    job.w = w;
+    job.status = ST_REJ_DESC_ERR;
+    job.loaded = 1'b0;
+    job.check_lut = 1'b0;
+    job.corrected = 0;
+    job.uncorrected = 0;
+    job.first_beat_failed = first_beat_failed;
+    job.crc = 0;
+    job.bp_width = 0;
+    job.bp_height = 0;
+    return job;
+  endfunction
+
+  // LUT read errors are logged with the beat's address, across bursts and pages
+  task automatic test_lut_error_index();
+    job_t job;
+    axi_addr_t beats[$];
+    $display("[%0d] test: LUT error log index", cycle);
+    reset_dut();
+    beats.push_back(lut_base_of(2) + 40'h1000 - (lut_base_of(2) & 40'hFFF));
+    beats.push_back(lut_base_of(2) + LUT_COLOR_OFFSET + 8 * 4094);
+    beats.push_back(lut_base_of(2) + LUT_IMAGE_BYTES - 16);
+    u_mem.add_error(beats[0], beats[0] + 16);
+    u_mem.add_error(beats[1], beats[1] + 16, AXI_RESP_DECERR);
+    u_mem.add_error(beats[2], beats[2] + 16);
+    job = plan_job(make_desc(16'h0c01, 2, 1'b0), 1'b1);
+    job.uncorrected = beats.size();
+    submit(job);
+    wait_records(1);
+    u_mem.clear_errors();
+    check_records("LUT error index");
+    check_load_events("LUT error index", beats);
+  endtask
+
+  // A descriptor read error rejects the job, and only a failed first beat clears its ID
+  task automatic test_desc_error_beats();
+    axi_addr_t slot;
+    $display("[%0d] test: descriptor read errors by beat", cycle);
+    reset_dut();
+    slot = RingBase + 256 * ring_head;
+    u_mem.add_error(slot + 16 * 2, slot + 16 * 3);
+    submit(plan_desc_error(make_desc(16'h0104, 1, 1'b0), 1'b0));
+    wait_records(1);
+    u_mem.clear_errors();
+
+    slot = RingBase + 256 * ring_head;
+    u_mem.add_error(slot, slot + 16, AXI_RESP_DECERR);
+    submit(plan_desc_error(make_desc(16'h0d02, 1, 1'b0), 1'b1));
+    wait_records(2);
+    u_mem.clear_errors();
+
+    slot = RingBase + 256 * ring_head;
+    u_mem.add_error(slot + 16 * 15, slot + 16 * 16);
+    submit(plan_desc_error(make_desc(16'h0d03, 1, 1'b0), 1'b0));
+    submit(plan_job(make_desc(16'h0d04, 1, 1'b0)));
+    wait_records(4);
+    u_mem.clear_errors();
+    check_records("descriptor errors");
+  endtask
+
+  // A DECERR aborts the LUT load under the policy, and the record keeps its count
+  task automatic test_lut_abort_count();
+    job_t job;
+    axi_addr_t beats[$];
+    $display("[%0d] test: LUT load aborted by the policy", cycle);
+    reset_dut();
+    abort_policy = 2'b1 << POLICY_ABORT_AXI;
+    beats.push_back(lut_base_of(3) + LUT_GM_OFFSET + 16 * 7);
+    u_mem.add_error(beats[0], beats[0] + 16, AXI_RESP_DECERR);
+    job = plan_job(make_desc(16'h0e01, 3, 1'b0), 1'b1);
+    job.status = ST_ABORTED;
+    job.loaded = 1'b0;
+    job.corrected = CorrLoad;
+    job.uncorrected = 1;
+    job.crc = 0;
+    job.bp_width = 0;
+    job.bp_height = 0;
+    submit(job);
+    wait_records(1);
+    u_mem.clear_errors();
+    if (u_mem.read_word(RecBase + 8) == 0) begin
+      $error("LUT abort: the record's uncorrected count is 0");
+      errors++;
+    end
+    check_load_events("LUT abort", beats);
+
+    // The next job of that set loads it again
+    job = plan_job(make_desc(16'h0e02, 3, 1'b0));
+    if (!job.loaded) $fatal(1, "rule model keeps a set whose load was aborted");
+    submit(job);
+    wait_records(2);
+    check_records("LUT abort");
+    abort_policy = 2'b00;
+  endtask
+
   // Watchdog
   initial begin
     #(64'd10 * WatchdogCycles * 4);
@@ -1206,6 +1348,9 @@ module tb_frontend;
     test_uncorrectable();
     test_abort_in_load();
     test_reset_in_traffic();
+    test_lut_error_index();
+    test_desc_error_beats();
+    test_lut_abort_count();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

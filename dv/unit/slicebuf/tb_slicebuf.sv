@@ -552,7 +552,7 @@ module sb_harness #(
   end
 
   // Check the issue bundle against the model
-  // The issue stage decides three cycles before its bundle leaves, so the free row
+  // The issue stage decides four cycles before its bundle leaves, so the free row
   // count is compared with the largest of the last few.
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -687,6 +687,22 @@ module sb_harness #(
   localparam int unsigned Slots = (CFG.strip_w + 14) / 4;
   localparam int unsigned SliceDepth = (CFG.max_dim + 3) / 4 * Slots;
 
+  // The slice buffer is banked by brick row parity and split into two row pairs
+  task automatic flip_slice(int addr, int position);
+    int brow, local_addr, part_position;
+    brow = addr / Slots;
+    local_addr = brow / 2 * Slots + addr % Slots;
+    part_position = position % ($bits(sb_line_t) * 2);
+    case ({
+      brow % 2 != 0, position >= $bits(sb_line_t) * 2
+    })
+      2'b00:   dut.u_fill.g_slice_bank[0].g_part[0].u_slice.flip_bit(local_addr, part_position);
+      2'b01:   dut.u_fill.g_slice_bank[0].g_part[1].u_slice.flip_bit(local_addr, part_position);
+      2'b10:   dut.u_fill.g_slice_bank[1].g_part[0].u_slice.flip_bit(local_addr, part_position);
+      default: dut.u_fill.g_slice_bank[1].g_part[1].u_slice.flip_bit(local_addr, part_position);
+    endcase
+  endtask
+
   task automatic flip_staging(int slot, int slice, int addr, int position);
     case ({
       slot[1:0], slice[2:0]
@@ -728,7 +744,7 @@ module sb_harness #(
         flips++;
         case (kind)
           0: flip_staging(addr / 10, (addr / 2) % 5, addr % 2, position);
-          1: dut.u_fill.u_slice.flip_bit(addr, position);
+          1: flip_slice(addr, position);
           default: dut.u_fill.u_beam.flip_bit(addr, position);
         endcase
       end

@@ -654,7 +654,9 @@ module mvr_composite #(
   assign freed_row = drain_row_q[StData];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
+    // The ring is empty after an abort, and the issue stage restarts it at row 0
     if (!rst_ni) free_count_q <= '0;
+    else if (abort_i) free_count_q <= '0;
     else if (row_freed) free_count_q <= free_count_q + 1'b1;
   end
 

@@ -7,6 +7,7 @@ module mvr_gradient #(
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  mvr_pkg::job_cfg_t     job_cfg_i,
+    input  logic                  abort_i,
     input  logic                  in_valid_i,
     input  mvr_pkg::lane_meta_t   in_meta_i,
     input  mvr_pkg::lane_sample_t in_lane_i  [    LANES],
@@ -34,6 +35,11 @@ module mvr_gradient #(
   localparam int unsigned LayerAddrW = $clog2(LayerDepth);
   localparam int unsigned AddrW = LayerAddrW > BlockAddrW ? LayerAddrW : BlockAddrW;
   localparam int unsigned LaneLatency = gr_lane_latency();
+
+  // The issue stage takes the held abort a cycle after the pulse, so the interpolator can
+  // deliver bundles of the aborted job for one cycle more than its latency.
+  localparam int unsigned DropCycles = ip_latency() + 1;
+  localparam int unsigned DropW = $clog2(DropCycles + 1);
 
   typedef logic signed [WideW-1:0] wide_t;
 
@@ -77,6 +83,8 @@ module mvr_gradient #(
   } plane_info_t;
 
   // Input stage
+  logic         [     DropW-1:0] drop_q;
+  logic                          accept;
   logic                          valid1_q;
   lane_meta_t                    meta1_q;
   lane_sample_t                  lanes1_q            [     LANES];
@@ -160,10 +168,19 @@ module mvr_gradient #(
   assign pad = job_cfg_i.setup.dir_neg ? wide_t'((-nz) & wide_t'(BRICK_W - 1)) : '0;
   assign last_layer = ((nz + wide_t'(3)) >>> 2) - wide_t'(1);
 
+  // Drop the aborted job's bundles still in the interpolator
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drop_q <= '0;
+    else if (abort_i) drop_q <= DropW'(DropCycles);
+    else if (drop_q != '0) drop_q <= drop_q - 1'b1;
+  end
+
+  assign accept = in_valid_i && !abort_i && drop_q == '0;
+
   // Register the slot and the offsets of planes m' - 2 and m' - 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid1_q <= 1'b0;
-    else valid1_q <= in_valid_i;
+    else valid1_q <= accept;
   end
 
   always_ff @(posedge clk_i) begin
@@ -227,7 +244,7 @@ module mvr_gradient #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid2_q <= 1'b0;
-    else valid2_q <= valid1_q;
+    else valid2_q <= valid1_q && !abort_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -384,10 +401,10 @@ module mvr_gradient #(
       emit3_q  <= 1'b0;
       emit4_q  <= 1'b0;
     end else begin
-      valid3_q <= valid2_q;
-      valid4_q <= valid3_q;
-      emit3_q  <= emit2;
-      emit4_q  <= emit3_q;
+      valid3_q <= valid2_q && !abort_i;
+      valid4_q <= valid3_q && !abort_i;
+      emit3_q  <= emit2 && !abort_i;
+      emit4_q  <= emit3_q && !abort_i;
     end
   end
 
@@ -481,8 +498,8 @@ module mvr_gradient #(
       valid5_q <= 1'b0;
       emit5_q  <= 1'b0;
     end else begin
-      valid5_q <= valid4_q && (emit4_q || meta4_q.kind != TOK_GROUP);
-      emit5_q  <= emit4_q;
+      valid5_q <= valid4_q && !abort_i && (emit4_q || meta4_q.kind != TOK_GROUP);
+      emit5_q  <= emit4_q && !abort_i;
     end
   end
 
@@ -514,14 +531,16 @@ module mvr_gradient #(
   );
 
   // Valid is reset, so it has its own delay line
+  // The lanes carry on with slots of an aborted job, but their valids are dropped here.
   logic [LaneLatency-1:0] valid_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_line_q <= '0;
+    else if (abort_i) valid_line_q <= '0;
     else valid_line_q <= {valid_line_q[LaneLatency-2:0], valid5_q};
   end
 
-  assign valid_out   = valid_line_q[LaneLatency-1];
+  assign valid_out   = valid_line_q[LaneLatency-1] && !abort_i;
   assign out_valid_o = valid_out;
   assign out_meta_o  = meta_out;
 
@@ -606,7 +625,15 @@ module mvr_gradient #(
   else $error("slot existence differs from its plane geometry");
 
   // Fixed latency, no stall
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid != '0 |-> valid_out)
+  logic [LaneLatency-1:0] lane_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lane_line_q <= '0;
+    else lane_line_q <= {lane_line_q[LaneLatency-2:0], emit5_q};
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid != '0 |->
+                   lane_line_q[LaneLatency-1])
   else $error("lane result without its slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_out && out_meta_o.kind == TOK_GROUP

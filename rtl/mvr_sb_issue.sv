@@ -226,8 +226,10 @@ module mvr_sb_issue #(
         job_sent_q   <= 1'b0;
       end
 
-      // Move the accumulator ring on at each strip end
-      if (issue_token && token_kind == TOK_STRIP_END) begin
+      // Move the accumulator ring on at each strip end, and restart it after an abort
+      if (abort_i) begin
+        strip_base_q <= '0;
+      end else if (issue_token && token_kind == TOK_STRIP_END) begin
         strip_base_q <= acc_sum >= (ACC_ROW_W + 1)'(RingRows) ?
             ACC_ROW_W'(acc_sum - (ACC_ROW_W + 1)'(RingRows)) : ACC_ROW_W'(acc_sum);
       end

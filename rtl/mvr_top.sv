@@ -453,6 +453,7 @@ module mvr_top #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .job_cfg_i  (render_cfg),
+      .abort_i    (abort_pulse),
       .in_valid_i (ip_valid),
       .in_meta_i  (ip_meta),
       .in_lane_i  (ip_lane),
@@ -579,6 +580,8 @@ module mvr_top #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strip_base_q <= '0;
+    end else if (abort_hold_q) begin
+      strip_base_q <= '0;
     end else if (issue_valid && issue_meta.kind == TOK_STRIP_END) begin
       strip_base_q <= strip_base_q + ACC_ROW_W'(render_cfg.setup.bp_height);
     end
@@ -602,10 +605,11 @@ module mvr_top #(
   // Abort: one pulse to every render unit, held for the slice path
   // ---------------------------------------------------------------------
 
-  logic abort_req_q;
-  logic tr_done_q;
-  logic vf_done_q;
-  logic co_done_q;
+  logic       abort_req_q;
+  logic [1:0] hold_count_q;
+  logic       tr_done_q;
+  logic       vf_done_q;
+  logic       co_done_q;
 
   assign abort_pulse = abort_req && !abort_req_q;
 
@@ -613,6 +617,7 @@ module mvr_top #(
     if (!rst_ni) begin
       abort_req_q  <= 1'b0;
       abort_hold_q <= 1'b0;
+      hold_count_q <= '0;
       tr_done_q    <= 1'b0;
       vf_done_q    <= 1'b0;
       co_done_q    <= 1'b0;
@@ -620,6 +625,7 @@ module mvr_top #(
       abort_req_q <= abort_req;
       if (abort_pulse) begin
         abort_hold_q <= 1'b1;
+        hold_count_q <= '0;
         tr_done_q    <= 1'b0;
         vf_done_q    <= 1'b0;
         co_done_q    <= 1'b0;
@@ -627,12 +633,14 @@ module mvr_top #(
         if (tr_abort_done) tr_done_q <= 1'b1;
         if (vf_abort_done) vf_done_q <= 1'b1;
         if (co_abort_done) co_done_q <= 1'b1;
+        if (hold_count_q != 2'd3) hold_count_q <= hold_count_q + 2'd1;
         if (abort_done) abort_hold_q <= 1'b0;
       end
     end
   end
 
-  assign abort_done = abort_hold_q && tr_done_q && vf_done_q && co_done_q;
+  // The slice buffer needs the abort held for at least four cycles to empty its queues
+  assign abort_done = abort_hold_q && tr_done_q && vf_done_q && co_done_q && hold_count_q == 2'd3;
 
   // ---------------------------------------------------------------------
   // Warp and CRC stage

@@ -332,8 +332,16 @@ module mvr_tr_seq
     end
   end
 
+  // An abort withdraws the block in the cycle after its pulse
+  logic abort_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) abort_seen_q <= 1'b0;
+    else abort_seen_q <= abort_i;
+  end
+
   block_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || abort_seen_q)
     blk_valid_o && !blk_ready_i |=> blk_valid_o && $stable(
       blk_o
   ));

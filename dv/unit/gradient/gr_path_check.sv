@@ -18,9 +18,11 @@ module gr_path_check #(
   localparam longint One = 64'sd1 <<< POS_FRAC;
   localparam longint HalfVoxel = 64'sd1 <<< (POS_FRAC - 1);
   localparam int unsigned Jobs = 14;
+  localparam int unsigned AbortJob = 7;
 
   logic rst_n;
   logic abort;
+  logic abort_pulse;
 
   job_cfg_t job_cfg;
   logic block_valid;
@@ -99,6 +101,7 @@ module gr_path_check #(
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .job_cfg_i  (job_cfg),
+      .abort_i    (abort_pulse),
       .in_valid_i (sample_valid),
       .in_meta_i  (sample_meta),
       .in_lane_i  (sample_lane),
@@ -136,6 +139,8 @@ module gr_path_check #(
   longint last_pass_cycle[longint];
   int last_pass_plane[longint];
   int ring_base;
+  bit aborted;
+  bit resync_base;
   int strip_seq_next;
   int current_strip;
   bit full_rate;
@@ -285,6 +290,12 @@ module gr_path_check #(
       sy = (64'sd1 <<< 24);
     end
     if (job == 4) sy = -(64'sd1 <<< 24);
+    if (job == AbortJob) begin
+      // Several strips and layers, so the abort lands partway
+      px = $urandom_range(3 * W / 2, W - 4);
+      py = $urandom_range(14, 9);
+      pz = $urandom_range(14, 9);
+    end
     if (job == 6) begin
       // Long enough for the flipped bits to be read back
       px = W + 4;
@@ -326,14 +337,7 @@ module gr_path_check #(
     obj_bx = (obj_nx + 3) / 4;
     obj_by = (obj_ny + 3) / 4;
     obj_bz = (obj_nz + 3) / 4;
-    volume = new[obj_nx * obj_ny * obj_nz];
-    foreach (volume[i]) volume[i] = $urandom_range(16'hFFFF, 0);
-    brick_skip   = new[obj_bx * obj_by * obj_bz];
-    brick_poison = new[obj_bx * obj_by * obj_bz];
-    foreach (brick_skip[i]) begin
-      brick_skip[i]   = $urandom_range(15, 0) == 0;
-      brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
-    end
+    make_volume();
 
     job_cfg                 = '0;
     job_cfg.desc.ss_log2    = 2'(ss_log2);
@@ -351,6 +355,18 @@ module gr_path_check #(
     job_cfg.setup.bp_height = bp_coord_t'(bh);
     job_cfg.setup.dax       = pos_t'(sx * 16 / ss);
     job_cfg.setup.day       = pos_t'(sy * 16 / ss);
+  endtask
+
+  // Random voxels and brick flags for the job's geometry
+  task automatic make_volume();
+    volume = new[obj_nx * obj_ny * obj_nz];
+    foreach (volume[i]) volume[i] = $urandom_range(16'hFFFF, 0);
+    brick_skip   = new[obj_bx * obj_by * obj_bz];
+    brick_poison = new[obj_bx * obj_by * obj_bz];
+    foreach (brick_skip[i]) begin
+      brick_skip[i]   = $urandom_range(15, 0) == 0;
+      brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
+    end
   endtask
 
   // Brick of the permuted brick grid as the fetch delivers it
@@ -596,6 +612,17 @@ module gr_path_check #(
       if (any) sample_slots++;
     end
     if (rst_n) layer_reads += $countones(u_gradient.layer_re);
+
+    // Take the ring base after an abort from the first group the slice buffer issues
+    if (rst_n && issue_valid && issue_meta.kind == TOK_GROUP && resync_base) begin
+      int base;
+      base = (int'(issue_meta.acc_row) - int'($signed(issue_meta.v)) + 2 * CFG.max_dim) %
+          (2 * CFG.max_dim);
+      $display("[%0t] config %0d ring base %0d after the abort, %0d before", $time, ID, base,
+               ring_base);
+      ring_base   = base;
+      resync_base = 1'b0;
+    end
   end
 
   // Check the gradient stream against the model
@@ -605,7 +632,11 @@ module gr_path_check #(
       $error("gradient valid unknown");
       errors++;
     end
-    if (rst_n && out_valid) begin
+    if (rst_n && out_valid && (aborted || abort_pulse)) begin
+      $error("gradient of the aborted job (m %0d v %0d u0 %0d) after the abort", out_meta.m,
+             $signed(out_meta.v), out_meta.u0);
+      errors++;
+    end else if (rst_n && out_valid) begin
       case (out_meta.kind)
         TOK_GROUP: check_group();
         TOK_STRIP_END: begin
@@ -781,6 +812,9 @@ module gr_path_check #(
     errors = 0;
     done = 1'b0;
     abort = 1'b0;
+    abort_pulse = 1'b0;
+    aborted = 1'b0;
+    resync_base = 1'b0;
     cycle = 0;
     block_valid = 1'b0;
     plane_valid = 1'b0;
@@ -800,7 +834,9 @@ module gr_path_check #(
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     for (int job = 0; job < Jobs; job++) begin
-      make_job(job);
+      // Render the aborted job's geometry again with new voxels, so stale samples match its tags
+      if (job == AbortJob + 1) make_volume();
+      else make_job(job);
       scrub_ival = $urandom_range(1, 0) || full_rate ? 0 : $urandom_range(40, 1);
       seen.delete();
       last_pass_cycle.delete();
@@ -823,6 +859,47 @@ module gr_path_check #(
           flip_bits();
         join_any
         disable fork;
+      end
+      if (job == AbortJob) begin
+        // Abort partway as the top level does: a pulse, then a hold for the slice buffer
+        int abort_after;
+        abort_after = samples_expected * $urandom_range(70, 10) / 100;
+        fork
+          begin
+            wait (job_ended);
+          end
+          begin
+            wait (samples_seen >= abort_after);
+            @(posedge clk);
+            abort_pulse <= 1'b1;
+            @(posedge clk);
+            abort_pulse <= 1'b0;
+            aborted     <= 1'b1;
+            abort       <= 1'b1;
+            repeat ($urandom_range(12, 4)) @(posedge clk);
+            abort <= 1'b0;
+            @(posedge clk);
+          end
+        join_any
+        disable fork;
+        if (!aborted) begin
+          $error("job %0d ended before its abort", job);
+          errors++;
+        end
+        wait (!abort);
+        $display("[%0t] config %0d job %0d aborted after %0d of %0d gradients", $time, ID, job,
+                 samples_seen, samples_expected);
+
+        // Start the next job at once, and expect nothing out until the interpolator is empty
+        resync_base   = 1'b1;
+        current_strip = 0;
+        fork
+          begin
+            repeat (ip_latency() + 2) @(posedge clk);
+            aborted <= 1'b0;
+          end
+        join_none
+        continue;
       end
       wait (job_ended);
       @(posedge clk);

@@ -824,6 +824,7 @@ module sb_harness #(
                    samples_seen);
           aborted <= 1'b0;
           current_strip = 0;
+          ring_base = 0;
           continue;
         end
       end

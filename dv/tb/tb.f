@@ -1,6 +1,7 @@
 -f rtl/mvr_top.f
 -f rtl/models.f
 +incdir+dv/tb
++incdir+dv/tests
 dv/tb/mvr_tb_if.sv
 dv/tb/mvr_tb_pkg.sv
 dv/tb/mvr_tb_backdoor.sv

@@ -3,14 +3,8 @@
 module mvr_il_light #(
     localparam int unsigned WEIGHT_W = 7,
     localparam int unsigned SUM_W = mvr_pkg::CHAN_W + WEIGHT_W,
-    localparam int unsigned LATENCY = 2 * mvr_pkg::mul_latency(
-        mvr_pkg::CHAN_W, mvr_pkg::CHAN_W, 1'b0
-    ) + mvr_pkg::mul_latency(
-        mvr_pkg::CHAN_W, WEIGHT_W, 1'b0
-    ) + mvr_pkg::mul_latency(
-        SUM_W, WEIGHT_W, 1'b0
-    ) + mvr_pkg::mul_latency(
-        mvr_pkg::CHAN_W + 1, mvr_pkg::CHAN_W, 1'b0
+    localparam int unsigned LATENCY = 5 * mvr_pkg::mul_latency(
+        mvr_pkg::MUL_DIGIT_W, mvr_pkg::MUL_DIGIT_W, 1'b0
     ) + 1
 ) (
     input  logic                                clk_i,
@@ -30,18 +24,27 @@ module mvr_il_light #(
 
   import mvr_pkg::*;
 
-  localparam int unsigned TapLatency = mul_latency(CHAN_W, WEIGHT_W, 1'b0);
-  localparam int unsigned RowLatency = mul_latency(SUM_W, WEIGHT_W, 1'b0);
-  localparam int unsigned FactorLatency = mul_latency(CHAN_W, CHAN_W, 1'b0);
-  localparam int unsigned ColorLatency = mul_latency(CHAN_W + 1, CHAN_W, 1'b0);
-  localparam int unsigned StRow = TapLatency;
-  localparam int unsigned StRefl = StRow + RowLatency;
-  localparam int unsigned StFactor = StRefl + FactorLatency;
-  localparam int unsigned StScale = StFactor + FactorLatency;
-  localparam int unsigned StSpec = StScale + ColorLatency - FactorLatency;
-  localparam int unsigned StLit = StScale + ColorLatency;
+  // Every product is built from one-digit multiplies of the parts of one factor, and the
+  // next stage adds the shifted parts. Synthesis joins the operand registers of
+  // multipliers that share an operand, and a whole 12 x 12 or 19 x 7 product behind
+  // such a register does not fit one cycle.
+  localparam int unsigned PartLatency = mul_latency(MUL_DIGIT_W, MUL_DIGIT_W, 1'b0);
+  localparam int unsigned ChanParts = 2;
+  localparam int unsigned RowParts = 3;
+  localparam int unsigned ColorParts = 3;
+  localparam int unsigned StRow = PartLatency;
+  localparam int unsigned StRefl = StRow + PartLatency;
+  localparam int unsigned StFactor = StRefl + PartLatency;
+  localparam int unsigned StScale = StFactor + PartLatency;
+  localparam int unsigned StLit = StScale + PartLatency;
   localparam logic [31:0] Half = 32'd2048;
   localparam logic [WEIGHT_W-1:0] WeightOne = WEIGHT_W'(64);
+
+  // Find the lowest bit of a part when a factor is cut into nearly equal parts
+  function automatic int unsigned part_lsb(int unsigned width, int unsigned parts,
+                                           int unsigned part);
+    return (part * width + parts - 1) / parts;
+  endfunction
 
   // Round a product of two 12-bit factors back to 12 bits
   function automatic chan_t round12(input logic [31:0] product);
@@ -51,22 +54,26 @@ module mvr_il_light #(
   lane_class_t class_q[1:StLit];
   logic [WEIGHT_W-1:0] fb_q[1:StRow];
   logic [StLit:1] valid_q;
-  logic [CHAN_W+WEIGHT_W-1:0] tap_product[2][4];
-  logic [SUM_W+WEIGHT_W-1:0] row_product[2][2];
+  logic [31:0] tap_part[2][4][ChanParts];
+  logic [31:0] tap_product[2][4];
+  logic [31:0] row_part[2][2][RowParts];
+  logic [31:0] reflect_sum[2];
   chan_t reflect[2];
-  logic [2*CHAN_W-1:0] factor_product[2];
-  logic [2*CHAN_W-1:0] scale_product[2];
+  logic [31:0] factor_part[2][ChanParts];
+  logic [31:0] factor_product[2];
+  chan_t factor[2];
+  logic [31:0] scale_part[2][ChanParts];
+  logic [31:0] scale_product[2];
   chan_t diffuse;
   chan_t specular;
   logic [CHAN_W:0] emissive_diffuse;
-  chan_t specular_q[StScale+1:StSpec];
-  chan_t specular_in;
-  logic [2*CHAN_W:0] color_product[3];
-  logic [2*CHAN_W-1:0] spec_product[3];
   chan_t spec12[3];
+  logic [31:0] color_part[3][ColorParts];
+  logic [31:0] spec_part[3][ChanParts];
+  logic [31:0] color_product[3];
+  logic [31:0] spec_product[3];
   logic [CHAN_W+1:0] lit_sum[3];
   chan_t lit[3];
-  logic [15:0] unused_valid;
 
   // Carry the sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,86 +93,135 @@ module mvr_il_light #(
     for (genvar tap = 0; tap < 4; tap++) begin : g_tap
       chan_t entry;
       assign entry = channel == 0 ? taps_i[tap].id : taps_i[tap].is;
-      mvr_mul #(
-          .A_W   (CHAN_W),
-          .B_W   (WEIGHT_W),
-          .SIGNED(1'b0)
-      ) u_tap_mul (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .valid_i(valid_i),
-          .a_i    (entry),
-          .b_i    (tap[0] ? fa_i : WeightOne - fa_i),
-          .valid_o(unused_valid[channel*4+tap]),
-          .p_o    (tap_product[channel][tap])
-      );
+
+      for (genvar part = 0; part < ChanParts; part++) begin : g_part
+        localparam int unsigned Lsb = part_lsb(CHAN_W, ChanParts, part);
+        localparam int unsigned PartW = part_lsb(CHAN_W, ChanParts, part + 1) - Lsb;
+        logic unused_valid;
+        logic [PartW+WEIGHT_W-1:0] product;
+        mvr_mul #(
+            .A_W   (PartW),
+            .B_W   (WEIGHT_W),
+            .SIGNED(1'b0)
+        ) u_tap_mul (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .valid_i(valid_i),
+            .a_i    (entry[Lsb+:PartW]),
+            .b_i    (tap[0] ? fa_i : WeightOne - fa_i),
+            .valid_o(unused_valid),
+            .p_o    (product)
+        );
+        assign tap_part[channel][tap][part] = 32'(product) << Lsb;
+      end
     end
 
     for (genvar row = 0; row < 2; row++) begin : g_row
-      mvr_mul #(
-          .A_W   (SUM_W),
-          .B_W   (WEIGHT_W),
-          .SIGNED(1'b0)
-      ) u_row_mul (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .valid_i(valid_q[StRow]),
-          .a_i    (SUM_W'(tap_product[channel][2*row]) + SUM_W'(tap_product[channel][2*row+1])),
-          .b_i    (row[0] ? fb_q[StRow] : WeightOne - fb_q[StRow]),
-          .valid_o(unused_valid[8+channel*2+row]),
-          .p_o    (row_product[channel][row])
-      );
-    end
+      logic [SUM_W-1:0] row_sum;
+      assign row_sum = SUM_W'(tap_product[channel][2*row] + tap_product[channel][2*row+1]);
 
-    assign reflect[channel] = chan_t'((32'(row_product[channel][0]) +
-        32'(row_product[channel][1]) + Half) >> 12);
-
-    // Modulate by the gradient-magnitude factor, then scale by kd or ks
-    mvr_mul #(
-        .A_W   (CHAN_W),
-        .B_W   (CHAN_W),
-        .SIGNED(1'b0)
-    ) u_factor_mul (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(valid_q[StRefl]),
-        .a_i    (reflect[channel]),
-        .b_i    (channel == 0 ? class_q[StRefl].gd : class_q[StRefl].gs),
-        .valid_o(unused_valid[12+channel]),
-        .p_o    (factor_product[channel])
-    );
-
-    mvr_mul #(
-        .A_W   (CHAN_W),
-        .B_W   (CHAN_W),
-        .SIGNED(1'b0)
-    ) u_scale_mul (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(valid_q[StFactor]),
-        .a_i    (round12(32'(factor_product[channel]))),
-        .b_i    (channel == 0 ? kd_i : ks_i),
-        .valid_o(unused_valid[14+channel]),
-        .p_o    (scale_product[channel])
-    );
-  end
-
-  assign diffuse = round12(32'(scale_product[0]));
-  assign specular = round12(32'(scale_product[1]));
-  assign emissive_diffuse = {1'b0, ke_i} + {1'b0, diffuse};
-
-  // Delay the specular term to meet the wider colour product
-  if (StSpec > StScale) begin : g_spec_delay
-    always_ff @(posedge clk_i) begin
-      specular_q[StScale+1] <= specular;
-      for (int unsigned stage = StScale + 2; stage <= StSpec; stage++) begin
-        specular_q[stage] <= specular_q[stage-1];
+      for (genvar part = 0; part < RowParts; part++) begin : g_part
+        localparam int unsigned Lsb = part_lsb(SUM_W, RowParts, part);
+        localparam int unsigned PartW = part_lsb(SUM_W, RowParts, part + 1) - Lsb;
+        logic unused_valid;
+        logic [PartW+WEIGHT_W-1:0] product;
+        mvr_mul #(
+            .A_W   (PartW),
+            .B_W   (WEIGHT_W),
+            .SIGNED(1'b0)
+        ) u_row_mul (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .valid_i(valid_q[StRow]),
+            .a_i    (row_sum[Lsb+:PartW]),
+            .b_i    (row[0] ? fb_q[StRow] : WeightOne - fb_q[StRow]),
+            .valid_o(unused_valid),
+            .p_o    (product)
+        );
+        assign row_part[channel][row][part] = 32'(product) << Lsb;
       end
     end
-    assign specular_in = specular_q[StSpec];
-  end else begin : g_spec_direct
-    assign specular_in = specular;
+
+    // Modulate by the gradient-magnitude factor, then scale by kd or ks
+    for (genvar part = 0; part < ChanParts; part++) begin : g_part
+      localparam int unsigned Lsb = part_lsb(CHAN_W, ChanParts, part);
+      localparam int unsigned PartW = part_lsb(CHAN_W, ChanParts, part + 1) - Lsb;
+      logic [1:0] unused_valid;
+      logic [PartW+CHAN_W-1:0] factor_bits;
+      logic [PartW+CHAN_W-1:0] scale_bits;
+
+      mvr_mul #(
+          .A_W   (PartW),
+          .B_W   (CHAN_W),
+          .SIGNED(1'b0)
+      ) u_factor_mul (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(valid_q[StRefl]),
+          .a_i    (reflect[channel][Lsb+:PartW]),
+          .b_i    (channel == 0 ? class_q[StRefl].gd : class_q[StRefl].gs),
+          .valid_o(unused_valid[0]),
+          .p_o    (factor_bits)
+      );
+
+      mvr_mul #(
+          .A_W   (PartW),
+          .B_W   (CHAN_W),
+          .SIGNED(1'b0)
+      ) u_scale_mul (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(valid_q[StFactor]),
+          .a_i    (factor[channel][Lsb+:PartW]),
+          .b_i    (channel == 0 ? kd_i : ks_i),
+          .valid_o(unused_valid[1]),
+          .p_o    (scale_bits)
+      );
+
+      assign factor_part[channel][part] = 32'(factor_bits) << Lsb;
+      assign scale_part[channel][part]  = 32'(scale_bits) << Lsb;
+    end
   end
+
+  // Add the shifted parts of each product
+  always_comb begin
+    for (int unsigned channel = 0; channel < 2; channel++) begin
+      reflect_sum[channel] = Half;
+      factor_product[channel] = '0;
+      scale_product[channel] = '0;
+      for (int unsigned tap = 0; tap < 4; tap++) begin
+        tap_product[channel][tap] = '0;
+        for (int unsigned part = 0; part < ChanParts; part++) begin
+          tap_product[channel][tap] += tap_part[channel][tap][part];
+        end
+      end
+      for (int unsigned row = 0; row < 2; row++) begin
+        for (int unsigned part = 0; part < RowParts; part++) begin
+          reflect_sum[channel] += row_part[channel][row][part];
+        end
+      end
+      for (int unsigned part = 0; part < ChanParts; part++) begin
+        factor_product[channel] += factor_part[channel][part];
+        scale_product[channel] += scale_part[channel][part];
+      end
+      reflect[channel] = chan_t'(reflect_sum[channel] >> 12);
+      factor[channel]  = round12(factor_product[channel]);
+    end
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      color_product[channel] = '0;
+      spec_product[channel]  = '0;
+      for (int unsigned part = 0; part < ColorParts; part++) begin
+        color_product[channel] += color_part[channel][part];
+      end
+      for (int unsigned part = 0; part < ChanParts; part++) begin
+        spec_product[channel] += spec_part[channel][part];
+      end
+    end
+  end
+
+  assign diffuse = round12(scale_product[0]);
+  assign specular = round12(scale_product[1]);
+  assign emissive_diffuse = {1'b0, ke_i} + {1'b0, diffuse};
 
   assign spec12[0] = {spec_rgb_i[7:0], spec_rgb_i[7:4]};
   assign spec12[1] = {spec_rgb_i[15:8], spec_rgb_i[15:12]};
@@ -173,42 +229,54 @@ module mvr_il_light #(
 
   // Light each channel and saturate
   for (genvar channel = 0; channel < 3; channel++) begin : g_color
-    logic  unused_color_valid;
-    logic  unused_spec_valid;
     chan_t base_color;
     assign base_color = channel == 0 ? class_q[StScale].red :
         channel == 1 ? class_q[StScale].green : class_q[StScale].blue;
 
-    mvr_mul #(
-        .A_W   (CHAN_W + 1),
-        .B_W   (CHAN_W),
-        .SIGNED(1'b0)
-    ) u_color_mul (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(valid_q[StScale]),
-        .a_i    (emissive_diffuse),
-        .b_i    (base_color),
-        .valid_o(unused_color_valid),
-        .p_o    (color_product[channel])
-    );
+    for (genvar part = 0; part < ColorParts; part++) begin : g_color_part
+      localparam int unsigned Lsb = part_lsb(CHAN_W + 1, ColorParts, part);
+      localparam int unsigned PartW = part_lsb(CHAN_W + 1, ColorParts, part + 1) - Lsb;
+      logic unused_valid;
+      logic [PartW+CHAN_W-1:0] product;
+      mvr_mul #(
+          .A_W   (PartW),
+          .B_W   (CHAN_W),
+          .SIGNED(1'b0)
+      ) u_color_mul (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(valid_q[StScale]),
+          .a_i    (emissive_diffuse[Lsb+:PartW]),
+          .b_i    (base_color),
+          .valid_o(unused_valid),
+          .p_o    (product)
+      );
+      assign color_part[channel][part] = 32'(product) << Lsb;
+    end
 
-    mvr_mul #(
-        .A_W   (CHAN_W),
-        .B_W   (CHAN_W),
-        .SIGNED(1'b0)
-    ) u_spec_mul (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(valid_q[StSpec]),
-        .a_i    (specular_in),
-        .b_i    (spec12[channel]),
-        .valid_o(unused_spec_valid),
-        .p_o    (spec_product[channel])
-    );
+    for (genvar part = 0; part < ChanParts; part++) begin : g_spec_part
+      localparam int unsigned Lsb = part_lsb(CHAN_W, ChanParts, part);
+      localparam int unsigned PartW = part_lsb(CHAN_W, ChanParts, part + 1) - Lsb;
+      logic unused_valid;
+      logic [PartW+CHAN_W-1:0] product;
+      mvr_mul #(
+          .A_W   (PartW),
+          .B_W   (CHAN_W),
+          .SIGNED(1'b0)
+      ) u_spec_mul (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(valid_q[StScale]),
+          .a_i    (specular[Lsb+:PartW]),
+          .b_i    (spec12[channel]),
+          .valid_o(unused_valid),
+          .p_o    (product)
+      );
+      assign spec_part[channel][part] = 32'(product) << Lsb;
+    end
 
-    assign lit_sum[channel] = (CHAN_W + 2)'((32'(color_product[channel]) + Half) >> 12) +
-        (CHAN_W + 2)'((32'(spec_product[channel]) + Half) >> 12);
+    assign lit_sum[channel] = (CHAN_W + 2)'((color_product[channel] + Half) >> 12) +
+        (CHAN_W + 2)'((spec_product[channel] + Half) >> 12);
     assign lit[channel] = lit_sum[channel][CHAN_W+1:CHAN_W] != '0 ? '1 :
         lit_sum[channel][CHAN_W-1:0];
   end
@@ -226,12 +294,15 @@ module mvr_il_light #(
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{unused_valid, valid_q[StLit]};
+  assign unused_inputs = valid_q[StLit];
 
 `ifndef SYNTHESIS
   initial begin
     assert (LATENCY == StLit + 1)
     else $fatal(1, "lighting latency mismatch");
+    assert (g_reflect[0].g_row[0].g_part[0].u_row_mul.LATENCY == PartLatency &&
+            g_color[0].g_color_part[0].u_color_mul.LATENCY == PartLatency)
+    else $fatal(1, "a part of a product takes more than one digit");
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> fa_i <= WeightOne &&

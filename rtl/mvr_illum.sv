@@ -40,15 +40,7 @@ module mvr_illum #(
   localparam int unsigned WeightW = 7;
   localparam int unsigned StRead = 1;
   localparam int unsigned StTaps = StRead + RAM_READ_LATENCY;
-  localparam int unsigned LightLatency = 2 * mul_latency(
-      CHAN_W, CHAN_W, 1'b0
-  ) + mul_latency(
-      CHAN_W, WeightW, 1'b0
-  ) + mul_latency(
-      CHAN_W + WeightW, WeightW, 1'b0
-  ) + mul_latency(
-      CHAN_W + 1, CHAN_W, 1'b0
-  ) + 1;
+  localparam int unsigned LightLatency = 5 * mul_latency(MUL_DIGIT_W, MUL_DIGIT_W, 1'b0) + 1;
   localparam int unsigned StOut = StTaps + LightLatency;
 
   typedef logic [AddrW-1:0] addr_t;

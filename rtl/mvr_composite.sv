@@ -885,10 +885,10 @@ module mvr_composite #(
       );
   end
 
-  // Check the issue rule: passes that start in adjacent cycles have rows of unequal parity
-  // Back-to-back pass starts of equal parity make pass reads and row writes meet in one bank,
-  // and a long run of them fills the write buffer faster than free cycles empty it. The
-  // issue stage must leave one cycle empty between such passes.
+  // Check that passes starting here in adjacent cycles have rows of opposite parity
+  // A pass starts at its first group to arrive, so the rule covers passes whose leading
+  // groups carried no sample. It keeps at most three row writes in the buffer. Without it a
+  // repeated empty cycle and two starts in one bank fill a buffer of any depth.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       first_in && !flush && is_group[1] && ctl_q[1].first |-> ctl_q[0].row[0] != ctl_q[1].row[0])
   else
@@ -905,6 +905,15 @@ module mvr_composite #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push |-> push_hit || buf_valid_q != '1 || retire)
   else $error("accumulator write buffer overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(buf_valid_q) <= 3)
+  else
+    $error(
+        "%0d row writes wait in the buffer, more than the parity rule allows",
+        $countones(
+            $sampled(buf_valid_q)
+        )
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) strip_push |-> strip_ready)
   else $error("more strips waiting to drain than the queue holds");

@@ -63,6 +63,7 @@ module mvr_sb_issue #(
   logic                          parity_clash;
   logic                          pass_start;
   logic                          prev_start_q;
+  logic                          prev_left_q;
 
   // Decision
   logic signed [    COORD_W-1:0] v_now;
@@ -84,6 +85,9 @@ module mvr_sb_issue #(
   logic        [  ACC_ROW_W-1:0] acc_row;
   logic        [    ACC_ROW_W:0] acc_sum;
   wide_t                         acc_wide;
+  pos_t                          fx_centre;
+  wide_t                         x_centre;
+  logic                          left_now;
 
   // Lane geometry
   wide_t                         nx;
@@ -128,6 +132,9 @@ module mvr_sb_issue #(
 
   // Start back-to-back row passes in rows of opposite parity, because the compositor's two
   // row-parity banks can take only one read and one write a cycle
+  // The rule must hold for the groups that reach the compositor. A group wholly left of the
+  // volume on the plane whose gradients it carries sends no sample, so the next group of its
+  // pass arrives there as a pass start and counts as one here.
   assign pass_start = !(history_q[0].valid && history_q[0].v == v_now && prev_m_q == desc_i.m);
   assign parity_clash = prev_start_q && history_q[0].valid && pass_start &&
       acc_row[0] == prev_parity_q;
@@ -193,6 +200,7 @@ module mvr_sb_issue #(
       prev_m_q      <= '0;
       prev_parity_q <= 1'b0;
       prev_start_q  <= 1'b0;
+      prev_left_q   <= 1'b0;
       for (int unsigned slot = 0; slot < History; slot++) history_q[slot] <= '0;
     end else begin
       // Advance beams and groups
@@ -246,7 +254,8 @@ module mvr_sb_issue #(
       // Remember recent passes
       prev_m_q           <= desc_i.m;
       prev_parity_q      <= acc_row[0];
-      prev_start_q       <= issue_group && pass_start;
+      prev_left_q        <= issue_group && left_now;
+      prev_start_q       <= issue_group && (pass_start || prev_left_q);
       history_q[0].valid <= issue_group;
       history_q[0].v     <= v_now;
       history_q[0].u0    <= u0_now;
@@ -254,8 +263,13 @@ module mvr_sb_issue #(
     end
   end
 
+  // Find a group wholly left of the volume on the previous plane, as the gradient unit rounds
+  assign fx_centre = desc_i.fx_exact - job_cfg_i.setup.dax;
+  assign x_centre  = wide_t'((fx_centre + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
+  assign left_now  = wide_t'(u0_now) + wide_t'(CFG.npipe - 1) + x_centre < 0;
+
   // Address the accumulator ring
-  assign acc_sum = {1'b0, strip_base_q} + (ACC_ROW_W + 1)'(job_cfg_i.setup.bp_height);
+  assign acc_sum   = {1'b0, strip_base_q} + (ACC_ROW_W + 1)'(job_cfg_i.setup.bp_height);
 
   // Trigger beams may lie a few rows before the strip's first row, so the sum is signed.
   always_comb begin

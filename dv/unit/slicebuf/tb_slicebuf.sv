@@ -171,6 +171,15 @@ module sb_harness #(
   int job_groups;
   int rows_free_history[5];
   int rows_free_recent;
+  longint group_cycle;
+  int group_v;
+  int group_m;
+  longint carry_cycle;
+  int carry_v;
+  int carry_m;
+  bit carry_start;
+  bit carry_parity;
+  int late_starts;
 
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -638,6 +647,9 @@ module sb_harness #(
       errors++;
     end
 
+    // Check the row parity of passes as they start at the compositor
+    check_arrival(m, v, v_centre, u0);
+
     // Spacing and order of passes
     key = longint'(u0) * 65536 + v;
     if (last_pass_cycle.exists(key)) begin
@@ -681,6 +693,36 @@ module sb_harness #(
       end
     end
     if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // A slot reaches the compositor when a ray of its group exists one beam back on the
+  // previous plane, and a pass starts there at its first such slot
+  task automatic check_arrival(int m, int v, int v_centre, int u0);
+    bit carries;
+    bit start;
+    bit behind_dropped;
+    carries = 1'b0;
+    for (int lane = 0; lane < NPIPE; lane++) begin
+      if (sample_exists(u0 + lane, v_centre, m - 1)) carries = 1'b1;
+    end
+    behind_dropped = group_cycle == cycle - 1 && group_v == v && group_m == m;
+    group_cycle = cycle;
+    group_v = v;
+    group_m = m;
+    if (!carries) return;
+    start = !(carry_cycle == cycle - 1 && carry_v == v && carry_m == m);
+    if (start && behind_dropped) late_starts++;
+    if (start && carry_start && carry_cycle == cycle - 1 && carry_parity == issue_meta.acc_row[0])
+    begin
+      $error("m %0d v %0d u0 %0d: pass starts at the compositor next to one of equal row parity",
+             m, v, u0);
+      errors++;
+    end
+    carry_cycle = cycle;
+    carry_v = v;
+    carry_m = m;
+    carry_start = start;
+    carry_parity = issue_meta.acc_row[0];
   endtask
 
   // Single-bit flips through the RAM backdoors
@@ -768,6 +810,9 @@ module sb_harness #(
     acc_rows_free = (ACC_ROW_W + 1)'(2 * CFG.max_dim);
     ring_base = 0;
     strip_seq_next = 0;
+    group_cycle = -2;
+    carry_cycle = -2;
+    late_starts = 0;
     job_cfg = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -851,6 +896,8 @@ module sb_harness #(
     end
     $display("[%0t] config %0d: %0d bits flipped, %0d corrected reads", $time, ID, flips,
              corrected_events);
+    $display("[%0t] config %0d: %0d passes start at the compositor behind a group without a sample",
+             $time, ID, late_starts);
     if (corrected_events == 0) begin
       $error("no flipped bit was read back");
       errors++;

@@ -62,7 +62,6 @@ module mvr_co_drain #(
   logic [AXI_LEN_W-1:0] aw_len_q;
   logic w_valid_q;
   axi_data_t w_data_q;
-  axi_strb_t w_strb_q;
   logic w_last_q;
   logic aborting_q;
   logic [CRC32_LATENCY-1:0] sum_q;
@@ -73,7 +72,6 @@ module mvr_co_drain #(
   logic [127:0] crc_data;
   logic [4:0] crc_bytes;
   axi_data_t beat_data;
-  axi_strb_t beat_strb;
   logic aw_free;
   logic w_free;
   logic aw_fire;
@@ -108,16 +106,13 @@ module mvr_co_drain #(
     burst_beats = room;
   end
 
-  // Select the beat's two pixels
+  // Select the beat's two pixels; the half beat after an odd row's last pixel is written
+  // as zero, with full strobes like every base-plane beat
   always_comb begin
     logic [31:0] second;
     second    = 32'({beat_q, 1'b1});
     beat_data = beats[beat_q[BeatIndexW-1:0]];
-    beat_strb = '1;
-    if (second >= 32'(cols_q)) begin
-      beat_data[127:64] = '0;
-      beat_strb[15:8]   = '0;
-    end
+    if (second >= 32'(cols_q)) beat_data[127:64] = '0;
   end
 
   // Sign each beat with its address and data; the sum takes the CRC once its data step has
@@ -209,7 +204,6 @@ module mvr_co_drain #(
           if (w_free) begin
             w_valid_q <= 1'b1;
             w_data_q  <= beat_data;
-            w_strb_q  <= beat_strb;
             w_last_q  <= left_q == BeatW'(1);
             beat_q    <= beat_q + 1'b1;
             left_q    <= left_q - 1'b1;
@@ -245,7 +239,7 @@ module mvr_co_drain #(
     bp_req_o.aw.burst = AXI_BURST_INCR;
     bp_req_o.w_valid  = w_valid_q;
     bp_req_o.w.data   = w_data_q;
-    bp_req_o.w.strb   = w_strb_q;
+    bp_req_o.w.strb   = '1;
     bp_req_o.w.last   = w_last_q;
     bp_req_o.b_ready  = 1'b1;
   end

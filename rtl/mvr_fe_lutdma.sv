@@ -287,7 +287,7 @@ module mvr_fe_lutdma #(
   assign done_loaded_o = done_loaded_q;
   assign done_error_o = error_q;
   assign done_errors_o = errors_q;
-  assign error_o = r_fire && axi_rsp_i.r.resp[1] && state_q == DMA_LOAD;
+  assign error_o = r_fire && axi_rsp_i.r.resp[1] && (state_q == DMA_LOAD || state_q == DMA_DRAIN);
 
   assign lut_we_o = lut_we_q;
   assign lut_kind_o = lut_kind_q;

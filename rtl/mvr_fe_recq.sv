@@ -28,7 +28,8 @@ module mvr_fe_recq #(
     output logic                [               3:0] count_o,
     output logic                                     record_written_o,
     output logic                [mvr_pkg::IRQ_W-1:0] irq_set_o,
-    output mvr_pkg::ecc_event_t                      ecc_evt_o
+    output mvr_pkg::ecc_event_t                      ecc_evt_o,
+    output mvr_pkg::job_id_t                         ecc_job_o
 );
 
   import mvr_pkg::*;
@@ -87,6 +88,7 @@ module mvr_fe_recq #(
   logic written_q;
   logic [IRQ_W-1:0] irq_q;
   ecc_event_t evt_q;
+  job_id_t evt_job_q;
 
   logic alloc;
   logic post_pick;
@@ -203,6 +205,7 @@ module mvr_fe_recq #(
       written_q   <= 1'b0;
       irq_q       <= '0;
       evt_q       <= '0;
+      evt_job_q   <= '0;
     end else begin
       cycle_q   <= cycle_q + 64'd1;
       written_q <= 1'b0;
@@ -242,6 +245,7 @@ module mvr_fe_recq #(
               evt_q.uncorrected <= accept_uncorr || result_uncorr;
               evt_q.array_id <= ARR_RECQ;
               evt_q.index <= 32'(head_ptr_q);
+              evt_job_q <= result_rdata.job_id;
             end
           end
         end
@@ -262,7 +266,12 @@ module mvr_fe_recq #(
             irq_q[IRQ_JOB_ERROR] <= record_q.status == ST_ERROR || record_q.status == ST_INTEGRITY;
             irq_q[IRQ_JOB_ABORT] <= record_q.status == ST_ABORTED || record_q.status == ST_WATCHDOG;
             irq_q[IRQ_JOB_REJECT] <= record_q.status >= ST_REJ_DIMS;
-            irq_q[IRQ_AXI_ERROR] <= axi_rsp_i.b.resp[1];
+            if (axi_rsp_i.b.resp[1]) begin
+              evt_q.uncorrected <= 1'b1;
+              evt_q.array_id <= ARR_AXI_SHARED;
+              evt_q.index <= 32'(axi_req_o.aw.addr >> 4);
+              evt_job_q <= record_q.job_id;
+            end
           end
         end
         default: state_q <= REC_IDLE;
@@ -282,8 +291,9 @@ module mvr_fe_recq #(
       record_q.job_id      <= result_rdata.job_id;
       record_q.status      <= head_status;
       record_q.flags       <= result_rdata.flags;
-      record_q.corrected   <= result_rdata.corrected;
-      record_q.uncorrected <= result_rdata.uncorrected;
+      // The queue's own reads of the entry are events of the job it records
+      record_q.corrected   <= result_rdata.corrected + 32'(accept_corr) + 32'(result_corr);
+      record_q.uncorrected <= result_rdata.uncorrected + 32'(accept_uncorr) + 32'(result_uncorr);
       record_q.crc         <= result_rdata.crc;
       record_q.cycles      <= cycle_q - accept_rdata.accepted;
       record_q.bp_width    <= result_rdata.bp_width;
@@ -320,6 +330,7 @@ module mvr_fe_recq #(
   assign record_written_o = written_q;
   assign irq_set_o = irq_q;
   assign ecc_evt_o = evt_q;
+  assign ecc_job_o = evt_job_q;
 
 `ifndef SYNTHESIS
   // Request held until accepted, payload stable

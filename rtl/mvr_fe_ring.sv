@@ -30,6 +30,9 @@ module mvr_fe_ring #(
     output logic                        out_error_o,
     output logic                        out_aborted_o,
 
+    output mvr_pkg::ecc_event_t evt_o,
+    output mvr_pkg::job_id_t    evt_job_o,
+
     output logic busy_o
 );
 
@@ -53,6 +56,8 @@ module mvr_fe_ring #(
   logic aborted_q;
   logic full_q;
   desc_words_t words_q;
+  ecc_event_t evt_q;
+  job_id_t evt_job_q;
   logic start;
   logic [15:0] next_ptr;
 
@@ -120,6 +125,20 @@ module mvr_fe_ring #(
     end
   end
 
+  // Log each erroring beat for the job ID read so far, 0 while the first beat is missing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q     <= '0;
+      evt_job_q <= '0;
+    end else begin
+      evt_q             <= '0;
+      evt_q.array_id    <= ARR_AXI_SHARED;
+      evt_q.uncorrected <= state_q == FETCH_DATA && axi_rsp_i.r_valid && axi_rsp_i.r.resp[1];
+      evt_q.index       <= 32'(axi_req_o.ar.addr >> 4) + 32'(beat_q);
+      evt_job_q         <= beat_q == '0 ? '0 : words_q[DW_CTRL][D0_JOB_ID_LSB+:16];
+    end
+  end
+
   // Read request
   always_comb begin
     axi_req_o          = '0;
@@ -144,6 +163,8 @@ module mvr_fe_ring #(
   assign out_index_o = index_q;
   assign out_error_o = error_q;
   assign out_aborted_o = aborted_q;
+  assign evt_o = evt_q;
+  assign evt_job_o = evt_job_q;
   assign busy_o = state_q != FETCH_IDLE || full_q;
 
 `ifndef SYNTHESIS

@@ -81,7 +81,10 @@ module mvr_frontend #(
     input  logic                [31:0] corr_count_i  [3],
     input  logic                [31:0] uncorr_count_i[3],
     output mvr_pkg::ecc_event_t        load_evt_o,
-    output mvr_pkg::ecc_event_t        recq_evt_o
+    output mvr_pkg::ecc_event_t        desc_evt_o,
+    output mvr_pkg::job_id_t           desc_job_o,
+    output mvr_pkg::ecc_event_t        recq_evt_o,
+    output mvr_pkg::job_id_t           recq_job_o
 );
 
   import mvr_pkg::*;
@@ -102,7 +105,8 @@ module mvr_frontend #(
   typedef enum logic [1:0] {
     LOAD_REQ,
     LOAD_WAIT,
-    LOAD_READY
+    LOAD_READY,
+    LOAD_DRAIN
   } load_state_e;
 
   typedef enum logic [1:0] {
@@ -212,6 +216,8 @@ module mvr_frontend #(
   fe_done_t warp_post_data_q;
 
   logic load_abort;
+  logic load_drained;
+  logic load_post;
   logic load_leave;
   logic render_enter;
   logic render_event;
@@ -248,6 +254,8 @@ module mvr_frontend #(
       .out_index_o  (ring_index),
       .out_error_o  (ring_error),
       .out_aborted_o(ring_aborted),
+      .evt_o        (desc_evt_o),
+      .evt_job_o    (desc_job_o),
       .busy_o       (ring_busy)
   );
 
@@ -322,10 +330,15 @@ module mvr_frontend #(
 
   // Load stage
   assign pass_ready = !load_valid_q;
-  assign load_abort = load_valid_q && (soft_abort_i ||
+  assign load_abort = load_valid_q && load_state_q != LOAD_DRAIN && (soft_abort_i ||
       (load_state_q == LOAD_WAIT && dma_error_beat && abort_policy_i[POLICY_ABORT_AXI]));
   assign dma_req_valid = load_valid_q && load_state_q == LOAD_REQ && !load_abort;
   assign dma_abort = load_valid_q && load_state_q == LOAD_WAIT && load_abort;
+
+  // An aborted load stays until the DMA has taken its last beat, so that erroring beats
+  // of the drain are counted for it and not for the next job
+  assign load_drained = load_valid_q && load_state_q == LOAD_DRAIN && !dma_busy;
+  assign load_post = (load_abort && !dma_abort) || load_drained;
 
   // Render may start when its stage is free and the warp reads none of its outputs
   assign warp_overlap = warp_valid_q && (overlaps(
@@ -339,13 +352,12 @@ module mvr_frontend #(
   ));
   assign render_enter = load_valid_q && load_state_q == LOAD_READY && !load_abort &&
       !render_valid_q && !warp_overlap;
-  assign load_leave = load_abort || render_enter;
+  assign load_leave = load_post || render_enter;
 
   // Address of the LUT beat now arriving
   assign lut_beat_addr = load_cfg_q.desc.lut_base + axi_addr_t'({lut_beat_q, 4'h0});
 
-  // Add the erroring beat and the event the RAS has not counted yet. A policy abort
-  // happens in the cycle of the beat, two cycles before the count includes it.
+  // Add the erroring beat and the event the RAS has not counted yet
   assign load_uncorr = uncorr_count_i[StageLoad] + 32'(load_evt_q.uncorrected) +
       32'(dma_error_beat);
 
@@ -357,7 +369,7 @@ module mvr_frontend #(
       load_evt_q   <= '0;
       lut_beat_q   <= '0;
     end else begin
-      load_post_q <= load_abort;
+      load_post_q <= load_post;
       load_evt_q  <= '0;
       if (dma_error_beat) begin
         load_evt_q.uncorrected <= 1'b1;
@@ -374,6 +386,8 @@ module mvr_frontend #(
         load_state_q <= LOAD_REQ;
       end else if (load_leave) begin
         load_valid_q <= 1'b0;
+      end else if (dma_abort) begin
+        load_state_q <= LOAD_DRAIN;
       end else if (load_valid_q) begin
         unique case (load_state_q)
           LOAD_REQ:  if (dma_req_ready) load_state_q <= LOAD_WAIT;
@@ -398,7 +412,7 @@ module mvr_frontend #(
       load_loaded_q <= dma_loaded;
       load_error_q  <= dma_error || dma_errors != '0;
     end
-    if (load_abort) begin
+    if (load_post) begin
       load_post_data_q                          <= '0;
       load_post_data_q.index                    <= load_index_q;
       load_post_data_q.job_id                   <= load_cfg_q.desc.job_id;
@@ -568,7 +582,8 @@ module mvr_frontend #(
       .count_o         (recq_count_o),
       .record_written_o(record_written_o),
       .irq_set_o       (irq_set_o),
-      .ecc_evt_o       (recq_evt_o)
+      .ecc_evt_o       (recq_evt_o),
+      .ecc_job_o       (recq_job_o)
   );
 
   // Outputs

@@ -3,7 +3,8 @@
 module mvr_ras #(
     parameter int unsigned N_LOAD   = 1,
     parameter int unsigned N_RENDER = 4,
-    parameter int unsigned N_WARP   = 1
+    parameter int unsigned N_WARP   = 1,
+    parameter int unsigned N_LOG    = 1
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -11,6 +12,9 @@ module mvr_ras #(
     input  mvr_pkg::ecc_event_t                      load_evt_i    [  N_LOAD],
     input  mvr_pkg::ecc_event_t                      render_evt_i  [N_RENDER],
     input  mvr_pkg::ecc_event_t                      warp_evt_i    [  N_WARP],
+    // Descriptor and record events, logged but counted for no stage
+    input  mvr_pkg::ecc_event_t                      log_evt_i     [   N_LOG],
+    input  mvr_pkg::job_id_t                         log_job_i     [   N_LOG],
     // Jobs in the stages
     input  mvr_pkg::job_id_t                         load_job_i,
     input  mvr_pkg::job_id_t                         render_job_i,
@@ -116,6 +120,13 @@ module mvr_ras #(
           any_uncorr_ecc = 1'b1;
           render_uncorr_ecc = render_uncorr_ecc || evt_stage[k] == STAGE_RENDER;
         end
+      end
+    end
+    for (int k = 0; k < N_LOG; k++) begin
+      if (log_evt_i[k].corrected) any_corr = 1'b1;
+      if (log_evt_i[k].uncorrected) begin
+        if (is_axi(log_evt_i[k].array_id)) any_axi = 1'b1;
+        else any_uncorr_ecc = 1'b1;
       end
     end
   end
@@ -271,6 +282,17 @@ module mvr_ras #(
           STAGE_RENDER: log_new.job_id = render_job_i;
           default:      log_new.job_id = warp_job_i;
         endcase
+      end
+    end
+    for (int k = 0; k < N_LOG; k++) begin
+      if ((log_evt_i[k].corrected || log_evt_i[k].uncorrected) &&
+          (!log_push || log_evt_i[k].array_id < log_new.array_id)) begin
+        log_push = 1'b1;
+        log_new.array_id = log_evt_i[k].array_id;
+        log_new.index = log_evt_i[k].index;
+        log_new.kind = log_evt_i[k].uncorrected ? (is_axi(log_evt_i[k].array_id) ? 2'd3 : 2'd2) :
+            2'd1;
+        log_new.job_id = log_job_i[k];
       end
     end
   end

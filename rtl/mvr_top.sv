@@ -26,8 +26,10 @@ module mvr_top #(
   localparam int unsigned LANES = CFG.npipe + 2;
   localparam int unsigned RING_ROWS = 2 * CFG.max_dim;
   localparam int unsigned N_SHARED = 8;
-  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 3;
-  localparam int unsigned N_WARP_EVT = 2 + WP_EVT_N;
+  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 4;
+  localparam int unsigned N_WARP_EVT = 1 + WP_EVT_N;
+  localparam int unsigned N_LOG_EVT = 2;
+  localparam int unsigned BP_RESPONSES = 8;
 
   // Shared manager client numbers, equal to their AXI IDs
   localparam int unsigned CL_DESC = 0;
@@ -158,7 +160,10 @@ module mvr_top #(
   logic         [31:0] corr_count           [       3];
   logic         [31:0] uncorr_count         [       3];
   ecc_event_t          load_evt;
+  ecc_event_t          desc_evt;
+  job_id_t             desc_job;
   ecc_event_t          recq_evt;
+  job_id_t             recq_job;
 
   mvr_frontend #(
       .CFG      (CFG),
@@ -227,7 +232,10 @@ module mvr_top #(
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
       .load_evt_o       (load_evt),
-      .recq_evt_o       (recq_evt)
+      .desc_evt_o       (desc_evt),
+      .desc_job_o       (desc_job),
+      .recq_evt_o       (recq_evt),
+      .recq_job_o       (recq_job)
   );
 
   // Base-plane height limit for the fit check: buffer size over pitch
@@ -569,6 +577,46 @@ module mvr_top #(
       .ecc_opq_o        (ecc_opq)
   );
 
+  // Keep each base-plane burst's first beat address until its write response, which
+  // arrives in order because the drain uses one ID. The shared manager keeps at most eight
+  // bursts outstanding, so the queue never fills.
+  logic                                    bp_index_ready;
+  logic                                    bp_index_valid;
+  logic       [                      31:0] bp_index_head;
+  logic       [$clog2(BP_RESPONSES+1)-1:0] bp_index_count;
+  logic       [                      31:0] bp_error_index_q;
+  ecc_event_t                              bp_evt;
+
+  mvr_fifo #(
+      .T    (logic [31:0]),
+      .DEPTH(BP_RESPONSES)
+  ) u_bp_index (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(client_req[CL_BP].aw_valid && client_rsp[CL_BP].aw_ready),
+      .push_ready_o(bp_index_ready),
+      .push_data_i (32'(client_req[CL_BP].aw.addr >> 4)),
+      .pop_valid_o (bp_index_valid),
+      .pop_ready_i (client_rsp[CL_BP].b_valid),
+      .pop_data_o  (bp_index_head),
+      .count_o     (bp_index_count)
+  );
+
+  // Line the address up with the drain's registered error flag
+  always_ff @(posedge clk_i) begin
+    if (client_rsp[CL_BP].b_valid) bp_error_index_q <= bp_index_head;
+  end
+
+  logic unused_bp_index;
+  assign unused_bp_index = ^bp_index_count;
+
+  always_comb begin
+    bp_evt             = '0;
+    bp_evt.uncorrected = bp_axi_error;
+    bp_evt.array_id    = ARR_AXI_SHARED;
+    bp_evt.index       = bp_error_index_q;
+  end
+
   // The opacity query is not wired to the fetch yet
   logic unused_opq;
   assign unused_opq = opq_rsp_valid ^ opq_rsp_opaque ^ poison_used;
@@ -681,7 +729,7 @@ module mvr_top #(
   assign client_req[CL_PARTIAL] = '0;
 
   logic unused_partial;
-  assign unused_partial = ^client_rsp[CL_PARTIAL] ^ warp_busy ^ vf_idle ^ bp_axi_error;
+  assign unused_partial = ^client_rsp[CL_PARTIAL] ^ warp_busy ^ vf_idle;
 
   // ---------------------------------------------------------------------
   // Shared manager
@@ -713,6 +761,8 @@ module mvr_top #(
   ecc_event_t load_evts   [           1];
   ecc_event_t render_evts [N_RENDER_EVT];
   ecc_event_t warp_evts   [  N_WARP_EVT];
+  ecc_event_t log_evts    [   N_LOG_EVT];
+  job_id_t    log_jobs    [   N_LOG_EVT];
   logic       strip_start;
   logic       drain_busy;
 
@@ -739,11 +789,15 @@ module mvr_top #(
     render_evts[7+8*NPIPE] = ecc_opq;
     render_evts[8+8*NPIPE] = gr_block_ecc;
     render_evts[9+8*NPIPE] = gr_layer_ecc;
+    render_evts[10+8*NPIPE] = bp_evt;
     warp_evts[0] = warp_evt;
-    warp_evts[1] = recq_evt;
     for (int k = 0; k < WP_EVT_N; k++) begin
-      warp_evts[2+k] = wp_evt[k];
+      warp_evts[1+k] = wp_evt[k];
     end
+    log_evts[0] = desc_evt;
+    log_jobs[0] = desc_job;
+    log_evts[1] = recq_evt;
+    log_jobs[1] = recq_job;
   end
 
   // A strip starts when its first block reaches the fetch
@@ -753,13 +807,16 @@ module mvr_top #(
   mvr_ras #(
       .N_LOAD  (1),
       .N_RENDER(N_RENDER_EVT),
-      .N_WARP  (N_WARP_EVT)
+      .N_WARP  (N_WARP_EVT),
+      .N_LOG   (N_LOG_EVT)
   ) u_ras (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .load_evt_i    (load_evts),
       .render_evt_i  (render_evts),
       .warp_evt_i    (warp_evts),
+      .log_evt_i     (log_evts),
+      .log_job_i     (log_jobs),
       .load_job_i    (load_job),
       .render_job_i  (render_job),
       .warp_job_i    (warp_job),
@@ -856,6 +913,15 @@ module mvr_top #(
   a_vox_read_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !vox0_req_o.aw_valid && !vox0_req_o.w_valid && !vox1_req_o.aw_valid && !vox1_req_o.w_valid);
+
+  // Every base-plane write response finds its burst address
+  a_bp_index_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    client_req[CL_BP].aw_valid && client_rsp[CL_BP].aw_ready |-> bp_index_ready);
+
+  a_bp_index_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    client_rsp[CL_BP].b_valid |-> bp_index_valid);
 
   // An abort completes before the next job renders
   a_abort_before_start :

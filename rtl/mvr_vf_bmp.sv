@@ -22,6 +22,7 @@ module mvr_vf_bmp #(
     // Line reads on voxel port 0
     output logic                         ar_valid_o,
     input  logic                         ar_ready_i,
+    input  logic                         ar_drop_i,
     output mvr_pkg::axi_addr_t           ar_addr_o,
     output mvr_pkg::axi_id_t             ar_id_o,
     input  logic               [IDS-1:0] id_used_i,
@@ -36,7 +37,7 @@ module mvr_vf_bmp #(
     input  logic               [   31:0] rsp_timeout_i,
     output logic                         timeout_o,
     output logic                         axi_err_o,
-    output mvr_pkg::axi_id_t             axi_err_id_o,
+    output logic               [   31:0] axi_err_index_o,
     output logic                         idle_o
 );
 
@@ -60,6 +61,7 @@ module mvr_vf_bmp #(
   logic      [                LINES-1:0] line_filled_q;
   logic      [                LINES-1:0] line_pending_q;
   axi_id_t                               line_id_q        [LINES];
+  logic      [  BRICK_ROW_W-OffsetW-1:0] line_num_q       [LINES];
   logic      [                LineW-1:0] line_wr_q;
   logic      [                LineW-1:0] line_rd_q;
   logic      [               CountW-1:0] line_count_q;
@@ -99,7 +101,7 @@ module mvr_vf_bmp #(
   logic      [                     31:0] timer_q;
   logic                                  timeout_q;
   logic                                  axi_err_q;
-  axi_id_t                               axi_err_id_q;
+  logic      [                     31:0] axi_err_index_q;
   logic                                  drained;
 
   // Pick a free ID that the reorder buffer will not take next
@@ -155,7 +157,7 @@ module mvr_vf_bmp #(
       last_line_q  <= '0;
     end else begin
       if (request) ar_valid_q <= 1'b1;
-      else if (ar_ready_i) ar_valid_q <= 1'b0;
+      else if (ar_ready_i || ar_drop_i) ar_valid_q <= 1'b0;
       if (request) begin
         last_valid_q <= 1'b1;
         last_line_q  <= in_line;
@@ -226,6 +228,12 @@ module mvr_vf_bmp #(
         busy_q[free_id]           <= 1'b1;
       end
 
+      // Forget a line read that an abort dropped before it was issued
+      if (ar_drop_i) begin
+        line_pending_q[line_wr_q-1'b1] <= 1'b0;
+        busy_q[ar_id_q]                <= 1'b0;
+      end
+
       if (r_take) begin
         if (r_err_i) line_err_q[r_line] <= 1'b1;
         if (r_last_i) begin
@@ -254,6 +262,7 @@ module mvr_vf_bmp #(
   end
 
   always_ff @(posedge clk_i) begin
+    if (request) line_num_q[line_wr_q] <= in_line;
     if (r_take) line_data_q[r_line] <= r_data_i;
   end
 
@@ -275,20 +284,20 @@ module mvr_vf_bmp #(
 
   assign timeout_o = timeout_q;
 
-  // Flag an error response once per line
+  // Report an erroring line with its address
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      axi_err_q    <= 1'b0;
-      axi_err_id_q <= '0;
+      axi_err_q       <= 1'b0;
+      axi_err_index_q <= '0;
     end else begin
-      axi_err_q    <= r_take && r_last_i && (line_err_q[r_line] || r_err_i);
-      axi_err_id_q <= r_id_i;
+      axi_err_q       <= r_take && r_err_i;
+      axi_err_index_q <= job_cfg_i.desc.map_base[35:4] + 32'(line_num_q[r_line]);
     end
   end
 
-  assign axi_err_o    = axi_err_q;
-  assign axi_err_id_o = axi_err_id_q;
-  assign idle_o       = !queue_valid && line_pending_q == '0 && !ar_valid_q && line_count_q == '0;
+  assign axi_err_o = axi_err_q;
+  assign axi_err_index_o = axi_err_index_q;
+  assign idle_o = !queue_valid && line_pending_q == '0 && !ar_valid_q && line_count_q == '0;
 
   logic unused_cfg;
   assign unused_cfg = ^job_cfg_i;
@@ -310,10 +319,13 @@ module mvr_vf_bmp #(
   else $error("line read with more than one beat");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_valid_o && !ar_ready_i && !ar_drop_i |=> ar_valid_o && $stable(
       {ar_addr_o, ar_id_o}
   ))
   else $error("line read address changed before acceptance");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_drop_i |-> flush_i && !ar_ready_i)
+  else $error("line read dropped outside an abort");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(

@@ -31,6 +31,7 @@ module mvr_vf_rob #(
     // Read address
     output logic                                  ar_valid_o,
     input  logic                                  ar_ready_i,
+    input  logic                                  ar_drop_i,
     output logic                [     ADDR_W-1:0] ar_addr_o,
     output logic                [       ID_W-1:0] ar_id_o,
     output logic                [     BEAT_W-1:0] ar_len_o,
@@ -51,7 +52,7 @@ module mvr_vf_rob #(
     input  logic                [           31:0] rsp_timeout_i,
     output logic                                  timeout_o,
     output logic                                  axi_err_o,
-    output logic                [      TAG_W-1:0] axi_err_tag_o,
+    output logic                [           31:0] axi_err_index_o,
     output mvr_pkg::ecc_event_t                   ecc_event_o,
     output logic                [OUT_COUNT_W-1:0] outstanding_o,
     output logic                [    COUNT_W-1:0] count_o,
@@ -80,7 +81,7 @@ module mvr_vf_rob #(
   // Entry state
   logic       [      DEPTH-1:0] filled_q;
   logic       [      DEPTH-1:0] err_q;
-  logic       [     BEAT_W-1:0] len_q         [  DEPTH];
+  logic       [     BEAT_W-1:0] len_q           [  DEPTH];
   logic       [      TAG_W-1:0] wr_ptr_q;
   logic       [      TAG_W-1:0] rd_ptr_q;
   logic       [     BEAT_W-1:0] rd_beat_q;
@@ -88,8 +89,9 @@ module mvr_vf_rob #(
 
   // Per-ID state
   logic       [        IDS-1:0] busy_q;
-  logic       [       HI_W-1:0] id_hi_q       [    IDS];
-  logic       [     BEAT_W-1:0] beat_q        [    IDS];
+  logic       [       HI_W-1:0] id_hi_q         [    IDS];
+  logic       [     BEAT_W-1:0] beat_q          [    IDS];
+  logic       [           31:0] burst_index_q   [    IDS];
   logic       [OUT_COUNT_W-1:0] outstanding_q;
 
   // Read address register
@@ -100,7 +102,7 @@ module mvr_vf_rob #(
 
   // Read pipeline
   logic       [    QueuedW-1:0] queued_q;
-  read_side_t                   side_q        [Latency];
+  read_side_t                   side_q          [Latency];
   logic                         ram_re;
   logic       [   RamAddrW-1:0] ram_raddr;
   logic                         ram_rvalid;
@@ -129,7 +131,7 @@ module mvr_vf_rob #(
   logic       [           31:0] timer_q;
   logic                         timeout_q;
   logic                         axi_err_q;
-  logic       [      TAG_W-1:0] axi_err_tag_q;
+  logic       [           31:0] axi_err_index_q;
   logic                         drained;
 
   // Allocate the next entry and its ID
@@ -190,6 +192,9 @@ module mvr_vf_rob #(
         end
       end
 
+      // Free the ID of an address that an abort dropped before it was issued
+      if (ar_drop_i) busy_q[ar_id_q] <= 1'b0;
+
       // Release the head after its last beat is read
       if (ram_re) begin
         if (rd_last) begin
@@ -203,8 +208,8 @@ module mvr_vf_rob #(
       // Count entries and bursts
       if (alloc_fire && !(ram_re && rd_last)) count_q <= count_q + 1'b1;
       else if (!alloc_fire && ram_re && rd_last) count_q <= count_q - 1'b1;
-      if (alloc_fire && !r_done) outstanding_q <= outstanding_q + 1'b1;
-      else if (!alloc_fire && r_done) outstanding_q <= outstanding_q - 1'b1;
+      outstanding_q <= outstanding_q + OUT_COUNT_W'(alloc_fire) - OUT_COUNT_W'(r_done) -
+          OUT_COUNT_W'(ar_drop_i);
 
       // Empty the buffer once an abort has no burst left
       if (drained) begin
@@ -224,7 +229,7 @@ module mvr_vf_rob #(
       ar_valid_q <= 1'b0;
     end else if (alloc_fire) begin
       ar_valid_q <= 1'b1;
-    end else if (ar_ready_i) begin
+    end else if (ar_ready_i || ar_drop_i) begin
       ar_valid_q <= 1'b0;
     end
   end
@@ -232,8 +237,9 @@ module mvr_vf_rob #(
   always_ff @(posedge clk_i) begin
     if (alloc_fire) begin
       ar_addr_q <= alloc_addr_i;
-      ar_id_q   <= wr_id;
-      ar_len_q  <= alloc_len_i;
+      ar_id_q <= wr_id;
+      ar_len_q <= alloc_len_i;
+      burst_index_q[wr_id] <= 32'(alloc_addr_i >> 4);
     end
   end
 
@@ -329,19 +335,19 @@ module mvr_vf_rob #(
 
   assign timeout_o = timeout_q;
 
-  // Flag error responses once per burst
+  // Report every erroring beat with its address
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      axi_err_q     <= 1'b0;
-      axi_err_tag_q <= '0;
+      axi_err_q       <= 1'b0;
+      axi_err_index_q <= '0;
     end else begin
-      axi_err_q     <= r_done && (err_q[r_entry] || r_err_i);
-      axi_err_tag_q <= r_entry;
+      axi_err_q       <= r_take && r_err_i;
+      axi_err_index_q <= burst_index_q[r_id_i] + 32'(beat_q[r_id_i]);
     end
   end
 
   assign axi_err_o = axi_err_q;
-  assign axi_err_tag_o = axi_err_tag_q;
+  assign axi_err_index_o = axi_err_index_q;
 
   assign ecc_event_o = '{
           corrected: ram_corr,
@@ -408,10 +414,13 @@ module mvr_vf_rob #(
   else $error("read beat without room in the queue");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_valid_o && !ar_ready_i && !ar_drop_i |=> ar_valid_o && $stable(
       {ar_addr_o, ar_id_o, ar_len_o}
   ))
   else $error("read address changed before acceptance");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_drop_i |-> flush_i && !ar_ready_i)
+  else $error("read address dropped outside an abort");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(

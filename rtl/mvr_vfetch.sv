@@ -78,13 +78,14 @@ module mvr_vfetch #(
   logic map_error;
   logic map_ar_valid;
   logic map_ar_ready;
+  logic map_ar_drop;
   axi_addr_t map_ar_addr;
   axi_id_t map_ar_id;
   logic [Ids-1:0] map_busy;
   logic map_r_valid;
   logic map_timeout;
   logic map_axi_err;
-  axi_id_t map_axi_err_id;
+  logic [31:0] map_axi_err_index;
   logic map_idle;
 
   // Reorder buffers
@@ -96,6 +97,7 @@ module mvr_vfetch #(
   logic [Ports-1:0][Ids-1:0] rob_reserved;
   logic [Ports-1:0] rob_ar_valid;
   logic [Ports-1:0] rob_ar_ready;
+  logic [Ports-1:0] rob_ar_drop;
   axi_addr_t [Ports-1:0] rob_ar_addr;
   axi_id_t [Ports-1:0] rob_ar_id;
   logic [Ports-1:0][BeatW-1:0] rob_ar_len;
@@ -109,7 +111,7 @@ module mvr_vfetch #(
   logic [Ports-1:0][TagW-1:0] beat_tag;
   logic [Ports-1:0] rob_timeout;
   logic [Ports-1:0] rob_axi_err;
-  logic [Ports-1:0][TagW-1:0] rob_axi_err_tag;
+  logic [Ports-1:0][31:0] rob_axi_err_index;
   logic [Ports-1:0][OutstandingW-1:0] rob_outstanding;
   logic [Ports-1:0][CountW-1:0] rob_count;
   logic [Ports-1:0] rob_idle;
@@ -170,35 +172,36 @@ module mvr_vfetch #(
 
   // Look up occupancy
   mvr_vf_bmp u_bmp (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush),
-      .job_cfg_i    (job_cfg_i),
-      .in_valid_i   (addr_valid),
-      .in_ready_o   (addr_ready),
-      .in_i         (addr_req),
-      .out_valid_o  (map_valid),
-      .out_ready_i  (map_ready),
-      .out_o        (map_req),
-      .out_empty_o  (map_empty),
-      .out_error_o  (map_error),
-      .ar_valid_o   (map_ar_valid),
-      .ar_ready_i   (map_ar_ready),
-      .ar_addr_o    (map_ar_addr),
-      .ar_id_o      (map_ar_id),
-      .id_used_i    (rob_busy[0]),
-      .id_next_i    (rob_next_id[0]),
-      .id_busy_o    (map_busy),
-      .r_valid_i    (map_r_valid),
-      .r_id_i       (vox0_rsp_i.r.id),
-      .r_data_i     (vox0_rsp_i.r.data),
-      .r_err_i      (vox0_rsp_i.r.resp[1]),
-      .r_last_i     (vox0_rsp_i.r.last),
-      .rsp_timeout_i(rsp_timeout_i),
-      .timeout_o    (map_timeout),
-      .axi_err_o    (map_axi_err),
-      .axi_err_id_o (map_axi_err_id),
-      .idle_o       (map_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .job_cfg_i      (job_cfg_i),
+      .in_valid_i     (addr_valid),
+      .in_ready_o     (addr_ready),
+      .in_i           (addr_req),
+      .out_valid_o    (map_valid),
+      .out_ready_i    (map_ready),
+      .out_o          (map_req),
+      .out_empty_o    (map_empty),
+      .out_error_o    (map_error),
+      .ar_valid_o     (map_ar_valid),
+      .ar_ready_i     (map_ar_ready),
+      .ar_drop_i      (map_ar_drop),
+      .ar_addr_o      (map_ar_addr),
+      .ar_id_o        (map_ar_id),
+      .id_used_i      (rob_busy[0]),
+      .id_next_i      (rob_next_id[0]),
+      .id_busy_o      (map_busy),
+      .r_valid_i      (map_r_valid),
+      .r_id_i         (vox0_rsp_i.r.id),
+      .r_data_i       (vox0_rsp_i.r.data),
+      .r_err_i        (vox0_rsp_i.r.resp[1]),
+      .r_last_i       (vox0_rsp_i.r.last),
+      .rsp_timeout_i  (rsp_timeout_i),
+      .timeout_o      (map_timeout),
+      .axi_err_o      (map_axi_err),
+      .axi_err_index_o(map_axi_err_index),
+      .idle_o         (map_idle)
   );
 
   // Dispatch each brick to its port or straight to the order queue
@@ -227,40 +230,41 @@ module mvr_vfetch #(
         .ARRAY_ID     (ARR_ROB),
         .ECC_INDEX_TAG(4'(port))
     ) u_rob (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .flush_i      (flush),
-        .alloc_valid_i(alloc_valid[port]),
-        .alloc_ready_o(alloc_ready[port]),
-        .alloc_addr_i (map_req.addr),
-        .alloc_len_i  (alloc_len),
-        .id_reserved_i(rob_reserved[port]),
-        .id_busy_o    (rob_busy[port]),
-        .next_id_o    (rob_next_id[port]),
-        .ar_valid_o   (rob_ar_valid[port]),
-        .ar_ready_i   (rob_ar_ready[port]),
-        .ar_addr_o    (rob_ar_addr[port]),
-        .ar_id_o      (rob_ar_id[port]),
-        .ar_len_o     (rob_ar_len[port]),
-        .r_valid_i    (rob_r_valid[port]),
-        .r_id_i       (rsp[port].r.id),
-        .r_data_i     (rsp[port].r.data),
-        .r_err_i      (rsp[port].r.resp[1]),
-        .r_last_i     (rsp[port].r.last),
-        .out_valid_o  (beat_valid[port]),
-        .out_ready_i  (beat_ready[port]),
-        .out_data_o   (beat_data[port]),
-        .out_last_o   (beat_last[port]),
-        .out_poison_o (beat_poison[port]),
-        .out_tag_o    (beat_tag[port]),
-        .rsp_timeout_i(rsp_timeout_i),
-        .timeout_o    (rob_timeout[port]),
-        .axi_err_o    (rob_axi_err[port]),
-        .axi_err_tag_o(rob_axi_err_tag[port]),
-        .ecc_event_o  (rob_ecc_o[port]),
-        .outstanding_o(rob_outstanding[port]),
-        .count_o      (rob_count[port]),
-        .idle_o       (rob_idle[port])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .flush_i        (flush),
+        .alloc_valid_i  (alloc_valid[port]),
+        .alloc_ready_o  (alloc_ready[port]),
+        .alloc_addr_i   (map_req.addr),
+        .alloc_len_i    (alloc_len),
+        .id_reserved_i  (rob_reserved[port]),
+        .id_busy_o      (rob_busy[port]),
+        .next_id_o      (rob_next_id[port]),
+        .ar_valid_o     (rob_ar_valid[port]),
+        .ar_ready_i     (rob_ar_ready[port]),
+        .ar_drop_i      (rob_ar_drop[port]),
+        .ar_addr_o      (rob_ar_addr[port]),
+        .ar_id_o        (rob_ar_id[port]),
+        .ar_len_o       (rob_ar_len[port]),
+        .r_valid_i      (rob_r_valid[port]),
+        .r_id_i         (rsp[port].r.id),
+        .r_data_i       (rsp[port].r.data),
+        .r_err_i        (rsp[port].r.resp[1]),
+        .r_last_i       (rsp[port].r.last),
+        .out_valid_o    (beat_valid[port]),
+        .out_ready_i    (beat_ready[port]),
+        .out_data_o     (beat_data[port]),
+        .out_last_o     (beat_last[port]),
+        .out_poison_o   (beat_poison[port]),
+        .out_tag_o      (beat_tag[port]),
+        .rsp_timeout_i  (rsp_timeout_i),
+        .timeout_o      (rob_timeout[port]),
+        .axi_err_o      (rob_axi_err[port]),
+        .axi_err_index_o(rob_axi_err_index[port]),
+        .ecc_event_o    (rob_ecc_o[port]),
+        .outstanding_o  (rob_outstanding[port]),
+        .count_o        (rob_count[port]),
+        .idle_o         (rob_idle[port])
     );
 
     mvr_vf_pack u_pack (
@@ -348,11 +352,17 @@ module mvr_vfetch #(
   // Share port 0 between line reads and bricks
   // The grant holds while an address waits, so the channel never changes
   // under a valid request.
+  // From the cycle of an abort only an address already waiting on the port goes out. One
+  // that waited behind the other source's grant is dropped by its source.
+  assign map_ar_drop = flush && map_ar_valid && !(ar0_lock_q && ar0_lock_map_q);
+  assign rob_ar_drop[0] = flush && rob_ar_valid[0] && !(ar0_lock_q && !ar0_lock_map_q);
+  assign rob_ar_drop[1] = 1'b0;
   assign ar0_from_map = ar0_lock_q ? ar0_lock_map_q : map_ar_valid;
-  assign ar0_valid = ar0_from_map ? map_ar_valid : rob_ar_valid[0];
+  assign ar0_valid = ar0_from_map ? map_ar_valid && !map_ar_drop :
+      rob_ar_valid[0] && !rob_ar_drop[0];
   assign ar0_ready = run_q && vox0_rsp_i.ar_ready;
-  assign map_ar_ready = ar0_from_map && ar0_ready;
-  assign rob_ar_ready[0] = !ar0_from_map && ar0_ready;
+  assign map_ar_ready = ar0_from_map && ar0_valid && ar0_ready;
+  assign rob_ar_ready[0] = !ar0_from_map && ar0_valid && ar0_ready;
   assign rob_ar_ready[1] = run_q && vox1_rsp_i.ar_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,21 +398,16 @@ module mvr_vfetch #(
     vox1_req_o.b_ready = run_q;
   end
 
-  // Report error responses to the RAS
+  // Report erroring beats to the RAS
   always_comb begin
     axi_err_o[0] = '0;
     axi_err_o[0].array_id = ARR_AXI_VOX0;
-    if (rob_axi_err[0]) begin
-      axi_err_o[0].uncorrected = 1'b1;
-      axi_err_o[0].index = 32'(rob_axi_err_tag[0]);
-    end else if (map_axi_err) begin
-      axi_err_o[0].uncorrected = 1'b1;
-      axi_err_o[0].index = 32'h8000 | 32'(map_axi_err_id);
-    end
+    axi_err_o[0].uncorrected = rob_axi_err[0] || map_axi_err;
+    axi_err_o[0].index = map_axi_err ? map_axi_err_index : rob_axi_err_index[0];
     axi_err_o[1] = '0;
     axi_err_o[1].array_id = ARR_AXI_VOX1;
     axi_err_o[1].uncorrected = rob_axi_err[1];
-    axi_err_o[1].index = 32'(rob_axi_err_tag[1]);
+    axi_err_o[1].index = rob_axi_err_index[1];
   end
 
   // Tags and block flags are for checks only

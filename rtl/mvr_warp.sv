@@ -366,10 +366,11 @@ module mvr_warp #(
       end
     end
 
-    // Write signature over the read-back beats
+    // Sign each read-back beat whole, the padding after an odd row included, so that a
+    // changed padding byte breaks the match although it is not part of the CRC
     if (crc_beat) begin
       sig_line_q <= r_addr_q[39:4];
-      sig_data_q <= beat_masked;
+      sig_data_q <= crc_rsp_i.r.resp[1] ? '0 : crc_rsp_i.r.data;
     end
     if (sig_in_valid_q) sig_crc_q <= beat_signature(sig_line_q, sig_data_q);
 

@@ -37,6 +37,7 @@ module mvr_wp_write #(
   localparam int unsigned InflightW = 6;
   localparam int unsigned BurstDepth = 4;
   localparam int unsigned BresW = 5;
+  localparam int unsigned ResponseDepth = 8;
 
   typedef struct packed {
     axi_data_t data;
@@ -83,6 +84,10 @@ module mvr_wp_write #(
   logic b_fire;
   logic error_q;
   ecc_event_t evt_q;
+  logic index_ready;
+  logic index_valid;
+  logic [31:0] index_head;
+  logic [$clog2(ResponseDepth+1)-1:0] index_count;
 
   // Pack pixels into beats, R in the lowest byte
   assign beat_push = pix_valid_i && slot_q == 2'd3;
@@ -120,6 +125,22 @@ module mvr_wp_write #(
       .pop_ready_i (burst_pop),
       .pop_data_o  (burst_head),
       .count_o     (burst_count)
+  );
+
+  // Keep the first beat address of each burst until its write response
+  mvr_fifo #(
+      .T    (logic [31:0]),
+      .DEPTH(ResponseDepth)
+  ) u_indices (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(aw_fire),
+      .push_ready_o(index_ready),
+      .push_data_i (32'(aw_q.addr >> 4)),
+      .pop_valid_o (index_valid),
+      .pop_ready_i (b_fire),
+      .pop_data_o  (index_head),
+      .count_o     (index_count)
   );
 
   // Split at 4 KiB and send a burst only once all its beats are buffered
@@ -165,7 +186,7 @@ module mvr_wp_write #(
         WRITE_IDLE: begin
           if (stop_i) begin
             current_valid_q <= 1'b0;
-          end else if (current_valid_q && 32'(beat_count) >= 32'(burst_beats)) begin
+          end else if (current_valid_q && 32'(beat_count) >= 32'(burst_beats) && index_ready) begin
             state_q <= WRITE_ADDR;
             data_left_q <= 5'(burst_beats);
             if (burst_beats == current_left_q) current_valid_q <= 1'b0;
@@ -186,7 +207,7 @@ module mvr_wp_write #(
         error_q           <= 1'b1;
         evt_q.uncorrected <= 1'b1;
         evt_q.array_id    <= ARR_AXI_SHARED;
-        evt_q.index       <= 32'd6;
+        evt_q.index       <= index_head;
       end
     end
   end
@@ -194,7 +215,8 @@ module mvr_wp_write #(
   always_ff @(posedge clk_i) begin
     if (pix_valid_i) assembly_q <= beat_in;
     if (burst_pop) current_addr_q <= burst_head.addr;
-    if (state_q == WRITE_IDLE && current_valid_q && 32'(beat_count) >= 32'(burst_beats)) begin
+    if (state_q == WRITE_IDLE && current_valid_q && 32'(beat_count) >= 32'(burst_beats) &&
+        index_ready) begin
       aw_q <= '0;
       aw_q.id <= AXI_ID_W'(6);
       aw_q.addr <= current_addr_q;
@@ -225,8 +247,8 @@ module mvr_wp_write #(
   assign evt_o = evt_q;
 
   logic unused;
-  assign unused = ^{burst_count, img_rsp_i.ar_ready, img_rsp_i.r, img_rsp_i.r_valid, img_rsp_i.b.id,
-                    img_rsp_i.b.resp[0]};
+  assign unused = ^{burst_count, index_count, img_rsp_i.ar_ready, img_rsp_i.r, img_rsp_i.r_valid,
+                    img_rsp_i.b.id, img_rsp_i.b.resp[0]};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -248,8 +270,11 @@ module mvr_wp_write #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> beat_push_ready)
   else $error("image beat buffer overflow");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> bresp_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> bresp_q != '0 && index_valid)
   else $error("image write response without a burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> index_ready)
+  else $error("image burst address queue overflow");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !img_req_o.ar_valid)
   else $error("read on the image port");

@@ -101,7 +101,10 @@ module tb_frontend;
   logic [31:0] corr_count[3];
   logic [31:0] uncorr_count[3];
   ecc_event_t load_evt;
+  ecc_event_t desc_evt;
+  job_id_t desc_job;
   ecc_event_t recq_evt;
+  job_id_t recq_job;
 
   longint cycle;
   int unsigned errors;
@@ -120,6 +123,8 @@ module tb_frontend;
   int unsigned irq_count[IRQ_W];
   logic [31:0] load_uncorr;
   ecc_event_t load_events[$];
+  ecc_event_t logged_events[$];
+  job_id_t logged_jobs[$];
 
   // Lane copies of the two physical LUT sets
   logic [63:0] color_lut[2][ColorEntries];
@@ -207,7 +212,10 @@ module tb_frontend;
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
       .load_evt_o       (load_evt),
-      .recq_evt_o       (recq_evt)
+      .desc_evt_o       (desc_evt),
+      .desc_job_o       (desc_job),
+      .recq_evt_o       (recq_evt),
+      .recq_job_o       (recq_job)
   );
 
   // Error counts as the RAS unit would report them, constant per stage
@@ -229,6 +237,18 @@ module tb_frontend;
   // Keep every load-stage event for the checks
   always @(posedge clk) begin
     if (rst_n && (load_evt.corrected || load_evt.uncorrected)) load_events.push_back(load_evt);
+  end
+
+  // Keep the events that are logged for no stage, with their job IDs
+  always @(posedge clk) begin
+    if (rst_n && (desc_evt.corrected || desc_evt.uncorrected)) begin
+      logged_events.push_back(desc_evt);
+      logged_jobs.push_back(desc_job);
+    end
+    if (rst_n && (recq_evt.corrected || recq_evt.uncorrected)) begin
+      logged_events.push_back(recq_evt);
+      logged_jobs.push_back(recq_job);
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -603,6 +623,8 @@ module tb_frontend;
     lut_fetches = 0;
     abort_render_at = 0;
     load_events.delete();
+    logged_events.delete();
+    logged_jobs.delete();
     model_reset();
     for (int i = 0; i < 64 * 32; i++) u_mem.write_byte(RecBase + i, 8'h00);
     repeat (5) @(posedge clk);
@@ -1213,6 +1235,28 @@ module tb_frontend;
     $display("[%0d] %s: %0d load events checked", cycle, label, beats.size());
   endtask
 
+  // Compare the events logged for no stage with the erroring beats and their jobs
+  task automatic check_logged_events(string label, axi_addr_t beats[$], job_id_t ids[$]);
+    if (logged_events.size() != beats.size()) begin
+      $error("%s: %0d logged events, expected %0d", label, logged_events.size(), beats.size());
+      errors++;
+      return;
+    end
+    foreach (beats[i]) begin
+      logic [31:0] expected;
+      expected = beats[i][35:4];
+      if (!logged_events[i].uncorrected || logged_events[i].corrected ||
+          logged_events[i].array_id != ARR_AXI_SHARED || logged_events[i].index !== expected ||
+          logged_jobs[i] !== ids[i]) begin
+        $error("%s: logged event %0d is uncorrected %0d array %0d index %h job %h, expected index %h job %h",
+               label, i, logged_events[i].uncorrected, logged_events[i].array_id,
+               logged_events[i].index, logged_jobs[i], expected, ids[i]);
+        errors++;
+      end
+    end
+    $display("[%0d] %s: %0d logged events checked", cycle, label, beats.size());
+  endtask
+
   // Expected record of a descriptor whose read met an error
   function automatic job_t plan_desc_error(desc_image_t w, logic first_beat_failed);
     job_t job;
@@ -1253,27 +1297,80 @@ module tb_frontend;
   // A descriptor read error rejects the job, and only a failed first beat clears its ID
   task automatic test_desc_error_beats();
     axi_addr_t slot;
+    axi_addr_t beats[$];
+    job_id_t ids[$];
     $display("[%0d] test: descriptor read errors by beat", cycle);
     reset_dut();
     slot = RingBase + 256 * ring_head;
+    beats.push_back(slot + 16 * 2);
+    ids.push_back(16'h0104);
     u_mem.add_error(slot + 16 * 2, slot + 16 * 3);
     submit(plan_desc_error(make_desc(16'h0104, 1, 1'b0), 1'b0));
     wait_records(1);
     u_mem.clear_errors();
 
     slot = RingBase + 256 * ring_head;
+    beats.push_back(slot);
+    ids.push_back(16'h0000);
     u_mem.add_error(slot, slot + 16, AXI_RESP_DECERR);
     submit(plan_desc_error(make_desc(16'h0d02, 1, 1'b0), 1'b1));
     wait_records(2);
     u_mem.clear_errors();
 
     slot = RingBase + 256 * ring_head;
+    beats.push_back(slot + 16 * 15);
+    ids.push_back(16'h0d03);
     u_mem.add_error(slot + 16 * 15, slot + 16 * 16);
     submit(plan_desc_error(make_desc(16'h0d03, 1, 1'b0), 1'b0));
     submit(plan_job(make_desc(16'h0d04, 1, 1'b0)));
     wait_records(4);
     u_mem.clear_errors();
     check_records("descriptor errors");
+    check_logged_events("descriptor errors", beats, ids);
+  endtask
+
+  // Erroring beats that arrive after a policy abort are counted for the aborted load
+  task automatic test_lut_abort_drain();
+    job_t job;
+    axi_addr_t beats[$];
+    $display("[%0d] test: erroring beats in the drain of an aborted load", cycle);
+    reset_dut();
+    abort_policy = 2'b1 << POLICY_ABORT_AXI;
+    for (int i = 7; i < 10; i++) beats.push_back(lut_base_of(3) + LUT_GM_OFFSET + 16 * i);
+    u_mem.add_error(beats[0], beats[$] + 16);
+    job = plan_job(make_desc(16'h1001, 3, 1'b0), 1'b1);
+    job.status = ST_ABORTED;
+    job.loaded = 1'b0;
+    job.corrected = CorrLoad;
+    job.uncorrected = beats.size();
+    job.crc = 0;
+    job.bp_width = 0;
+    job.bp_height = 0;
+    submit(job);
+    submit(plan_job(make_desc(16'h1002, 1, 1'b0)));
+    wait_records(2);
+    u_mem.clear_errors();
+    check_records("LUT abort drain");
+    check_load_events("LUT abort drain", beats);
+    abort_policy = 2'b00;
+  endtask
+
+  // An error response to a record write is logged for its job, and the tail still moves
+  task automatic test_record_error();
+    axi_addr_t beats[$];
+    job_id_t ids[$];
+    $display("[%0d] test: record write error", cycle);
+    reset_dut();
+    beats.push_back(RecBase + 32 * 1);
+    ids.push_back(16'h0f02);
+    u_mem.add_error(RecBase + 32 * 1 + 16, RecBase + 32 * 2);
+    submit(plan_job(make_desc(16'h0f01, 1, 1'b0)));
+    submit(plan_job(make_desc(16'h0f02, 1, 1'b0)));
+    submit(plan_job(make_desc(16'h0f03, 1, 1'b0)));
+    wait_records(3);
+    u_mem.clear_errors();
+    check_records("record error");
+    check_logged_events("record error", beats, ids);
   endtask
 
   // A DECERR aborts the LUT load under the policy, and the record keeps its count
@@ -1351,6 +1448,8 @@ module tb_frontend;
     test_lut_error_index();
     test_desc_error_beats();
     test_lut_abort_count();
+    test_lut_abort_drain();
+    test_record_error();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -9,7 +9,10 @@ module tb_ras;
   localparam int unsigned NumLoad = 1;
   localparam int unsigned NumRender = 4;
   localparam int unsigned NumWarp = 1;
-  localparam int unsigned NumSources = NumLoad + NumRender + NumWarp;
+  localparam int unsigned NumLog = 1;
+  localparam int unsigned NumCounted = NumLoad + NumRender + NumWarp;
+  localparam int unsigned NumSources = NumCounted + NumLog;
+  localparam int unsigned StageLogOnly = 3;
   localparam int unsigned NumStages = 3;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned StageWatchdogScale = 16;
@@ -59,6 +62,8 @@ module tb_ras;
   ecc_event_t load_evt[NumLoad];
   ecc_event_t render_evt[NumRender];
   ecc_event_t warp_evt[NumWarp];
+  ecc_event_t log_evt[NumLog];
+  job_id_t log_job[NumLog];
   job_id_t load_job;
   job_id_t render_job;
   job_id_t warp_job;
@@ -86,13 +91,16 @@ module tb_ras;
   mvr_ras #(
       .N_LOAD  (NumLoad),
       .N_RENDER(NumRender),
-      .N_WARP  (NumWarp)
+      .N_WARP  (NumWarp),
+      .N_LOG   (NumLog)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .load_evt_i    (load_evt),
       .render_evt_i  (render_evt),
       .warp_evt_i    (warp_evt),
+      .log_evt_i     (log_evt),
+      .log_job_i     (log_job),
       .load_job_i    (load_job),
       .render_job_i  (render_job),
       .warp_job_i    (warp_job),
@@ -147,13 +155,15 @@ module tb_ras;
   function automatic ecc_event_t source_event(int source);
     if (source < NumLoad) return load_evt[source];
     if (source < NumLoad + NumRender) return render_evt[source-NumLoad];
-    return warp_evt[source-NumLoad-NumRender];
+    if (source < NumCounted) return warp_evt[source-NumLoad-NumRender];
+    return log_evt[source-NumCounted];
   endfunction
 
   function automatic int source_stage(int source);
     if (source < NumLoad) return 0;
     if (source < NumLoad + NumRender) return 1;
-    return 2;
+    if (source < NumCounted) return 2;
+    return StageLogOnly;
   endfunction
 
   function automatic job_id_t source_job(int source);
@@ -162,7 +172,8 @@ module tb_ras;
     ))
       0:       return load_job;
       1:       return render_job;
-      default: return warp_job;
+      2:       return warp_job;
+      default: return log_job[source-NumCounted];
     endcase
   endfunction
 
@@ -231,8 +242,11 @@ module tb_ras;
       ecc_event_t event_value;
       event_value = source_event(source);
       if (!event_valid(event_value)) continue;
-      if (event_value.corrected) m_corr[source_stage(source)]++;
-      if (event_value.uncorrected) m_uncorr[source_stage(source)]++;
+      // Descriptor and record events are logged but counted for no stage
+      if (source_stage(source) != StageLogOnly) begin
+        if (event_value.corrected) m_corr[source_stage(source)]++;
+        if (event_value.uncorrected) m_uncorr[source_stage(source)]++;
+      end
       if (event_value.corrected) any_corr = 1'b1;
       if (event_value.uncorrected && !is_axi(event_value.array_id)) any_uncorr = 1'b1;
       if (is_axi(event_value.array_id)) any_axi = 1'b1;
@@ -518,7 +532,8 @@ module tb_ras;
   task automatic set_source(int source, ecc_event_t value);
     if (source < int'(NumLoad)) load_evt[source] = value;
     else if (source < int'(NumLoad + NumRender)) render_evt[source-NumLoad] = value;
-    else warp_evt[source-NumLoad-NumRender] = value;
+    else if (source < int'(NumCounted)) warp_evt[source-NumLoad-NumRender] = value;
+    else log_evt[source-NumCounted] = value;
   endtask
 
   // Random events with distinct arrays, in increasing array order by source, so that the
@@ -543,6 +558,7 @@ module tb_ras;
     foreach (load_evt[index]) load_evt[index] = no_event();
     foreach (render_evt[index]) render_evt[index] = no_event();
     foreach (warp_evt[index]) warp_evt[index] = no_event();
+    foreach (log_evt[index]) log_evt[index] = no_event();
   endtask
 
   task automatic idle_inputs();
@@ -550,6 +566,7 @@ module tb_ras;
     load_job     = 16'h1001;
     render_job   = 16'h2002;
     warp_job     = 16'h3003;
+    foreach (log_job[index]) log_job[index] = 16'h4004;
     stage_clear  = '0;
     abort_policy = '0;
     wdog_limit   = '0;
@@ -597,6 +614,7 @@ module tb_ras;
         load_job   = 16'($urandom);
         render_job = 16'($urandom);
         warp_job   = 16'($urandom);
+        foreach (log_job[index]) log_job[index] = 16'($urandom);
       end
       next_cycle();
     end
@@ -689,6 +707,18 @@ module tb_ras;
     next_cycle();
     quiet_events();
     wait_cycles(2);
+
+    // A logged-only event alone, then beside a lower array of a counted stage
+    log_job[0] = 16'h0C0C;
+    log_evt[0] = '{corrected: 1'b0, uncorrected: 1'b1, array_id: ARR_AXI_SHARED, index: 16'h0C00};
+    next_cycle();
+    quiet_events();
+    wait_cycles(2);
+    log_evt[0] = '{corrected: 1'b0, uncorrected: 1'b1, array_id: ARR_AXI_SHARED, index: 16'h0D00};
+    render_evt[1] = '{corrected: 1'b0, uncorrected: 1'b1, array_id: ARR_AXI_VOX1, index: 16'h0D01};
+    next_cycle();
+    quiet_events();
+    wait_cycles(2);
     elog_pop = 1'b1;
     wait_cycles(5);
     elog_pop = 1'b0;
@@ -698,7 +728,10 @@ module tb_ras;
   // Strip watchdog at several limits and strip lengths
   task automatic test_strip_watchdog();
     $display("ras: strip watchdog");
+
+    // Let the stage counters left by the random traffic restart before a limit is set
     stage_busy = 4'b0100;
+    next_cycle();
     for (int trial = 0; trial < 40; trial++) begin
       int limit;
       int length;

@@ -98,11 +98,14 @@ module tb_vfetch;
   int            map_error_bricks;
   int            map_errors_seen;
   bit            bad_lines         [int];
+  bit            brick_error_index [longint];
+  bit            line_error_index  [longint];
   int            last_job_bricks;
   bit            ar_valid_before   [2];
   bit            flush_before;
   int            bricks_seen;
   int            failures;
+  int            dropped_addresses;
   bit            ready_always;
   bit            stop_checks;
   longint        cycle;
@@ -196,7 +199,10 @@ module tb_vfetch;
     end
     error_beat.delete();
     error_code.delete();
+    error_all.delete();
     decided.delete();
+    brick_error_index.delete();
+    line_error_index.delete();
 
     // Bitmap lines that answer with an error
     bad_lines.delete();
@@ -204,6 +210,7 @@ module tb_vfetch;
       for (int line = 0; line <= bricks_total / 128; line++) begin
         if ($urandom_range(2, 0) == 0) begin
           bad_lines[line] = 1'b1;
+          line_error_index[longint'(map_base>>4)+line] = 1'b1;
           error_beat[map_base+axi_addr_t'(16*line)] = 0;
           error_code[map_base+axi_addr_t'(16*line)] = AXI_RESP_SLVERR;
         end
@@ -272,11 +279,20 @@ module tb_vfetch;
                 if (!decided.exists(addr) && $urandom_range(999, 0) < error_permille) begin
                   error_beat[addr] = $urandom_range(format == FMT_U8 ? 3 : 7, 0);
                   error_code[addr] = $urandom_range(1, 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+                  if ($urandom_range(3, 0) == 0) error_all[addr] = 1'b1;
                 end
                 decided[addr] = 1'b1;
                 if (error_beat.exists(addr)) begin
                   e.poisoned = 1'b1;
-                  errors_expected[port]++;
+                  if (error_all.exists(addr)) begin
+                    for (int beat = 0; beat <= (format == FMT_U8 ? 3 : 7); beat++) begin
+                      errors_expected[port]++;
+                      brick_error_index[longint'(addr>>4)+beat] = 1'b1;
+                    end
+                  end else begin
+                    errors_expected[port]++;
+                    brick_error_index[longint'(addr>>4)+error_beat[addr]] = 1'b1;
+                  end
                 end else begin
                   for (int v = 0; v < BRICK_VOX; v++) e.voxels[v] = normalise(format, addr, v);
                 end
@@ -400,10 +416,20 @@ module tb_vfetch;
       ar_valid_before[0] = vox0_req.ar_valid && !vox0_rsp.ar_ready;
       ar_valid_before[1] = vox1_req.ar_valid && !vox1_rsp.ar_ready;
       flush_before = dut.flush;
+      if (dut.map_ar_drop || dut.rob_ar_drop[0]) dropped_addresses++;
       for (int port = 0; port < 2; port++) begin
-        // Bitmap line errors carry bit 15 of the index
-        if (axi_err[port].uncorrected && port == 0 && axi_err[port].index[15]) map_errors_seen++;
-        else if (axi_err[port].uncorrected) errors_seen[port]++;
+        // Tell bitmap lines from bricks by the beat address in the index
+        if (axi_err[port].uncorrected && !stop_checks) begin
+          if (port == 0 && line_error_index.exists(longint'(axi_err[port].index))) begin
+            map_errors_seen++;
+          end else if (brick_error_index.exists(longint'(axi_err[port].index))) begin
+            errors_seen[port]++;
+          end else begin
+            $error("port %0d: error event with index %h, not an erroring beat", port,
+                   axi_err[port].index);
+            failures++;
+          end
+        end
         if (rob_ecc[port].corrected || rob_ecc[port].uncorrected) begin
           $error("unexpected ECC event on port %0d", port);
           failures++;
@@ -523,47 +549,51 @@ module tb_vfetch;
     mem_mode = MEM_RANDOM;
     ready_always = 1'b0;
 
-    // Abort in mid-traffic, then a clean job
-    plan_job(FMT_U16, AXIS_X, 40, 40, 24, 1'b1, 20, 70);
-    while (bricks_seen < 40) @(posedge clk);
-    stop_checks = 1'b1;
-    abort <= 1'b1;
-    @(posedge clk);
-    abort <= 1'b0;
-    cmd_queue.delete();
-    begin
-      longint start;
-      start = cycle;
-      while (!abort_done) begin
-        @(posedge clk);
-        if (cycle - start > AbortBound) begin
-          $error("abort did not drain within %0d cycles", AbortBound);
-          failures++;
-          break;
+    // Aborts in mid-traffic at several points, with bitmap reads and bricks competing for
+    // port 0, then a clean job
+    for (int trial = 0; trial < 10; trial++) begin
+      plan_job(formats[trial%3], majors[trial%3], 40, 40, 24, 1'b1, 20, 70);
+      while (bricks_seen < 10 + 7 * trial) @(posedge clk);
+      repeat ($urandom_range(3, 0)) @(posedge clk);
+      stop_checks = 1'b1;
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      cmd_queue.delete();
+      begin
+        longint start;
+        start = cycle;
+        while (!abort_done) begin
+          @(posedge clk);
+          if (cycle - start > AbortBound) begin
+            $error("abort did not drain within %0d cycles", AbortBound);
+            failures++;
+            break;
+          end
         end
+        $display("[%0t] abort drained in %0d cycles", $time, cycle - start);
       end
-      $display("[%0t] abort drained in %0d cycles", $time, cycle - start);
+      @(posedge clk);
+      if (u_mem0.outstanding() != 0 || u_mem1.outstanding() != 0) begin
+        $error("abort left %0d and %0d bursts outstanding", u_mem0.outstanding(),
+               u_mem1.outstanding());
+        failures++;
+      end
+      repeat (3) @(posedge clk);
+      if (!idle) begin
+        $error("not idle after the abort");
+        failures++;
+      end
+      stop_checks = 1'b0;
+      expect_queue.delete();
+      fetch_queue[0].delete();
+      fetch_queue[1].delete();
+      strip_expected.delete();
+      strip_fetched.delete();
+      strip_seen.delete();
+      errors_expected = '{0, 0};
+      errors_seen = '{0, 0};
     end
-    @(posedge clk);
-    if (u_mem0.outstanding() != 0 || u_mem1.outstanding() != 0) begin
-      $error("abort left %0d and %0d bursts outstanding", u_mem0.outstanding(),
-             u_mem1.outstanding());
-      failures++;
-    end
-    repeat (3) @(posedge clk);
-    if (!idle) begin
-      $error("not idle after the abort");
-      failures++;
-    end
-    stop_checks = 1'b0;
-    expect_queue.delete();
-    fetch_queue[0].delete();
-    fetch_queue[1].delete();
-    strip_expected.delete();
-    strip_fetched.delete();
-    strip_seen.delete();
-    errors_expected = '{0, 0};
-    errors_seen = '{0, 0};
     bricks_seen = 0;
     plan_job(FMT_U12, AXIS_Y, 24, 20, 16, 1'b1, 20, 70);
     finish_job("after abort");
@@ -613,6 +643,8 @@ module tb_vfetch;
       end
     end
 
+    $display("[%0t] %0d cycles dropped a waiting port 0 address in an abort", $time,
+             dropped_addresses);
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("TEST PASSED");
     $finish;

@@ -41,7 +41,8 @@ module vf_axi_mem #(
     beat.last = burst.beat == burst.len;
     addr = burst.addr + axi_addr_t'(16 * burst.beat);
     for (int i = 0; i < 16; i++) beat.data[8*i+:8] = memory_byte(addr + axi_addr_t'(i));
-    if (error_beat.exists(burst.addr) && error_beat[burst.addr] == burst.beat) begin
+    if (error_beat.exists(burst.addr) &&
+        (error_all.exists(burst.addr) || error_beat[burst.addr] == burst.beat)) begin
       beat.resp = error_code[burst.addr];
     end
     return beat;

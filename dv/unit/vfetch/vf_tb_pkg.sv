@@ -20,6 +20,8 @@ package vf_tb_pkg;
   // Injected error responses: brick address to beat and response code
   int unsigned error_beat[axi_addr_t];
   logic [1:0] error_code[axi_addr_t];
+  // Bursts that answer the error on every beat, not only on error_beat
+  bit error_all[axi_addr_t];
 
   // Burst that is never answered
   axi_addr_t dropped_addr = '1;

@@ -108,11 +108,17 @@ module tb_warp;
   int unsigned tile_error_events;
   int unsigned corrected_events;
   int unsigned write_error_events;
+  logic [31:0] write_error_index[$];
+  axi_addr_t image_burst_first[$];
+  int unsigned image_burst_beats[$];
 
   always @(posedge clk) begin
     if (rst_n && evt.uncorrected) error_events++;
     if (rst_n && wp_evt[0].uncorrected) tile_error_events++;
-    if (rst_n && wp_evt[1].uncorrected) write_error_events++;
+    if (rst_n && wp_evt[1].uncorrected) begin
+      write_error_events++;
+      write_error_index.push_back(wp_evt[1].index);
+    end
     for (int k = 2; k < WP_EVT_N; k++) begin
       if (rst_n && wp_evt[k].corrected) corrected_events++;
       if (rst_n && wp_evt[k].uncorrected) begin
@@ -189,6 +195,8 @@ module tb_warp;
       longint offset;
       longint row;
       first = req[ImagePort].aw.addr;
+      image_burst_first.push_back(first);
+      image_burst_beats.push_back(req[ImagePort].aw.len + 1);
       offset = longint'(first) - longint'(image_now.base);
       row = image_now.pitch == 0 ? -1 : offset / image_now.pitch;
       if (!reads_allowed || !requests_allowed) begin
@@ -271,13 +279,15 @@ module tb_warp;
         int len;
         addr = base + v * pitch + 16 * beat;
         data = u_mem.is_error(addr) ? '0 : u_mem.read_beat(addr);
-        len  = (2 * beat + 1 == width) ? 8 : 16;
-        if (len == 8) data[127:64] = '0;
-        frame_crc =
-            warp_ref_crc(frame_crc, data[31:0], data[63:32], data[95:64], data[127:96], len);
+
+        // The signature takes the whole beat, the padding after an odd row included
         signature += warp_ref_signature(
             64'(addr[39:4]), data[31:0], data[63:32], data[95:64], data[127:96]
         );
+        len = (2 * beat + 1 == width) ? 8 : 16;
+        if (len == 8) data[127:64] = '0;
+        frame_crc =
+            warp_ref_crc(frame_crc, data[31:0], data[63:32], data[95:64], data[127:96], len);
       end
     end
   endtask
@@ -628,15 +638,35 @@ module tb_warp;
               image);
 
     // An image write that answers SLVERR leaves the job in error
-    u_mem.add_error(40'h00_6F00_0100, 40'h00_6F00_0110);
+    u_mem.add_error(40'h00_6F00_0120, 40'h00_6F00_0130);
     image = make_map(0.0, 1.0, 1.0, 0, 0, 0.0, 0.0, 0.0, 0.0, 40'h00_6F00_0000, 20, 10, 128);
     error_events = 0;
     tile_error_events = 0;
+    write_error_events = 0;
+    write_error_index.delete();
+    image_burst_first.delete();
+    image_burst_beats.delete();
     run_plane("image write error", 40'h00_4F10_0000, 20, 10, 160, 1'b0, ST_ERROR, 0, 0, image);
-    if (error_events != 0 || tile_error_events != 0 || write_error_events == 0) begin
+    if (error_events != 0 || tile_error_events != 0 || write_error_events != 1) begin
       $error("image write error: %0d write error events, %0d others", write_error_events,
              error_events + tile_error_events);
       errors++;
+    end
+
+    // The event carries the first beat address of the burst that covers the erroring beat
+    foreach (image_burst_first[i]) begin
+      if (40'h00_6F00_0120 >= image_burst_first[i] &&
+          40'h00_6F00_0120 < image_burst_first[i] + 16 * image_burst_beats[i]) begin
+        $display("[%0d] image write error: burst at %h, event index %h", cycle,
+                 image_burst_first[i], write_error_index.size() != 0 ? write_error_index[0] : 0);
+        if (write_error_index.size() == 0 || write_error_index[0] !== image_burst_first[i][35:4])
+        begin
+          $error("image write error: event index %h, expected %h",
+                 write_error_index.size() != 0 ? write_error_index[0] : 0,
+                 image_burst_first[i][35:4]);
+          errors++;
+        end
+      end
     end
     u_mem.clear_errors();
 

@@ -5,6 +5,8 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -40,12 +42,14 @@ def unit_tests():
                 "seed": seed,
                 "cfiles": cfiles,
                 "args": "",
+                "post": "",
             })
     return tests
 
 
 def manifest_tests():
-    """Top-level tests: name, top, file list, seeds (comma list), plusargs."""
+    """Top-level tests: name, top, file list, seeds (comma list), plusargs, and after a
+    bar an optional post-check (a Python script and its arguments)."""
     tests = []
     manifest = ROOT / "dv" / "tests" / "manifest.txt"
     if not manifest.is_file():
@@ -56,6 +60,7 @@ def manifest_tests():
             raise SystemExit(f"manifest line not understood: {line}")
         name, top, filelist, seeds = fields[:4]
         args = fields[4] if len(fields) > 4 else ""
+        args, _, post = args.partition("|")
         cfiles = sorted(str(p.relative_to(ROOT))
                         for p in (ROOT / filelist).parent.glob("*.c"))
         for seed in seeds.split(","):
@@ -65,7 +70,8 @@ def manifest_tests():
                 "top": top,
                 "seed": seed,
                 "cfiles": cfiles,
-                "args": args,
+                "args": args.strip(),
+                "post": post.strip(),
             })
     return tests
 
@@ -80,14 +86,42 @@ def known_failures():
     return known
 
 
+def run_folder(test, outdir):
+    """Empty per-test folder for a test whose plusargs or post-check name {run}."""
+    if "{run}" not in test["args"] + test["post"]:
+        return ""
+    folder = outdir / test["name"].replace("/", "__")
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    return os.path.relpath(folder, ROOT)
+
+
+def post_check(test, run, timeout):
+    """Run the post-check in the repository root; return its verdict and output."""
+    command = [sys.executable] + shlex.split(test["post"].replace("{run}", run))
+    try:
+        proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, timeout=timeout, text=True,
+                              errors="replace")
+        verdict = "PASS" if proc.returncode == 0 else "FAIL"
+        output = proc.stdout
+    except subprocess.TimeoutExpired:
+        verdict = "FAIL"
+        output = f"[runner] post-check wall-clock limit of {timeout} s reached\n"
+    return verdict, f"$ {shlex.join(command[1:])}\n{output}"
+
+
 def run_one(test, template, outdir, timeout):
+    run = run_folder(test, outdir)
     command = template.format(filelist=test["filelist"],
                               cfiles=" ".join(test["cfiles"]),
                               top=test["top"],
                               seed=test["seed"],
-                              args=test["args"])
+                              args=test["args"].replace("{run}", run))
     log = outdir / (test["name"].replace("/", "__") + ".log")
     start = time.time()
+    post_output = ""
     try:
         proc = subprocess.run(command, shell=True, cwd=ROOT,
                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -101,8 +135,13 @@ def run_one(test, template, outdir, timeout):
         output = (exc.stdout or "") if isinstance(exc.stdout, str) else ""
         output += f"\n[runner] wall-clock limit of {timeout} s reached\n"
         verdict = "FAIL"
+
+    # Judge the simulation's outputs once it has passed
+    if verdict == "PASS" and test["post"]:
+        verdict, post_output = post_check(test, run, timeout)
+        output += f"\n[runner] post-check\n{post_output}"
     log.write_text(f"$ {command}\n{output}")
-    return test["name"], verdict, time.time() - start, log
+    return test["name"], verdict, time.time() - start, log, post_output
 
 
 def main():
@@ -131,12 +170,14 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futures = [pool.submit(run_one, t, opts.template, outdir, opts.timeout) for t in tests]
         for future in concurrent.futures.as_completed(futures):
-            name, verdict, seconds, log = future.result()
+            name, verdict, seconds, log, post_output = future.result()
             results[name] = verdict
             note = ""
             if verdict == "FAIL":
                 note = f"  (known issue: {known[name]})" if name in known else f"  see {log.relative_to(ROOT)}"
             print(f"{verdict} {name} {seconds:.1f} s{note}", flush=True)
+            for line in post_output.splitlines()[1:]:
+                print(f"    {line}", flush=True)
 
     passed = sum(1 for v in results.values() if v == "PASS")
     expected_fail = [n for n, v in results.items() if v == "FAIL" and n in known]

@@ -327,8 +327,19 @@ def render(job):
     return view, acc, samples, exists
 
 
+def hex_lines(lines, start, count, digits, what):
+    """Next count lines of exactly digits hex digits each."""
+    chunk = lines[start:start + count]
+    if len(chunk) != count:
+        raise ValueError(f"{what}: {len(chunk)} of {count} lines present")
+    for number, text in enumerate(chunk, start + 1):
+        if len(text) != digits or any(c not in "0123456789abcdefABCDEF" for c in text):
+            raise ValueError(f"{what}: line {number} is not {digits} hex digits")
+    return chunk
+
+
 def load_case(path):
-    """Read a dump written by the standalone model run."""
+    """Read a dump of a job's descriptor, input regions and base plane."""
     words = None
     regions = []
     base_plane = None
@@ -340,18 +351,24 @@ def load_case(path):
         if not parts:
             continue
         if parts[0] == "desc":
+            if len(parts) != 65:
+                raise ValueError(f"line {i}: descriptor has {len(parts) - 1} words, not 64")
             words = [int(x, 16) for x in parts[1:]]
-        elif parts[0] == "region":
+        elif parts[0] == "region" and len(parts) == 3:
             base, size = int(parts[1], 16), int(parts[2])
             count = (size + 15) // 16
-            data = bytes.fromhex("".join(lines[i:i + count]))
+            data = bytes.fromhex("".join(hex_lines(lines, i, count, 32, f"region {base:#x}")))
             regions.append((base, data))
             i += count
-        elif parts[0] == "bp":
+        elif parts[0] == "bp" and len(parts) == 3:
             bw, bh = int(parts[1]), int(parts[2])
-            pixels = [int(x, 16) for x in lines[i:i + bw * bh]]
+            pixels = [int(x, 16) for x in hex_lines(lines, i, bw * bh, 16, "base plane")]
             i += bw * bh
             arr = np.array(pixels, dtype=np.uint64).reshape(bh, bw)
             base_plane = np.stack([(arr >> np.uint64(16 * k)) & np.uint64(0xFFFF)
                                    for k in range(4)], axis=-1).astype(np.float64)
+        else:
+            raise ValueError(f"line {i}: '{parts[0]}' not understood")
+    if words is None or base_plane is None or len(regions) != 3:
+        raise ValueError("descriptor, three regions and a base plane expected")
     return Job(words, regions), base_plane

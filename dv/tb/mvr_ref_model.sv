@@ -4,6 +4,7 @@ class mvr_ref_result;
   mvr_ref_desc desc;
   mvr_ref_view view;
   int unsigned slot;
+  bit first_beat_error;
   status_e status;
   // Every status the specification allows when checks overlap or are loosely defined
   status_e allowed[$];
@@ -129,7 +130,6 @@ class mvr_ref_model;
   function mvr_ref_result run_job(mvr_tb_mem mem, longint unsigned desc_addr,
                                   int unsigned slot = 0);
     mvr_ref_result r = new();
-    mvr_ref_render render;
     bit desc_error;
     bit loads;
 
@@ -137,6 +137,7 @@ class mvr_ref_model;
     r.desc = new();
     r.desc.read_from(mem, desc_addr);
     desc_error = mem.error_for(desc_addr, DESC_BYTES) != 2'b00;
+    r.first_beat_error = mem.beat_error(desc_addr, DESC_BYTES, desc_addr) != 2'b00;
     r.view = new();
     r.view.compute(r.desc);
     loads = r.desc.reload || !((luts.bank[0].valid && luts.bank[0].tag == r.desc.lut_set) ||
@@ -150,7 +151,13 @@ class mvr_ref_model;
     end
 
     r.lut_loaded = luts.select(mem, r.desc.lut_set, r.desc.reload, r.desc.lut_base);
-    render = new();
+    render_job(mem, r);
+    return r;
+  endfunction
+
+  // Render a checked job and take its status from the poisoned data
+  function void render_job(mvr_tb_mem mem, mvr_ref_result r);
+    mvr_ref_render render = new();
     render.run(mem, r.desc, r.view, luts.current());
     r.bw = r.view.bw;
     r.bh = r.view.bh;
@@ -158,9 +165,36 @@ class mvr_ref_model;
     r.crc = render.crc();
     r.poison_used = render.poison_used;
     r.poisoned_bricks = render.poisoned_bricks;
-    if (render.poisoned_bricks != 0 || luts.current().poisoned) r.status = ST_ERROR;
+    r.status = (render.poisoned_bricks != 0 || luts.current().poisoned) ? ST_ERROR : ST_OK;
     r.allowed.delete();
     r.allowed.push_back(r.status);
-    return r;
+  endfunction
+
+  // Predict the last submitted job again after its LUT load, from the error windows the
+  // memory holds now. A test uses it once the beats that erred are known.
+  function void redo_load(mvr_tb_mem mem, mvr_ref_result r);
+    luts.current().load(mem, r.desc.lut_base, r.desc.lut_set);
+    render_job(mem, r);
+  endfunction
+
+  // Predict a byte flipped in the base plane after its write and before its read-back.
+  // A flip inside the read-back beats breaks the signature, and a flip inside a pixel
+  // also enters the CRC.
+  function void flip_base_plane(mvr_ref_result r, longint unsigned addr, byte unsigned mask);
+    longint unsigned offset = addr - r.desc.bp_base;
+    longint unsigned row = offset / r.desc.bp_pitch;
+    longint unsigned column = offset % r.desc.bp_pitch;
+    byte unsigned bytes[$];
+    if (addr < r.desc.bp_base || row >= r.bh || column >= 16 * ((r.bw + 1) / 2)) return;
+    if (column < 8 * r.bw) begin
+      r.pixel[row*r.bw+column/8][8*(column%8)+:8] ^= mask;
+      foreach (r.pixel[i]) for (int b = 0; b < 8; b++) bytes.push_back(r.pixel[i][8*b+:8]);
+      r.crc = mvr_ref_crc::update(0, bytes);
+    end
+    if (r.status == ST_OK) begin
+      r.status = ST_INTEGRITY;
+      r.allowed.delete();
+      r.allowed.push_back(r.status);
+    end
   endfunction
 endclass

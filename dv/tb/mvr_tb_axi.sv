@@ -9,6 +9,7 @@ class mvr_tb_axi_burst;
   longint unsigned ready_at;
   longint unsigned issued_at;
   bit [1:0] resp;
+  bit [1:0] beat_resp[];
 endclass
 
 class mvr_tb_axi_sub;
@@ -27,6 +28,18 @@ class mvr_tb_axi_sub;
   bit write_allowed = 1;
   int max_outstanding = 32;
   int bank_busy = 4;
+
+  // A read burst starting at hold_addr is kept back while hold is set
+  bit hold = 0;
+  longint unsigned hold_addr;
+
+  // The next read burst with ID flip_id flips the byte at flip_addr in memory as it is
+  // accepted, before any of its data is returned
+  bit flip_armed = 0;
+  bit [AXI_ID_W-1:0] flip_id;
+  longint unsigned flip_addr;
+  byte unsigned flip_mask;
+  longint unsigned flip_cycle;
 
   // State
   longint unsigned cycle;
@@ -54,6 +67,11 @@ class mvr_tb_axi_sub;
   int beats_read;
   int beats_written;
   int bank_conflicts;
+
+  // Last beats of read bursts, with the cycle of their handshake
+  longint unsigned r_last_addr[$];
+  longint unsigned r_last_cycle[$];
+  bit [AXI_ID_W-1:0] r_last_id[$];
 
   function new(string name_value, virtual mvr_tb_axi_if vif_value, mvr_tb_mem mem_value,
                int unsigned seed);
@@ -130,6 +148,14 @@ class mvr_tb_axi_sub;
     burst.issued_at = cycle;
     burst.ready_at = start + latency();
     burst.resp = mem.error_for(ar.addr, burst.len * 16);
+    burst.beat_resp = new[burst.len];
+    foreach (burst.beat_resp[b])
+      burst.beat_resp[b] = mem.beat_error(ar.addr, burst.len * 16, ar.addr + 16 * b);
+    if (flip_armed && ar.id == flip_id) begin
+      mem.wr8(flip_addr, mem.rd8(flip_addr) ^ flip_mask);
+      flip_armed = 0;
+      flip_cycle = cycle;
+    end
     reads.push_back(burst);
     ar_log_addr.push_back(ar.addr);
     ar_log_bytes.push_back(burst.len * 16);
@@ -180,7 +206,8 @@ class mvr_tb_axi_sub;
     bit seen[16];
     foreach (seen[i]) seen[i] = 0;
     foreach (reads[i]) begin
-      if (!seen[reads[i].id] && reads[i].ready_at <= cycle) candidates.push_back(i);
+      if (!seen[reads[i].id] && reads[i].ready_at <= cycle && !(hold && reads[i].addr == hold_addr))
+        candidates.push_back(i);
       seen[reads[i].id] = 1;
       if (!reorder) break;
     end
@@ -245,7 +272,12 @@ class mvr_tb_axi_sub;
         end
         read_active.beat++;
         beats_read++;
-        if (read_active.beat == read_active.len) read_active = null;
+        if (read_active.beat == read_active.len) begin
+          r_last_addr.push_back(read_active.addr);
+          r_last_cycle.push_back(cycle);
+          r_last_id.push_back(read_active.id);
+          read_active = null;
+        end
       end
       if (rsp.b_valid && req.b_ready) begin
         b_log_addr.push_back(b_active.addr);
@@ -265,7 +297,7 @@ class mvr_tb_axi_sub;
           rsp.r_valid = 1;
           rsp.r.id = read_active.id;
           rsp.r.data = mem.rd_beat(read_active.addr + 16 * read_active.beat);
-          rsp.r.resp = read_active.resp;
+          rsp.r.resp = read_active.beat_resp[read_active.beat];
           rsp.r.last = (read_active.beat + 1 == read_active.len);
         end
       end
@@ -294,6 +326,27 @@ class mvr_tb_axi_sub;
     b_log_id.delete();
     r_error_cycle.delete();
     r_error_addr.delete();
+    r_last_addr.delete();
+    r_last_cycle.delete();
+    r_last_id.delete();
+  endfunction
+
+  // True when the held burst is due and no other read data waits to be returned
+  function bit holding();
+    bit due = 0;
+    if (!hold || read_active != null) return 0;
+    foreach (reads[i])
+    if (reads[i].addr == hold_addr) due |= reads[i].ready_at <= cycle;
+    else if (reads[i].ready_at <= cycle) return 0;
+    return due;
+  endfunction
+
+  // Erroring read beats that fell in [base, base + bytes)
+  function int error_beats(longint unsigned base, longint unsigned bytes);
+    int count = 0;
+    foreach (r_error_addr[i])
+    if (r_error_addr[i] >= base && r_error_addr[i] < base + bytes) count++;
+    return count;
   endfunction
 
   // Cycle of the first read request at or after a cycle that touched a region, or 0

@@ -1,105 +1,192 @@
-// RAM backdoor list for the ECC test
+// RAM probes bound into the design
+
+// Probe bound into every RAM wrapper, which registers it. A class declared inside a bound
+// module made every top-level test about three times slower, so the probe keeps its state
+// in a package class and has no ports and no process of its own.
+module mvr_tb_ram_probe #(
+    parameter int unsigned DEPTH = 1,
+    parameter int unsigned DATA_W = 1,
+    parameter mvr_pkg::array_id_e ARRAY_ID = mvr_pkg::ARR_COLOR_LUT
+);
+  mvr_tb_pkg::mvr_tb_ram ram = new();
+
+  // Register the wrapper under its own path
+  initial begin
+    string me;
+    int position;
+    me = $sformatf("%m");
+    for (position = me.len() - 1; position > 0 && me[position] != "."; position--);
+    ram.path = me.substr(0, position - 1);
+    ram.array_id = ARRAY_ID;
+    ram.depth = DEPTH;
+    ram.width = DATA_W + mvr_pkg::secded_check_w(DATA_W);
+    position = mvr_tb_pkg::mvr_tb_ram::find(ram.path, "g_set[");
+    if (ARRAY_ID inside {mvr_pkg::ARR_COLOR_LUT, mvr_pkg::ARR_GM_LUT, mvr_pkg::ARR_REFL_LUT} &&
+        position >= 0)
+      ram.lut_bank = ram.path.substr(position + 6, ram.path.len() - 1).atoi();
+    mvr_tb_pkg::mvr_tb_ram_registry::rams.push_back(ram);
+  end
+endmodule
+
+// Probe bound into every macro model core and flop array, to find the arrays of the design
+module mvr_tb_ram_holder #(
+    parameter int unsigned DEPTH = 1,
+    parameter int unsigned WIDTH = 1
+);
+  initial begin
+    string me;
+    int position;
+    me = $sformatf("%m");
+    for (position = me.len() - 1; position > 0 && me[position] != "."; position--);
+    mvr_tb_pkg::mvr_tb_ram_registry::add_holder(me.substr(0, position - 1), DEPTH, WIDTH);
+  end
+endmodule
+
+// Flip through the wrapper's own backdoor task, and watch its ports while the ECC test
+// arms it. Both reach the wrapper by upward names, so each wrapper kind has a module of
+// its own, because Verilator resolves upward names in every generate branch, taken or not.
+module mvr_tb_ram_watch_sp;
+  mvr_tb_pkg::mvr_tb_ram ram;
+
+  initial begin
+    #0 ram = mvr_ram_sp.u_tb_probe.ram;
+    forever begin
+      @(ram.flip_request);
+      while (ram.flip_rows.size() != 0)
+      mvr_ram_sp.flip_bit(ram.flip_rows.pop_front(), ram.flip_positions.pop_front());
+    end
+  end
+
+  // Flip ahead of a read request, before the edge that takes it. Then count the events and
+  // note the writes that replace flipped words.
+  initial begin
+    #0;
+    forever begin
+      @(ram.wake);
+      fork
+        while (ram.active) begin
+          @(negedge mvr_ram_sp.clk_i);
+          if (mvr_ram_sp.rst_ni === 1'b1 && ram.mode != 0 &&
+              ((mvr_ram_sp.req_i === 1'b1 && mvr_ram_sp.we_i === 1'b0 && ram.budget.left != 0) ||
+               ram.waiting != 0))
+            ram.step(mvr_ram_sp.req_i === 1'b1 && mvr_ram_sp.we_i === 1'b0, int'(mvr_ram_sp.addr_i),
+                     0);
+        end
+        while (ram.active) begin
+          @(posedge mvr_ram_sp.clk_i);
+          if (mvr_ram_sp.rst_ni === 1'b1) begin
+            if (mvr_ram_sp.ecc_corr_o === 1'b1 || mvr_ram_sp.ecc_uncorr_o === 1'b1)
+              ram.on_event(mvr_ram_sp.ecc_corr_o === 1'b1, int'(mvr_ram_sp.ecc_addr_o));
+            if (mvr_ram_sp.req_i === 1'b1 && mvr_ram_sp.we_i === 1'b1 && ram.flipped.size() != 0)
+              ram.on_write(int'(mvr_ram_sp.addr_i));
+          end
+        end
+      join
+    end
+  end
+endmodule
+
+module mvr_tb_ram_watch_dp;
+  mvr_tb_pkg::mvr_tb_ram ram;
+
+  initial begin
+    #0 ram = mvr_ram_dp.u_tb_probe.ram;
+    forever begin
+      @(ram.flip_request);
+      while (ram.flip_rows.size() != 0)
+      mvr_ram_dp.flip_bit(ram.flip_rows.pop_front(), ram.flip_positions.pop_front());
+    end
+  end
+
+  initial begin
+    #0;
+    forever begin
+      @(ram.wake);
+      fork
+        while (ram.active) begin
+          @(negedge mvr_ram_dp.clk_i);
+          if (mvr_ram_dp.rst_ni === 1'b1 && ram.mode != 0 &&
+              ((mvr_ram_dp.re_i === 1'b1 && ram.budget.left != 0) || ram.waiting != 0))
+            ram.step(mvr_ram_dp.re_i === 1'b1, int'(mvr_ram_dp.raddr_i),
+                     mvr_ram_dp.we_i === 1'b1 && mvr_ram_dp.waddr_i == mvr_ram_dp.raddr_i);
+        end
+        while (ram.active) begin
+          @(posedge mvr_ram_dp.clk_i);
+          if (mvr_ram_dp.rst_ni === 1'b1) begin
+            if (mvr_ram_dp.ecc_corr_o === 1'b1 || mvr_ram_dp.ecc_uncorr_o === 1'b1)
+              ram.on_event(mvr_ram_dp.ecc_corr_o === 1'b1, int'(mvr_ram_dp.ecc_addr_o));
+            if (mvr_ram_dp.we_i === 1'b1 && ram.flipped.size() != 0)
+              ram.on_write(int'(mvr_ram_dp.waddr_i));
+          end
+        end
+      join
+    end
+  end
+endmodule
 
 module mvr_tb_backdoor;
   import mvr_tb_pkg::*;
 
-  // Describe one entry of the list, or return 0 past its end
-  function automatic bit lookup(int entry, output string name, output int depth,
-                                output int width, output int bank);
-    case (entry)
-      // ------------------------------------------------------------------------------
-      // RAM instances to flip, numbered from 0 without gaps. Each entry names the
-      // array, its depth in words, its stored word width in bits (data and check
-      // bits) and, for a LUT copy, the physical LUT bank (0 or 1) it belongs to, else -1.
-      // The same number must appear in flip_entry below. Example:
-      //
-      //   0: begin
-      //     name  = "colour LUT lane 0 bank 0";
-      //     depth = 4096;
-      //     width = 43;
-      //     bank  = 0;
-      //   end
-      // ------------------------------------------------------------------------------
-      0: begin
-        name  = "colour LUT lane 0 set 0";
-        depth = 4096;
-        width = 43;
-        bank  = 0;
-      end
-      1: begin
-        name  = "colour LUT lane 3 set 1";
-        depth = 4096;
-        width = 43;
-        bank  = 1;
-      end
-      default: begin
-        name  = "";
-        depth = 0;
-        width = 0;
-        bank  = -1;
-        return 0;
-      end
-    endcase
-    return 1;
-  endfunction
+  // Count cycles for the probes
+  always @(posedge tb_top.clk) mvr_tb_ram_registry::cycle++;
 
-  task automatic flip_entry(int entry, int addr, int bitpos);
-    case (entry)
-      // ------------------------------------------------------------------------------
-      // One line per entry of the list above. Example:
-      //
-      //   0: tb_top.u_dut.u_classify.g_lane[0].g_set[0].u_color.flip_bit(addr, bitpos);
-      // ------------------------------------------------------------------------------
-      0: tb_top.u_dut.u_classify.g_lane[0].g_set[0].u_color.flip_bit(addr, bitpos);
-      1: tb_top.u_dut.u_classify.g_lane[3].g_set[1].u_color.flip_bit(addr, bitpos);
-      default: $error("backdoor entry %0d is not in the list", entry);
-    endcase
-  endtask
+  bind mvr_ram_sp mvr_tb_ram_watch_sp u_tb_watch ();
+  bind mvr_ram_dp mvr_tb_ram_watch_dp u_tb_watch ();
 
-  class listed_flipper extends mvr_tb_flipper;
+  bind mvr_ram_sp mvr_tb_ram_probe #(
+      .DEPTH(DEPTH),
+      .DATA_W(DATA_W),
+      .ARRAY_ID(ARRAY_ID)
+  ) u_tb_probe ();
+
+  bind mvr_ram_dp mvr_tb_ram_probe #(
+      .DEPTH(DEPTH),
+      .DATA_W(DATA_W),
+      .ARRAY_ID(ARRAY_ID)
+  ) u_tb_probe ();
+
+  bind mvr_sram_1p_model mvr_tb_ram_holder #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_holder ();
+  bind mvr_sram_2p_model mvr_tb_ram_holder #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_holder ();
+  bind mvr_ram_flops mvr_tb_ram_holder #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_holder ();
+
+  // Numbered view of the registry for the scribbling tests
+  class registry_flipper extends mvr_tb_flipper;
     virtual function int count();
-      string text;
-      int words, bits, lut_bank, entries;
-      entries = 0;
-      while (lookup(entries, text, words, bits, lut_bank)) entries++;
-      return entries;
+      return mvr_tb_ram_registry::rams.size();
     endfunction
 
     virtual function string name(int entry);
-      string text;
-      int words, bits, lut_bank;
-      void'(lookup(entry, text, words, bits, lut_bank));
-      return text;
+      return mvr_tb_ram_registry::rams[entry].path;
     endfunction
 
     virtual function int depth(int entry);
-      string text;
-      int words, bits, lut_bank;
-      void'(lookup(entry, text, words, bits, lut_bank));
-      return words;
+      return mvr_tb_ram_registry::rams[entry].depth;
     endfunction
 
     virtual function int width(int entry);
-      string text;
-      int words, bits, lut_bank;
-      void'(lookup(entry, text, words, bits, lut_bank));
-      return bits;
+      return mvr_tb_ram_registry::rams[entry].width;
     endfunction
 
     virtual function int bank(int entry);
-      string text;
-      int words, bits, lut_bank;
-      void'(lookup(entry, text, words, bits, lut_bank));
-      return lut_bank;
+      return mvr_tb_ram_registry::rams[entry].lut_bank;
     endfunction
 
     virtual task flip(int entry, int addr, int bitpos);
-      flip_entry(entry, addr, bitpos);
+      mvr_tb_ram_registry::rams[entry].backdoor(addr, bitpos);
     endtask
   endclass
 
   function automatic mvr_tb_flipper handle();
-    listed_flipper flipper = new();
+    registry_flipper flipper = new();
     return flipper;
   endfunction
 endmodule

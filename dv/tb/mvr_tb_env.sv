@@ -195,8 +195,7 @@ class mvr_tb_env;
     record_t rec = '0;
     rec.job_id = r.desc.job_id;
     rec.status = r.allowed[0];
-    if (rec.status == ST_REJ_DESC_ERR && mem.error_for(ring_base + DESC_BYTES * r.slot, 16) != 0)
-      rec.job_id = 0;
+    if (rec.status == ST_REJ_DESC_ERR && r.first_beat_error) rec.job_id = 0;
     if (!is_rejection(rec.status)) begin
       rec.corrected   = r.need_corrected ? 1 : 0;
       rec.uncorrected = (r.need_uncorrected || rec.status == ST_ERROR) ? 1 : 0;
@@ -284,8 +283,7 @@ class mvr_tb_env;
     sample_coverage(r, rec.status);
 
     // Record fields every job has
-    if (r.status == ST_REJ_DESC_ERR && mem.error_for(ring_base + DESC_BYTES * r.slot, 16) != 0)
-      job_id = 0;
+    if (r.status == ST_REJ_DESC_ERR && r.first_beat_error) job_id = 0;
     if (rec.job_id != job_id)
       fail(job, $sformatf("record job_id expected %04h, actual %04h", job_id, rec.job_id));
     if (!r.allows(rec.status))

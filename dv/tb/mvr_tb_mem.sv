@@ -3,10 +3,12 @@
 class mvr_tb_mem;
   byte unsigned data[longint unsigned];
 
-  // Error windows answer SLVERR or DECERR on reads and writes that touch them
+  // Error windows answer SLVERR or DECERR. A read errors on the beats that touch its
+  // window, or with err_burst set on every beat of a burst that touches it.
   longint unsigned err_lo[$];
   longint unsigned err_hi[$];
   bit [1:0] err_resp[$];
+  bit err_burst[$];
 
   longint unsigned alloc_next;
 
@@ -51,21 +53,35 @@ class mvr_tb_mem;
     for (int i = 0; i < 16; i++) if (strb[i]) wr8((addr & ~64'hF) + i, beat[8*i+:8]);
   endfunction
 
-  function void add_error(longint unsigned lo, longint unsigned bytes, bit [1:0] resp);
+  function void add_error(longint unsigned lo, longint unsigned bytes, bit [1:0] resp,
+                          bit whole_burst = 0);
     err_lo.push_back(lo);
     err_hi.push_back(lo + bytes);
     err_resp.push_back(resp);
+    err_burst.push_back(whole_burst);
   endfunction
 
   function void clear_errors();
     err_lo.delete();
     err_hi.delete();
     err_resp.delete();
+    err_burst.delete();
   endfunction
 
-  // Return the error response for [addr, addr + bytes), or OKAY
+  // Return the error response of any window touching [addr, addr + bytes), or OKAY
   function bit [1:0] error_for(longint unsigned addr, longint unsigned bytes);
     foreach (err_lo[i]) if (addr < err_hi[i] && err_lo[i] < addr + bytes) return err_resp[i];
+    return 2'b00;
+  endfunction
+
+  // Return the response of one read beat of the burst [addr, addr + bytes)
+  function bit [1:0] beat_error(longint unsigned addr, longint unsigned bytes,
+                                longint unsigned beat_addr);
+    longint unsigned beat = beat_addr & ~64'hF;
+    foreach (err_lo[i]) begin
+      if (err_burst[i] && addr < err_hi[i] && err_lo[i] < addr + bytes) return err_resp[i];
+      if (!err_burst[i] && beat < err_hi[i] && err_lo[i] < beat + 16) return err_resp[i];
+    end
     return 2'b00;
   endfunction
 

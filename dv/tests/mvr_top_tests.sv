@@ -28,11 +28,14 @@ package mvr_top_tests_pkg;
         "errors_recovery": recovery();
         "errors_fatal": fatal_timeouts();
         "errors_reset": reset_in_traffic();
+        "integrity", "last_beat_error": integrity_tests(name);
         "ecc": ecc();
         "lut_reload": lut_reload();
         "reset_start": reset_start();
         "data_change": data_change();
         "common": common();
+        "accuracy": accuracy();
+        "bp_write_errors": bp_write_errors();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -175,44 +178,59 @@ package mvr_top_tests_pkg;
       longint unsigned addr;
       string job;
 
-      // Voxel SLVERR and DECERR with the policy off poison the brick and give ST_ERROR
+      // Voxel SLVERR on one beat and DECERR on every beat, with the policy off, poison the
+      // brick, give ST_ERROR and count each erroring beat
       for (int kind = 0; kind < 2; kind++) begin
         bit [1:0] resp = kind ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
         d = error_job();
         addr = d.brick_addr(2, 2, 2);
-        env.mem.add_error(addr, d.brick_bytes(), resp);
+        env.mem.add_error(addr + 16 * 3, 16, resp, kind);
         env.submit(d);
         expect_error(ST_ERROR);
         run_jobs();
-        job = $sformatf("voxel %s", kind ? "DECERR" : "SLVERR");
+        job = $sformatf("voxel %s", kind ? "DECERR on every beat" : "SLVERR on beat 3");
         if (!env.loopback) begin
           check_irq(job, 9'h1 << IRQ_AXI_ERROR | 9'h1 << IRQ_JOB_ERROR);
-          check_elog(job, d.job_id, '{ARR_AXI_VOX0, ARR_AXI_VOX1}, addr);
+          check_uncorrected(job, d.job_id, env.vox[0].error_beats(addr, d.brick_bytes()) +
+                            env.vox[1].error_beats(addr, d.brick_bytes()));
+          check_elog(job, d.job_id, '{ARR_AXI_VOX0, ARR_AXI_VOX1}, kind ? addr : addr + 16 * 3);
         end
         env.mem.clear_errors();
       end
 
-      // A LUT read SLVERR poisons its entries, and the set stays invalid and reloads
+      // A LUT read SLVERR on one beat poisons the entries of that beat, and the set stays
+      // invalid and reloads
       d = error_job(8'h51);
       addr = d.lut_base + LUT_COLOR_OFFSET + 8 * 4094;
       env.mem.add_error(addr, 16, AXI_RESP_SLVERR);
       env.submit(d);
       expect_error(ST_ERROR);
       run_jobs();
-      if (!env.loopback) check_elog("LUT SLVERR", d.job_id, '{ARR_AXI_SHARED}, addr);
+      if (!env.loopback) begin
+        check_uncorrected("LUT SLVERR", d.job_id, 1);
+        check_elog("LUT SLVERR", d.job_id, '{ARR_AXI_SHARED}, addr);
+      end
       env.mem.clear_errors();
       d = error_job(8'h51);
       env.submit(d);
       if (!env.expected[$].lut_loaded) env.fail("LUT SLVERR", "model does not reload the set");
       run_jobs();
+      if (!env.loopback) lut_burst_error();
 
-      // Descriptor read errors reject the job, and only the first beat clears its ID
-      for (int beat = 2; beat >= 0; beat -= 2) begin
-        d = error_job(8'h52 + beat);
-        env.mem.add_error(env.ring_base + DESC_BYTES * env.head + 16 * beat, 16,
-                          beat ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
+      // Descriptor read errors reject the job, and only an error on the first beat clears
+      // its ID: beat 2 alone, beat 0 alone, then every beat
+      for (int variant = 0; variant < 3; variant++) begin
+        longint unsigned slot = env.ring_base + DESC_BYTES * env.head;
+        int beat = (variant == 1) ? 0 : 2;
+        d = error_job(8'h52 + 8'(variant));
+        env.mem.add_error(slot + 16 * beat, 16, (variant == 1) ? AXI_RESP_DECERR : AXI_RESP_SLVERR,
+                          variant == 2);
         env.submit(d);
         run_jobs();
+        job = $sformatf("descriptor error, variant %0d", variant);
+        if (!env.loopback)
+          check_elog(job, (variant == 0) ? d.job_id : 16'h0, '{ARR_AXI_SHARED},
+                     (variant == 2) ? slot : slot + 16 * beat);
         env.mem.clear_errors();
       end
 
@@ -428,86 +446,9 @@ package mvr_top_tests_pkg;
       run_jobs();
     endtask
 
-    // Single-bit flips in every listed RAM leave the image unchanged and are counted, and
-    // double-bit flips are flagged
-    task ecc();
-      int signed m[3][4];
-      mvr_ref_desc d;
-      mvr_tb_flipper flipper = env.flipper;
-      bit [31:0] status;
-      if (flipper == null || flipper.count() == 0) begin
-        env.fail("ecc", "the backdoor list in mvr_tb_backdoor.sv is empty, no RAM to flip");
-        return;
-      end
-      if (env.loopback) return;
-      env.host.write_ok(REG_SCRUB_IVAL, 4);
-      mvr_tb_views::oblique(30.0, 25.0, m);
-      for (int entry = 0; entry < flipper.count(); entry++) begin
-        int unsigned used[int];
-        used.delete();
-        for (int bits = 1; bits <= 2; bits++) begin
-          string name = $sformatf("%s, %0d-bit flips", flipper.name(entry), bits);
-          bit [7:0] set_id = 8'h21;
-
-          // A LUT copy is read only while its bank renders, so make it the job's bank
-          d = env.make_job("sphere", 40, 36, 30, FMT_U12, MODE_COMPOSITE, 0, m, set_id);
-          env.submit(d);
-          if (flipper.bank(entry) >= 0 && env.model.luts.active != flipper.bank(entry)) begin
-            run_jobs();
-            set_id = 8'h22;
-            d = env.make_job("sphere", 40, 36, 30, FMT_U12, MODE_COMPOSITE, 0, m, set_id);
-            env.submit(d);
-          end
-          if (bits == 1) env.expected[$].need_corrected = 1;
-          else begin
-            env.expected[$].allowed.delete();
-            env.expected[$].allowed.push_back(ST_ERROR);
-            env.expected[$].need_uncorrected = 1;
-            env.expected[$].image_defined = 0;
-            env.expected[$].allow_corrected = 1;
-          end
-          env.doorbell();
-
-          // Flip words not flipped before while the job renders, so that no word collects
-          // two single flips
-          status = 0;
-          for (int poll = 0; poll < 100_000 && !status[3]; poll++)
-          env.host.read_ok(REG_STATUS, status);
-          while (status[3] && used.size() < flipper.depth(
-              entry
-          )) begin
-            int addr = $urandom_range(flipper.depth(entry) - 1, 0);
-            int position = $urandom_range(flipper.width(entry) - 1, 0);
-            wait_cycles($urandom_range(120, 20));
-            if (!used.exists(addr)) begin
-              used[addr] = 1;
-              flipper.flip(entry, addr, position);
-              if (bits == 2) flipper.flip(entry, addr, (position + 1) % flipper.width(entry));
-            end
-            env.host.read_ok(REG_STATUS, status);
-          end
-          $display("[%s] %s: %0d words flipped so far", env.test_name, name, used.size());
-          env.wait_and_check();
-
-          // A LUT bank with an uncorrectable word is invalid, so the next job of its set
-          // loads it again and is exact. Start from reset after every uncorrectable error.
-          if (bits == 2) begin
-            if (flipper.bank(entry) >= 0) begin
-              env.model.luts.bank[flipper.bank(entry)].valid = 0;
-              env.submit(env.make_job("ramp", 30, 26, 20, FMT_U12, MODE_COMPOSITE, 0, m, set_id));
-              if (!env.expected[$].lut_loaded)
-                env.fail(name, "model does not reload the invalid set");
-              run_jobs();
-            end
-            env.reset_dut();
-            env.host.write_ok(REG_SCRUB_IVAL, 4);
-          end
-        end
-      end
-    endtask
-
     // A reload whose LUT read fails bars the old copy, and the next job of the set loads
-    // the edited table, with the abort policy off and on
+    // the edited table, with the abort policy off (one beat errors) and on (every beat of
+    // the burst errors)
     task lut_reload();
       int signed   m [3][4];
       mvr_ref_desc d;
@@ -524,11 +465,13 @@ package mvr_top_tests_pkg;
         env.edit_lut(set_id, 1);
         d = env.make_job("sphere", 9, 8, 7, FMT_U12, MODE_COMPOSITE, 0, m, set_id);
         d.reload = 1;
-        env.mem.add_error(d.lut_base + LUT_REFL_OFFSET + 16 * 20, 16, AXI_RESP_SLVERR);
+        env.mem.add_error(d.lut_base + LUT_REFL_OFFSET + 16 * 20, 16, AXI_RESP_SLVERR, policy);
         env.submit(d);
         expect_error(policy ? ST_ABORTED : ST_ERROR);
         if (policy) env.model.luts.active = 1 - env.model.luts.active;
         run_jobs();
+        if (!env.loopback)
+          check_uncorrected(job, d.job_id, env.shr.error_beats(d.lut_base, LUT_IMAGE_BYTES));
         env.mem.clear_errors();
 
         // The next job of the set loads the new table
@@ -863,5 +806,10 @@ package mvr_top_tests_pkg;
       env.doorbell();
       env.wait_and_check();
     endtask
+
+`include "mvr_top_tests_accuracy.svh"
+`include "mvr_top_tests_integrity.svh"
+`include "mvr_top_tests_ecc.svh"
+`include "mvr_top_tests_errpath.svh"
   endclass
 endpackage

@@ -31,8 +31,8 @@ A job passes through four stages, and each stage holds one job at a time:
 
 The warp of job n therefore runs while job n+1 renders and job n+2 loads. A separate
 record queue holds one entry for each job fetched and not yet recorded, and writes the
-records strictly in job order. A rejected or aborted job leaves its stage at once and
-waits only in the record queue.
+records strictly in job order. A rejected job leaves its stage at once, an aborted job
+once its outstanding reads have returned, and either then waits only in the record queue.
 
 Configuration
 -------------
@@ -866,7 +866,9 @@ address), let::
 When ``signature`` differs from ``readback``, the job's status is ``ST_INTEGRITY``
 (unless a higher status applies). The record's ``crc`` field holds the CRC of the data
 read back in either case. A base plane changed in memory between its write and its read
-back is therefore not certified as clean.
+back is therefore not certified as clean. The padding half-beat after an odd row is
+written as zero and enters ``h`` as it is read back, so a change there gives
+``ST_INTEGRITY`` while the CRC is unchanged.
 
 Errors
 ------
@@ -892,7 +894,10 @@ Events are counted for the job that owns the data. Because a corrected word is c
 each time it is read, the counts depend on the configuration and on the traffic, and a
 test can rely only on whether a count is 0. After an uncorrectable error in an on-chip
 RAM the base plane is not defined by this specification, but the status, the counts, the
-log and all later jobs are.
+log and all later jobs are. Error responses to a descriptor read or a record write are
+logged and raise ``IRQ_AXI_ERROR``, but are counted in no record. The record queue's own
+ECC reads of a job's entry are counted in that job's record. A read error on a beat that
+an abort drops is counted and logged for the aborted job.
 
 The effect of an error response depends on what was read:
 
@@ -934,7 +939,8 @@ watchdog. From the cycle of the abort:
 * its stage returns to idle without a reset once the drain is complete, and the job skips
   the remaining stages,
 * its record has status ``ST_ABORTED`` (``ST_WATCHDOG`` for the watchdog), ``crc`` 0 and
-  the counts gathered so far.
+  the counts gathered up to the end of the drain, including error responses on the reads
+  it drops.
 
 An abort is per job. The previous job's warp, the next job's descriptor fetch and check,
 and its LUT load continue, and the next job renders as it would have without the
@@ -1003,9 +1009,14 @@ the job ID, the array (``array_id_e``, with ``ARR_AXI_VOX0``, ``ARR_AXI_VOX1`` a
 ``ARR_AXI_SHARED`` for error responses), the kind (1 corrected, 2 uncorrected, 3 AXI
 error) and an index. The index is the RAM word index for an ECC event, and bits 35:4 of
 the beat address for an AXI error (the first address of the burst for a write response).
+Arrays held in several copies or banks number their words across them: the accumulator
+ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, and the
+gradient beam buffer copy * 64 + word. Every other array logs the word index within the
+copy that reported, and the lane or copy is not identified.
 When several events are detected in one cycle, only the first of them (lowest array,
 then lowest lane) is logged, and all of them are counted. The job ID is that of the job owning the data, or, for a scrub event with no job
-rendering, the last job that rendered (0 after reset).
+rendering, the last job that rendered (0 after reset). For a descriptor read error it is
+the job ID that the record gets, which is 0 when the first beat failed.
 
 ``ELOG_INFO`` and ``ELOG_INDEX`` show the oldest entry, and read 0 when the log is empty.
 A write to ``ELOG_POP`` removes the oldest entry and has no effect on an empty log. An

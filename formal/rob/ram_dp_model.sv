@@ -28,9 +28,10 @@ module mvr_ram_dp #(
   logic [       1:0] valid_q;
 
   // Write and read in the same cycle
+  // A read of the row being written returns the new word, as the wrapper's bypass does.
   always_ff @(posedge clk_i) begin
     if (we_i) words[waddr_i] <= wdata_i;
-    if (re_i) read_q <= words[raddr_i];
+    if (re_i) read_q <= we_i && waddr_i == raddr_i ? wdata_i : words[raddr_i];
     rdata_o <= read_q;
   end
 

@@ -1,24 +1,39 @@
-# Reorder buffer at 4 entries, 1-bit IDs, 2 outstanding bursts of 1 or 2 beats.
-# The RAM wrapper is replaced by an ideal RAM of the same latency.
-# bmc: bounded proof of every assertion to depth 16. The cover task reaches a
-# full buffer at step 11 and a tag wrap at step 12, so the bound spans a turn.
+# Reorder buffer: every brick is read out once, whole and in request order,
+# only after all its beats are in, with its own beats and error flag, from
+# responses in any order; every beat read leaves next after those read before
+# it, unchanged, and an abort drops every brick and beat that has not left.
+# A brick with one tag, fixed but arbitrary, is picked at random, and so is a
+# beat, so every brick and beat is covered. The RAM wrapper is replaced by an
+# ideal RAM with the same latency and write forwarding, and data is 2 bits wide.
+# prove: unbounded, by property-directed reachability (abc pdr), at 4 entries,
+# 1-bit IDs and 2 outstanding bursts of 1 or 2 beats.
+# full: the built size (32 entries, 4-bit IDs, 16 outstanding bursts of up to
+# 8 beats), bounded to depth 10.
+# cover: depth 30, a full buffer, a tag wrap, a beat stored as another is read
+# or sent, an abort with every burst out, a dropped beat, and a brick sent
+# after an abort.
 
 [tasks]
-bmc
+prove
+full
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+full: mode bmc
+full: depth 10
 cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+prove: abc pdr
+full: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv ram_dp_model.sv mvr_vf_rob.sv mvr_vf_rob_formal.sv --top mvr_vf_rob_formal
+prove: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv ram_dp_model.sv mvr_vf_rob.sv mvr_vf_rob_formal.sv --top mvr_vf_rob_formal
+cover: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv ram_dp_model.sv mvr_vf_rob.sv mvr_vf_rob_formal.sv --top mvr_vf_rob_formal
+full: read_slang -DSYNTHESIS -G DEPTH=32 -G ID_W=4 -G MAX_OUTSTANDING=16 -G BEATS=8 mvr_pkg.sv mvr_fifo.sv ram_dp_model.sv mvr_vf_rob.sv mvr_vf_rob_formal.sv --top mvr_vf_rob_formal
 prep -top mvr_vf_rob_formal
 
 [files]

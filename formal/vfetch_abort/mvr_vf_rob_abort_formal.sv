@@ -1,0 +1,223 @@
+// Reorder buffer abort drain harness
+
+module mvr_vf_rob_abort_formal #(
+    parameter int unsigned DEPTH = 32,
+    parameter int unsigned ID_W = 4,
+    parameter int unsigned MAX_OUTSTANDING = 16,
+    parameter int unsigned LATENCY = 12,
+    parameter int unsigned AR_WAIT = 6,
+    parameter int unsigned BOUND = 20,
+    localparam int unsigned BEATS = 8,
+    localparam int unsigned BeatW = $clog2(BEATS),
+    localparam int unsigned Ids = 2 ** ID_W,
+    localparam int unsigned AgeW = $clog2(LATENCY + 1),
+    localparam int unsigned WaitW = $clog2(AR_WAIT + 1),
+    localparam int unsigned BoundW = $clog2(BOUND + 2)
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             flush_i,
+    input logic             alloc_valid_i,
+    input logic [BeatW-1:0] alloc_len_i,
+    input logic [  Ids-1:0] id_reserved_i,
+    input logic             ar_grant_i,
+    input logic             ar_ready_i,
+    input logic             ar_drop_i,
+    input logic             r_valid_i,
+    input logic [ ID_W-1:0] r_id_i,
+    input logic             r_err_i,
+    input logic             out_ready_i
+);
+
+  logic             started_q = 1'b0;
+  logic             alloc_ready;
+  logic [  Ids-1:0] id_busy;
+  logic             ar_valid;
+  logic [ ID_W-1:0] ar_id;
+  logic [BeatW-1:0] ar_len;
+  logic             r_last;
+  logic             idle;
+  logic             ar_ready;
+  logic             ar_shown;
+  logic             ar_hold_q;
+  logic             ar_fire;
+
+  // Start in reset
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  mvr_vf_rob #(
+      .DEPTH          (DEPTH),
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .ID_W           (ID_W),
+      .DATA_W         (1),
+      .ADDR_W         (4),
+      .BEATS          (BEATS)
+  ) dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_ready_o(alloc_ready),
+      .alloc_addr_i (4'd0),
+      .alloc_len_i  (alloc_len_i),
+      .id_reserved_i(id_reserved_i),
+      .id_busy_o    (id_busy),
+      .next_id_o    (),
+      .ar_valid_o   (ar_valid),
+      .ar_ready_i   (ar_ready),
+      .ar_drop_i    (ar_drop_i),
+      .ar_addr_o    (),
+      .ar_id_o      (ar_id),
+      .ar_len_o     (ar_len),
+      .r_valid_i    (r_valid_i),
+      .r_id_i       (r_id_i),
+      .r_data_i     (1'b0),
+      .r_err_i      (r_err_i),
+      .r_last_i     (r_last),
+      .out_valid_o  (),
+      .out_ready_i  (out_ready_i),
+      .out_data_o   (),
+      .out_last_o   (),
+      .out_poison_o (),
+      .out_tag_o    (),
+      .rsp_timeout_i(32'd0),
+      .outstanding_o(),
+      .count_o      (),
+      .idle_o       (idle)
+  );
+
+  assign ar_ready = ar_grant_i && ar_ready_i;
+  assign ar_shown = ar_valid && ar_grant_i && !ar_drop_i;
+  assign ar_fire  = ar_valid && ar_ready;
+
+  // Memory: per ID, the burst in flight, its beats and its age
+  logic [  Ids-1:0]            flight_q;
+  logic [  Ids-1:0][BeatW-1:0] len_q;
+  logic [  Ids-1:0][BeatW-1:0] beat_q;
+  logic [  Ids-1:0][ AgeW-1:0] age_q;
+  logic [WaitW-1:0]            wait_q;
+
+  assign r_last = beat_q[r_id_i] == len_q[r_id_i];
+
+  // Answer only bursts in flight, finish each within the latency, and take an address
+  // in time during an abort
+  // The frontend keeps an assumption inside a loop for one pass only, so the IDs are
+  // gathered into one condition first.
+  logic in_time;
+
+  always_comb begin
+    in_time = 1'b1;
+    for (int id = 0; id < Ids; id++) begin
+      if (flight_q[id] && (beat_q[id] > len_q[id] ||
+                           32'(age_q[id]) + 32'(len_q[id]) - 32'(beat_q[id]) >= LATENCY)) begin
+        in_time = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (r_valid_i) assume (rst_ni && flight_q[r_id_i]);
+    assume (in_time);
+    assume (32'(wait_q) < AR_WAIT);
+  end
+
+  // Share the port with another source, and let an abort drop an address not yet shown
+  // An address that waits behind the other source when the abort comes is dropped.
+  always_comb begin
+    if (ar_hold_q) assume (ar_grant_i);
+    if (ar_drop_i) assume (flush_i && ar_valid && !ar_ready && !ar_hold_q);
+    if (flush_i && ar_valid && !ar_hold_q && !ar_grant_i) assume (ar_drop_i);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+      wait_q   <= '0;
+    end else begin
+      wait_q <= flush_i && ar_valid && !ar_ready && !ar_drop_i ? wait_q + 1'b1 : '0;
+      for (int id = 0; id < Ids; id++) begin
+        if (flight_q[id] && 32'(age_q[id]) < LATENCY) age_q[id] <= age_q[id] + 1'b1;
+      end
+      if (ar_fire) begin
+        flight_q[ar_id] <= 1'b1;
+        len_q[ar_id]    <= ar_len;
+        beat_q[ar_id]   <= '0;
+        age_q[ar_id]    <= '0;
+      end
+      if (r_valid_i) begin
+        beat_q[r_id_i] <= beat_q[r_id_i] + 1'b1;
+        if (r_last) flight_q[r_id_i] <= 1'b0;
+      end
+    end
+  end
+
+  // Abort: held until the buffer is idle, as the voxel fetch holds it
+  logic              flush_q;
+  logic              idle_q;
+  logic [BoundW-1:0] flush_age_q;
+
+  always_comb begin
+    if (started_q && rst_ni && flush_q && !idle_q) assume (flush_i);
+  end
+
+  always_ff @(posedge clk_i) begin
+    flush_q   <= rst_ni && flush_i;
+    idle_q    <= idle;
+    ar_hold_q <= rst_ni && ar_shown && !ar_ready_i;
+    if (!rst_ni || !flush_i) flush_age_q <= '0;
+    else if (32'(flush_age_q) <= BOUND) flush_age_q <= flush_age_q + 1'b1;
+  end
+
+  // Report idle within the bound and stay idle, with every burst drained and no new address
+  ap_bound :
+  assert property (@(posedge clk_i) !rst_ni || !flush_i || idle || 32'(flush_age_q) < BOUND);
+  ap_stays_idle :
+  assert property (@(posedge clk_i) !rst_ni || !flush_q || !idle_q || !flush_i || idle);
+  ap_idle_drained :
+  assert property (@(posedge clk_i) !rst_ni || !idle || (flight_q == '0 && !ar_valid));
+  ap_no_new_ar :
+  assert property (@(posedge clk_i) !rst_ni || !flush_q || !ar_shown || ar_hold_q);
+  ap_beats_taken :
+  assert property (@(posedge clk_i) !rst_ni || (flight_q & ~id_busy) == '0);
+
+  // Keep the accounting in step with the memory, so that induction closes
+  logic [Ids-1:0] waiting;
+
+  assign waiting = ar_valid ? Ids'(1) << ar_id : '0;
+
+  ap_outstanding_busy :
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.outstanding_q) == $countones(dut.busy_q));
+  ap_busy_split :
+  assert property (@(posedge clk_i) !rst_ni || (dut.busy_q & ~flight_q) == waiting);
+  ap_wait_age :
+  assert property (@(posedge clk_i)
+      !rst_ni || !flush_i || !ar_valid || wait_q == WaitW'(flush_age_q));
+  ap_queue_split :
+  assert property (@(posedge clk_i)
+      !rst_ni || 32'(dut.queued_q) == 32'(dut.fifo_count) + $countones(
+      dut.u_ram.valid_q
+  ));
+  ap_queue_bound :
+  assert property (@(posedge clk_i) !rst_ni || dut.queued_q <= 3'd4);
+  ap_queue_start :
+  assert property (@(posedge clk_i) !rst_ni || dut.u_out_fifo.running || dut.queued_q == '0);
+  ap_no_read :
+  assert property (@(posedge clk_i) !rst_ni || !flush_q || dut.u_ram.valid_q[0] == 1'b0);
+
+  for (genvar id = 0; id < Ids; id++) begin : g_age
+    ap_flight_age :
+    assert property (@(posedge clk_i)
+        !rst_ni || !flush_i || !flight_q[id] || 32'(age_q[id]) + AR_WAIT >= 32'(flush_age_q));
+  end
+
+  // Reach an abort with bursts out, and its end after the latency
+  cp_abort_busy :
+  cover property (@(posedge clk_i) rst_ni && flush_i && !flush_q && $countones(flight_q) > 1);
+  cp_late_idle :
+  cover property (@(posedge clk_i) rst_ni && flush_i && idle && 32'(flush_age_q) > LATENCY);
+
+endmodule

@@ -71,6 +71,7 @@ ram_dp_control.sv
 ../../rtl/mvr_vf_rob.sv
 ../../rtl/mvr_vf_pack.sv
 ../../rtl/mvr_vfetch.sv
+abort_checks.svh
 mvr_vf_rob_abort_formal.sv
 mvr_vf_bmp_abort_formal.sv
 mvr_vfetch_abort_formal.sv

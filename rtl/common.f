@@ -3,6 +3,7 @@ rtl/mvr_fifo.sv
 rtl/mvr_skid.sv
 rtl/mvr_rr_arb.sv
 rtl/mvr_mul.sv
+rtl/mvr_mul_parts.sv
 rtl/mvr_div.sv
 rtl/mvr_div_pipe.sv
 rtl/mvr_sqrt.sv

@@ -40,12 +40,6 @@ module mvr_il_light #(
   localparam logic [31:0] Half = 32'd2048;
   localparam logic [WEIGHT_W-1:0] WeightOne = WEIGHT_W'(64);
 
-  // Find the lowest bit of a part when a factor is cut into nearly equal parts
-  function automatic int unsigned part_lsb(int unsigned width, int unsigned parts,
-                                           int unsigned part);
-    return (part * width + parts - 1) / parts;
-  endfunction
-
   // Round a product of two 12-bit factors back to 12 bits
   function automatic chan_t round12(input logic [31:0] product);
     return chan_t'((product + Half) >> 12);
@@ -94,93 +88,64 @@ module mvr_il_light #(
       chan_t entry;
       assign entry = channel == 0 ? taps_i[tap].id : taps_i[tap].is;
 
-      for (genvar part = 0; part < ChanParts; part++) begin : g_part
-        localparam int unsigned Lsb = part_lsb(CHAN_W, ChanParts, part);
-        localparam int unsigned PartW = part_lsb(CHAN_W, ChanParts, part + 1) - Lsb;
-        logic unused_valid;
-        logic [PartW+WEIGHT_W-1:0] product;
-        mvr_mul #(
-            .A_W   (PartW),
-            .B_W   (WEIGHT_W),
-            .SIGNED(1'b0)
-        ) u_tap_mul (
-            .clk_i  (clk_i),
-            .rst_ni (rst_ni),
-            .valid_i(valid_i),
-            .a_i    (entry[Lsb+:PartW]),
-            .b_i    (tap[0] ? fa_i : WeightOne - fa_i),
-            .valid_o(unused_valid),
-            .p_o    (product)
-        );
-        assign tap_part[channel][tap][part] = 32'(product) << Lsb;
-      end
+      mvr_mul_parts #(
+          .A_W  (CHAN_W),
+          .B_W  (WEIGHT_W),
+          .PARTS(ChanParts)
+      ) u_tap_mul (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(valid_i),
+          .a_i    (entry),
+          .b_i    (tap[0] ? fa_i : WeightOne - fa_i),
+          .parts_o(tap_part[channel][tap])
+      );
     end
 
     for (genvar row = 0; row < 2; row++) begin : g_row
       logic [SUM_W-1:0] row_sum;
       assign row_sum = SUM_W'(tap_product[channel][2*row] + tap_product[channel][2*row+1]);
 
-      for (genvar part = 0; part < RowParts; part++) begin : g_part
-        localparam int unsigned Lsb = part_lsb(SUM_W, RowParts, part);
-        localparam int unsigned PartW = part_lsb(SUM_W, RowParts, part + 1) - Lsb;
-        logic unused_valid;
-        logic [PartW+WEIGHT_W-1:0] product;
-        mvr_mul #(
-            .A_W   (PartW),
-            .B_W   (WEIGHT_W),
-            .SIGNED(1'b0)
-        ) u_row_mul (
-            .clk_i  (clk_i),
-            .rst_ni (rst_ni),
-            .valid_i(valid_q[StRow]),
-            .a_i    (row_sum[Lsb+:PartW]),
-            .b_i    (row[0] ? fb_q[StRow] : WeightOne - fb_q[StRow]),
-            .valid_o(unused_valid),
-            .p_o    (product)
-        );
-        assign row_part[channel][row][part] = 32'(product) << Lsb;
-      end
+      mvr_mul_parts #(
+          .A_W  (SUM_W),
+          .B_W  (WEIGHT_W),
+          .PARTS(RowParts)
+      ) u_row_mul (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(valid_q[StRow]),
+          .a_i    (row_sum),
+          .b_i    (row[0] ? fb_q[StRow] : WeightOne - fb_q[StRow]),
+          .parts_o(row_part[channel][row])
+      );
     end
 
     // Modulate by the gradient-magnitude factor, then scale by kd or ks
-    for (genvar part = 0; part < ChanParts; part++) begin : g_part
-      localparam int unsigned Lsb = part_lsb(CHAN_W, ChanParts, part);
-      localparam int unsigned PartW = part_lsb(CHAN_W, ChanParts, part + 1) - Lsb;
-      logic [1:0] unused_valid;
-      logic [PartW+CHAN_W-1:0] factor_bits;
-      logic [PartW+CHAN_W-1:0] scale_bits;
+    mvr_mul_parts #(
+        .A_W  (CHAN_W),
+        .B_W  (CHAN_W),
+        .PARTS(ChanParts)
+    ) u_factor_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(valid_q[StRefl]),
+        .a_i    (reflect[channel]),
+        .b_i    (channel == 0 ? class_q[StRefl].gd : class_q[StRefl].gs),
+        .parts_o(factor_part[channel])
+    );
 
-      mvr_mul #(
-          .A_W   (PartW),
-          .B_W   (CHAN_W),
-          .SIGNED(1'b0)
-      ) u_factor_mul (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .valid_i(valid_q[StRefl]),
-          .a_i    (reflect[channel][Lsb+:PartW]),
-          .b_i    (channel == 0 ? class_q[StRefl].gd : class_q[StRefl].gs),
-          .valid_o(unused_valid[0]),
-          .p_o    (factor_bits)
-      );
-
-      mvr_mul #(
-          .A_W   (PartW),
-          .B_W   (CHAN_W),
-          .SIGNED(1'b0)
-      ) u_scale_mul (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .valid_i(valid_q[StFactor]),
-          .a_i    (factor[channel][Lsb+:PartW]),
-          .b_i    (channel == 0 ? kd_i : ks_i),
-          .valid_o(unused_valid[1]),
-          .p_o    (scale_bits)
-      );
-
-      assign factor_part[channel][part] = 32'(factor_bits) << Lsb;
-      assign scale_part[channel][part]  = 32'(scale_bits) << Lsb;
-    end
+    mvr_mul_parts #(
+        .A_W  (CHAN_W),
+        .B_W  (CHAN_W),
+        .PARTS(ChanParts)
+    ) u_scale_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(valid_q[StFactor]),
+        .a_i    (factor[channel]),
+        .b_i    (channel == 0 ? kd_i : ks_i),
+        .parts_o(scale_part[channel])
+    );
   end
 
   // Add the shifted parts of each product
@@ -233,47 +198,31 @@ module mvr_il_light #(
     assign base_color = channel == 0 ? class_q[StScale].red :
         channel == 1 ? class_q[StScale].green : class_q[StScale].blue;
 
-    for (genvar part = 0; part < ColorParts; part++) begin : g_color_part
-      localparam int unsigned Lsb = part_lsb(CHAN_W + 1, ColorParts, part);
-      localparam int unsigned PartW = part_lsb(CHAN_W + 1, ColorParts, part + 1) - Lsb;
-      logic unused_valid;
-      logic [PartW+CHAN_W-1:0] product;
-      mvr_mul #(
-          .A_W   (PartW),
-          .B_W   (CHAN_W),
-          .SIGNED(1'b0)
-      ) u_color_mul (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .valid_i(valid_q[StScale]),
-          .a_i    (emissive_diffuse[Lsb+:PartW]),
-          .b_i    (base_color),
-          .valid_o(unused_valid),
-          .p_o    (product)
-      );
-      assign color_part[channel][part] = 32'(product) << Lsb;
-    end
+    mvr_mul_parts #(
+        .A_W  (CHAN_W + 1),
+        .B_W  (CHAN_W),
+        .PARTS(ColorParts)
+    ) u_color_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(valid_q[StScale]),
+        .a_i    (emissive_diffuse),
+        .b_i    (base_color),
+        .parts_o(color_part[channel])
+    );
 
-    for (genvar part = 0; part < ChanParts; part++) begin : g_spec_part
-      localparam int unsigned Lsb = part_lsb(CHAN_W, ChanParts, part);
-      localparam int unsigned PartW = part_lsb(CHAN_W, ChanParts, part + 1) - Lsb;
-      logic unused_valid;
-      logic [PartW+CHAN_W-1:0] product;
-      mvr_mul #(
-          .A_W   (PartW),
-          .B_W   (CHAN_W),
-          .SIGNED(1'b0)
-      ) u_spec_mul (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .valid_i(valid_q[StScale]),
-          .a_i    (specular[Lsb+:PartW]),
-          .b_i    (spec12[channel]),
-          .valid_o(unused_valid),
-          .p_o    (product)
-      );
-      assign spec_part[channel][part] = 32'(product) << Lsb;
-    end
+    mvr_mul_parts #(
+        .A_W  (CHAN_W),
+        .B_W  (CHAN_W),
+        .PARTS(ChanParts)
+    ) u_spec_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(valid_q[StScale]),
+        .a_i    (specular),
+        .b_i    (spec12[channel]),
+        .parts_o(spec_part[channel])
+    );
 
     assign lit_sum[channel] = (CHAN_W + 2)'((color_product[channel] + Half) >> 12) +
         (CHAN_W + 2)'((spec_product[channel] + Half) >> 12);
@@ -300,8 +249,8 @@ module mvr_il_light #(
   initial begin
     assert (LATENCY == StLit + 1)
     else $fatal(1, "lighting latency mismatch");
-    assert (g_reflect[0].g_row[0].g_part[0].u_row_mul.LATENCY == PartLatency &&
-            g_color[0].g_color_part[0].u_color_mul.LATENCY == PartLatency)
+    assert (g_reflect[0].g_row[0].u_row_mul.LATENCY == PartLatency &&
+            g_color[0].u_color_mul.LATENCY == PartLatency)
     else $fatal(1, "a part of a product takes more than one digit");
   end
 

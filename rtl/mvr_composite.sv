@@ -373,6 +373,8 @@ module mvr_composite #(
       // Split the row word in halves with a code each
       // A whole-word code decodes too slowly after the macro read at the slow corner.
       for (genvar part = 0; part < Parts; part++) begin : g_part
+        logic [PartW-1:0] part_rdata;
+
         mvr_ram_sp #(
             .DEPTH   (BankDepth),
             .DATA_W  (PartW),
@@ -385,12 +387,16 @@ module mvr_composite #(
             .addr_i      (addr),
             .wdata_i     (wdata[part*PartW+:PartW]),
             .rvalid_o    (part_rvalid[part]),
-            .rdata_o     (rdata[bank][part*PartW+:PartW]),
+            .rdata_o     (part_rdata),
             .rpoison_o   (part_poison[part]),
             .ecc_corr_o  (part_corr[part]),
             .ecc_uncorr_o(part_uncorr[part]),
             .ecc_addr_o  (part_addr[part])
         );
+
+        // Use an uncorrectable half as zero
+        // Its decoded bits are arbitrary and could hold an alpha above one.
+        assign rdata[bank][part*PartW+:PartW] = part_poison[part] ? '0 : part_rdata;
       end
 
       assign rvalid[bank] = part_rvalid[0];
@@ -756,6 +762,10 @@ module mvr_composite #(
   acc_t early_alpha_at[Npipe];
   logic [RayW-1:0] result_at[Npipe];
   logic [1:0] bank_uses[2];
+  logic ray_poisoned_q[RingRows][Groups][Npipe];
+  groups_t pass_poisoned[Npipe];
+  groups_t drain_poisoned[Npipe];
+  groups_t pass_fed[Npipe];
 
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -781,27 +791,66 @@ module mvr_composite #(
     return word;
   endfunction
 
+  // Compare a word with the last write group by group
+  // A group in an uncorrectable half may also read as zero, which is how such a half is used.
+  function automatic logic word_matches(word_t word, word_t shadow, groups_t fresh,
+                                        groups_t poisoned);
+    word_t expected;
+    expected = shadow_masked(shadow, fresh);
+    for (int unsigned group = 0; group < Groups; group++) begin
+      if (word[group*RayW+:RayW] != expected[group*RayW+:RayW] &&
+          !(poisoned[group] && word[group*RayW+:RayW] == '0))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   for (genvar lane = 0; lane < Npipe; lane++) begin : g_check
+    logic [Parts-1:0] part_poison[2];
+
     assign early_alpha_at[lane] = g_lane[lane].early_alpha[0];
     assign result_at[lane] = g_lane[lane].result;
+    assign part_poison[0] = g_lane[lane].g_bank[0].part_poison;
+    assign part_poison[1] = g_lane[lane].g_bank[1].part_poison;
+
+    // Find the groups that a read took from an uncorrectable half
+    always_comb begin
+      for (int unsigned group = 0; group < Groups; group++) begin
+        pass_poisoned[lane][group] = read_issue_q[1] &&
+            part_poison[ctl_q[StData].row[0]][group/(Groups/Parts)];
+        drain_poisoned[lane][group] = part_poison[drain_row_q[StData][0]][group/(Groups/Parts)];
+      end
+    end
+
+    // Find the rays whose pass word lost its last write to such a half
+    always_comb begin
+      word_t expected;
+      expected = shadow_masked(shadow_q[ctl_q[StData].row][lane], merge_fresh);
+      for (int unsigned group = 0; group < Groups; group++) begin
+        pass_fed[lane][group] = pass_poisoned[lane][group] &&
+            !(write_valid && write_row == ctl_q[StData].row) &&
+            g_lane[lane].merged[group*RayW+:RayW] != expected[group*RayW+:RayW];
+      end
+    end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         is_group[StData] && ctl_q[StData].first && !flush &&
         !(write_valid && write_row == ctl_q[StData].row) |->
-        g_lane[lane].merged == shadow_masked(
-        shadow_q[ctl_q[StData].row][lane], merge_fresh
+        word_matches(
+        g_lane[lane].merged, shadow_q[ctl_q[StData].row][lane], merge_fresh, pass_poisoned[lane]
     ))
     else $error("lane %0d: pass read of row %0d missed a write in flight", lane, ctl_q[StData].row);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         drain_live_q[StData] && !flush && drain_fresh_q[StData] != '1 |->
         drain_word[lane] == shadow_masked(
-        shadow_q[drain_row_q[StData]][lane], drain_fresh_q[StData]
+        shadow_q[drain_row_q[StData]][lane], drain_fresh_q[StData] | drain_poisoned[lane]
     ))
     else $error("lane %0d: drained row %0d differs from its last write", lane, drain_row_q[StData]);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        is_group[StBase] && !flush |->
+        is_group[StBase] && !flush &&
+        !ray_poisoned_q[ctl_q[StBase].row][ctl_q[StBase].group][lane] |->
         g_lane[lane].state_alpha == ((is_group[StEarly] && ctl_q[StEarly].row == ctl_q[StBase].row &&
         ctl_q[StEarly].group == ctl_q[StBase].group) ? early_alpha_at[lane] :
         alpha_shadow_q[ctl_q[StBase].row][ctl_q[StBase].group][lane]))
@@ -814,7 +863,8 @@ module mvr_composite #(
       );
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        is_group[StColor] && !flush |->
+        is_group[StColor] && !flush &&
+        !ray_poisoned_q[ctl_q[StColor].row][ctl_q[StColor].group][lane] |->
         g_lane[lane].color_ray ==
         color_shadow_q[ctl_q[StColor].row][ctl_q[StColor].group][lane])
     else
@@ -826,7 +876,8 @@ module mvr_composite #(
       );
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        is_group[StEarly] && !flush |->
+        is_group[StEarly] && !flush &&
+        !ray_poisoned_q[ctl_q[StEarly].row][ctl_q[StEarly].group][lane] |->
         g_lane[lane].early_alpha[0] >=
         alpha_shadow_q[ctl_q[StEarly].row][ctl_q[StEarly].group][lane] &&
         g_lane[lane].early_alpha[0] <= ACC_ONE)
@@ -834,6 +885,8 @@ module mvr_composite #(
   end
 
   // Follow every ray's alpha and colour as the samples leave the blend
+  // A ray whose pass word took zero from an uncorrectable half no longer follows its samples,
+  // so the forwarding checks leave it out until its row drains.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush) begin
       for (int unsigned row = 0; row < RingRows; row++) begin
@@ -841,10 +894,18 @@ module mvr_composite #(
           for (int unsigned lane = 0; lane < Npipe; lane++) begin
             alpha_shadow_q[row][group][lane] <= '0;
             color_shadow_q[row][group][lane] <= '0;
+            ray_poisoned_q[row][group][lane] <= 1'b0;
           end
         end
       end
     end else begin
+      if (is_group[StData] && ctl_q[StData].first) begin
+        for (int unsigned group = 0; group < Groups; group++) begin
+          for (int unsigned lane = 0; lane < Npipe; lane++) begin
+            if (pass_fed[lane][group]) ray_poisoned_q[ctl_q[StData].row][group][lane] <= 1'b1;
+          end
+        end
+      end
       for (int unsigned lane = 0; lane < Npipe; lane++) begin
         if (is_group[StEarly]) begin
           alpha_shadow_q[ctl_q[StEarly].row][ctl_q[StEarly].group][lane] <= early_alpha_at[lane];
@@ -859,6 +920,7 @@ module mvr_composite #(
           for (int unsigned lane = 0; lane < Npipe; lane++) begin
             alpha_shadow_q[freed_row][group][lane] <= '0;
             color_shadow_q[freed_row][group][lane] <= '0;
+            ray_poisoned_q[freed_row][group][lane] <= 1'b0;
           end
         end
       end

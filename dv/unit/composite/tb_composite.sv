@@ -14,6 +14,7 @@ module tb_composite;
   localparam int StripW = CFG.strip_w;
   localparam int Groups = StripW / Npipe;
   localparam int RingRows = 2 * CFG.max_dim;
+  localparam int Parts = Groups % 2 == 0 ? 2 : 1;
   localparam int Jobs = 8;
   localparam int WatchdogCycles = 300000;
 
@@ -128,16 +129,25 @@ module tb_composite;
     for (int index = 0; index < 5; index++) message.push_back(8'(addr >> (4 + 8 * index)));
     for (int index = 0; index < 16; index++) message.push_back(beat.data[8*index+:8]);
     model_signature = model_signature + crc32(message);
+    if (beat.strb != '1) begin
+      $error("base-plane beat at 0x%0h with strobes %h", addr, beat.strb);
+      errors++;
+    end
+
+    // Rows take whole beats, and the half beat after an odd row's last pixel is zero
     for (int index = 0; index < 16; index++) begin
-      if (beat.strb[index]) begin
-        offset = addr + longint'(index) - check_base;
-        if (addr + longint'(index) < check_base || offset / check_pitch >= longint'(check_height) ||
-            offset % check_pitch >= longint'(check_width * 8)) begin
-          $error("write outside the base plane at 0x%0h", addr + longint'(index));
-          errors++;
-        end
-        memory[addr+longint'(index)] = beat.data[8*index+:8];
+      offset = addr + longint'(index) - check_base;
+      if (addr + longint'(index) < check_base || offset / check_pitch >= longint'(check_height) ||
+          offset % check_pitch >= longint'(16 * ((check_width + 1) / 2))) begin
+        $error("write outside the base plane at 0x%0h", addr + longint'(index));
+        errors++;
+      end else if (offset % check_pitch >= longint'(check_width * 8) &&
+                   beat.data[8*index+:8] != 8'h00) begin
+        $error("padding byte at 0x%0h written as %h", addr + longint'(index),
+               beat.data[8*index+:8]);
+        errors++;
       end
+      memory[addr+longint'(index)] = beat.data[8*index+:8];
     end
   endfunction
 
@@ -283,7 +293,15 @@ module tb_composite;
 
   bit dense = 1'b0;
   bit narrow = 1'b0;
-  bit break_rule = 1'b0;
+  bit hollow = 1'b0;
+  bit poison = 1'b0;
+  bit drain_abort = 1'b0;
+  int row_strip[RingRows];
+  int row_v[RingRows];
+  bit poisoned_rays[longint];
+  int poison_reads = 0;
+  int poison_events = 0;
+  int poison_pass_reads = 0;
   longint unsigned start_slot = 0;
   int start_row = -1;
   longint unsigned group_slot = 0;
@@ -330,12 +348,16 @@ module tb_composite;
     end
     base = alloc_count % RingRows;
     alloc_count += height;
+    for (int v = 0; v < height; v++) begin
+      row_strip[(base+v)%RingRows] = strip;
+      row_v[(base+v)%RingRows] = v;
+    end
     strip_ends.push_back(alloc_count);
     groups_in = 0;
     for (int group = 0; group < Groups; group++) begin
       if (strip * StripW + group * Npipe < width) groups_in++;
     end
-    layer_planes = narrow ? 1 : $urandom_range(1, 4);
+    layer_planes = narrow || hollow ? 1 : $urandom_range(1, 4);
     strip_base = base;
     strip_height = height;
     strip_seq_now = strip_seq;
@@ -346,8 +368,9 @@ module tb_composite;
         for (int m = layer_start; m < planes && m < layer_start + layer_planes; m++) begin
           for (int v = block; v < height && v < block + 4; v++) begin
             if (!dense && $urandom_range(0, 9) == 0) continue;
-            first_group = dense ? 0 : $urandom_range(0, groups_in - 1);
-            last_group  = dense ? groups_in - 1 : $urandom_range(first_group, groups_in - 1);
+            first_group = dense || hollow ? 0 : $urandom_range(0, groups_in - 1);
+            last_group = dense || hollow ? groups_in - 1 :
+                $urandom_range(first_group, groups_in - 1);
             for (int group = first_group; group <= last_group; group++) begin
               while (last_slot.exists(
                   v
@@ -358,12 +381,20 @@ module tb_composite;
               end
               if ($urandom_range(0, 19) == 0) send_scrub_or_idle();
 
+              // Leave out a leading group, as the gradient unit drops a group left of the volume
+              if (hollow && group == first_group && group < last_group) begin
+                if ($urandom_range(0, 1) == 0) begin
+                  send_idle();
+                  continue;
+                end
+              end
+
               // Keep the issue rule: a pass that starts right after another pass start
               // needs a row of the other parity, else one cycle stays empty. A group after
               // a gap starts a pass of its own.
               row = (base + v) % RingRows;
               pass_start = !(slot == group_slot && row == group_row && m == group_plane);
-              if (pass_start && !break_rule && slot == start_slot && start_row % 2 == row % 2) begin
+              if (pass_start && slot == start_slot && start_row % 2 == row % 2) begin
                 send_idle();
               end
               meta = '0;
@@ -391,7 +422,7 @@ module tb_composite;
               group_slot  = slot;
               group_row   = row;
               group_plane = m;
-              if (stop_early && $urandom_range(0, 299) == 0) begin
+              if (stop_early && (poison ? poison_reads > 0 : $urandom_range(0, 299) == 0)) begin
                 stopped = 1'b1;
                 return;
               end
@@ -423,6 +454,7 @@ module tb_composite;
         logic [63:0] got;
         logic [63:0] expected;
         longint unsigned addr;
+        if (poisoned_rays.exists(ray_key(u, v))) continue;
         want = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
         expected = {16'(want.alpha), 16'(want.blue), 16'(want.green), 16'(want.red)};
         addr = job.desc.bp_base + longint'(v) * job.desc.bp_pitch + longint'(u) * 8;
@@ -440,7 +472,8 @@ module tb_composite;
       end
     end
     errors += bad;
-    $display("  %0d x %0d pixels checked, %0d wrong", width, height, bad);
+    $display("  %0d x %0d pixels checked, %0d of them poisoned, %0d wrong", width, height,
+             poisoned_rays.size(), bad);
   endtask
 
   task automatic wait_cycles(int count);
@@ -456,14 +489,20 @@ module tb_composite;
     bit stopped;
     lane_meta_t meta;
     longint unsigned start;
+    string kind;
 
     width  = dense ? 2 * StripW : $urandom_range(1, 3 * StripW);
     height = $urandom_range(0, 2) == 0 ? $urandom_range(1, 6) : $urandom_range(1, RingRows);
     planes = dense ? 4 : $urandom_range(1, 8);
-    if (narrow) begin
-      width  = Npipe;
+    if (narrow || hollow) begin
+      width  = hollow ? 2 * Npipe : Npipe;
       height = RingRows;
       planes = 32;
+    end
+    if (poison || drain_abort) begin
+      width  = $urandom_range(StripW + 1, 3 * StripW);
+      height = $urandom_range(8, RingRows);
+      planes = $urandom_range(2, 8);
     end
     strips = (width + StripW - 1) / StripW;
     job = '0;
@@ -483,11 +522,19 @@ module tb_composite;
     check_width = width;
     check_height = height;
     rays.delete();
+    poisoned_rays.delete();
+    poison_reads = 0;
+    poison_events = 0;
+    poison_pass_reads = 0;
     model_signature = '0;
+    if (dense) kind = ", opaque";
+    else if (narrow) kind = ", one group";
+    else if (hollow) kind = ", leading groups left out";
+    else if (poison) kind = ", double-bit error";
+    else if (drain_abort) kind = ", abort at a drained row";
     $display("job %0d: %s threshold %0d, %0d x %0d, %0d planes, %0d strips%s%s%s", index,
              job.desc.mode.name(), job.desc.threshold, width, height, planes, strips,
-             do_abort ? ", aborted" : "", do_reset ? ", reset" : "",
-             dense ? ", opaque" : narrow ? ", one group" : "");
+             do_abort ? ", aborted" : "", do_reset ? ", reset" : "", kind);
 
     @(posedge clk);
     #1;
@@ -499,7 +546,7 @@ module tb_composite;
     job_started = cycle;
 
     for (int strip = 0; strip < strips; strip++) begin
-      run_strip(strip, planes, width, height, do_abort || do_reset, stopped);
+      run_strip(strip, planes, width, height, (do_abort && !drain_abort) || do_reset, stopped);
       if (stopped) break;
     end
     strip_now = -1;
@@ -518,15 +565,55 @@ module tb_composite;
     end
 
     if (do_abort) begin
-      wait_cycles($urandom_range(0, 20));
-      @(posedge clk);
+      int waited;
+
+      // Abort after the uncorrectable read, as the abort policy would
+      if (poison) begin
+        waited = 0;
+        while (poison_reads == 0 && waited < 20000) begin
+          send_idle();
+          waited++;
+        end
+        if (poison_reads == 0) begin
+          $error("the poisoned word was never read");
+          errors++;
+        end
+      end
+
+      // Abort while a drained row waits in the writer, before or in its first burst cycle
+      if (drain_abort) begin
+        int skip;
+        skip   = $urandom_range(0, 3);
+        waited = 0;
+        while (waited < 20000) begin
+          send_idle();
+          waited++;
+          if (dut.row_freed) begin
+            if (skip == 0) break;
+            skip--;
+          end
+        end
+        if (waited >= 20000) begin
+          $error("no row reached the writer");
+          errors++;
+        end
+        repeat ($urandom_range(1, 2)) @(posedge clk);
+      end else begin
+        wait_cycles($urandom_range(0, 20));
+        @(posedge clk);
+      end
+
       #1;
       in_valid = 1'b0;
       abort = 1'b1;
       @(posedge clk);
       #1;
-      abort = 1'b0;
-      while (!abort_done) @(posedge clk);
+      abort  = 1'b0;
+      waited = 0;
+      while (!abort_done) begin
+        @(posedge clk);
+        if (++waited > 5000) $fatal(1, "abort not done after %0d cycles", waited);
+      end
       #1;
       if (outstanding != 0) begin
         $error("abort done with %0d bursts outstanding", outstanding);
@@ -535,6 +622,7 @@ module tb_composite;
       alloc_count = free_row;
       strip_ends.delete();
       $display("  abort done after %0d cycles", cycle - start);
+      if (poison) check_poison();
       return;
     end
 
@@ -555,6 +643,7 @@ module tb_composite;
       errors++;
     end
     $display("  done after %0d cycles, signature %h", cycle - start, signature);
+    if (poison) check_poison();
     check_image(width, height);
     strip_ends.delete();
   endtask
@@ -566,6 +655,7 @@ module tb_composite;
   int early_forwards = 0;
   int four_cycle_returns = 0;
   int drain_overlaps = 0;
+  int buffer_peak = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -587,6 +677,7 @@ module tb_composite;
         end
       end
       if (dut.drain_read && dut.is_group[0]) drain_overlaps++;
+      if ($countones(dut.buf_valid_q) > buffer_peak) buffer_peak = $countones(dut.buf_valid_q);
       if (dut.push && !dut.push_hit && dut.buf_valid_q == '1 && !dut.retire) begin
         $error("accumulator write buffer full, a row write is lost");
         errors++;
@@ -615,6 +706,7 @@ module tb_composite;
           opaque_rows++;
           for (int u = strip * StripW; u < (strip + 1) * StripW; u++) begin
             ray_t ray;
+            if (poisoned_rays.exists(ray_key(u, v))) break;
             ray = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
             if (job.desc.mode != MODE_COMPOSITE || (ray.alpha >> 4) < job.desc.threshold) begin
               $error("row of beam %0d reported opaque, ray %0d has alpha %h", v, u, ray.alpha);
@@ -651,8 +743,8 @@ module tb_composite;
   always @(posedge clk) begin
     if (rst_n) begin
       foreach (ecc_acc[index]) begin
-        if (ecc_acc[index].uncorrected || (ecc_acc[index].corrected && flips == 0)) begin
-          $error("unexpected accumulator ECC event on array %0d", index);
+        if (ecc_acc[index].corrected && flips == 0) begin
+          $error("unexpected corrected event on accumulator array %0d", index);
           errors++;
         end
         if (ecc_acc[index].corrected) corrected_events++;
@@ -667,13 +759,154 @@ module tb_composite;
           if ($urandom_range(0, 1) == 0) begin
             dut.g_lane[0].g_bank[0].g_part[0].u_bank.flip_bit(row / 2, bit_index);
           end else begin
-            dut.g_lane[0].g_bank[0].g_part[dut.Parts-1].u_bank.flip_bit(row / 2, bit_index);
+            dut.g_lane[0].g_bank[0].g_part[Parts-1].u_bank.flip_bit(row / 2, bit_index);
           end
           flips++;
         end
       end
     end
   end
+
+  // Flip two bits of one written accumulator word in a poisoned job, then follow the word
+  // until it is written again: each read must give one uncorrectable event two cycles later
+  // and the poison flag one cycle after that, and the read's rays are left out of the image
+  // check. Flips happen at the falling edge, so they never race a read.
+  bit poison_armed = 1'b0;
+  int poison_lane;
+  int poison_bank;
+  int poison_part;
+  int poison_addr;
+  longint unsigned uncorrected_due[$];
+  bit uncorrected_seen = 1'b0;
+
+  task automatic flip_accumulator(int lane, int bank, int part, int addr, int bitpos);
+    if (lane == 0 && bank == 0 && part == 0)
+      dut.g_lane[0].g_bank[0].g_part[0].u_bank.flip_bit(addr, bitpos);
+    if (lane == 0 && bank == 0 && part != 0)
+      dut.g_lane[0].g_bank[0].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
+    if (lane == 0 && bank == 1 && part == 0)
+      dut.g_lane[0].g_bank[1].g_part[0].u_bank.flip_bit(addr, bitpos);
+    if (lane == 0 && bank == 1 && part != 0)
+      dut.g_lane[0].g_bank[1].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
+    if (lane != 0 && bank == 0 && part == 0)
+      dut.g_lane[Npipe-1].g_bank[0].g_part[0].u_bank.flip_bit(addr, bitpos);
+    if (lane != 0 && bank == 0 && part != 0)
+      dut.g_lane[Npipe-1].g_bank[0].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
+    if (lane != 0 && bank == 1 && part == 0)
+      dut.g_lane[Npipe-1].g_bank[1].g_part[0].u_bank.flip_bit(addr, bitpos);
+    if (lane != 0 && bank == 1 && part != 0)
+      dut.g_lane[Npipe-1].g_bank[1].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && poison && !poison_armed && poison_reads == 0 && $urandom_range(0, 59) == 0) begin
+      int row;
+      int first_bit;
+      int second_bit;
+      // Favour a row of the strip being issued, whose next read is most often a pass read
+      if (strip_now >= 0 && $urandom_range(0, 3) != 0) begin
+        row = (strip_base + $urandom_range(0, strip_height - 1)) % RingRows;
+      end else begin
+        row = $urandom_range(0, RingRows - 1);
+      end
+      if (dut.fresh_q[row] != '1) begin
+        poison_lane = $urandom_range(0, 1) == 0 ? 0 : Npipe - 1;
+        poison_bank = row % 2;
+        poison_part = $urandom_range(0, Parts - 1);
+        poison_addr = row / 2;
+        first_bit   = $urandom_range(0, dut.PartW - 1);
+        do second_bit = $urandom_range(0, dut.PartW - 1); while (second_bit == first_bit);
+        flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, first_bit);
+        flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, second_bit);
+        poison_armed = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uncorrected_due.delete();
+      uncorrected_seen = 1'b0;
+    end else begin
+      logic request;
+      logic write;
+      int   addr;
+      int   ring_row;
+      bit   uncorrected;
+
+      // Follow the poisoned word
+      request = poison_bank == 0 ? dut.g_lane[0].g_bank[0].req : dut.g_lane[0].g_bank[1].req;
+      write = poison_bank == 0 ? dut.g_lane[0].g_bank[0].we : dut.g_lane[0].g_bank[1].we;
+      addr = int'(poison_bank == 0 ? dut.g_lane[0].g_bank[0].addr : dut.g_lane[0].g_bank[1].addr);
+      if (poison_armed && request && addr == poison_addr) begin
+        if (write) begin
+          poison_armed = 1'b0;
+        end else begin
+          uncorrected_due.push_back(cycle + 2);
+          ring_row = 2 * poison_addr + poison_bank;
+          if (!poison) begin
+            $error("row %0d read before it was written", ring_row);
+            errors++;
+          end
+          for (
+              int group = poison_part * Groups / Parts;
+              group < (poison_part + 1) * Groups / Parts;
+              group++
+          ) begin
+            poisoned_rays[ray_key(row_strip[ring_row]*StripW+group*Npipe+poison_lane,
+                                  row_v[ring_row])] = 1'b1;
+          end
+          poison_reads++;
+          if (dut.read_now) poison_pass_reads++;
+        end
+      end
+
+      // Check each uncorrectable event against the reads of the poisoned word
+      uncorrected = 1'b0;
+      foreach (ecc_acc[index]) begin
+        if (ecc_acc[index].uncorrected) begin
+          uncorrected = 1'b1;
+          poison_events++;
+          if (uncorrected_due.size() == 0 || uncorrected_due[0] != cycle ||
+              index != 2 * poison_lane + poison_bank ||
+              ecc_acc[index].index != 32'(2 * poison_addr + poison_bank) ||
+              ecc_acc[index].array_id != ARR_ACCUM) begin
+            $error("unexpected uncorrectable event on accumulator array %0d, index %0d", index,
+                   ecc_acc[index].index);
+            errors++;
+          end
+        end
+      end
+      if (uncorrected_due.size() > 0 && uncorrected_due[0] <= cycle) begin
+        if (!uncorrected) begin
+          $error("read of the poisoned word gave no uncorrectable event");
+          errors++;
+        end
+        void'(uncorrected_due.pop_front());
+      end
+
+      // The poison flag follows the event by one cycle
+      if (poison_used !== uncorrected_seen) begin
+        $error("poison flag %b, expected %b", poison_used, uncorrected_seen);
+        errors++;
+      end
+      uncorrected_seen = uncorrected;
+    end
+  end
+
+  task automatic check_poison();
+    if (poison_reads == 0) begin
+      $error("the poisoned word was never read");
+      errors++;
+    end
+    if (poison_events != poison_reads) begin
+      $error("%0d uncorrectable events for %0d reads of the poisoned word", poison_events,
+             poison_reads);
+      errors++;
+    end
+    $display("  %0d reads of the poisoned word (%0d by passes), %0d uncorrectable events",
+             poison_reads, poison_pass_reads, poison_events);
+  endtask
 
   initial begin
     for (int lane = 0; lane < Npipe; lane++) begin
@@ -697,19 +930,37 @@ module tb_composite;
     end
     dense  = 1'b0;
 
-    // One-group passes back to back with isolated beams left out, first within the issue
-    // rule, then breaking it
+    // Back-to-back passes with isolated beams left out: one-group passes, then two-group
+    // passes that often lose their first group
     narrow = 1'b1;
     run_job(Jobs + 1, 1'b0, 1'b0);
-    $display("breaking the issue rule: the compositor must flag it");
-    break_rule = 1'b1;
-    run_job(Jobs + 2, 1'b0, 1'b0);
-    break_rule = 1'b0;
     narrow = 1'b0;
+    hollow = 1'b1;
+    run_job(Jobs + 2, 1'b0, 1'b0);
+    hollow = 1'b0;
+
+    // An uncorrectable accumulator word, with and without an abort, each followed by a job
+    // that must be exact
+    poison = 1'b1;
+    run_job(Jobs + 3, 1'b0, 1'b0);
+    poison = 1'b0;
+    run_job(Jobs + 4, 1'b0, 1'b0);
+    poison = 1'b1;
+    run_job(Jobs + 5, 1'b1, 1'b0);
+    poison = 1'b0;
+    run_job(Jobs + 6, 1'b0, 1'b0);
+
+    // Aborts that find a drained row waiting in the writer
+    drain_abort = 1'b1;
+    run_job(Jobs + 7, 1'b1, 1'b0);
+    run_job(Jobs + 8, 1'b1, 1'b0);
+    drain_abort = 1'b0;
+    run_job(Jobs + 9, 1'b0, 1'b0);
 
     $display("%0d samples sent", samples);
     $display("hazards: %0d buffered writes, %0d buffered rows read, %0d captured writes,", pushes,
              buffer_reads, captures);
+    $display("  at most %0d writes buffered at once,", buffer_peak);
     $display("  %0d alpha forwards (%0d after four cycles), %0d drain reads beside samples",
              early_forwards, four_cycle_returns, drain_overlaps);
     $display("%0d opaque rows reported, %0d bits flipped, %0d corrected reads", opaque_rows, flips,

@@ -54,7 +54,7 @@ formal:
 	@$(PYTHON) formal/run.py --jobs 4 --out $(BUILD)/formal
 
 # Units whose mutants run, added when their own tests first pass
-MUTANT_UNITS ?= regs ras axi_shared frontend warp traverse vfetch interp slicebuf fifo skid rr_arb \
+MUTANT_UNITS ?= regs ras axi_shared frontend warp traverse vfetch interp slicebuf composite illum fifo skid rr_arb \
   mul div div_pipe sqrt crc32 secded ram
 
 mutants:

@@ -458,8 +458,12 @@ module mvr_gradient #(
         near[index].exists = near[index].exists && near_real[index];
         if (near[index].exists) begin
           centre.skipped |= near[index].skipped;
-          centre.poisoned |= near[index].poisoned || (index >= 2 && read_poison[index-1]);
+          centre.poisoned |= near[index].poisoned;
         end
+
+        // Take a neighbour word's poison even when its exists flag reads 0, because that
+        // flag is one of the bits the uncorrectable error may have damaged
+        if (index >= 2 && near_real[index] && read_poison[index-1]) centre.poisoned = 1'b1;
       end
       stencil[lane].centre = centre;
       stencil[lane].x_low  = '{exists: near[0].exists, value: near[0].value};
@@ -593,14 +597,16 @@ module mvr_gradient #(
   end
 
   // Stored tags name the sample each read expects
+  // An uncorrectable word is skipped because its tag is as damaged as its samples, and the
+  // poison flag already marks every gradient that uses it.
   for (genvar index = 0; index < Reads; index++) begin : g_tag_check
     tag_t found;
     tag_t wanted;
     assign found  = read_entry[index].tag;
     assign wanted = read4_q[index].tag;
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid4_q && read4_q[index].real_pos
-                     |-> found == wanted)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid4_q && read4_q[index].real_pos &&
+                     !read_poison[index] |-> found == wanted)
     else
       $error(
           "read %0d found m %0d v %0d, expected m %0d v %0d",

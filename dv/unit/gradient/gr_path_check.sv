@@ -152,6 +152,11 @@ module gr_path_check #(
   bit flipping;
   int flips;
   int corrected_events;
+  bit double_flipping;
+  bit poison_read;
+  int double_flips;
+  int uncorrected_events;
+  int poisoned_lanes;
 
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -655,10 +660,20 @@ module gr_path_check #(
       endcase
     end
     if (rst_n && (staging_ecc.corrected || slice_ecc.corrected || beam_ecc.corrected ||
-                  staging_ecc.uncorrected || slice_ecc.uncorrected || beam_ecc.uncorrected ||
-                  block_ecc.uncorrected || layer_ecc.uncorrected)) begin
+                  staging_ecc.uncorrected || slice_ecc.uncorrected || beam_ecc.uncorrected))
+        begin
       $error("unexpected ECC event");
       errors++;
+    end
+    if (rst_n && (block_ecc.uncorrected || layer_ecc.uncorrected)) begin
+      uncorrected_events++;
+      if (double_flipping) begin
+        poison_read <= 1'b1;
+      end else begin
+        $error("uncorrectable ECC event without a double-bit flip (block %0b, layer %0b)",
+               block_ecc.uncorrected, layer_ecc.uncorrected);
+        errors++;
+      end
     end
     if (rst_n && (block_ecc.corrected || layer_ecc.corrected)) begin
       corrected_events++;
@@ -717,7 +732,7 @@ module gr_path_check #(
       longint u, sample_key;
       u = u0 + lane;
       if (!sample_exists(u, v, m)) begin
-        if (out_lane[lane].s.exists !== 1'b0) begin
+        if (out_lane[lane].s.exists !== 1'b0 && !(poison_read && out_lane[lane].s.poisoned)) begin
           $error("m %0d v %0d u %0d: gradient of a missing sample", m, v, u);
           errors++;
         end
@@ -725,7 +740,9 @@ module gr_path_check #(
       end
       expected_grad(u, v, m, expected);
       checked_lanes++;
-      if (out_lane[lane] !== expected) begin
+      // Once a poisoned word is read, a gradient may differ only if it is marked poisoned
+      if (poison_read && out_lane[lane].s.poisoned && !expected.s.poisoned) poisoned_lanes++;
+      if (out_lane[lane] !== expected && !(poison_read && out_lane[lane].s.poisoned)) begin
         $error("m %0d v %0d u %0d: gradient %h, expected %h", m, v, u, out_lane[lane], expected);
         errors++;
       end
@@ -807,6 +824,59 @@ module gr_path_check #(
     end
   endtask
 
+  // Flip two bits of a word just written, one of them in its tag, until a read finds one
+  // The abort follows such a read at the top level, so the drain and the next job see the
+  // poisoned word and whatever stale words the abort leaves behind.
+  localparam int unsigned TagBits = PLANE_W + BP_COORD_W;
+  localparam int unsigned CodeBits = EntryBits + secded_check_w(EntryBits);
+
+  task automatic flip_double();
+    int seen_before;
+    seen_before = uncorrected_events;
+    while (uncorrected_events == seen_before) begin
+      int layer, bank, addr, first, second;
+
+      // Take the next write of a tail plane to the layer store, or a block word if none comes
+      layer = 0;
+      for (int wait_cycles = 0; wait_cycles < 500 && !layer; wait_cycles++) begin
+        @(posedge clk);
+        layer = u_gradient.own_real && u_gradient.tail2_q;
+      end
+      while (!u_gradient.own_real) @(posedge clk);
+      if (layer) begin
+        bank = int'(u_gradient.tail_acc.bank[2:0]);
+        addr = int'(u_gradient.tail_acc.addr);
+      end else begin
+        bank = int'(u_gradient.write_acc.bank);
+        addr = int'(u_gradient.write_acc.addr);
+      end
+      @(posedge clk);
+
+      // Aim the second bit at a lane's exists flag half of the time
+      first = EntryBits - TagBits + $urandom_range(TagBits - 1, 0);
+      if ($urandom_range(1, 0) != 0)
+        second = ($urandom_range(LANES - 1, 0) + 1) * $bits(lane_sample_t) - 1;
+      else second = (first + 1 + $urandom_range(CodeBits - 2, 0)) % CodeBits;
+      double_flips++;
+      $display("[%0t] config %0d flips bits %0d and %0d of %s bank %0d word %0d", $time, ID, first,
+               second, layer ? "layer" : "block", bank, addr);
+      if (layer) begin
+        flip_layer(bank, addr, first);
+        flip_layer(bank, addr, second);
+      end else begin
+        flip_block(bank, addr, first);
+        flip_block(bank, addr, second);
+      end
+
+      // Give the word a few planes to be read before trying another
+      fork
+        wait (uncorrected_events != seen_before);
+        repeat (3000) @(posedge clk);
+      join_any
+      disable fork;
+    end
+  endtask
+
   // Run the jobs
   initial begin
     errors = 0;
@@ -829,6 +899,11 @@ module gr_path_check #(
     flipping = 1'b0;
     flips = 0;
     corrected_events = 0;
+    double_flipping = 1'b0;
+    poison_read = 1'b0;
+    double_flips = 0;
+    uncorrected_events = 0;
+    poisoned_lanes = 0;
     job_cfg = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -862,15 +937,24 @@ module gr_path_check #(
       end
       if (job == AbortJob) begin
         // Abort partway as the top level does: a pulse, then a hold for the slice buffer
+        // The abort follows an uncorrectable read of the gradient stores.
         int abort_after;
-        abort_after = samples_expected * $urandom_range(70, 10) / 100;
+        int abort_delay;
+        abort_after = samples_expected * $urandom_range(60, 10) / 100;
+        double_flipping = 1'b1;
         fork
           begin
             wait (job_ended);
           end
           begin
             wait (samples_seen >= abort_after);
-            @(posedge clk);
+            flip_double();
+            $display("[%0t] config %0d uncorrectable read after %0d of %0d gradients", $time, ID,
+                     samples_seen, samples_expected);
+            // Leave time, at times, for gradients that use the poisoned word to come out
+            if ($urandom_range(1, 0) != 0) abort_delay = $urandom_range(8, 1);
+            else abort_delay = $urandom_range(400, 100);
+            repeat (abort_delay) @(posedge clk);
             abort_pulse <= 1'b1;
             @(posedge clk);
             abort_pulse <= 1'b0;
@@ -896,7 +980,9 @@ module gr_path_check #(
         fork
           begin
             repeat (ip_latency() + 2) @(posedge clk);
-            aborted <= 1'b0;
+            aborted         <= 1'b0;
+            double_flipping <= 1'b0;
+            poison_read     <= 1'b0;
           end
         join_none
         continue;
@@ -920,6 +1006,13 @@ module gr_path_check #(
              flagged_lanes, missing_neighbours);
     $display("[%0t] config %0d: %0d bits flipped, %0d corrected reads", $time, ID, flips,
              corrected_events);
+    $display(
+        "[%0t] config %0d: %0d double-bit flips, %0d uncorrectable reads, %0d gradients poisoned by them",
+        $time, ID, double_flips, uncorrected_events, poisoned_lanes);
+    if (uncorrected_events == 0) begin
+      $error("no double-bit flip was read back before the abort");
+      errors++;
+    end
     if (corrected_events == 0) begin
       $error("no flipped bit was read back");
       errors++;

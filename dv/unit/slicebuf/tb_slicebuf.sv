@@ -76,7 +76,7 @@ module sb_harness #(
   localparam int unsigned LANES = NPIPE + 2;
   localparam longint One = 64'sd1 <<< POS_FRAC;
   localparam longint HalfVoxel = 64'sd1 <<< (POS_FRAC - 1);
-  localparam int unsigned Jobs = 16;
+  localparam int unsigned Jobs = 18;
 
   logic rst_n;
   logic abort;
@@ -180,6 +180,18 @@ module sb_harness #(
   bit carry_start;
   bit carry_parity;
   int late_starts;
+  int starved_feed;
+  int starved_fill;
+  int starved_plane;
+  int starved_feed_pending;
+  int starved_fill_pending;
+  int starved_plane_pending;
+  bit grouped;
+  bit coupled;
+  int feed_planes[$];
+  int feed_seek[$];
+  int planes_open;
+  int feed_gap;
 
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -325,7 +337,21 @@ module sb_harness #(
       ss_log2 = 1;
       ss = 2;
     end
-    full_rate = job == 1;
+    if (job >= 16) begin
+      // Oblique steady state, paced as the traverse sends blocks
+      // The shear leaves the edge strips outside the volume for whole layers.
+      ss_log2 = 0;
+      ss = 1;
+      major = 2;
+      dir_neg = job == 17;
+      px = 2 * W;
+      py = 16;
+      pz = 48;
+      sx = job == 16 ? 64'sd16777216 : -64'sd11747597;
+      sy = job == 16 ? -64'sd9227468 : 64'sd6710886;
+    end
+    full_rate = job == 1 || job >= 16;
+    coupled = job >= 16;
     x0 = 0;
     y0 = 0;
     ax0 = shear_x(0);
@@ -520,27 +546,68 @@ module sb_harness #(
     return pc;
   endfunction
 
+  // Pace blocks and planes as the traverse does
+  // The traverse offers a block only after the previous block's planes are taken and it has
+  // stepped to the block's first plane, and it sends a block's planes only once the block
+  // is taken.
+  task automatic make_feed();
+    int previous_first;
+    feed_planes.delete();
+    feed_seek.delete();
+    previous_first = 0;
+    foreach (block_queue[index]) begin
+      block_cmd_t cmd;
+      cmd = block_queue[index];
+      feed_planes.push_back(int'(cmd.pm_last) - int'(cmd.pm_first) + 1);
+      feed_seek.push_back(
+          cmd.first_layer ? int'(cmd.pm_first) : int'(cmd.pm_first) - previous_first);
+      previous_first = int'(cmd.pm_first);
+    end
+    planes_open = 0;
+    feed_gap = feed_seek.size() > 0 ? feed_seek[0] : 0;
+  endtask
+
   // Drive the streams with random gaps
   always @(posedge clk) begin
     if (rst_n && abort) begin
       block_queue.delete();
       plane_queue.delete();
       brick_queue.delete();
+      feed_planes.delete();
+      feed_seek.delete();
+      planes_open = 0;
       block_valid <= 1'b0;
       plane_valid <= 1'b0;
       brick_valid <= 1'b0;
     end else if (rst_n) begin
-      if (block_valid && block_ready) void'(block_queue.pop_front());
-      if (plane_valid && plane_ready) void'(plane_queue.pop_front());
+      if (block_valid && block_ready) begin
+        void'(block_queue.pop_front());
+        if (coupled) begin
+          planes_open += feed_planes.pop_front();
+          void'(feed_seek.pop_front());
+          feed_gap = feed_seek.size() > 0 ? 2 + feed_seek[0] : 0;
+        end
+      end
+      if (plane_valid && plane_ready) begin
+        void'(plane_queue.pop_front());
+        if (coupled) planes_open--;
+      end
       if (brick_valid && brick_ready) void'(brick_queue.pop_front());
-      block_valid <= block_queue.size() > (block_valid && block_ready ? 1 : 0) &&
-          (full_rate || $urandom_range(
-          3, 0
-      ) != 0);
-      plane_valid <= plane_queue.size() > (plane_valid && plane_ready ? 1 : 0) &&
-          (full_rate || $urandom_range(
-          7, 0
-      ) != 0);
+      if (coupled && planes_open == 0 && !(block_valid && !block_ready) && feed_gap > 0) feed_gap--;
+      if (coupled) begin
+        block_valid <= block_queue.size() > (block_valid && block_ready ? 1 : 0) &&
+            planes_open == 0 && feed_gap == 0;
+        plane_valid <= planes_open > (plane_valid && plane_ready ? 1 : 0);
+      end else begin
+        block_valid <= block_queue.size() > (block_valid && block_ready ? 1 : 0) &&
+            (full_rate || $urandom_range(
+            3, 0
+        ) != 0);
+        plane_valid <= plane_queue.size() > (plane_valid && plane_ready ? 1 : 0) &&
+            (full_rate || $urandom_range(
+            7, 0
+        ) != 0);
+      end
       brick_valid <= brick_queue.size() > (brick_valid && brick_ready ? 1 : 0) &&
           (full_rate || $urandom_range(
           3, 0
@@ -558,6 +625,32 @@ module sb_harness #(
     block = block_queue.size() > 0 ? block_queue[0] : '0;
     plane = plane_queue.size() > 0 ? plane_queue[0] : '0;
     brick = brick_queue.size() > 0 ? brick_queue[0] : '0;
+  end
+
+  // Count slots lost to an empty plane queue between the job's groups
+  // A slot is charged to the feed while the plane stage waits for a command or a plane, or
+  // walks the planes of a block without bricks, to the fill while the block at the plane
+  // stage is not yet staged, and to the plane stage otherwise.
+  always @(posedge clk) begin
+    if (rst_n && !abort && coupled && !job_ended) begin
+      if (dut.u_issue.issue_group) begin
+        if (grouped) begin
+          starved_feed += starved_feed_pending;
+          starved_fill += starved_fill_pending;
+          starved_plane += starved_plane_pending;
+        end
+        starved_feed_pending = 0;
+        starved_fill_pending = 0;
+        starved_plane_pending = 0;
+        grouped = 1'b1;
+      end else if (grouped && !dut.u_issue.scrub_due && !dut.desc_valid) begin
+        if (!dut.cmd_valid || !dut.u_plane.in_valid_q || dut.cmd_head.cmd.empty ||
+            dut.cmd_head.cmd.flush)
+          starved_feed_pending++;
+        else if (!dut.u_fill.staged_q[dut.cmd_head.half]) starved_fill_pending++;
+        else starved_plane_pending++;
+      end
+    end
   end
 
   // Check the issue bundle against the model
@@ -821,6 +914,13 @@ module sb_harness #(
       make_job(job);
       scrub_ival = $urandom_range(1, 0) || job == 1 ? 0 : $urandom_range(40, 1);
       job_groups = 0;
+      starved_feed = 0;
+      starved_fill = 0;
+      starved_plane = 0;
+      starved_feed_pending = 0;
+      starved_fill_pending = 0;
+      starved_plane_pending = 0;
+      grouped = 1'b0;
       seen.delete();
       last_pass_cycle.delete();
       last_pass_plane.delete();
@@ -830,6 +930,7 @@ module sb_harness #(
       job_ended = 1'b0;
       groups_since_scrub = 0;
       make_streams();
+      make_feed();
       $display(
           "[%0t] config %0d job %0d: %0dx%0dx%0d major %0d dir_neg %0d SS %0d sx %0d sy %0d, %0d blocks, %0d bricks",
           $time, ID, job, px, py, pz, major, dir_neg, ss, sx, sy, block_queue.size(),
@@ -882,6 +983,18 @@ module sb_harness #(
       if (block_queue.size() != 0 || plane_queue.size() != 0 || brick_queue.size() != 0) begin
         $error("job %0d ended with input left", job);
         errors++;
+      end
+      if (coupled) begin
+        $display(
+            "[%0t] config %0d job %0d: %0d groups, starved of planes %0d cycles by the feed, %0d behind the fill, %0d by the plane stage",
+            $time, ID, job, job_groups, starved_feed, starved_fill, starved_plane);
+        // Allow one lost slot in 200 groups, for a group plane held while the block's
+        // trailing planes without groups are walked.
+        if (starved_plane * 200 > job_groups) begin
+          $error("plane stage starved the issue for %0d cycles in %0d groups", starved_plane,
+                 job_groups);
+          errors++;
+        end
       end
       if (job == 1) begin
         $display("[%0t] config %0d steady state: %0d groups in %0d cycles", $time, ID, job_groups,

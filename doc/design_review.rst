@@ -53,12 +53,12 @@ Findings
      - At 128-cubed with sx = 0.05 and sy = 0.58 the last strip has one group per beam, so a ray returns after 4 cycles against a compositor latency of 9 or more and throughput misses the target.
      - Serious
      - The compositor forwards its accumulators, so a ray may return after 4 cycles without a stall.
-     - ``unit/composite``: a ray returning after exactly four cycles is forwarded. Throughput run with a narrow last strip: planned.
+     - ``unit/composite``: a ray returning after exactly four cycles is forwarded. ``top/throughput``: three 128-cubed jobs, one with a single group per beam in its last strip, bit-exact at 87.04%.
    * - DR-8
      - Single-port accumulator arrays had to take a read and a write per sample plus the drain and partial loads, and the reorder and slice buffers also read and write every cycle.
      - Serious
      - Accumulators are banked by row parity with one word per row and lane, an odd read-to-write latency and a write buffer. The reorder buffers and the slice buffer use dual-port macros or two banks.
-     - RAM wrapper assertions of one access per port and cycle, on in every unit test. Throughput run at NPIPE 4, 8 and 16: planned.
+     - RAM wrapper assertions of one access per port and cycle, on in every test. The compositor asserts one access per bank and cycle, opposite row parity for pass starts in adjacent cycles, and at most three buffered row writes. ``unit/composite``: one-group passes, and two-group passes that lose their first group, bit-exact. ``unit/slicebuf``: the parity rule on the slots that reach the compositor at NPIPE 4, 8 and 16. Throughput run at NPIPE 4 and 16: planned.
    * - DR-9
      - With one fresh flag per accumulator row, a group first touched ten planes after its neighbour (sx = 0.6) read a stale or unwritten word, and untouched groups drained old data.
      - Serious
@@ -98,7 +98,7 @@ Findings
      - The throughput conditions as first written narrowed the target.
      - Minor
      - The figure counts every sample position of three back-to-back jobs from the first descriptor read.
-     - Throughput run as defined in the interface specification (planned).
+     - ``top/throughput``, as the interface specification defines the run: 87.04%.
    * - DR-17
      - A corrected LUT word needs a second bubble for its write-back.
      - Minor
@@ -128,14 +128,14 @@ Findings
      - A thin volume (8x1x64 along z) returned a ray to the compositor sooner than four cycles after its previous sample.
      - Serious
      - The issue stage spaces consecutive plane passes of a ray at least four cycles apart, inserting bubbles when a block's plane pass is shorter.
-     - ``unit/slicebuf`` and ``unit/gradient``: the 8x1x64 case along z with the four-slot spacing checked at the issue stage and at the gradient output.
+     - ``unit/slicebuf`` and ``unit/gradient``: the 8x1x64 case along z with the four-slot spacing checked at the issue stage and at the gradient output. ``unit/slicebuf`` also checks the parity spacing of passes as they reach the compositor, where a group behind one that carries no sample starts a pass.
    * - R2-5
      - The frame CRC, computed from the base plane read back, certified a base plane that had been corrupted in DRAM after it was written.
      - Serious
      - The compositor keeps a write signature over every base-plane write beat less every partial read beat, the CRC stage sums the same over its read-back, and a mismatch gives ST_INTEGRITY.
-     - ``unit/warp``: a write signature that does not match the read-back gives ST_INTEGRITY. Top level, a byte flipped in the memory model between write and read-back: planned.
+     - ``unit/warp``: a write signature that does not match the read-back gives ST_INTEGRITY. ``top/integrity`` seeds 1 and 2: a byte flipped in a pixel, in an odd row's padding and in the pitch gap after the last base-plane write response and before the CRC read-back.
    * - R2-6
      - Reading the nearest reflectance entry could not meet the 16-LSB accuracy limit, because a sign change of a small gradient component jumps across a bin boundary.
      - Serious
      - The reflectance table holds 17x17 grid points per face and is read with bilinear weights.
-     - ``unit/illum``: bilinear reflectance against the model. ``dv/model/mvr_accuracy.py`` on the reference model: every phantom meets the limits with gradient-magnitude modulation; the sphere with flat-region lighting does not (see the known issues). Accuracy on the hardware's base plane: planned.
+     - ``unit/illum``: bilinear reflectance against the model. ``dv/model/mvr_accuracy.py`` on the reference model: every phantom meets the limits with gradient-magnitude modulation; the sphere with flat-region lighting does not (see the known issues). ``top/accuracy`` on the design's base planes gives the same figures.

@@ -32,10 +32,6 @@ Features not built
        specification gives. Near the edge or corner of an empty or poisoned brick a
        sample can be taken where the specification skips or poisons it. No top-level
        test renders with ``skip_en`` yet.
-   * - Per-beat error indices of the voxel ports, image writes and base-plane writes
-     - The error log holds the beat address for descriptor, LUT, tile and CRC reads. The
-       voxel fetch logs its reorder-buffer tag, the image writer a constant, and an error
-       response to a base-plane write is not counted or logged at all.
 
 Failing tests
 -------------
@@ -46,29 +42,21 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``unit/composite`` seeds 1, 2 and 3
-     - The test's last job breaks the issue stage's pass-parity rule on purpose. The
-       compositor's assertion flags it, and on seeds 1 and 2 its write buffer overflows.
-   * - ``top/throughput`` seed 1
-     - The render is bit-exact and reaches 86.76% (above the target), but the
-       compositor's pass-parity assertion fires: the issue stage spaces row passes by
-       parity only as it sees them, and a slot that emits no gradient can make two passes
-       adjacent at the compositor. The write buffer did not overflow.
-   * - ``top/errors`` seeds 1 and 2
-     - The job after an aborted job is not bit-exact (first wrong pixel (16,14) on seed
-       1). The voxel ports' error-log index is the reorder-buffer tag. A LUT read error
-       gives a different image from the model, and the test's memory returns an error on
-       every beat of a burst, where the expected log index and job ID assume one beat.
-   * - ``top/lut_reload`` seed 1
-     - A reload whose LUT read fails gives a different image from the model, and a job
-       aborted during its load reports no uncorrected error.
-   * - Model accuracy on the sphere phantom with flat-region lighting
-     - ``dv/model/mvr_accuracy.py`` on the reference model's base planes: with a GM table
-       that lights flat regions at full strength, the sphere at SS 1 reaches 199 LSB and
-       at SS 4 77 LSB, against the limit of 16 LSB everywhere. Where the fixed-point
-       gradient is exactly zero, the float gradient has a random direction. With a GM
-       table whose diffuse and specular factors rise from zero with the gradient
-       magnitude, every phantom meets the limits.
+   * - ``top/accuracy`` seed 1
+     - On the design's base planes, which are bit-exact with the model, the sphere with a
+       GM table that lights flat regions at full strength reaches 199 LSB at SS 1 and
+       77 LSB at SS 4, against 16 LSB. Next to the sphere's flat core the fixed-point
+       gradient rounds to exactly zero and is lit from face 4 (+Z), while the float
+       gradient there is small and can point along -Z (face 5, unlit). With a GM table
+       whose diffuse and specular factors rise from zero with the gradient magnitude,
+       every phantom meets the limits.
+   * - ``top/ecc`` seed 1
+     - Single-bit flips are read in 939 of the 988 macros and flop arrays behind the RAM
+       wrapper, and every job keeps its image, CRC and status, with counts, log entries
+       and interrupts as specified. The other 49 are never read by the test's jobs:
+       words 256 to 703 of the slice buffer (40 macros), the staging flops of issue slot
+       10 (5), and the compositor's opacity sequence RAM (4), which nothing reads while
+       the voxel fetch does not query the opaque flags.
 
 Targets
 -------
@@ -81,32 +69,50 @@ Targets
      - Figure
      - State
    * - Throughput, 85% of 8 samples per cycle
-     - 86.76%
-     - Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
-       128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in 906,477
-       cycles against the 40-cycle, full-ready memory. The test is listed as failing
-       above for the compositor's assertion, not for the figure.
+     - 87.04%
+     - Met. Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
+       128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in 903,513
+       cycles against the 40-cycle, full-ready memory.
+   * - Lanes never starved in steady state (W = 32, NPIPE = 8)
+     - 1.71% starved
+     - Not met. The issue-stage monitor of ``top/throughput`` counts 14,951 of 872,014
+       steady-state cycles without a group to issue: 14,607 waiting for a plane
+       descriptor and 344 for staged voxels. Nearly all of the first fall in runs of
+       empty blocks, where an edge strip misses the volume for whole layers. The
+       traversal sequencer sends every plane of an empty block and spends three cycles
+       between blocks, so each empty block takes about eight cycles at SS 1 and yields
+       only a release-only descriptor.
    * - Recovery, 1,500 cycles
-     - 66 to 70 cycles
-     - Measured by ``top/errors`` from the erroring response to the render stage taking
-       the next job. The next job is not yet bit-exact, so the target is not met.
-   * - ECC, identical image after a single-bit flip
-     - Colour LUT only
-     - ``top/ecc`` flips bits in two colour-LUT copies. Every other array is covered by
-       its unit test and the RAM wrapper's test, not at the top level.
+     - 25 to 63 cycles
+     - Met. Measured by ``top/errors`` (59 cycles with a job waiting, 62 to 63 with none)
+       and ``top/last_beat_error`` (25 cycles for an error on a job's last voxel beat
+       during the next descriptor read). The next job is bit-exact in both.
+   * - ECC, identical image after every single-bit flip, double-bit flips flagged
+     - 939 of 988 arrays
+     - ``top/ecc`` (see above). ``top/ecc_double`` flags a double-bit flip in every array
+       kind with the specified status, count, log entry and interrupts under both abort
+       policies, and passes.
    * - Accuracy against the float renderer
-     - Not measured
-     - Measured on the reference model only (see above), not on the hardware's base plane.
+     - 10 of 12 cases
+     - Measured by ``make test`` (``top/accuracy``) on the design's base planes: sphere
+       30x27x22 u12, ramp 26x21x18 u16 and noise 20x18x15 u8, each at SS 1 and 4 with
+       both GM tables. Ramp and noise reach 100% within 4 LSB with at most 2.94 LSB. The
+       modulated sphere reaches at least 99.875% with at most 12.27 LSB. The flat-lit
+       sphere misses (see above).
    * - Coverage, 90% of lines and branches
      - Not met
      - At its last run ``make coverage`` reached 98.8% of lines and 97.5% of branches over
        the units it scores, but failed: the compositor's files are scored from failing runs only, and
        the top level is not scored. It is not part of CI.
    * - Formal proofs
-     - Pass
-     - ``make formal`` proves the FIFO, the arbiter, the record queue and the shared
-       manager unbounded, and the reorder buffer to depth 16 only. No proof that an
-       abort drains within its bound. It is not part of CI.
+     - Pass, one bounded
+     - ``make formal`` proves the FIFO, the arbiter, the record queue, the shared manager
+       and the reorder buffer unbounded. The reorder buffer is proven at 4 entries, with a
+       bounded check to depth 10 at the built size. It also proves that an abort at the
+       voxel fetch is reported done within 65 cycles for a memory that returns each burst
+       within 12 cycles, and within 177 cycles for one that takes 168. The bitmap lookup's
+       share of that bound is checked only to depth 10. The run takes about 6 minutes and
+       is not part of CI.
 
 Synthesis and area
 ------------------
@@ -120,13 +126,21 @@ estimate:
 
    * - Unit
      - Issue
-   * - ``mvr_slicebuf``
-     - Misses the clock by 2.96 ns (slice-buffer macro address with a fan-out of 56) and
-       takes 18 mm², mostly staging flops and their read multiplexers.
    * - ``mvr_illum``
-     - Misses the clock by 1.69 ns: shared operand registers drive several multipliers.
+     - Misses the clock by 0.54 ns. Every failing endpoint is in the RAM wrapper: the
+       SECDED decode behind each 512-word reflectance macro (6.45 ns to read data) ends at
+       the wrapper's poison, error and data registers. The lighting datapath meets with
+       0.83 ns to spare. Two attempts were made (1.69 ns missed before them).
+   * - ``mvr_slicebuf``
+     - Meets the clock by 0.001 ns, on the slice buffer's macro read path.
    * - ``mvr_classify``, ``mvr_composite``
-     - Meet the clock by 0.08 ns and 0.09 ns, on the RAM wrapper's read and decode path.
+     - Meet the clock by 0.24 ns and 0.09 ns, on the RAM wrapper's read and decode path.
+   * - RAM wrapper read budget
+     - The wrapper picks its macros against a read path of 10.4 ns (macro access plus
+       decode). After clock uncertainty (0.30 ns) and flop setup about 9.9 ns is left, so
+       some 512-word mappings are accepted that then miss, as in ``mvr_illum``. A budget of
+       9.9 ns would tile those arrays from 256-word macros (about 1.23 mm² more in
+       ``mvr_illum`` alone), and registering the macro output would cost a read cycle.
    * - RAM wrapper macro choice
      - With a read latency of two cycles, macros deeper than 512 words read too slowly for
        the SECDED decode in the same cycle, so large arrays are tiled from 256- and
@@ -152,3 +166,10 @@ Weaknesses
   overlaps its own base plane is not rejected.
 * Trigger-only slots of the gradient scheme add about 2% to 3% of issue cycles at
   128-cubed.
+* ``CTRL.abort`` also aborts the jobs in the check, load and warp stages, where the
+  specification limits it to the render stage.
+* Units that merge several RAMs into one event output count one corrected read per cycle,
+  so ``corrected`` can be lower than the number of corrected reads (``top/ecc`` job 0101
+  counts 10,140 against 22,595 corrected reads at the wrappers).
+* After an uncorrectable gradient-store word, a sample at the volume edge can be marked
+  poisoned although the neighbour taken from that word lies outside the volume.

@@ -132,9 +132,11 @@ estimate:
        the wrapper's poison, error and data registers. The lighting datapath meets with
        0.83 ns to spare. Two attempts were made (1.69 ns missed before them).
    * - ``mvr_slicebuf``
-     - Meets the clock by 0.001 ns, on the slice buffer's macro read path.
+     - Misses the clock by 0.19 ns, from a slice-buffer macro's read data through the
+       SECDED decode to the wrapper's poison register (see the read budget below). Its
+       previous run met by 0.001 ns on the same kind of path.
    * - ``mvr_classify``, ``mvr_composite``
-     - Meet the clock by 0.24 ns and 0.09 ns, on the RAM wrapper's read and decode path.
+     - Meet the clock by 0.24 ns and 0.03 ns, on the RAM wrapper's read and decode path.
    * - RAM wrapper read budget
      - The wrapper picks its macros against a read path of 10.4 ns (macro access plus
        decode). After clock uncertainty (0.30 ns) and flop setup about 9.9 ns is left, so

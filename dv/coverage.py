@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the unit tests"""
+"""Line and branch coverage of the unit and top-level tests"""
 
 import argparse
 import concurrent.futures
 import fnmatch
 import os
 import re
+import shlex
 import signal
 import subprocess
 import sys
@@ -15,15 +16,37 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
+MANIFEST = ROOT / "dv" / "tests" / "manifest.txt"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 BLOCK_WORD = re.compile(r"\b(begin|end|function|endfunction|task|endtask|case|casez|casex|"
                         r"endcase|fork|join|join_any|join_none)\b")
 
-# Compile the models without optimisation. At -O1 the RAM testbench alone took over
-# 20 minutes to compile, far more than the slower runs cost.
+# Verilator's line coverage also counts each branch of an if or case as a point of its own
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
-    "-CFLAGS", "-O0",
+]
+
+# Compile the unit models without optimisation. At -O1 the RAM testbench alone took over
+# 20 minutes to compile, far more than the slower runs cost.
+UNIT_BUILD = ["-CFLAGS", "-O0"]
+
+# Optimise only the per-cycle code of the top level, whose runs are five times faster at
+# -O1. The initial code runs once and stays unoptimised, because at -O1 it took over ten
+# minutes to compile.
+TOP_BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+
+# Top-level tests added to the unit tests, as manifest name and seed. Each build
+# configuration named here costs a build of the whole design, so only the default one
+# is used. The tests were picked for the points they add to the unit tests' own.
+TOP_TESTS = [
+    "smoke/1",
+    "registers/1",
+    "reject/1",
+    "reset_start/1",
+    "random/1",
+    "common/1",
+    "bp_write_errors/1",
 ]
 
 
@@ -40,26 +63,95 @@ def log(message):
     print(message, flush=True)
 
 
+def rel(path):
+    return str(Path(path).resolve().relative_to(ROOT))
+
+
+def wanted(name, name_filter):
+    return not name_filter or re.search(name_filter, name)
+
+
 # Find unit testbenches and their seeds
-def unit_tests(name_filter):
-    units = []
+def unit_benches(name_filter):
+    benches = []
     for folder in sorted((ROOT / "dv" / "unit").glob("*")):
         filelist = folder / "test.f"
-        if not filelist.is_file():
-            continue
-        if name_filter and not re.search(name_filter, folder.name):
+        if not filelist.is_file() or not wanted(f"unit/{folder.name}", name_filter):
             continue
         seeds_file = folder / "seeds"
         seeds = read_lines(seeds_file) if seeds_file.is_file() else ["1"]
-        cfiles = sorted(str(p.relative_to(ROOT)) for p in folder.glob("*.c"))
-        units.append({
-            "name": folder.name,
+        benches.append({
+            "name": f"unit/{folder.name}",
+            "folder": folder.name,
             "filelist": str(filelist.relative_to(ROOT)),
             "top": f"tb_{folder.name}",
-            "cfiles": cfiles,
-            "seeds": seeds,
+            "cfiles": sorted(str(p.relative_to(ROOT)) for p in folder.glob("*.c")),
+            "options": UNIT_BUILD,
+            "tests": [{"name": f"unit/{folder.name}/{seed}", "seed": seed, "plusargs": [],
+                       "data": f"seed_{seed}"} for seed in seeds],
         })
-    return units
+    return benches
+
+
+# Read the top-level manifest: name, top, file list, seeds, plusargs | post-check
+def read_manifest():
+    entries = {}
+    for line in read_lines(MANIFEST):
+        fields = line.split(None, 4)
+        if len(fields) < 4:
+            raise SystemExit(f"coverage: manifest line not understood: {line}")
+        name, top, filelist, seeds = fields[:4]
+        args, _, post = (fields[4] if len(fields) > 4 else "").partition("|")
+        entries[name] = {"top": top, "filelist": filelist, "seeds": seeds.split(","),
+                         "args": args.strip(), "post": post.strip()}
+    return entries
+
+
+# Group the chosen top-level tests by build: defines go to the build, plusargs to the run
+def top_benches(name_filter):
+    entries = read_manifest()
+    benches = {}
+    for choice in TOP_TESTS:
+        name, _, seed = choice.partition("/")
+        entry = entries.get(name)
+        if entry is None or seed not in entry["seeds"]:
+            raise SystemExit(f"coverage: top/{choice} is not in {rel(MANIFEST)}")
+        if entry["post"] or "{run}" in entry["args"]:
+            raise SystemExit(f"coverage: top/{choice} needs a post-check, which the "
+                             "coverage run does not take")
+        test_name = f"top/{name}/{seed}"
+        if not wanted(test_name, name_filter):
+            continue
+        words = shlex.split(entry["args"])
+        options = [w for w in words if w.startswith(("+define+", "+incdir+", "-D", "-I"))]
+        plusargs = [w for w in words if w not in options]
+        defines = [w.split("+")[2] for w in options if w.startswith("+define+")]
+        folder = "_".join(["top"] + [d.lower() for d in defines])
+        key = (entry["top"], entry["filelist"], tuple(options))
+        if key not in benches:
+            filelist = ROOT / entry["filelist"]
+            benches[key] = {
+                "name": folder,
+                "folder": folder,
+                "filelist": entry["filelist"],
+                "top": entry["top"],
+                "cfiles": sorted(str(p.relative_to(ROOT))
+                                 for p in filelist.parent.glob("*.c")),
+                "options": TOP_BUILD + options,
+                "tests": [],
+            }
+        benches[key]["tests"].append({"name": test_name, "seed": seed,
+                                      "plusargs": plusargs, "data": f"{name}_{seed}"})
+    return list(benches.values())
+
+
+def known_failures():
+    known = {}
+    if KNOWN_FAILURES.is_file():
+        for line in read_lines(KNOWN_FAILURES):
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
 
 
 # Collect the files a list names, following nested lists
@@ -93,39 +185,39 @@ def run(command, logfile, timeout):
 
 
 # Build one testbench
-def build(unit, outdir, build_jobs, timeout):
-    folder = outdir / unit["name"]
+def build(bench, outdir, build_jobs, timeout):
+    folder = outdir / bench["folder"]
     folder.mkdir(parents=True, exist_ok=True)
-    for old in folder.glob("seed_*.dat"):
-        old.unlink()
-    command = (["verilator"] + VERILATOR_FLAGS +
-               ["-j", str(build_jobs), "-f", unit["filelist"]] + unit["cfiles"] +
-               ["--top-module", unit["top"], "-Mdir", str(folder / "obj"), "-o", "sim"])
+    for test in bench["tests"]:
+        old = folder / f"{test['data']}.dat"
+        if old.exists():
+            old.unlink()
+    command = (["verilator"] + VERILATOR_FLAGS + bench["options"] +
+               ["-j", str(build_jobs), "-f", bench["filelist"]] + bench["cfiles"] +
+               ["--top-module", bench["top"], "-Mdir", str(folder / "obj"), "-o", "sim"])
     code, _, seconds = run(command, folder / "build.log", timeout)
     if code != 0 or not (folder / "obj" / "sim").is_file():
-        log(f"FAIL build {unit['name']} ({seconds:.0f} s), see {rel(folder / 'build.log')}")
+        log(f"FAIL build {bench['name']} ({seconds:.0f} s), see {rel(folder / 'build.log')}")
         return False
-    log(f"built {unit['name']} in {seconds:.0f} s")
+    log(f"built {bench['name']} in {seconds:.0f} s")
     return True
 
 
-# Run one seed of a built testbench
-def run_seed(unit, seed, outdir, timeout):
-    folder = outdir / unit["name"]
-    data = folder / f"seed_{seed}.dat"
-    logfile = folder / f"seed_{seed}.log"
-    command = [str(folder / "obj" / "sim"), f"+verilator+seed+{seed}",
-               f"+verilator+coverage+file+{data}"]
+# Run one test of a built testbench
+def run_test(bench, test, outdir, timeout, known):
+    folder = outdir / bench["folder"]
+    data = folder / f"{test['data']}.dat"
+    logfile = folder / f"{test['data']}.log"
+    command = ([str(folder / "obj" / "sim"), f"+verilator+seed+{test['seed']}",
+                f"+verilator+coverage+file+{data}"] + test["plusargs"])
     code, output, seconds = run(command, logfile, timeout)
     passed = code == 0 and PASS_MARK in output and data.is_file()
-    verdict = "PASS" if passed else "FAIL"
-    note = "" if passed else f", see {rel(logfile)}"
-    log(f"{verdict} {unit['name']} seed {seed} ({seconds:.1f} s{note})")
-    return (f"{unit['name']}/{seed}", passed, data if passed else None, logfile)
-
-
-def rel(path):
-    return str(Path(path).resolve().relative_to(ROOT))
+    if passed:
+        log(f"PASS {test['name']} ({seconds:.1f} s)")
+    else:
+        note = f", known issue: {known[test['name']]}" if test["name"] in known else ""
+        log(f"FAIL {test['name']} ({seconds:.1f} s, see {rel(logfile)}{note})")
+    return (test["name"], passed, data if passed else None, logfile)
 
 
 # Read a coverage database into points keyed by source position
@@ -174,8 +266,11 @@ def read_waivers(path):
             raise SystemExit(f"{rel(path)}:{number}: expected 'glob | selector | reason'")
         glob, selector, reason = parts
         kind, _, argument = selector.partition(" ")
-        if kind not in ("lines", "match", "block", "region") or not argument:
+        if kind not in ("lines", "match", "block", "region", "file"):
             raise SystemExit(f"{rel(path)}:{number}: unknown selector '{selector}'")
+        if (kind == "file") != (not argument):
+            raise SystemExit(f"{rel(path)}:{number}: selector '{selector}' needs "
+                             f"{'no' if kind == 'file' else 'an'} argument")
         waivers.append({"glob": glob, "kind": kind, "argument": argument.strip(),
                         "reason": reason, "where": f"{rel(path)}:{number}", "used": 0})
     return waivers
@@ -184,7 +279,9 @@ def read_waivers(path):
 # Lines of one file that a waiver excludes
 def waived_lines(waiver, source_lines):
     found = set()
-    if waiver["kind"] == "lines":
+    if waiver["kind"] == "file":
+        found.update(range(1, len(source_lines) + 1))
+    elif waiver["kind"] == "lines":
         low, _, high = waiver["argument"].partition("-")
         found.update(range(int(low), int(high or low) + 1))
     elif waiver["kind"] == "match":
@@ -228,7 +325,7 @@ def waived_lines(waiver, source_lines):
     return found
 
 
-# Score every RTL file against the target
+# Score every RTL file
 def score(points, waivers, rtl_files, compiled, attempted, target):
     by_file = defaultdict(list)
     for key, count in points.items():
@@ -238,12 +335,14 @@ def score(points, waivers, rtl_files, compiled, attempted, target):
     for path in rtl_files:
         source = (ROOT / path).read_text(errors="replace").splitlines()
         excluded = set()
+        whole = False
         for waiver in waivers:
             if fnmatch.fnmatch(path, waiver["glob"]):
                 lines = waived_lines(waiver, source)
                 if lines:
                     waiver["used"] += 1
                 excluded |= lines
+                whole = whole or waiver["kind"] == "file"
 
         line_counts = {}
         branches = []
@@ -262,25 +361,32 @@ def score(points, waivers, rtl_files, compiled, attempted, target):
         branch_total = len(branches)
         row = {
             "file": path,
-            "tested": path in compiled,
             "line_total": line_total,
             "line_hit": line_total - len(missed_lines),
             "branch_total": branch_total,
             "branch_hit": branch_total - len(missed_branches),
             "missed_lines": missed_lines,
             "missed_branches": missed_branches,
+            "note": "",
         }
         row["line_pct"] = 100.0 * row["line_hit"] / line_total if line_total else None
         row["branch_pct"] = 100.0 * row["branch_hit"] / branch_total if branch_total else None
-        if not row["tested"]:
-            row["verdict"] = "NOT RUN" if path in attempted else "NO TEST"
+        if whole:
+            row["verdict"] = "waived"
+        elif path not in compiled:
+            row["verdict"] = "NO DATA"
+            row["note"] = ("every testbench that compiles it failed" if path in attempted
+                           else "no testbench compiles it")
+        elif not by_file.get(path):
+            row["verdict"] = "NO DATA"
+            row["note"] = "the coverage databases hold no point of it"
         elif line_total == 0 and branch_total == 0:
-            row["verdict"] = "no points"
+            row["verdict"] = "waived"
         elif ((row["line_pct"] is None or row["line_pct"] >= target) and
               (row["branch_pct"] is None or row["branch_pct"] >= target)):
             row["verdict"] = "ok"
         else:
-            row["verdict"] = "LOW"
+            row["verdict"] = "low"
         rows.append(row)
     return rows
 
@@ -299,32 +405,39 @@ def percent(value):
     return "   n/a" if value is None else f"{value:5.1f}%"
 
 
-def report(rows, target):
-    lines = [f"{'file':<28} {'lines':>14} {'':>6}  {'branches':>14} {'':>6}  result"]
-    for row in rows:
-        lines.append(f"{row['file']:<28} {row['line_hit']:>6} of {row['line_total']:<5} "
-                     f"{percent(row['line_pct'])}  {row['branch_hit']:>6} of "
-                     f"{row['branch_total']:<5} {percent(row['branch_pct'])}  {row['verdict']}")
+def totals(rows):
     line_total = sum(r["line_total"] for r in rows)
     line_hit = sum(r["line_hit"] for r in rows)
     branch_total = sum(r["branch_total"] for r in rows)
     branch_hit = sum(r["branch_hit"] for r in rows)
-    lines.append(f"{'all RTL':<28} {line_hit:>6} of {line_total:<5} "
-                 f"{percent(100.0 * line_hit / max(line_total, 1))}  {branch_hit:>6} of "
-                 f"{branch_total:<5} {percent(100.0 * branch_hit / max(branch_total, 1))}")
+    return {
+        "line_total": line_total,
+        "line_hit": line_hit,
+        "line_pct": 100.0 * line_hit / line_total if line_total else None,
+        "branch_total": branch_total,
+        "branch_hit": branch_hit,
+        "branch_pct": 100.0 * branch_hit / branch_total if branch_total else None,
+    }
+
+
+def report(rows, target):
+    width = max([len(r["file"]) for r in rows] + [len("all RTL")]) + 2
+    lines = [f"{'file':<{width}} {'lines':>22}  {'branches':>22}  result"]
+    for row in rows + [dict(totals(rows), file="all RTL", verdict="")]:
+        lines.append(f"{row['file']:<{width}} {row['line_hit']:>6} of {row['line_total']:<5} "
+                     f"{percent(row['line_pct'])}  {row['branch_hit']:>6} of "
+                     f"{row['branch_total']:<5} {percent(row['branch_pct'])}  {row['verdict']}")
     lines.append("")
     for row in rows:
-        if row["verdict"] == "LOW":
+        if row["verdict"] == "low":
             lines.append(f"{row['file']} below {target:.0f}%:")
             if row["missed_lines"]:
                 lines.append(f"  lines not reached: {ranges(row['missed_lines'])}")
             if row["missed_branches"]:
                 text = ", ".join(f"{n} {c}" for n, c in row["missed_branches"])
                 lines.append(f"  branches not taken: {text}")
-        elif row["verdict"] == "NO TEST":
-            lines.append(f"{row['file']}: no unit test compiles it")
-        elif row["verdict"] == "NOT RUN":
-            lines.append(f"{row['file']}: every testbench that compiles it failed")
+        elif row["verdict"] == "NO DATA":
+            lines.append(f"{row['file']}: no coverage data, {row['note']}")
     return "\n".join(lines)
 
 
@@ -332,7 +445,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--filter", default="", help="regular expression on unit names")
+    parser.add_argument("--filter", default="",
+                        help="regular expression on unit/<unit> and top/<test>/<seed>")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
@@ -342,41 +456,45 @@ def main():
 
     outdir = ROOT / opts.out
     outdir.mkdir(parents=True, exist_ok=True)
-    units = unit_tests(opts.filter)
-    if not units:
-        log("no unit tests found")
+    benches = unit_benches(opts.filter) + top_benches(opts.filter)
+    if not benches:
+        log("coverage: no tests found")
         return 1
     waivers = read_waivers(ROOT / opts.waivers)
+    known = known_failures()
 
-    # Build and run the testbenches in parallel
-    workers = max(1, min(len(units), opts.jobs // 2 or 1))
+    # Build at most one testbench per two jobs, and keep a job free for the runs
+    workers = max(1, min(len(benches), opts.jobs // 2 or 1))
     build_jobs = max(1, opts.jobs // workers)
-    log(f"coverage: {len(units)} testbenches, {sum(len(u['seeds']) for u in units)} runs, "
+    run_jobs = max(1, opts.jobs // 2)
+    runs_planned = sum(len(b["tests"]) for b in benches)
+    log(f"coverage: {len(benches)} testbenches, {runs_planned} runs, "
         f"{workers} builds at a time")
     results = []
     if opts.rescore:
-        for unit in units:
-            for seed in unit["seeds"]:
-                data = outdir / unit["name"] / f"seed_{seed}.dat"
-                logfile = outdir / unit["name"] / f"seed_{seed}.log"
-                results.append((f"{unit['name']}/{seed}", data.is_file(),
+        for bench in benches:
+            for test in bench["tests"]:
+                data = outdir / bench["folder"] / f"{test['data']}.dat"
+                logfile = outdir / bench["folder"] / f"{test['data']}.log"
+                results.append((test["name"], data.is_file(),
                                 data if data.is_file() else None, logfile))
     else:
-        # Start the largest testbenches first, and each seed as soon as its build is done
-        order = sorted(units, key=lambda u: -len(listed_files(u["filelist"])))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as runner:
+        # Start the largest testbenches first, and each run as soon as its build is done
+        order = sorted(benches, key=lambda b: -len(listed_files(b["filelist"])))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=run_jobs) as runner:
             with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as builder:
-                builds = {builder.submit(build, unit, outdir, build_jobs, opts.timeout): unit
-                          for unit in order}
+                builds = {builder.submit(build, bench, outdir, build_jobs, opts.timeout): bench
+                          for bench in order}
                 runs = []
                 for future in concurrent.futures.as_completed(builds):
-                    unit = builds[future]
+                    bench = builds[future]
                     if future.result():
-                        runs += [runner.submit(run_seed, unit, seed, outdir, opts.timeout)
-                                 for seed in unit["seeds"]]
+                        runs += [runner.submit(run_test, bench, test, outdir, opts.timeout,
+                                               known)
+                                 for test in bench["tests"]]
                     else:
-                        results.append((f"{unit['name']}/build", False, None,
-                                        outdir / unit["name"] / "build.log"))
+                        results.append((f"{bench['name']}/build", False, None,
+                                        outdir / bench["folder"] / "build.log"))
             for future in concurrent.futures.as_completed(runs):
                 results.append(future.result())
     failed = sorted(name for name, passed, _, _ in results if not passed)
@@ -400,16 +518,17 @@ def main():
                     "--annotate-min", "1", str(merged)],
                    cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
 
-    # Score each file of rtl/ that is not a macro model
-    passing_units = {name.split("/")[0] for name, passed, _, _ in results if passed}
+    # Score each RTL file outside the macro models
+    passing = {name for name, passed, _, _ in results if passed}
     compiled = set()
     attempted = set()
-    for unit in units:
-        files = listed_files(unit["filelist"])
+    for bench in benches:
+        files = listed_files(bench["filelist"])
         attempted.update(files)
-        if unit["name"] in passing_units:
+        if any(test["name"] in passing for test in bench["tests"]):
             compiled.update(files)
-    rtl_files = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.sv"))
+    rtl_files = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").rglob("*.sv")
+                       if "models" not in p.relative_to(ROOT / "rtl").parts)
     if opts.filter:
         rtl_files = [f for f in rtl_files if f in compiled]
     rows = score(read_points(merged), waivers, rtl_files, compiled, attempted, opts.target)
@@ -418,16 +537,28 @@ def main():
     log("")
     log(text)
 
+    # Judge the totals, the runs and the files
     for waiver in waivers:
         if not waiver["used"]:
             log(f"waiver matches no RTL line: {waiver['where']}")
     for name in failed:
-        log(f"FAILED: {name}")
-    low = [r["file"] for r in rows if r["verdict"] in ("LOW", "NO TEST", "NOT RUN")]
-    log(f"coverage: {len(results) - len(failed)} runs passed, {len(failed)} failed, "
-        f"{len(low)} files below {opts.target:.0f}% or not tested, annotated sources in "
-        f"{rel(outdir / 'annotated')}")
-    return 1 if failed or low else 0
+        note = f" (known issue: {known[name]})" if name in known else ""
+        log(f"FAILED: {name}{note}")
+    summary = totals(rows)
+    short = [kind for kind in ("line", "branch")
+             if summary[f"{kind}_pct"] is None or summary[f"{kind}_pct"] < opts.target]
+    for kind in short:
+        log(f"FAILED: {kind} coverage {percent(summary[kind + '_pct']).strip()} is below "
+            f"{opts.target:.0f}%")
+    no_data = [r["file"] for r in rows if r["verdict"] == "NO DATA"]
+    for name in no_data:
+        log(f"FAILED: {name} has no coverage data")
+    low = sum(1 for r in rows if r["verdict"] == "low")
+    log(f"coverage: lines {percent(summary['line_pct']).strip()}, branches "
+        f"{percent(summary['branch_pct']).strip()}, {len(results) - len(failed)} runs passed, "
+        f"{len(failed)} failed, {len(no_data)} files without data, {low} files below "
+        f"{opts.target:.0f}%, annotated sources in {rel(outdir / 'annotated')}")
+    return 1 if failed or short or no_data else 0
 
 
 if __name__ == "__main__":

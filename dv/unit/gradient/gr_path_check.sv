@@ -869,11 +869,9 @@ module gr_path_check #(
       end
 
       // Give the word a few planes to be read before trying another
-      fork
-        wait (uncorrected_events != seen_before);
-        repeat (3000) @(posedge clk);
-      join_any
-      disable fork;
+      for (int cycle = 0; cycle < 3000 && uncorrected_events == seen_before; cycle++) begin
+        @(posedge clk);
+      end
     end
   endtask
 

@@ -1,5 +1,6 @@
 -f rtl/common.f
 -f rtl/models.f
++incdir+dv/unit/slicebuf
 rtl/mvr_sb_fill.sv
 rtl/mvr_sb_plane.sv
 rtl/mvr_sb_issue.sv

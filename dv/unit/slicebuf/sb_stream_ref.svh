@@ -1,0 +1,138 @@
+// Reference bricks and plane constants for the slice-buffer streams
+
+  // Brick of the permuted brick grid as the fetch delivers it
+  function automatic fetch_brick_t make_brick(int bx, int by, int bz);
+    fetch_brick_t result;
+    int obx, oby, obz, b;
+    result = '0;
+    result.pos.px = brick_idx_t'(bx);
+    result.pos.py = brick_idx_t'(by);
+    result.pos.pz = brick_idx_t'(bz);
+    case (major)
+      0: begin
+        obx = bz;
+        oby = bx;
+        obz = by;
+      end
+      1: begin
+        obx = by;
+        oby = bz;
+        obz = bx;
+      end
+      default: begin
+        obx = bx;
+        oby = by;
+        obz = bz;
+      end
+    endcase
+    b = obx + obj_bx * (oby + obj_by * obz);
+    result.skipped = brick_skip[b];
+    result.poisoned = brick_poison[b];
+    for (int index = 0; index < 64; index++) begin
+      int ox, oy, oz;
+      ox = 4 * obx + index % 4;
+      oy = 4 * oby + (index / 4) % 4;
+      oz = 4 * obz + index / 16;
+      if (!result.skipped && !result.poisoned && ox < obj_nx && oy < obj_ny && oz < obj_nz)
+        result.voxels[index] = 16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
+      else result.voxels[index] = 16'($urandom());
+    end
+    return result;
+  endfunction
+
+  // Block, plane and brick streams of the job
+  task automatic make_streams();
+    int strips, layers, brows, pad;
+    strips = (bw + W - 1) / W;
+    layers = (pz + 3) / 4;
+    brows = (py + 3) / 4;
+    pad = dir_neg ? 4 * layers - pz : 0;
+    samples_expected = ss * px * py * pz;
+    strip_samples.delete();
+    strip_expected.delete();
+    for (int s = 0; s < strips; s++) begin
+      int u_first, u_last;
+      block_cmd_t cmd;
+      u_first = s * W;
+      u_last = (s + 1) * W - 1 < bw - 1 ? (s + 1) * W - 1 : bw - 1;
+      strip_expected[s] = 0;
+      for (int m = 0; m < ss * pz; m++)
+      for (int v = 0; v < bh; v++)
+      for (int u = u_first; u <= u_last; u++) if (sample_exists(u, v, m)) strip_expected[s]++;
+      for (int layer = 0; layer < layers; layer++) begin
+        int first_step, last_step, pm_first, pm_last;
+        longint col_low, col_high;
+        first_step = 4 * layer - pad < 0 ? 0 : 4 * layer - pad;
+        last_step = 4 * layer - pad + 3 > pz - 1 ? pz - 1 : 4 * layer - pad + 3;
+        pm_first = -1;
+        pm_last = -1;
+        col_low = 64'sh7FFF_FFFF;
+        col_high = -64'sh7FFF_FFFF;
+        for (int m = 0; m < ss * pz; m++) begin
+          if (step_floor(m) >= first_step - 1 && step_floor(m) <= last_step) begin
+            longint low, high;
+            if (pm_first < 0) pm_first = m;
+            pm_last = m;
+            low = floor_div(u_first * One + shear_x(m), One) - 1;
+            high = floor_div(u_last * One + shear_x(m), One) + 2;
+            if (low < col_low) col_low = low;
+            if (high > col_high) col_high = high;
+          end
+        end
+        for (int row = 0; row < brows; row++) begin
+          int brow;
+          brow = sy >= 0 ? row : brows - 1 - row;
+          cmd = '0;
+          cmd.strip = STRIP_IDX_W'(s);
+          cmd.strip_seq = STRIP_SEQ_W'(strip_seq_next);
+          cmd.u_first = bp_coord_t'(u_first);
+          cmd.u_last = bp_coord_t'(u_last);
+          cmd.layer = brick_idx_t'(layer);
+          cmd.bz = brick_idx_t'(dir_neg ? layers - 1 - layer : layer);
+          cmd.brow = brick_idx_t'(brow);
+          cmd.empty = col_high < 0 || col_low > px - 1;
+          cmd.bx_first = brick_idx_t'(clamp(col_low, px - 1) / 4);
+          cmd.bx_last = brick_idx_t'(clamp(col_high, px - 1) / 4);
+          cmd.m_first = plane_idx_t'(first_step * ss);
+          cmd.m_last = plane_idx_t'((last_step + 1) * ss - 1);
+          cmd.pm_first = plane_idx_t'(pm_first);
+          cmd.pm_last = plane_idx_t'(pm_last);
+          cmd.first_layer = layer == 0;
+          cmd.last_layer = layer == layers - 1;
+          cmd.first_brow = row == 0;
+          cmd.last_brow = row == brows - 1;
+          block_queue.push_back(cmd);
+          for (int m = pm_first; m <= pm_last; m++) plane_queue.push_back(make_plane(m, u_first));
+          if (!cmd.empty)
+            for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++)
+            brick_queue.push_back(make_brick(bx, brow, cmd.bz));
+        end
+      end
+      cmd.flush = 1'b1;
+      cmd.empty = 1'b1;
+      cmd.last_of_strip = 1'b1;
+      cmd.last_of_job = s == strips - 1;
+      block_queue.push_back(cmd);
+      for (int m = cmd.pm_first; m <= cmd.pm_last; m++)
+      plane_queue.push_back(make_plane(m, u_first));
+      strip_seq_next++;
+    end
+  endtask
+
+  function automatic plane_const_t make_plane(int m, int u_first);
+    plane_const_t pc;
+    longint fx_exact, fy_exact;
+    fx_exact = shear_x(m);
+    fy_exact = shear_y(m);
+    pc = '0;
+    pc.m = plane_idx_t'(m);
+    pc.ix0 = COORD_W'(floor_div(u_first * One + fx_exact, One));
+    pc.iy0 = COORD_W'(floor_div(fy_exact, One));
+    pc.iz0 = COORD_W'(step_floor(m));
+    pc.fx = weight_t'(fx_exact >>> 16);
+    pc.fy = weight_t'(fy_exact >>> 16);
+    pc.fz = weight_t'(step_weight(m));
+    pc.fx_exact = pos_t'(fx_exact);
+    pc.fy_exact = pos_t'(fy_exact);
+    return pc;
+  endfunction

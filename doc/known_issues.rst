@@ -100,10 +100,15 @@ Targets
        modulated sphere reaches at least 99.875% with at most 12.27 LSB. The flat-lit
        sphere misses (see above).
    * - Coverage, 90% of lines and branches
-     - Not met
-     - At its last run ``make coverage`` reached 98.8% of lines and 97.5% of branches over
-       the units it scores, but failed: the compositor's files are scored from failing runs only, and
-       the top level is not scored. It is not part of CI.
+     - Not met cleanly
+     - ``make coverage`` scores every RTL file from the unit tests and seven top-level
+       tests under Verilator, whose line coverage also records each if and case branch.
+       Its last run reached 99.0% of lines and 97.4% of branches over 67 passing runs, but
+       it failed: the gradient unit test aborted under Verilator on a ``wait`` inside
+       ``fork``/``join_any`` (changed since, not rerun), and the slice-buffer unit test
+       was stopped after 13.5 minutes on its first seed, so ``mvr_slicebuf.sv`` was scored
+       from the top-level runs only. Three ``else`` branches of ``mvr_sb_select.sv`` were
+       not taken. The run takes about 30 minutes and is not part of CI.
    * - Formal proofs
      - Pass, one bounded
      - ``make formal`` proves the FIFO, the arbiter, the record queue, the shared manager

@@ -588,9 +588,11 @@ package mvr_pkg;
   // interpolation cell meets a slice of the layer: floor(w_m) from the layer's first
   // step minus one to its last step, clipped to 0 .. SS*Nz-1. The brick window is the
   // union over those planes of columns floor(u_first + Fx(m)) - 1 .. floor(u_last +
-  // Fx(m)) + 2, clamped to 0 .. Nx-1. When that union misses the volume the block is
-  // empty, fetches nothing and carries bx_first = bx_last = 0. The flush block repeats
-  // the last block's fields with flush, empty and last_of_strip set.
+  // Fx(m)) + 2, clamped to 0 .. Nx-1. When that union misses the volume the layer is
+  // empty, and it sends only the block of its first brick row, which fetches nothing,
+  // carries bx_first = bx_last = 0 and has no plane constants. The flush block repeats
+  // the last block's fields with flush, empty and last_of_strip set, and it has no
+  // plane constants either. The pm fields of both still name the layer's planes.
   typedef struct packed {
     logic [STRIP_IDX_W-1:0] strip;          // strip index within the job
     logic [STRIP_SEQ_W-1:0] strip_seq;      // continues across jobs, reset by rst_ni only

@@ -36,6 +36,7 @@ module mvr_sb_plane #(
   logic                           extra_q;
   logic                           take_extra;
   logic                           take;
+  logic                           has_planes;
   plane_idx_t                     last_m_q;
   plane_const_t                   extra_plane;
   plane_const_t                   source;
@@ -317,6 +318,8 @@ module mvr_sb_plane #(
   end
 
   // Step through the block's planes
+  // An empty or flush block comes without planes and closes in the cycle after it starts.
+  assign has_planes = !cmd_i.empty && !cmd_i.flush;
   assign take_plane = !abort_i && cmd_valid_i && started_q && remaining_q != '0 && in_valid_q &&
       out_ready_i;
   assign take_extra = !abort_i && cmd_valid_i && started_q && remaining_q == '0 && extra_q &&
@@ -340,8 +343,8 @@ module mvr_sb_plane #(
         pending_valid_q <= 1'b0;
       end else if (cmd_valid_i && !started_q) begin
         started_q   <= 1'b1;
-        remaining_q <= CountW'(cmd_i.pm_last) - CountW'(cmd_i.pm_first) + 1'b1;
-        extra_q     <= cmd_i.last_layer && !cmd_i.flush && !cmd_i.empty;
+        remaining_q <= has_planes ? CountW'(cmd_i.pm_last) - CountW'(cmd_i.pm_first) + 1'b1 : '0;
+        extra_q     <= cmd_i.last_layer && has_planes;
       end
       if (take_plane) remaining_q <= remaining_q - 1'b1;
       if (take_extra) extra_q <= 1'b0;
@@ -379,8 +382,8 @@ module mvr_sb_plane #(
                    last_m_q == plane_count - 1'b1)
   else $error("extra plane after a plane other than the last");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid_i && !started_q |->
-                   cmd_i.pm_last >= cmd_i.pm_first)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid_i && !started_q &&
+                   has_planes |-> cmd_i.pm_last >= cmd_i.pm_first)
   else $error("block without planes");
 `endif
 

@@ -88,6 +88,7 @@ module mvr_tr_seq
   brick_idx_t brow_q;
   logic first_brow;
   logic last_brow;
+  logic layer_done;
   logic handshake;
 
   pos_t span_step;
@@ -101,6 +102,10 @@ module mvr_tr_seq
   assign first_brow  = rows_up_q ? (brow_q == brow_last_q) : (brow_q == '0);
   assign last_brow   = rows_up_q ? (brow_q == '0) : (brow_q == brow_last_q);
   assign handshake   = blk_valid_o && blk_ready_i;
+
+  // An empty layer sends its first row only, which the slice buffer needs to track the
+  // layer's window. Its other rows would fetch nothing and issue nothing.
+  assign layer_done  = last_brow || empty_q;
 
   // Shift of Fx across the layer's slices, one sx per slice
   always_comb begin
@@ -158,7 +163,7 @@ module mvr_tr_seq
 
         S_BLOCK: begin
           if (handshake) begin
-            if (!last_brow) begin
+            if (!layer_done) begin
               brow_q <= rows_up_q ? brow_q - 1'b1 : brow_q + 1'b1;
             end else if (last_layer) begin
               state_q <= S_FLUSH;
@@ -245,7 +250,7 @@ module mvr_tr_seq
       w_hi_q <= dir_neg_q ? ((pz_q - 1'b1) & 12'd3) : ((pz_q > 12'd4) ? 12'd3 : pz_q - 1'b1);
       fx_slice_q <= fx_base_q;
     end
-    if (state_q == S_BLOCK && handshake && last_brow && !last_layer) begin
+    if (state_q == S_BLOCK && handshake && layer_done && !last_layer) begin
       bz_q <= dir_neg_q ? bz_q - 1'b1 : bz_q + 1'b1;
       w_lo_q <= w_hi_q + 1'b1;
       w_hi_q <= (pz_q - w_hi_q > 12'd4) ? w_hi_q + 12'd4 : pz_q - 1'b1;
@@ -356,15 +361,19 @@ module mvr_tr_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     handshake && prev_valid_q && !prev_q.flush && !blk_o.flush |->
       blk_o.strip == prev_q.strip && blk_o.strip_seq == prev_q.strip_seq &&
-      ((blk_o.layer == prev_q.layer && !prev_q.last_brow &&
+      ((blk_o.layer == prev_q.layer && !prev_q.last_brow && !prev_q.empty &&
         blk_o.brow == (rows_up_q ? prev_q.brow - 1'b1 : prev_q.brow + 1'b1)) ||
-       (blk_o.layer == prev_q.layer + 1'b1 && prev_q.last_brow && blk_o.first_brow &&
-        blk_o.m_first == prev_q.m_last + 1'b1)));
+       (blk_o.layer == prev_q.layer + 1'b1 && (prev_q.last_brow || prev_q.empty) &&
+        blk_o.first_brow && blk_o.m_first == prev_q.m_last + 1'b1)));
+
+  empty_layer_sends_first_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handshake && blk_o.empty && !blk_o.flush |-> blk_o.first_brow);
 
   flush_after_last_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     handshake && blk_o.flush |-> prev_valid_q && !prev_q.flush && prev_q.last_layer &&
-      prev_q.last_brow && prev_q.strip == blk_o.strip);
+      (prev_q.last_brow || prev_q.empty) && prev_q.strip == blk_o.strip);
 
   strip_follows_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -65,6 +65,11 @@ module mvr_traverse
   pos_t step_fx_q;
   pos_t step_fy_q;
   pos_t step_wz_q;
+  plane_idx_t leap_m_q;
+  plane_idx_t leap2_m_q;
+  pos_t leap_fx_q;
+  pos_t leap_fy_q;
+  pos_t leap_wz_q;
   plane_idx_t check_m_q;
   pos_t check_fx_q;
   pos_t check_fy_q;
@@ -74,6 +79,10 @@ module mvr_traverse
   pos_t cur_fy_q;
   pos_t cur_wz_q;
   logic step;
+  logic leap;
+  logic leap_q;
+  plane_idx_t start_m;
+  logic has_planes;
 
   mvr_tr_setup u_setup (
       .clk_i           (clk_i),
@@ -155,12 +164,24 @@ module mvr_traverse
         2'd1: plane0_wz_q <= -(POS_W'(1) <<< (POS_FRAC - 2));
         default: plane0_wz_q <= -(POS_W'(3) <<< (POS_FRAC - 3));
       endcase
+      leap_m_q  <= plane_idx_t'(4) << job_cfg_i.desc.ss_log2;
+      leap2_m_q <= plane_idx_t'(8) << job_cfg_i.desc.ss_log2;
+      leap_fx_q <= job_cfg_i.setup.dax <<< (2 + job_cfg_i.desc.ss_log2);
+      leap_fy_q <= job_cfg_i.setup.day <<< (2 + job_cfg_i.desc.ss_log2);
+      leap_wz_q <= POS_W'(4) <<< POS_FRAC;
     end
   end
 
   // Generate the plane constants of each block
+  // A seek moves a layer's worth of planes at once while it is that far behind, which
+  // keeps runs of empty layers, whose blocks carry no planes, to a cycle of seek each.
+  // The sums are exact, so a leap lands where the single steps would. The leap is
+  // decided a cycle ahead to keep the compare off the adders' path.
   assign step = (gen_state_q == G_SEEK && cur_m_q != blk_q.pm_first) ||
       (gen_state_q == G_PLANE && pc_ready_i && cur_m_q != blk_q.pm_last);
+  assign leap = gen_state_q == G_SEEK && leap_q;
+  assign has_planes = !blk_q.empty && !blk_q.flush;
+  assign start_m = fifo_blk.first_layer ? '0 : check_m_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,7 +192,7 @@ module mvr_traverse
       unique case (gen_state_q)
         G_IDLE:  if (fifo_valid) gen_state_q <= G_SEEK;
         G_SEEK:  if (cur_m_q == blk_q.pm_first) gen_state_q <= G_BLOCK;
-        G_BLOCK: if (sb_blk_ready_i) gen_state_q <= G_PLANE;
+        G_BLOCK: if (sb_blk_ready_i) gen_state_q <= has_planes ? G_PLANE : G_IDLE;
         default: if (pc_ready_i && cur_m_q == blk_q.pm_last) gen_state_q <= G_IDLE;
       endcase
     end
@@ -180,7 +201,8 @@ module mvr_traverse
   // Restart each block at its layer's checkpoint, or at plane 0 for a new strip
   always_ff @(posedge clk_i) begin
     if (gen_state_q == G_IDLE && fifo_valid && !aborting_q) begin
-      blk_q <= fifo_blk;
+      blk_q  <= fifo_blk;
+      leap_q <= fifo_blk.pm_first - start_m >= leap_m_q;
       if (fifo_blk.first_layer) begin
         cur_m_q  <= '0;
         cur_fx_q <= plane0_fx_q;
@@ -192,6 +214,12 @@ module mvr_traverse
         cur_fy_q <= check_fy_q;
         cur_wz_q <= check_wz_q;
       end
+    end else if (leap) begin
+      leap_q   <= blk_q.pm_first - cur_m_q >= leap2_m_q;
+      cur_m_q  <= cur_m_q + leap_m_q;
+      cur_fx_q <= cur_fx_q + leap_fx_q;
+      cur_fy_q <= cur_fy_q + leap_fy_q;
+      cur_wz_q <= cur_wz_q + leap_wz_q;
     end else if (step) begin
       cur_m_q  <= cur_m_q + 1'b1;
       cur_fx_q <= cur_fx_q + step_fx_q;
@@ -246,9 +274,13 @@ module mvr_traverse
   assert property (@(posedge clk_i) disable iff (!rst_ni || aborting_q)
     gen_state_q == G_SEEK |-> cur_m_q <= blk_q.pm_first);
 
+  leap_stays_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || aborting_q)
+    leap |-> blk_q.pm_first - cur_m_q >= leap_m_q);
+
   planes_in_block_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pc_valid_o |-> cur_m_q >= blk_q.pm_first && cur_m_q <= blk_q.pm_last);
+    pc_valid_o |-> has_planes && cur_m_q >= blk_q.pm_first && cur_m_q <= blk_q.pm_last);
 
   render_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) render_start_i |-> !busy_o);

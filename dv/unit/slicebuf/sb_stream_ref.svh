@@ -102,10 +102,11 @@
           cmd.first_brow = row == 0;
           cmd.last_brow = row == brows - 1;
           block_queue.push_back(cmd);
+          // An empty layer sends its first row only, without planes
+          if (cmd.empty) break;
           for (int m = pm_first; m <= pm_last; m++) plane_queue.push_back(make_plane(m, u_first));
-          if (!cmd.empty)
-            for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++)
-            brick_queue.push_back(make_brick(bx, brow, cmd.bz));
+          for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++)
+          brick_queue.push_back(make_brick(bx, brow, cmd.bz));
         end
       end
       cmd.flush = 1'b1;
@@ -113,8 +114,6 @@
       cmd.last_of_strip = 1'b1;
       cmd.last_of_job = s == strips - 1;
       block_queue.push_back(cmd);
-      for (int m = cmd.pm_first; m <= cmd.pm_last; m++)
-      plane_queue.push_back(make_plane(m, u_first));
       strip_seq_next++;
     end
   endtask

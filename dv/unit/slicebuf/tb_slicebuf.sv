@@ -414,18 +414,20 @@ module sb_harness #(
   // Pace blocks and planes as the traverse does
   // The traverse offers a block only after the previous block's planes are taken and it has
   // stepped to the block's first plane, and it sends a block's planes only once the block
-  // is taken.
+  // is taken. The seek moves 4 * SS planes a cycle while it is that far behind.
   task automatic make_feed();
     int previous_first;
+    int distance;
     feed_planes.delete();
     feed_seek.delete();
     previous_first = 0;
     foreach (block_queue[index]) begin
       block_cmd_t cmd;
       cmd = block_queue[index];
-      feed_planes.push_back(int'(cmd.pm_last) - int'(cmd.pm_first) + 1);
-      feed_seek.push_back(
-          cmd.first_layer ? int'(cmd.pm_first) : int'(cmd.pm_first) - previous_first);
+      feed_planes.push_back(
+          cmd.empty || cmd.flush ? 0 : int'(cmd.pm_last) - int'(cmd.pm_first) + 1);
+      distance = cmd.first_layer ? int'(cmd.pm_first) : int'(cmd.pm_first) - previous_first;
+      feed_seek.push_back(distance / (4 * ss) + distance % (4 * ss));
       previous_first = int'(cmd.pm_first);
     end
     planes_open = 0;
@@ -494,8 +496,8 @@ module sb_harness #(
 
   // Count slots lost to an empty plane queue between the job's groups
   // A slot is charged to the feed while the plane stage waits for a command or a plane, or
-  // walks the planes of a block without bricks, to the fill while the block at the plane
-  // stage is not yet staged, and to the plane stage otherwise.
+  // closes a block without bricks, to the fill while the block at the plane stage is not
+  // yet staged, and to the plane stage otherwise.
   always @(posedge clk) begin
     if (rst_n && !abort && coupled && !job_ended) begin
       if (dut.u_issue.issue_group) begin
@@ -858,6 +860,12 @@ module sb_harness #(
         if (starved_plane * 200 > job_groups) begin
           $error("plane stage starved the issue for %0d cycles in %0d groups", starved_plane,
                  job_groups);
+          errors++;
+        end
+        // Allow the feed one lost slot in 50 groups, for the few cycles that each empty
+        // layer of the edge strips takes.
+        if (starved_feed * 50 > job_groups) begin
+          $error("feed starved the issue for %0d cycles in %0d groups", starved_feed, job_groups);
           errors++;
         end
       end

@@ -587,11 +587,13 @@ module tb_traverse;
         b.subvol.size_z = DIM_W'(nz);
         b.first_layer = (layer == 0);
         b.last_layer = (layer == layers - 1);
+        // An empty layer sends its first row only
         for (int r = 0; r < brows; r++) begin
           b.brow = BRICK_IDX_W'(rows_up ? brows - 1 - r : r);
           b.first_brow = (r == 0);
           b.last_brow = (r == brows - 1);
           expected_blocks.push_back(b);
+          if (b.empty) break;
         end
       end
       b.flush = 1'b1;
@@ -693,6 +695,11 @@ module tb_traverse;
     int refetch = 0;
     int fetch = 0;
     int flushes = 0;
+    int empty_blocks = 0;
+    int empty_gap = 0;
+    int last_sb_cycle = 0;
+    bit after_empty = 0;
+    bit full_rate = vf_ready_pct == 100 && sb_ready_pct == 100 && pc_ready_pct == 100;
     bit aborted = 0;
     plane_const_t exp_pc;
     block_cmd_t cur_sb;
@@ -758,7 +765,7 @@ module tb_traverse;
         end
         vf_index++;
       end
-      // Slice side: same blocks, each followed by its plane constants
+      // Slice side: same blocks, and plane constants after each block with bricks
       if (sb_valid && sb_ready && !aborted) begin
         if (in_block) fail($sformatf("%s: slice block before the previous block's planes", name));
         cur_sb = sb_blk;
@@ -766,7 +773,18 @@ module tb_traverse;
           fail($sformatf("%s: slice block %0d differs", name, sb_index));
         end
         pc_m = sb_blk.pm_first;
-        in_block = 1;
+        in_block = !sb_blk.empty && !sb_blk.flush;
+        if (sb_blk.empty && !sb_blk.flush) empty_blocks++;
+        // Past the strip's first layer, an empty layer follows another within five cycles
+        if (after_empty && sb_blk.empty && !sb_blk.flush) begin
+          if (cycles - last_sb_cycle > empty_gap) empty_gap = cycles - last_sb_cycle;
+          if (full_rate && cycles - last_sb_cycle > 5) begin
+            fail($sformatf("%s: empty layer %0d sent %0d cycles after the previous one", name,
+                           sb_blk.layer, cycles - last_sb_cycle));
+          end
+        end
+        after_empty = sb_blk.empty && !sb_blk.flush && !sb_blk.first_layer;
+        last_sb_cycle = cycles;
         sb_index++;
       end
       if (pc_valid && pc_ready && !aborted) begin
@@ -805,9 +823,12 @@ module tb_traverse;
     total_refetch += refetch;
     total_fetch += fetch;
     $display(
-        "[%0t] job %s: %0dx%0dx%0d SS %0d sx %0d sy %0d BW %0d: %0d blocks, %0d planes, %0d bricks, %0d refetched%s",
+        "[%0t] job %s: %0dx%0dx%0d SS %0d sx %0d sy %0d BW %0d: %0d blocks (%0d empty), %0d planes, %0d bricks, %0d refetched, %0d cycles%s",
         $time, name, s.px, s.py, s.pz, 1 << ss_log2, $signed(s.sx), $signed(s.sy), s.bp_width,
-        vf_index, pc_count, fetch, refetch, aborted ? ", aborted" : "");
+        vf_index, empty_blocks, pc_count, fetch, refetch, cycles, aborted ? ", aborted" : "");
+    if (empty_gap > 0) begin
+      $display("[%0t] job %s: empty layers at most %0d cycles apart", $time, name, empty_gap);
+    end
     if (!aborted) check_coverage(s, ss_log2, name);
   endtask
 
@@ -852,6 +873,19 @@ module tb_traverse;
     s.dir_neg = 1'b1;
     plane_geometry((1 << 24), -(1 << 24), 70, 5, 90, 2, s);
     run_job("wide shear", s, 2, 0);
+    // Runs of empty layers with every output ready
+    vf_ready_pct = 100;
+    sb_ready_pct = 100;
+    pc_ready_pct = 100;
+    for (int ss_log2 = 0; ss_log2 < 3; ss_log2++) begin
+      s = '0;
+      s.dir_neg = ss_log2 == 1;
+      plane_geometry((1 << 24), (1 << 24) / 3, 40, 16, 67, ss_log2, s);
+      run_job($sformatf("empty layers SS %0d", 1 << ss_log2), s, ss_log2, 0);
+    end
+    vf_ready_pct = 70;
+    sb_ready_pct = 70;
+    pc_ready_pct = 70;
     s = '0;
     plane_geometry(3000000, 7000000, 64, 9, 3, 0, s);
     run_job("aborted", s, 0, 150);

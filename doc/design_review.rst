@@ -53,7 +53,7 @@ Findings
      - At 128-cubed with sx = 0.05 and sy = 0.58 the last strip has one group per beam, so a ray returns after 4 cycles against a compositor latency of 9 or more and throughput misses the target.
      - Serious
      - The compositor forwards its accumulators, so a ray may return after 4 cycles without a stall.
-     - ``unit/composite``: a ray returning after exactly four cycles is forwarded. ``top/throughput``: three 128-cubed jobs, one with a single group per beam in its last strip, bit-exact at 87.04%.
+     - ``unit/composite``: a ray returning after exactly four cycles is forwarded. ``top/throughput``: three 128-cubed jobs, one with a single group per beam in its last strip, bit-exact at 89.31%.
    * - DR-8
      - Single-port accumulator arrays had to take a read and a write per sample plus the drain and partial loads, and the reorder and slice buffers also read and write every cycle.
      - Serious
@@ -98,7 +98,7 @@ Findings
      - The throughput conditions as first written narrowed the target.
      - Minor
      - The figure counts every sample position of three back-to-back jobs from the first descriptor read.
-     - ``top/throughput``, as the interface specification defines the run: 87.04%.
+     - ``top/throughput``, as the interface specification defines the run: 89.31%.
    * - DR-17
      - A corrected LUT word needs a second bubble for its write-back.
      - Minor

@@ -69,19 +69,19 @@ Targets
      - Figure
      - State
    * - Throughput, 85% of 8 samples per cycle
-     - 87.04%
+     - 89.31%
      - Met. Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
-       128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in 903,513
+       128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in 880,540
        cycles against the 40-cycle, full-ready memory.
    * - Lanes never starved in steady state (W = 32, NPIPE = 8)
-     - 1.71% starved
-     - Not met. The issue-stage monitor of ``top/throughput`` counts 14,951 of 872,014
-       steady-state cycles without a group to issue: 14,607 waiting for a plane
-       descriptor and 344 for staged voxels. Nearly all of the first fall in runs of
-       empty blocks, where an edge strip misses the volume for whole layers. The
-       traversal sequencer sends every plane of an empty block and spends three cycles
-       between blocks, so each empty block takes about eight cycles at SS 1 and yields
-       only a release-only descriptor.
+     - 0.17% starved
+     - Not met. The issue-stage monitor of ``top/throughput`` counts 1,444 of 856,616
+       steady-state cycles without a group to issue: 945 waiting for a plane descriptor
+       and 499 for staged voxels at strip starts. The first come mostly from nearly empty
+       layers of the edge strips, whose window just touches the volume, so every brick row
+       is sent while almost no plane has groups. The plane generator, the plane stage and
+       the fill each spend about eight cycles on such a block, which the issue stage
+       retires in one or two.
    * - Recovery, 1,500 cycles
      - 25 to 63 cycles
      - Met. Measured by ``top/errors`` (59 cycles with a job waiting, 62 to 63 with none)
@@ -144,10 +144,14 @@ estimate:
      - Meet the clock by 0.24 ns and 0.03 ns, on the RAM wrapper's read and decode path.
    * - RAM wrapper read budget
      - The wrapper picks its macros against a read path of 10.4 ns (macro access plus
-       decode). After clock uncertainty (0.30 ns) and flop setup about 9.9 ns is left, so
-       some 512-word mappings are accepted that then miss, as in ``mvr_illum``. A budget of
-       9.9 ns would tile those arrays from 256-word macros (about 1.23 mm² more in
-       ``mvr_illum`` alone), and registering the macro output would cost a read cycle.
+       estimated decode). After clock uncertainty (0.30 ns) and flop setup about 9.9 ns is
+       left, so some 512-word mappings are accepted that then miss, as in ``mvr_illum`` and
+       ``mvr_slicebuf``. A run of ``make synth`` with a 9.9 ns budget gave
+       ``mvr_slicebuf`` +0.04 ns and ``mvr_illum`` -0.14 ns, but ``mvr_classify`` grew
+       from 20.7 mm² to 27.9 mm² at +0.16 ns, because the decode estimate is pessimistic
+       for its 48-bit colour-LUT words, so the budget was left at 10.4 ns. Closing
+       ``mvr_illum`` needs a calibrated decode estimate or a registered macro output,
+       which costs a read cycle.
    * - RAM wrapper macro choice
      - With a read latency of two cycles, macros deeper than 512 words read too slowly for
        the SECDED decode in the same cycle, so large arrays are tiled from 256- and

@@ -23,7 +23,7 @@ Findings
      - A job that aborts (or is rejected) while the previous job is still warping held the render stage until that warp wrote its record, tens of thousands of cycles past the recovery bound.
      - Serious
      - Records are written by an in-order record queue separate from the stages. Rejected jobs leave their stage at once, aborted jobs once their outstanding reads have returned, and both then wait only in the queue.
-     - ``unit/frontend``: a rejected job between two good jobs, checking record order and that no LUT read issues for it, and aborts during a LUT load and in the render stage. Top level, abort during the previous job's warp with the recovery measured: planned.
+     - ``unit/frontend``: a rejected job between two good jobs, checking record order and that no LUT read issues for it, aborts of a LUT load by the policy, and a host abort of the rendering job while the previous job warps and later jobs wait in the load and check stages. Top level, abort during the previous job's warp with the recovery measured: planned.
    * - DR-2
      - The second of two jobs naming the same LUT set after reset swapped blindly to a bank that was never written, and a set with a double-bit error, a failed DMA or an in-place edit stayed marked as loaded.
      - Serious

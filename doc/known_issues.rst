@@ -170,15 +170,12 @@ Weaknesses
   shared port's read data for other clients during a load.
 * An error event in the cycle a job leaves a stage can be counted for the neighbouring
   job, because the record takes the per-stage counts as the job leaves.
-* An abort of a job in the check stage waits for the setup engine to finish.
 * When several error events arrive in one cycle, only the first is logged. All are
   counted.
 * The warp fills a tile and then resamples it without overlap, and a job whose image
   overlaps its own base plane is not rejected.
 * Trigger-only slots of the gradient scheme add about 2% to 3% of issue cycles at
   128-cubed.
-* ``CTRL.abort`` also aborts the jobs in the check, load and warp stages, where the
-  specification limits it to the render stage.
 * Units that merge several RAMs into one event output count one corrected read per cycle,
   so ``corrected`` can be lower than the number of corrected reads (``top/ecc`` job 0101
   counts 10,140 against 22,595 corrected reads at the wrappers).

@@ -12,11 +12,9 @@ module mvr_fe_check #(
     input  logic                 [15:0] in_slot_i,
     input  mvr_pkg::rec_idx_t           in_index_i,
     input  logic                        in_error_i,
-    input  logic                        in_aborted_i,
 
     input mvr_pkg::axi_addr_t win_base_i,
     input mvr_pkg::axi_addr_t win_limit_i,
-    input logic               abort_i,
 
     output logic                         setup_valid_o,
     input  logic                         setup_ready_i,
@@ -135,7 +133,6 @@ module mvr_fe_check #(
   logic [15:0] slot_q;
   rec_idx_t index_q;
   logic desc_error_q;
-  logic aborted_q;
   logic reserved_q;
   logic high_bits_q;
   logic matrix_bad_q;
@@ -275,26 +272,22 @@ module mvr_fe_check #(
     else image_status = ST_OK;
   end
 
-  // Leave the stage with a rejection or an abort
+  // Leave the stage with a rejection
   always_comb begin
     finish        = 1'b0;
     finish_status = ST_OK;
     unique case (state_q)
       CHK_FIELDS: begin
-        finish        = aborted_q || abort_i || field_status != ST_OK;
-        finish_status = (aborted_q || abort_i) ? ST_ABORTED : field_status;
+        finish        = field_status != ST_OK;
+        finish_status = field_status;
       end
       CHK_SETUP_WAIT: begin
-        finish        = setup_done_i && (aborted_q || abort_i || setup_status_i != ST_OK);
-        finish_status = (aborted_q || abort_i) ? ST_ABORTED : setup_status_i;
+        finish        = setup_done_i && setup_status_i != ST_OK;
+        finish_status = setup_status_i;
       end
       CHK_IMAGE: begin
-        finish        = aborted_q || abort_i || image_status != ST_OK;
-        finish_status = (aborted_q || abort_i) ? ST_ABORTED : image_status;
-      end
-      CHK_PASS: begin
-        finish        = abort_i;
-        finish_status = ST_ABORTED;
+        finish        = image_status != ST_OK;
+        finish_status = image_status;
       end
       default: ;
     endcase
@@ -303,21 +296,18 @@ module mvr_fe_check #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= CHK_IDLE;
-      aborted_q    <= 1'b0;
       issue_q      <= '0;
       return_q     <= '0;
       done_valid_q <= 1'b0;
     end else begin
       done_valid_q <= finish;
-      if (abort_i && state_q != CHK_IDLE) aborted_q <= 1'b1;
 
       unique case (state_q)
         CHK_IDLE: begin
           if (in_valid_i) begin
-            state_q   <= CHK_MUL;
-            aborted_q <= in_aborted_i || abort_i;
-            issue_q   <= '0;
-            return_q  <= '0;
+            state_q  <= CHK_MUL;
+            issue_q  <= '0;
+            return_q <= '0;
           end
         end
         CHK_MUL: begin
@@ -335,7 +325,7 @@ module mvr_fe_check #(
         end
         CHK_IMAGE: state_q <= finish ? CHK_IDLE : CHK_PASS;
         CHK_PASS: begin
-          if ((pass_valid_o && pass_ready_i) || finish) state_q <= CHK_IDLE;
+          if (pass_valid_o && pass_ready_i) state_q <= CHK_IDLE;
         end
         default: state_q <= CHK_IDLE;
       endcase
@@ -383,7 +373,7 @@ module mvr_fe_check #(
     end
   end
 
-  // Rejected or aborted job goes to the record queue
+  // Send a rejected job to the record queue
   always_ff @(posedge clk_i) begin
     if (finish) begin
       done_q        <= '0;
@@ -403,7 +393,7 @@ module mvr_fe_check #(
   assign setup_matrix_o = matrix_q;
   assign setup_bp_size_o = bp_size_q;
 
-  assign pass_valid_o = state_q == CHK_PASS && !abort_i;
+  assign pass_valid_o = state_q == CHK_PASS;
   assign pass_cfg_o.desc = desc_q;
   assign pass_cfg_o.setup = setup_q;
   assign pass_cfg_o.ring_slot = slot_q;
@@ -420,14 +410,14 @@ module mvr_fe_check #(
   else $error("setup request dropped or changed");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pass_valid_o && !pass_ready_i |=> (pass_valid_o || abort_i) && $stable(
+      pass_valid_o && !pass_ready_i |=> pass_valid_o && $stable(
       pass_cfg_o
   ))
   else $error("checked job dropped or changed");
 
   // Only a job that passed every check leaves for the load stage
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pass_valid_o |-> !aborted_q && field_status == ST_OK && image_status == ST_OK)
+      pass_valid_o |-> field_status == ST_OK && image_status == ST_OK)
   else $error("failed job handed on");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pass_valid_o && done_valid_o))
@@ -438,7 +428,7 @@ module mvr_fe_check #(
   else $error("extent product count out of step");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> done_o.status != ST_OK)
-  else $error("finished job without a reject or abort status");
+  else $error("finished job without a reject status");
 `endif
 
 endmodule

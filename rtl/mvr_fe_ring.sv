@@ -12,7 +12,6 @@ module mvr_fe_ring #(
     input logic               [15:0] ring_size_i,
     input logic               [15:0] ring_head_i,
     input logic                      ring_reset_i,
-    input logic                      abort_i,
 
     output logic                     alloc_valid_o,
     input  logic                     alloc_ready_i,
@@ -28,7 +27,6 @@ module mvr_fe_ring #(
     output logic                 [15:0] out_slot_o,
     output mvr_pkg::rec_idx_t           out_index_o,
     output logic                        out_error_o,
-    output logic                        out_aborted_o,
 
     output mvr_pkg::ecc_event_t evt_o,
     output mvr_pkg::job_id_t    evt_job_o,
@@ -53,7 +51,6 @@ module mvr_fe_ring #(
   rec_idx_t index_q;
   logic [BeatIdxW-1:0] beat_q;
   logic error_q;
-  logic aborted_q;
   logic full_q;
   desc_words_t words_q;
   ecc_event_t evt_q;
@@ -76,7 +73,6 @@ module mvr_fe_ring #(
       index_q     <= '0;
       beat_q      <= '0;
       error_q     <= 1'b0;
-      aborted_q   <= 1'b0;
       full_q      <= 1'b0;
     end else begin
       // Restart at slot 0 when the ring is resized; the registers allow it only when idle
@@ -90,7 +86,6 @@ module mvr_fe_ring #(
             fetch_ptr_q <= next_ptr;
             beat_q      <= '0;
             error_q     <= 1'b0;
-            aborted_q   <= 1'b0;
           end
         end
         FETCH_ADDR: begin
@@ -111,9 +106,6 @@ module mvr_fe_ring #(
 
       // Hand the buffer to the check stage
       if (out_valid_o && out_ready_i) full_q <= 1'b0;
-
-      // Mark the job in the buffer or in flight as aborted
-      if (abort_i && (state_q != FETCH_IDLE || full_q)) aborted_q <= 1'b1;
     end
   end
 
@@ -162,7 +154,6 @@ module mvr_fe_ring #(
   assign out_slot_o = slot_q;
   assign out_index_o = index_q;
   assign out_error_o = error_q;
-  assign out_aborted_o = aborted_q;
   assign evt_o = evt_q;
   assign evt_job_o = evt_job_q;
   assign busy_o = state_q != FETCH_IDLE || full_q;

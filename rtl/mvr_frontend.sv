@@ -65,7 +65,6 @@ module mvr_frontend #(
     output logic                     warp_valid_o,
     input  logic                     warp_ready_i,
     output mvr_pkg::job_cfg_t        warp_cfg_o,
-    output logic                     warp_abort_o,
     input  logic                     crc_valid_i,
     output logic                     crc_ready_o,
     input  logic              [31:0] crc_i,
@@ -128,7 +127,6 @@ module mvr_frontend #(
   logic [15:0] ring_slot;
   rec_idx_t ring_index;
   logic ring_error;
-  logic ring_aborted;
   logic ring_busy;
   logic alloc_valid;
   logic alloc_ready;
@@ -215,8 +213,6 @@ module mvr_frontend #(
   logic warp_post_q;
   fe_done_t warp_post_data_q;
 
-  logic load_abort;
-  logic load_drained;
   logic load_post;
   logic load_leave;
   logic render_enter;
@@ -240,7 +236,6 @@ module mvr_frontend #(
       .ring_base_i  (ring_base_i),
       .ring_size_i  (ring_size_i),
       .ring_head_i  (ring_head_i),
-      .abort_i      (soft_abort_i),
       .alloc_valid_o(alloc_valid),
       .alloc_ready_i(alloc_ready),
       .alloc_slot_o (alloc_slot),
@@ -253,7 +248,6 @@ module mvr_frontend #(
       .out_slot_o   (ring_slot),
       .out_index_o  (ring_index),
       .out_error_o  (ring_error),
-      .out_aborted_o(ring_aborted),
       .evt_o        (desc_evt_o),
       .evt_job_o    (desc_job_o),
       .busy_o       (ring_busy)
@@ -271,10 +265,8 @@ module mvr_frontend #(
       .in_slot_i      (ring_slot),
       .in_index_i     (ring_index),
       .in_error_i     (ring_error),
-      .in_aborted_i   (ring_aborted),
       .win_base_i     (win_base_i),
       .win_limit_i    (win_limit_i),
-      .abort_i        (soft_abort_i),
       .setup_valid_o  (setup_valid_o),
       .setup_ready_i  (setup_ready_i),
       .setup_desc_o   (setup_desc_o),
@@ -330,15 +322,13 @@ module mvr_frontend #(
 
   // Load stage
   assign pass_ready = !load_valid_q;
-  assign load_abort = load_valid_q && load_state_q != LOAD_DRAIN && (soft_abort_i ||
-      (load_state_q == LOAD_WAIT && dma_error_beat && abort_policy_i[POLICY_ABORT_AXI]));
-  assign dma_req_valid = load_valid_q && load_state_q == LOAD_REQ && !load_abort;
-  assign dma_abort = load_valid_q && load_state_q == LOAD_WAIT && load_abort;
+  assign dma_req_valid = load_valid_q && load_state_q == LOAD_REQ;
+  assign dma_abort = load_valid_q && load_state_q == LOAD_WAIT && dma_error_beat &&
+      abort_policy_i[POLICY_ABORT_AXI];
 
   // An aborted load stays until the DMA has taken its last beat, so that erroring beats
   // of the drain are counted for it and not for the next job
-  assign load_drained = load_valid_q && load_state_q == LOAD_DRAIN && !dma_busy;
-  assign load_post = (load_abort && !dma_abort) || load_drained;
+  assign load_post = load_valid_q && load_state_q == LOAD_DRAIN && !dma_busy;
 
   // Render may start when its stage is free and the warp reads none of its outputs
   assign warp_overlap = warp_valid_q && (overlaps(
@@ -350,8 +340,8 @@ module mvr_frontend #(
   ) || overlaps(
       load_cfg_q.desc.img_base, load_img_end_q, warp_img_base_q, warp_img_end_q
   ));
-  assign render_enter = load_valid_q && load_state_q == LOAD_READY && !load_abort &&
-      !render_valid_q && !warp_overlap;
+  assign render_enter = load_valid_q && load_state_q == LOAD_READY && !render_valid_q &&
+      !warp_overlap;
   assign load_leave = load_post || render_enter;
 
   // Address of the LUT beat now arriving
@@ -595,7 +585,6 @@ module mvr_frontend #(
   assign warp_valid_o = render_valid_q && render_state_q == RENDER_DONE && !warp_valid_q &&
       !render_event;
   assign warp_cfg_o = render_cfg_q;
-  assign warp_abort_o = warp_valid_q && soft_abort_i;
   assign crc_ready_o = warp_valid_q;
 
   assign stage_clear_o = stage_clear_q;
@@ -632,7 +621,7 @@ module mvr_frontend #(
   // New LUT reads only for the live job in the load stage, which passed its checks
   assert property (@(posedge clk_i) disable iff (!rst_ni) lut_req_o.ar_valid && !$past(
       lut_req_o.ar_valid && !lut_rsp_i.ar_ready
-  ) |-> load_valid_q && load_state_q == LOAD_WAIT && !load_abort)
+  ) |-> load_valid_q && load_state_q == LOAD_WAIT && !dma_abort)
   else $error("LUT read without a live load job");
 
   // Render configuration held while the job renders

@@ -145,7 +145,6 @@ module mvr_top #(
   logic                warp_valid;
   logic                warp_ready;
   job_cfg_t            warp_cfg;
-  logic                warp_abort;
   logic                crc_valid;
   logic                crc_ready;
   logic         [31:0] crc_value;
@@ -218,7 +217,6 @@ module mvr_top #(
       .warp_valid_o     (warp_valid),
       .warp_ready_i     (warp_ready),
       .warp_cfg_o       (warp_cfg),
-      .warp_abort_o     (warp_abort),
       .crc_valid_i      (crc_valid),
       .crc_ready_o      (crc_ready),
       .crc_i            (crc_value),
@@ -709,7 +707,7 @@ module mvr_top #(
       .job_i           (warp_cfg),
       .bp_writes_done_i(1'b1),
       .bp_signature_i  (signature_q),
-      .abort_i         (warp_abort),
+      .abort_i         (1'b0),
       .crc_req_o       (client_req[CL_CRC]),
       .crc_rsp_i       (client_rsp[CL_CRC]),
       .tile_req_o      (client_req[CL_TILE]),

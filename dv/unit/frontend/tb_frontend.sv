@@ -86,7 +86,6 @@ module tb_frontend;
   logic warp_valid;
   logic warp_ready;
   job_cfg_t warp_cfg;
-  logic warp_abort;
   logic crc_valid;
   logic crc_ready;
   logic [31:0] crc;
@@ -118,6 +117,7 @@ module tb_frontend;
   job_id_t render_order[$];
   int unsigned lut_fetches;
   int unsigned abort_render_at;
+  logic abort_outside_render;
   int unsigned written_total;
   int unsigned render_elapsed;
   int unsigned irq_count[IRQ_W];
@@ -198,7 +198,6 @@ module tb_frontend;
       .warp_valid_o     (warp_valid),
       .warp_ready_i     (warp_ready),
       .warp_cfg_o       (warp_cfg),
-      .warp_abort_o     (warp_abort),
       .crc_valid_i      (crc_valid),
       .crc_ready_o      (crc_ready),
       .crc_i            (crc),
@@ -422,24 +421,24 @@ module tb_frontend;
       warp_ready <= 1'b1;
       if (warp_valid && warp_ready) begin
         job_id_t id;
-        logic aborted;
         id = warp_cfg.desc.job_id;
         warp_ready <= 1'b0;
-        aborted = 1'b0;
-        for (int unsigned i = 0; i < warp_cycles && rst_n; i++) begin
-          @(posedge clk);
-          if (warp_abort) aborted = 1'b1;
-        end
+        for (int unsigned i = 0; i < warp_cycles && rst_n; i++) @(posedge clk);
         if (!rst_n) continue;
         crc_valid <= 1'b1;
         crc <= stub_crc(id);
-        crc_status <= aborted ? ST_ABORTED : ST_OK;
+        crc_status <= ST_OK;
         @(posedge clk);
         while (!crc_ready && rst_n) @(posedge clk);
         crc_valid <= 1'b0;
         warp_done_at.push_back(cycle);
       end
     end
+  end
+
+  // Host abort in every cycle in which no job holds or enters the render stage
+  always @(posedge clk) begin
+    if (abort_outside_render) soft_abort <= !(dut.render_valid_q || dut.render_enter);
   end
 
   // Note descriptor reads
@@ -612,6 +611,7 @@ module tb_frontend;
     rst_n = 1'b0;
     enable = 1'b0;
     soft_abort = 1'b0;
+    abort_outside_render = 1'b0;
     ring_head = '0;
     jobs.delete();
     u_mem.ar_log[PortLut].delete();
@@ -1171,33 +1171,80 @@ module tb_frontend;
     if (!jobs[2].loaded) $fatal(1, "rule model keeps a set after an uncorrectable error");
   endtask
 
-  // Host abort while a LUT load runs; the set stays invalid
-  task automatic test_abort_in_load();
+  // Host aborts with no job in the render stage leave every job untouched
+  task automatic test_abort_outside_render();
     job_t job;
-    $display("[%0d] test: abort during a LUT load", cycle);
+    $display("[%0d] test: host aborts with no job in the render stage", cycle);
     reset_dut();
-    job = plan_job(make_desc(16'h0a01, 3, 1'b0), 1'b1);
+    abort_outside_render = 1'b1;
+    while (!soft_abort) @(posedge clk);
+    submit(plan_job(make_desc(16'h0a01, 3, 1'b0)));
+    job = plan_job(make_desc(16'h0a02, 3, 1'b0));
+    if (job.loaded) $fatal(1, "rule model drops a set that loaded without error");
+    submit(job);
+    wait_records(2);
+    abort_outside_render = 1'b0;
+    @(posedge clk);
+    soft_abort <= 1'b0;
+    check_records("abort outside render");
+    if (lut_beats() != LutBeats) begin
+      $error("abort outside render: %0d LUT beats read, expected %0d", lut_beats(), LutBeats);
+      errors++;
+    end
+  endtask
+
+  // A host abort with a job in each stage aborts only the rendering job
+  task automatic test_abort_all_stages();
+    job_t job;
+    longint start;
+    job_id_t expect_order[$];
+    $display("[%0d] test: host abort with every stage occupied", cycle);
+    reset_dut();
+
+    // Render and warp outlast a LUT load, so the stages fill behind the second job
+    render_cycles = 10000;
+    warp_cycles   = 20000;
+
+    // Queue one job for each stage and one more in the descriptor buffer
+    submit(plan_job(make_desc(16'h0c01, 1, 1'b0)));
+    job = plan_job(make_desc(16'h0c02, 2, 1'b0));
     job.status = ST_ABORTED;
-    job.loaded = 1'b0;
-    job.corrected = CorrLoad;
+    job.corrected = CorrLoad + CorrRender;
     job.crc = 0;
     job.bp_width = 0;
     job.bp_height = 0;
     submit(job);
-    while (!(lut_we && lut_index == 12'd600)) @(posedge clk);
+    submit(plan_job(make_desc(16'h0c03, 3, 1'b0)));
+    submit(plan_job(make_desc(16'h0c04, 1, 1'b0)));
+    submit(plan_job(make_desc(16'h0c05, 2, 1'b0)));
+
+    // Wait for the second job to render while the others fill the stages around it
+    start = cycle;
+    while (!(render_order.size() == 2 && dut.warp_valid_q && dut.render_valid_q &&
+             dut.load_valid_q && dut.check_busy)) begin
+      @(posedge clk);
+      if (cycle - start > WatchdogCycles) $fatal(1, "stages never all occupied");
+    end
+    $display("[%0d] warp, render, load and check stages occupied", cycle);
+    repeat (50) @(posedge clk);
     soft_abort <= 1'b1;
     @(posedge clk);
     soft_abort <= 1'b0;
-    wait_records(1);
-    job = plan_job(make_desc(16'h0a02, 3, 1'b0));
-    if (!job.loaded) $fatal(1, "rule model keeps a set whose load was aborted");
-    submit(job);
-    wait_records(2);
-    check_records("abort in load");
-    if (lut_beats() <= LutBeats || lut_beats() >= 2 * LutBeats) begin
-      $error("abort in load: %0d LUT beats read", lut_beats());
+
+    wait_records(5);
+    check_records("abort with every stage occupied");
+    for (int unsigned i = 0; i < 5; i++) expect_order.push_back(16'h0c01 + i);
+    if (render_order != expect_order) begin
+      $error("abort with every stage occupied: render order %p, expected %p", render_order,
+             expect_order);
       errors++;
     end
+    if (warp_done_at.size() != 4) begin
+      $error("abort with every stage occupied: %0d warps, expected 4", warp_done_at.size());
+      errors++;
+    end
+    render_cycles = 400;
+    warp_cycles   = 100;
   endtask
 
   // Reset in mid-traffic, then a clean job
@@ -1426,6 +1473,7 @@ module tb_frontend;
     rst_n = 1'b0;
     enable = 1'b0;
     soft_abort = 1'b0;
+    abort_outside_render = 1'b0;
     ring_head = '0;
     lut_uncorr = 1'b0;
     lut_uncorr_bank = 1'b0;
@@ -1443,7 +1491,8 @@ module tb_frontend;
     test_overlap();
     test_aborts();
     test_uncorrectable();
-    test_abort_in_load();
+    test_abort_outside_render();
+    test_abort_all_stages();
     test_reset_in_traffic();
     test_lut_error_index();
     test_desc_error_beats();

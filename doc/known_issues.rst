@@ -116,7 +116,8 @@ Targets
        bounded check to depth 10 at the built size. It also proves that an abort at the
        voxel fetch is reported done within 65 cycles for a memory that returns each burst
        within 12 cycles, and within 177 cycles for one that takes 168. The bitmap lookup's
-       share of that bound is checked only to depth 10. The run takes about 6 minutes and
+       share of that bound is proven unbounded too, for bricks that arrive in whole
+       blocks as the address generator sends them. The run takes about 6 minutes and
        is not part of CI.
 
 Synthesis and area

@@ -11,8 +11,10 @@
 # cut to free values, and the fetch runs with 2 outstanding bursts per port.
 # rob: one reorder buffer at the built size (32 entries, 4-bit IDs, 16
 # outstanding bursts of up to 8 beats), unbounded by k-induction (depth 8).
-# bmp: the bitmap lookup, bounded to depth 10. Induction does not close yet,
-# because the line window and the wait queue need invariants of their own.
+# bmp: the bitmap lookup at the built size (4 lines, a 16-entry wait queue),
+# unbounded by k-induction (depth 4). Bricks come in blocks that each start on a
+# first brick, as the address generator sends them. The harness checks the wait
+# queue's entries, so the queue is read as flops rather than as a memory.
 # fetch: the whole fetch, unbounded by k-induction (depth 4).
 # rob_slow, fetch_slow: the same with the last beat within 168 cycles (a
 # 40-cycle memory behind 16 bursts of 8 beats), a unit bound of 176 and a
@@ -30,8 +32,8 @@ cover
 [options]
 unit: mode prove
 unit: depth 8
-bmp: mode bmc
-bmp: depth 10
+bmp: mode prove
+bmp: depth 4
 top: mode prove
 top: depth 4
 cover: mode cover
@@ -39,7 +41,7 @@ cover: depth 25
 
 [engines]
 unit: smtbmc yices
-bmp: abc bmc3
+bmp: smtbmc yices
 top: smtbmc yices
 cover: smtbmc yices
 
@@ -47,7 +49,7 @@ cover: smtbmc yices
 rob: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv ram_dp_control.sv mvr_vf_rob.sv mvr_vf_rob_abort_formal.sv --top mvr_vf_rob_abort_formal
 rob_slow: read_slang -DSYNTHESIS -G LATENCY=168 -G BOUND=176 mvr_pkg.sv mvr_fifo.sv ram_dp_control.sv mvr_vf_rob.sv mvr_vf_rob_abort_formal.sv --top mvr_vf_rob_abort_formal
 unit: prep -top mvr_vf_rob_abort_formal
-bmp: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_vf_bmp.sv mvr_vf_bmp_abort_formal.sv --top mvr_vf_bmp_abort_formal
+bmp: read_slang -DSYNTHESIS --no-implicit-memories mvr_pkg.sv mvr_fifo.sv mvr_vf_bmp.sv mvr_vf_bmp_abort_formal.sv --top mvr_vf_bmp_abort_formal
 bmp: prep -top mvr_vf_bmp_abort_formal
 fetch_slow: read_slang -DSYNTHESIS -G UNIT_BOUND=176 -G BOUND=177 mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_addr.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
 fetch: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_addr.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal

@@ -182,3 +182,8 @@ Weaknesses
   counts 10,140 against 22,595 corrected reads at the wrappers).
 * After an uncorrectable gradient-store word, a sample at the volume edge can be marked
   poisoned although the neighbour taken from that word lies outside the volume.
+* The bitmap lookup of the voxel fetch relies on bricks arriving in whole blocks, each
+  block starting on a brick marked first, as the address generator sends them. A brick
+  not marked first after a finished block would let a new line read overwrite a line slot
+  whose read is still pending. No assertion in the RTL checks this input rule, and the
+  formal proof assumes it.

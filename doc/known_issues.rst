@@ -185,5 +185,6 @@ Weaknesses
 * The bitmap lookup of the voxel fetch relies on bricks arriving in whole blocks, each
   block starting on a brick marked first, as the address generator sends them. A brick
   not marked first after a finished block would let a new line read overwrite a line slot
-  whose read is still pending. No assertion in the RTL checks this input rule, and the
-  formal proof assumes it.
+  whose read is still pending. The formal proof assumes this input rule, and a
+  simulation assertion in the lookup checks it, but the hardware does not guard
+  against it.

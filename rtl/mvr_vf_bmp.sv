@@ -303,6 +303,20 @@ module mvr_vf_bmp #(
   assign unused_cfg = ^job_cfg_i;
 
 `ifndef SYNTHESIS
+  // Track an open block for the check of the input order
+  logic block_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) block_open_q <= 1'b0;
+    else if (flush_i) block_open_q <= 1'b0;
+    else if (in_valid_i && in_ready_o) block_open_q <= job_cfg_i.desc.skip_en && !in_i.last;
+  end
+
+  // A brick not marked first would take a stale line whose slot may still be pending
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      in_valid_i && job_cfg_i.desc.skip_en && !in_i.first |-> block_open_q)
+  else $error("brick not marked first outside an open block");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid == (queue_count != '0))
   else $error("wait queue count out of step");
 

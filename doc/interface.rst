@@ -839,9 +839,21 @@ Scrubbing
 While a job renders and ``SCRUB_IVAL`` is not 0, the issue stage inserts one bubble after
 every ``SCRUB_IVAL`` issue cycles. In each bubble one entry of each lane copy of each
 table of the active bank is read and checked, and within 4,096 bubbles all words of the
-active bank have been read. A corrected word is written back in a second bubble. Scrub
-events belong to the job in the render stage and count, log and raise interrupts like any
-other ECC event. Scrubbing does not change the image.
+active bank have been read. Scrub events belong to the job in the render stage and count,
+log and raise interrupts like any other ECC event. Scrubbing does not change the image.
+
+Bubbles are at least four cycles apart, so a ``SCRUB_IVAL`` of 1 or 2 acts as 3. This
+spacing lets every scrub read return before the next bubble reaches the same table.
+
+A corrected word is written back in a second bubble. The table holds the corrected word
+and, in the same cycle, asks the issue stage for an extra bubble. The request is
+registered once more on its way back, and the issue stage inserts the extra bubble within
+four cycles of receiving it, ahead of any group. The write-back takes the first bubble
+that reaches the table after the corrected word is held. This is usually the extra
+bubble, but it can be a bubble already on its way, in which case the extra bubble reads
+the next entry. A bubble that writes back does not read, so the scrub address does not
+advance in it. A corrected word that is still held when the active bank changes is
+dropped without a write-back.
 
 Frame CRC and integrity check
 -----------------------------

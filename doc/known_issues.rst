@@ -23,9 +23,6 @@ Features not built
      - The compositor keeps the opaque flags, tagged with the strip sequence number, and
        answers queries, but the voxel fetch does not query them yet, so ``term_skip`` has
        no effect. Termination itself (no sample taken past the threshold) is built.
-   * - Scrub write-back bubble
-     - Classification and lighting scrub on the issue stage's bubbles, but their request
-       for the second bubble after a corrected word is not wired to the issue stage.
    * - Footprint rule for skipping and poisoning
      - A sample is marked skipped or poisoned from the 2x2x2 cells of the sample and of
        the six neighbours its gradient uses, not from the full 4x4x4 footprint that the

@@ -26,7 +26,9 @@ module mvr_classify #(
     output mvr_pkg::ecc_event_t         ecc_color_o      [CFG.npipe],
     output mvr_pkg::ecc_event_t         ecc_gm_o         [CFG.npipe],
     output logic                        lut_uncorr_o,
-    output logic                        lut_uncorr_bank_o
+    output logic                        lut_uncorr_bank_o,
+    // Bubble request for a scrub write-back
+    output logic                        scrub_request_o
 );
 
   import mvr_pkg::*;
@@ -119,6 +121,8 @@ module mvr_classify #(
   logic [Npipe-1:0] color_corrected;
   logic [EntryW-1:0] gm_read_data[Npipe];
   logic [EntryW-1:0] color_read_data[Npipe];
+  logic gm_fix_load;
+  logic color_fix_load;
 
   // The GM LUT is free while a scrub token is at the input, the colour LUT when it reaches
   // the index stage; a pending write-back takes the bubble instead of the next read
@@ -126,6 +130,12 @@ module mvr_classify #(
   assign color_scrub = valid_q[StIndex] && kind_q[StIndex] == TOK_SCRUB;
   assign gm_writeback = gm_scrub && gm_fix_q != '0;
   assign color_writeback = color_scrub && color_fix_q != '0;
+
+  // Hold a corrected word only while its set stays the one being read
+  assign gm_fix_load = active_bank_i == active_q && !gm_writeback &&
+      gm_scrub_read_q[ReadLatency-1] && read_set == active_q;
+  assign color_fix_load = active_bank_i == active_q && !color_writeback &&
+      color_scrub_read_q[ReadLatency-1] && read_set == active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,6 +147,7 @@ module mvr_classify #(
       color_fix_q        <= '0;
       gm_scrub_read_q    <= '0;
       color_scrub_read_q <= '0;
+      scrub_request_o    <= 1'b0;
     end else begin
       active_q <= active_bank_i;
       read_set_q <= {read_set_q[ReadLatency-2:0], active_q};
@@ -155,6 +166,10 @@ module mvr_classify #(
       else if (color_scrub_read_q[ReadLatency-1] && read_set == active_q) begin
         color_fix_q <= color_corrected;
       end
+
+      // Ask the issue stage for the bubble that writes the word back
+      scrub_request_o <= (gm_fix_load && gm_corrected != '0) ||
+          (color_fix_load && color_corrected != '0);
     end
   end
 

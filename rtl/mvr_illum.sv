@@ -25,7 +25,9 @@ module mvr_illum #(
     // Error events, four parity banks per lane
     output mvr_pkg::ecc_event_t         ecc_refl_o       [4*CFG.npipe],
     output logic                        lut_uncorr_o,
-    output logic                        lut_uncorr_bank_o
+    output logic                        lut_uncorr_bank_o,
+    // Bubble request for a scrub write-back
+    output logic                        scrub_request_o
 );
 
   import mvr_pkg::*;
@@ -147,6 +149,8 @@ module mvr_illum #(
   logic read_set;
   logic [3:0] corrected[Npipe];
   logic [EntryW-1:0] read_data[Npipe][4];
+  logic fix_load;
+  logic any_corrected;
 
   assign scrub = valid_q[StRead] && meta_q[StRead].kind == TOK_SCRUB;
 
@@ -157,6 +161,17 @@ module mvr_illum #(
 
   assign writeback = scrub && any_fix;
 
+  // Hold corrected words only while their set stays the one being read
+  assign fix_load = active_bank_i == active_q && !writeback &&
+      scrub_read_q[RAM_READ_LATENCY-1] && read_set == active_bank_i;
+
+  always_comb begin
+    any_corrected = 1'b0;
+    for (int unsigned lane = 0; lane < Npipe; lane++) begin
+      any_corrected = any_corrected || corrected[lane] != '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q       <= 1'b0;
@@ -165,6 +180,7 @@ module mvr_illum #(
       scrub_row_q    <= '0;
       scrub_column_q <= '0;
       scrub_read_q   <= '0;
+      scrub_request_o <= 1'b0;
       for (int unsigned lane = 0; lane < Npipe; lane++) fix_q[lane] <= '0;
     end else begin
       active_q <= active_bank_i;
@@ -189,6 +205,9 @@ module mvr_illum #(
           fix_q[lane] <= corrected[lane];
         end
       end
+
+      // Ask the issue stage for the bubble that writes the words back
+      scrub_request_o <= fix_load && any_corrected;
     end
   end
 

@@ -38,6 +38,7 @@ module mvr_sb_issue #(
   localparam int unsigned RingRows = 2 * CFG.max_dim;
   localparam int unsigned History = 3;
   localparam int unsigned NpipeLog2 = $clog2(CFG.npipe);
+  localparam int unsigned ScrubGap = 4;
 
   typedef logic signed [WideW-1:0] wide_t;
 
@@ -56,6 +57,7 @@ module mvr_sb_issue #(
   logic                          job_sent_q;
   logic        [           31:0] scrub_count_q;
   logic                          scrub_extra_q;
+  logic        [            1:0] scrub_gap_q;
   pass_t                         history_q     [History];
   logic        [  ACC_ROW_W-1:0] strip_base_q;
   plane_idx_t                    prev_m_q;
@@ -125,7 +127,11 @@ module mvr_sb_issue #(
   // Check the row of the ray whose gradient the slot carries, one beam back
   assign v_centre = desc_i.reverse ? wide_t'(v_now) + wide_t'(1) : wide_t'(v_now) - wide_t'(1);
   assign rows_free = v_centre < 0 || v_centre >= bh || v_centre < wide_t'({1'b0, acc_rows_free_i});
-  assign scrub_due = scrub_extra_q || (scrub_ival_i != '0 && scrub_count_q >= scrub_ival_i);
+
+  // Space scrub bubbles at least four cycles apart, so that every scrub read has returned
+  // and any corrected word is held for write-back before the next bubble reaches its table
+  assign scrub_due = scrub_gap_q == 2'(ScrubGap - 1) &&
+      (scrub_extra_q || (scrub_ival_i != '0 && scrub_count_q >= scrub_ival_i));
   assign token_phase = desc_valid_i && (tokens_q || !desc_i.groups) && staged_i[desc_i.half];
   assign can_issue = desc_valid_i && desc_i.groups && !tokens_q && staged_i[desc_i.half] &&
       rows_free && !hazard && !parity_clash;
@@ -196,6 +202,7 @@ module mvr_sb_issue #(
       job_sent_q    <= 1'b0;
       scrub_count_q <= '0;
       scrub_extra_q <= 1'b0;
+      scrub_gap_q   <= 2'(ScrubGap - 1);
       strip_base_q  <= '0;
       prev_m_q      <= '0;
       prev_parity_q <= 1'b0;
@@ -243,6 +250,8 @@ module mvr_sb_issue #(
       end
 
       // Count issue cycles between scrub bubbles
+      if (issue_token && token_kind == TOK_SCRUB) scrub_gap_q <= '0;
+      else if (scrub_gap_q != 2'(ScrubGap - 1)) scrub_gap_q <= scrub_gap_q + 1'b1;
       if (scrub_due) begin
         if (scrub_extra_q) scrub_extra_q <= scrub_extra_i;
         else scrub_count_q <= '0;
@@ -367,6 +376,18 @@ module mvr_sb_issue #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |-> staged_i[desc_i.half])
   else $error("group issued before its voxels were staged");
+
+  // Check that a requested write-back bubble follows within the bubble spacing
+  int unsigned extra_wait_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) extra_wait_q <= 0;
+    else if (abort_i || !scrub_extra_q || (issue_token && token_kind == TOK_SCRUB))
+      extra_wait_q <= 0;
+    else extra_wait_q <= extra_wait_q + 1;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) extra_wait_q < ScrubGap)
+  else $error("requested scrub write-back bubble not issued");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |-> !hazard)
   else $error("ray passes closer than four cycles");

@@ -396,6 +396,15 @@ module mvr_top #(
   ecc_event_t                    beam_ecc;
   logic            [ACC_ROW_W:0] acc_rows_free;
   logic                          abort_hold_q;
+  logic                          classify_scrub_request;
+  logic                          illum_scrub_request;
+  logic                          scrub_request_q;
+
+  // Register the write-back requests on their way back to the issue stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scrub_request_q <= 1'b0;
+    else scrub_request_q <= classify_scrub_request || illum_scrub_request;
+  end
 
   mvr_slicebuf #(
       .CFG(CFG)
@@ -415,7 +424,7 @@ module mvr_top #(
       .brick_i        (brick),
       .acc_rows_free_i(acc_rows_free),
       .scrub_ival_i   ({16'd0, scrub_ival}),
-      .scrub_extra_i  (1'b0),
+      .scrub_extra_i  (scrub_request_q),
       .issue_valid_o  (issue_valid),
       .issue_meta_o   (issue_meta),
       .issue_weights_o(issue_weights),
@@ -498,7 +507,8 @@ module mvr_top #(
       .ecc_color_o      (ecc_color),
       .ecc_gm_o         (ecc_gm),
       .lut_uncorr_o     (classify_uncorr),
-      .lut_uncorr_bank_o(classify_uncorr_bank)
+      .lut_uncorr_bank_o(classify_uncorr_bank),
+      .scrub_request_o  (classify_scrub_request)
   );
 
   logic        il_valid;
@@ -527,7 +537,8 @@ module mvr_top #(
       .out_shade_o      (il_lane),
       .ecc_refl_o       (ecc_refl),
       .lut_uncorr_o     (illum_uncorr),
-      .lut_uncorr_bank_o(illum_uncorr_bank)
+      .lut_uncorr_bank_o(illum_uncorr_bank),
+      .scrub_request_o  (illum_scrub_request)
   );
 
   // ---------------------------------------------------------------------

@@ -36,6 +36,7 @@ module tb_classify;
   ecc_event_t ecc_gm[Npipe];
   logic lut_uncorr;
   logic lut_uncorr_bank;
+  logic scrub_request;
 
   mvr_classify #(
       .CFG(CFG)
@@ -59,7 +60,8 @@ module tb_classify;
       .ecc_color_o      (ecc_color),
       .ecc_gm_o         (ecc_gm),
       .lut_uncorr_o     (lut_uncorr),
-      .lut_uncorr_bank_o(lut_uncorr_bank)
+      .lut_uncorr_bank_o(lut_uncorr_bank),
+      .scrub_request_o  (scrub_request)
   );
 
   int errors = 0;
@@ -402,6 +404,7 @@ module tb_classify;
   int corrected_events = 0;
   int uncorrected_events = 0;
   int uncorrected_pulses = 0;
+  int scrub_requests = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -409,6 +412,7 @@ module tb_classify;
         if (ecc_color[lane].corrected || ecc_gm[lane].corrected) corrected_events++;
         if (ecc_color[lane].uncorrected || ecc_gm[lane].uncorrected) uncorrected_events++;
       end
+      if (scrub_request) scrub_requests++;
       if (lut_uncorr) begin
         uncorrected_pulses++;
         if (lut_uncorr_bank !== active_bank) begin
@@ -418,6 +422,50 @@ module tb_classify;
       end
     end
   end
+
+  // Scrub on request: a flip that only the scrubber reaches is written back in the bubble
+  // the unit asks for, and a full pass over the GM table finds the word clean
+  task automatic scrub_request_test();
+    lane_meta_t meta;
+    int gm_entry;
+    int corrected_before;
+    int requests_before;
+    gm_entry = (int'(dut.gm_scrub_addr_q) + 1) % GM_LUT_ENTRIES;
+    $display("scrub request: single flip at GM entry %0d of lane 2", gm_entry);
+    dut.g_lane[2].g_set[0].u_gm.flip_bit(gm_entry, 11);
+    corrected_before = corrected_events;
+    requests_before = scrub_requests;
+    meta = '0;
+    meta.kind = TOK_SCRUB;
+
+    // Send bubbles four cycles apart, as the issue stage does, until the request
+    for (int token = 0; token < 2; token++) begin
+      send(meta);
+      idle(3);
+    end
+    idle(8);
+    if (scrub_requests - requests_before != 1 || corrected_events - corrected_before != 1) begin
+      $error("scrub read gave %0d requests and %0d corrected events, expected 1 and 1",
+             scrub_requests - requests_before, corrected_events - corrected_before);
+      errors++;
+    end
+
+    // Grant the write-back bubble, then read every GM entry once more
+    for (int token = 0; token <= GM_LUT_ENTRIES; token++) begin
+      send(meta);
+      idle(3);
+    end
+    idle(8);
+    if (scrub_requests - requests_before != 1 || corrected_events - corrected_before != 1) begin
+      $error("after the write-back: %0d requests and %0d corrected events, expected 1 and 1",
+             scrub_requests - requests_before, corrected_events - corrected_before);
+      errors++;
+    end
+    if (uncorrected_events != 0) begin
+      $error("%0d uncorrectable events in the scrub pass", uncorrected_events);
+      errors++;
+    end
+  endtask
 
   // Scrub: a flipped bit is corrected by a scrub read, then written back
   task automatic scrub_test();
@@ -517,6 +565,7 @@ module tb_classify;
     idle(5);
 
     abort_test();
+    scrub_request_test();
     scrub_test();
 
     if (expected.size() != 0) begin

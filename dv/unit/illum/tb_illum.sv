@@ -31,6 +31,7 @@ module tb_illum;
   ecc_event_t ecc_refl[4*Npipe];
   logic lut_uncorr;
   logic lut_uncorr_bank;
+  logic scrub_request;
 
   mvr_illum #(
       .CFG(CFG)
@@ -53,7 +54,8 @@ module tb_illum;
       .out_shade_o      (out_shade),
       .ecc_refl_o       (ecc_refl),
       .lut_uncorr_o     (lut_uncorr),
-      .lut_uncorr_bank_o(lut_uncorr_bank)
+      .lut_uncorr_bank_o(lut_uncorr_bank),
+      .scrub_request_o  (scrub_request)
   );
 
   int errors = 0;
@@ -307,6 +309,7 @@ module tb_illum;
   int corrected_events = 0;
   int uncorrected_events = 0;
   int uncorrected_pulses = 0;
+  int scrub_requests = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -314,6 +317,7 @@ module tb_illum;
         if (ecc_refl[index].corrected) corrected_events++;
         if (ecc_refl[index].uncorrected) uncorrected_events++;
       end
+      if (scrub_request) scrub_requests++;
       if (lut_uncorr) begin
         uncorrected_pulses++;
         if (lut_uncorr_bank !== active_bank) begin
@@ -323,6 +327,47 @@ module tb_illum;
       end
     end
   end
+
+  // Scrub on request: a flip that only the scrubber reaches is written back in the bubble
+  // the unit asks for, and a full pass over the banks finds the word clean
+  task automatic scrub_request_test();
+    lane_meta_t meta;
+    int addr;
+    int corrected_before;
+    int requests_before;
+    addr = int'(dut.scrub_face_q) * 81 + int'(dut.scrub_row_q) * 9 + int'(dut.scrub_column_q);
+    $display("scrub request: single flip at bank 0 address %0d of lane 1", addr);
+    dut.g_lane[1].g_bank[0].g_set[0].u_refl.flip_bit(addr, 6);
+    corrected_before = corrected_events;
+    requests_before = scrub_requests;
+    meta = '0;
+    meta.kind = TOK_SCRUB;
+
+    // Send one bubble, as the issue stage does, and wait for the request
+    send(meta);
+    idle(10);
+    if (scrub_requests - requests_before != 1 || corrected_events - corrected_before != 1) begin
+      $error("scrub read gave %0d requests and %0d corrected events, expected 1 and 1",
+             scrub_requests - requests_before, corrected_events - corrected_before);
+      errors++;
+    end
+
+    // Grant the write-back bubble, then read every entry once more
+    for (int token = 0; token <= 6 * 81; token++) begin
+      send(meta);
+      idle(3);
+    end
+    idle(10);
+    if (scrub_requests - requests_before != 1 || corrected_events - corrected_before != 1) begin
+      $error("after the write-back: %0d requests and %0d corrected events, expected 1 and 1",
+             scrub_requests - requests_before, corrected_events - corrected_before);
+      errors++;
+    end
+    if (uncorrected_events != 0) begin
+      $error("%0d uncorrectable events in the scrub pass", uncorrected_events);
+      errors++;
+    end
+  endtask
 
   // Scrub: a flipped bit in bank (even, even) is corrected by a scrub read and written back
   task automatic scrub_test();
@@ -427,6 +472,7 @@ module tb_illum;
     idle(5);
 
     abort_test();
+    scrub_request_test();
     scrub_test();
 
     if (expected.size() != 0) begin

@@ -574,7 +574,9 @@ module sb_harness #(
     if (job_groups == 0) first_group_cycle = cycle;
     last_group_cycle = cycle;
     job_groups++;
-    if (scrub_ival != 0 && groups_since_scrub > int'(scrub_ival) + 1) begin
+    // Bubbles are at least four cycles apart, so an interval below 3 acts as 3
+    if (scrub_ival != 0 && groups_since_scrub > (scrub_ival < 3 ? 3 : int'(scrub_ival)) + 1)
+    begin
       $error("no scrub bubble after %0d groups", groups_since_scrub);
       errors++;
     end

@@ -219,9 +219,8 @@ module mvr_gradient #(
       plane_now[index].m = (PLANE_W + 2)'(plane_m);
       plane_now[index].valid = plane_m >= 0 && plane_m < plane_count;
       plane_now[index].iy0 = COORD_W'(fy1_q[index] >>> POS_FRAC);
-      x_round = wide_t'((fx1_q[index] + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
-      plane_now[index].y_round = COORD_W'((fy1_q[index] + (pos_t'(1) <<< (POS_FRAC - 1))) >>>
-                                          POS_FRAC);
+      x_round = wide_t'(pos_round(fx1_q[index]));
+      plane_now[index].y_round = COORD_W'(pos_round(fy1_q[index]));
       u0 = wide_t'(meta1_q.u0);
       plane_now[index].group_real = u0 <= u_last &&
           u0 + x_round <= nx - 1 &&

@@ -333,6 +333,11 @@ package mvr_pkg;
   typedef logic [BP_COORD_W-1:0] bp_coord_t;
   typedef logic signed [SHEAR_W-1:0] shear_t;
   typedef logic signed [POS_W-1:0] pos_t;
+
+  // Round a plane offset to the nearest whole voxel
+  function automatic pos_t pos_round(pos_t value);
+    return (value + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC;
+  endfunction
   typedef logic [WEIGHT_W-1:0] weight_t;
   typedef logic [VOXEL_W-1:0] voxel_t;
   typedef logic [VOXEL_W-1:0] sample_t;

@@ -274,7 +274,7 @@ module mvr_sb_issue #(
 
   // Find a group wholly left of the volume on the previous plane, as the gradient unit rounds
   assign fx_centre = desc_i.fx_exact - job_cfg_i.setup.dax;
-  assign x_centre  = wide_t'((fx_centre + (pos_t'(1) <<< (POS_FRAC - 1))) >>> POS_FRAC);
+  assign x_centre  = wide_t'(pos_round(fx_centre));
   assign left_now  = wide_t'(u0_now) + wide_t'(CFG.npipe - 1) + x_centre < 0;
 
   // Address the accumulator ring

@@ -708,7 +708,7 @@ package mvr_pkg;
 
   localparam int unsigned MUL_DIGIT_W = 12;  // widest multiplier operand
   localparam int unsigned RAM_FLOP_BITS_MAX = 4096;  // larger arrays use SRAM macros
-  localparam int unsigned RAM_READ_LATENCY = 2;
+  localparam int unsigned RAM_READ_LATENCY = 3;
   localparam int unsigned CRC32_LATENCY = 3;  // cycles from a beat to crc_o that includes it
 
   localparam int unsigned SECDED_DATA_W_MAX = 1024;

@@ -27,7 +27,11 @@ module mvr_ram_sp #(
   // Kit macros considered, numbered by kind below, with their area in um2
   localparam int unsigned MacroKinds = 10;
   localparam int unsigned MacroHalo = 20000;
+  localparam int unsigned FlopArea = 49;
   localparam int unsigned ClockPeriodPs = 10400;
+  localparam int unsigned UncertaintyPs = 300;
+  localparam int unsigned SetupPs = 300;
+  localparam int unsigned AccessBudgetPs = ClockPeriodPs - UncertaintyPs - SetupPs;
 
   function automatic int unsigned macro_depth(int unsigned kind);
     case (kind)
@@ -80,18 +84,12 @@ module mvr_ram_sp #(
     endcase
   endfunction
 
-  // Estimate the read path after the macro: bank mux, syndrome, correction and setup
-  // The figures come from trial synthesis at the slow corner.
-  function automatic int unsigned decode_delay(int unsigned width, int unsigned rows);
-    return 3100 + 140 * $clog2(width) + 250 * $clog2(rows);
-  endfunction
-
-  // Choose the macro that tiles the array in the least area and still meets the clock
-  // Deep macros are too slow for a decode in the second cycle, so they only win when
-  // nothing else fits, and then the mapping is reported below.
+  // Choose the macro that tiles the array in the least area, counting the read register
+  // behind each macro, among those whose access time fits in the cycle
   function automatic int unsigned best_macro(int unsigned depth, int unsigned width);
     longint best_cost;
     longint cost;
+    longint tiles;
     int unsigned rows;
     int unsigned best;
     bit best_fits;
@@ -101,10 +99,11 @@ module mvr_ram_sp #(
     best_fits = 1'b0;
     for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
       rows = (depth + macro_depth(kind) - 1) / macro_depth(kind);
-      fits = macro_access(kind) + decode_delay(width, rows) <= ClockPeriodPs;
-      cost = longint'(rows) *
-          ((longint'(width) + longint'(macro_width(kind)) - 1) / longint'(macro_width(kind))) *
-          (longint'(macro_area(kind)) + longint'(MacroHalo));
+      fits = macro_access(kind) <= AccessBudgetPs;
+      tiles = longint'(rows) *
+          ((longint'(width) + longint'(macro_width(kind)) - 1) / longint'(macro_width(kind)));
+      cost = tiles * (longint'(macro_area(kind)) + longint'(MacroHalo) +
+                      longint'(macro_width(kind)) * longint'(FlopArea));
       if (best_cost < 0 || (fits && !best_fits) || (fits == best_fits && cost < best_cost)) begin
         best_cost = cost;
         best      = kind;
@@ -121,14 +120,15 @@ module mvr_ram_sp #(
   localparam int unsigned Cols = UseMacro ? (CodeW + MacroW - 1) / MacroW : 1;
   localparam int unsigned LocalW = $clog2(MacroDepth);
   localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
-  localparam int unsigned ReadPathPs = macro_access(Kind) + decode_delay(CodeW, Rows);
-  localparam bit MeetsClock = !UseMacro || ReadPathPs <= ClockPeriodPs;
+  localparam bit MeetsClock = !UseMacro || macro_access(Kind) <= AccessBudgetPs;
 
   logic [CodeW-1:0] write_code;
   logic [CodeW-1:0] read_code;
   logic read;
   logic read_q;
+  logic decode_q;
   logic [ADDR_W-1:0] addr_q;
+  logic [ADDR_W-1:0] decode_addr_q;
   logic [DATA_W-1:0] decoded;
   logic corrected;
   logic uncorrected;
@@ -148,7 +148,12 @@ module mvr_ram_sp #(
   );
 
   // Storage
+  // The read data of the flops or of each macro row is registered before the bank mux and
+  // the decode, so only the macro's access time lies in front of that register.
   if (!UseMacro) begin : g_flops
+    logic [CodeW-1:0] stored_code;
+    logic [CodeW-1:0] code_q;
+
     mvr_ram_flops #(
         .DEPTH(DEPTH),
         .WIDTH(CodeW)
@@ -159,14 +164,22 @@ module mvr_ram_sp #(
         .wdata_i(write_code),
         .re_i   (read),
         .raddr_i(addr_i),
-        .rdata_o(read_code)
+        .rdata_o(stored_code)
     );
+
+    always_ff @(posedge clk_i) begin
+      if (read_q) code_q <= stored_code;
+    end
+
+    assign read_code = code_q;
   end else begin : g_macros
     logic [Cols*MacroW-1:0] write_wide;
-    logic [Cols*MacroW-1:0] read_wide[2**RowW];
+    logic [Cols*MacroW-1:0] read_wide[Rows];
+    logic [Cols*MacroW-1:0] wide_q[2**RowW];
     logic [LocalW-1:0] local_addr;
     logic [RowW-1:0] row;
     logic [RowW-1:0] row_q;
+    logic [RowW-1:0] decode_row_q;
 
     assign write_wide = (Cols * MacroW)'(write_code);
 
@@ -181,13 +194,14 @@ module mvr_ram_sp #(
     // Remember the bank of a read for the output mux
     always_ff @(posedge clk_i) begin
       if (read) row_q <= row;
+      if (read_q) decode_row_q <= row_q;
     end
 
-    assign read_code = CodeW'(read_wide[row_q]);
+    assign read_code = CodeW'(wide_q[decode_row_q]);
 
     // Tie off the banks past the last row, so the mux never reads past the array
     for (genvar r = Rows; r < 2 ** RowW; r++) begin : g_unused_row
-      assign read_wide[r] = '0;
+      assign wide_q[r] = '0;
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
@@ -204,6 +218,11 @@ module mvr_ram_sp #(
             .rdata_o(read_wide[r][c*MacroW+:MacroW])
         );
       end
+
+      // Register the read row's output
+      always_ff @(posedge clk_i) begin
+        if (read_q && row_q == RowW'(r)) wide_q[r] <= read_wide[r];
+      end
     end
   end
 
@@ -211,19 +230,22 @@ module mvr_ram_sp #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q     <= 1'b0;
+      decode_q   <= 1'b0;
       rvalid     <= 1'b0;
       ecc_corr   <= 1'b0;
       ecc_uncorr <= 1'b0;
     end else begin
       read_q     <= read;
-      rvalid     <= read_q;
-      ecc_corr   <= read_q && corrected;
-      ecc_uncorr <= read_q && uncorrected;
+      decode_q   <= read_q;
+      rvalid     <= decode_q;
+      ecc_corr   <= decode_q && corrected;
+      ecc_uncorr <= decode_q && uncorrected;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read) addr_q <= addr_i;
+    if (read_q) decode_addr_q <= addr_q;
   end
 
   // Decode and register read data
@@ -238,10 +260,10 @@ module mvr_ram_sp #(
   );
 
   always_ff @(posedge clk_i) begin
-    if (read_q) begin
+    if (decode_q) begin
       rdata_o    <= decoded;
       rpoison_o  <= uncorrected;
-      ecc_addr_o <= addr_q;
+      ecc_addr_o <= decode_addr_q;
     end
   end
 
@@ -331,7 +353,7 @@ module mvr_ram_sp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> 32'(addr_i) < DEPTH)
   else $error("%s: address %0d out of range", ARRAY_ID.name(), addr_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> !$isunknown(read_code))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decode_q |-> !$isunknown(read_code))
   else $error("%s: read of a row never written", ARRAY_ID.name());
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i && !we_i |-> ##(mvr_pkg::RAM_READ_LATENCY) rvalid_o)

@@ -147,7 +147,8 @@ module ram_agent #(
   endtask
 
   // Account for the operations sampled at the last rising edge
-  // They were requested in the cycle before this one, so their data is due in the next.
+  // They were requested in the cycle before this one, so their data is due one read latency
+  // after that.
   task automatic account();
     int read_row;
     int write_row;
@@ -159,7 +160,7 @@ module ram_agent #(
     read_row  = int'(DUAL ? raddr : addr);
     write_row = int'(addr);
     if (reading) begin
-      entry.due  = cycle + 1;
+      entry.due  = cycle + longint'(mvr_pkg::RAM_READ_LATENCY) - 1;
       entry.addr = read_row;
       if (writing && write_row == read_row) begin
         entry.data  = wdata;

@@ -14,7 +14,7 @@ module mvr_co_opaque #(
     // Row drained
     input  logic                                           clear_i,
     input  logic                [               ROW_W-1:0] clear_row_i,
-    // Query, answered two cycles later
+    // Query, answered RAM_READ_LATENCY cycles later
     input  logic                                           query_valid_i,
     input  logic                [               ROW_W-1:0] query_row_i,
     input  logic                [mvr_pkg::STRIP_SEQ_W-1:0] query_seq_i,
@@ -26,15 +26,16 @@ module mvr_co_opaque #(
   import mvr_pkg::*;
 
   localparam int unsigned Rows = 2 * CFG.max_dim;
+  localparam int unsigned Latency = RAM_READ_LATENCY;
 
   logic [Rows-1:0] flag_q;
   logic [STRIP_SEQ_W-1:0] seq;
   logic read;
-  logic [1:0] query_q;
-  logic [1:0] live_q;
-  logic [1:0] touched_q;
-  logic [ROW_W-1:0] row_q;
-  logic [STRIP_SEQ_W-1:0] want_q[2];
+  logic [Latency-1:0] query_q;
+  logic [Latency-1:0] live_q;
+  logic [Latency-1:0] touched_q;
+  logic [ROW_W-1:0] row_q[Latency];
+  logic [STRIP_SEQ_W-1:0] want_q[Latency];
   logic poison;
   logic corrected;
   logic uncorrected;
@@ -82,23 +83,29 @@ module mvr_co_opaque #(
       live_q    <= '0;
       touched_q <= '0;
     end else begin
-      query_q <= {query_q[0], query_valid_i};
-      live_q <= {live_q[0], read};
+      query_q <= {query_q[Latency-2:0], query_valid_i};
+      live_q <= {live_q[Latency-2:0], read};
       touched_q[0] <= (set_i && set_row_i == query_row_i) ||
           (clear_i && clear_row_i == query_row_i);
-      touched_q[1] <= touched_q[0] || (set_i && set_row_i == row_q) ||
-          (clear_i && clear_row_i == row_q);
+      for (int unsigned stage = 1; stage < Latency; stage++) begin
+        touched_q[stage] <= touched_q[stage-1] || (set_i && set_row_i == row_q[stage-1]) ||
+            (clear_i && clear_row_i == row_q[stage-1]);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    row_q     <= query_row_i;
+    row_q[0]  <= query_row_i;
     want_q[0] <= query_seq_i;
-    want_q[1] <= want_q[0];
+    for (int unsigned stage = 1; stage < Latency; stage++) begin
+      row_q[stage]  <= row_q[stage-1];
+      want_q[stage] <= want_q[stage-1];
+    end
   end
 
-  assign rsp_valid_o = query_q[1];
-  assign rsp_opaque_o = live_q[1] && !touched_q[1] && !poison && seq == want_q[1];
+  assign rsp_valid_o = query_q[Latency-1];
+  assign rsp_opaque_o = live_q[Latency-1] && !touched_q[Latency-1] && !poison &&
+      seq == want_q[Latency-1];
 
   assign ecc_o = '{
           corrected: corrected,
@@ -108,7 +115,7 @@ module mvr_co_opaque #(
       };
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[1] |-> !$isunknown(seq))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[Latency-1] |-> !$isunknown(seq))
   else $error("opaque flag read an unwritten sequence number");
 `endif
 

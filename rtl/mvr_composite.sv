@@ -52,10 +52,13 @@ module mvr_composite #(
   localparam int unsigned BufDepth = 4;
   localparam int unsigned StripDepth = 4;
 
-  // Pipeline stages: sample in, ray state at StBase, new alpha from StEarly, colour read at
-  // StColor, merge into the row at StResult, row write at StWrite
+  // Pipeline stages: sample in, pass word at StWord, ray state at StBase, new alpha from
+  // StEarly, colour read at StColor, merge into the row at StResult, row write at StWrite
+  // The pass word waits one stage more when the read latency is odd, to keep StWrite odd.
+  // A pass read and a row write in the same cycle then always fall in different banks.
   localparam int unsigned StData = RAM_READ_LATENCY;
-  localparam int unsigned StBase = StData + 1;
+  localparam int unsigned StWord = StData + 1;
+  localparam int unsigned StBase = StWord + StData % 2;
   localparam int unsigned StEarly = StBase + 4;
   localparam int unsigned StColor = StBase + 6;
   localparam int unsigned StResult = StBase + 7;
@@ -204,8 +207,12 @@ module mvr_composite #(
       buf_hit_write[slot] = buf_valid_q[slot] && buf_row_q[slot] == write_row;
       buf_hit_drain[slot] = buf_valid_q[slot] && buf_row_q[slot] == drain_row;
       buf_hit_read[slot] = buf_valid_q[slot] && buf_row_q[slot] == ctl_q[0].row;
-      buf_blocked[slot] = (is_group[0] && first_in && ctl_q[0].row == buf_row_q[slot]) ||
-          (is_group[1] && ctl_q[1].first && ctl_q[1].row == buf_row_q[slot]);
+      buf_blocked[slot] = is_group[0] && first_in && ctl_q[0].row == buf_row_q[slot];
+      for (int unsigned stage = 1; stage < StData; stage++) begin
+        if (is_group[stage] && ctl_q[stage].first && ctl_q[stage].row == buf_row_q[slot]) begin
+          buf_blocked[slot] = 1'b1;
+        end
+      end
     end
   end
 
@@ -273,7 +280,7 @@ module mvr_composite #(
   // Lanes
   // ---------------------------------------------------------------------
 
-  logic [1:0] read_issue_q;
+  logic [StData-1:0] read_issue_q;
   groups_t merge_fresh;
   logic [StData:1] capture;
   word_t drain_word[Npipe];
@@ -292,7 +299,7 @@ module mvr_composite #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) read_issue_q <= '0;
-    else read_issue_q <= {read_issue_q[0], read_now};
+    else read_issue_q <= {read_issue_q[StData-2:0], read_now};
   end
 
   // Note writes of a row whose pass read is in flight
@@ -316,7 +323,7 @@ module mvr_composite #(
     logic [BankAddrW-1:0] ecc_addr[2];
     word_t cap_q[1:StData];
     word_t merged;
-    word_t word_q[StBase:StResult];
+    word_t word_q[StWord:StResult];
     lane_shade_t shade_q[StBase+1];
     acc_t state_alpha;
     acc_t state_red;
@@ -430,7 +437,7 @@ module mvr_composite #(
     // Build the pass word: RAM data with fresh groups as zero, then newer writes
     always_comb begin
       merged = '0;
-      if (read_issue_q[1]) merged = rdata[ctl_q[StData].row[0]];
+      if (read_issue_q[StData-1]) merged = rdata[ctl_q[StData].row[0]];
       for (int unsigned group = 0; group < Groups; group++) begin
         if (merge_fresh[group]) merged[group*RayW+:RayW] = '0;
       end
@@ -445,9 +452,9 @@ module mvr_composite #(
 
     // Carry the pass word, updated by every write of the same row
     always_ff @(posedge clk_i) begin
-      if (is_group[StData] && ctl_q[StData].first) word_q[StBase] <= merged;
-      else if (write_valid && write_row == ctl_q[StBase].row) word_q[StBase] <= asm_q[lane];
-      for (int unsigned stage = StBase + 1; stage <= StResult; stage++) begin
+      if (is_group[StData] && ctl_q[StData].first) word_q[StWord] <= merged;
+      else if (write_valid && write_row == ctl_q[StWord].row) word_q[StWord] <= asm_q[lane];
+      for (int unsigned stage = StWord + 1; stage <= StResult; stage++) begin
         if (write_valid && write_row == ctl_q[stage-1].row) word_q[stage] <= asm_q[lane];
         else word_q[stage] <= word_q[stage-1];
       end
@@ -816,7 +823,7 @@ module mvr_composite #(
     // Find the groups that a read took from an uncorrectable half
     always_comb begin
       for (int unsigned group = 0; group < Groups; group++) begin
-        pass_poisoned[lane][group] = read_issue_q[1] &&
+        pass_poisoned[lane][group] = read_issue_q[StData-1] &&
             part_poison[ctl_q[StData].row[0]][group/(Groups/Parts)];
         drain_poisoned[lane][group] = part_poison[drain_row_q[StData][0]][group/(Groups/Parts)];
       end

@@ -842,7 +842,7 @@ module tb_composite;
         if (write) begin
           poison_armed = 1'b0;
         end else begin
-          uncorrected_due.push_back(cycle + 2);
+          uncorrected_due.push_back(cycle + RAM_READ_LATENCY);
           ring_row = 2 * poison_addr + poison_bank;
           if (!poison) begin
             $error("row %0d read before it was written", ring_row);

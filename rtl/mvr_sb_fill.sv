@@ -41,6 +41,7 @@ module mvr_sb_fill #(
   localparam int unsigned CountW = SLOT_W + 1;
   localparam int unsigned SlotProdW = BRICK_IDX_W + CountW;
   localparam int unsigned DeltaW = BRICK_IDX_W + 2;
+  localparam int unsigned StWrite = 1 + RAM_READ_LATENCY;
 
   typedef sb_line_t [BRICK_W-1:0] brick_rows_t;  // one slice of a brick, by row
   typedef brick_rows_t [BRICK_W-1:0] brick_lines_t;  // by slice, front first
@@ -93,31 +94,17 @@ module mvr_sb_fill #(
   logic                          slice_read;
   logic                          beam_read;
   brick_lines_t                  lines;
-  logic                          pipe1_valid_q;
-  logic                          pipe2_valid_q;
-  logic                          pipe3_valid_q;
+  logic         [     StWrite:1] pipe_valid_q;
   logic         [SliceBanks-1:0] slice_re_q;
   logic         [SliceBanks-1:0] slice_we_q;
   logic                          read_bank;
   logic                          beam_re_q;
-  logic         [    SLOT_W-1:0] slot1_q;
-  logic         [    SLOT_W-1:0] slot2_q;
-  logic         [    SLOT_W-1:0] slot3_q;
-  logic         [SliceAddrW-1:0] addr1_q;
-  logic         [SliceAddrW-1:0] addr2_q;
-  logic         [SliceAddrW-1:0] addr3_q;
-  logic                          slice_read1_q;
-  logic                          slice_read2_q;
-  logic                          slice_read3_q;
-  logic                          beam_read1_q;
-  logic                          beam_read2_q;
-  logic                          beam_read3_q;
-  logic                          last1_q;
-  logic                          last2_q;
-  logic                          last3_q;
-  brick_lines_t                  lines1_q;
-  brick_lines_t                  lines2_q;
-  brick_lines_t                  lines3_q;
+  logic         [    SLOT_W-1:0] slot_q           [1:StWrite];
+  logic         [SliceAddrW-1:0] addr_q           [1:StWrite];
+  logic         [     StWrite:1] slice_read_q;
+  logic         [     StWrite:1] beam_read_q;
+  logic         [     StWrite:1] last_q;
+  brick_lines_t                  lines_q          [1:StWrite];
 
   // RAM ports
   sb_line_t     [   BRICK_W-1:0] slice_wdata;
@@ -183,7 +170,7 @@ module mvr_sb_fill #(
           owned_q[release_half_i]  <= 1'b0;
           staged_q[release_half_i] <= 1'b0;
         end
-        if (pipe3_valid_q && last3_q) staged_q[fill_half_q] <= 1'b1;
+        if (pipe_valid_q[StWrite] && last_q[StWrite]) staged_q[fill_half_q] <= 1'b1;
 
         case (state_q)
           FILL_IDLE: begin
@@ -215,7 +202,7 @@ module mvr_sb_fill #(
           default: begin
             // The next block reads the beam buffer from its first brick on, so it waits
             // until the last brick of this one is written.
-            if (!pipe1_valid_q && !pipe2_valid_q && !pipe3_valid_q) state_q <= FILL_IDLE;
+            if (pipe_valid_q == '0) state_q <= FILL_IDLE;
           end
         endcase
       end
@@ -307,19 +294,18 @@ module mvr_sb_fill #(
   // addresses, because the slice buffer's macros cannot take logic in front of their pins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pipe1_valid_q <= 1'b0;
-      pipe2_valid_q <= 1'b0;
-      pipe3_valid_q <= 1'b0;
-      slice_re_q    <= '0;
-      slice_we_q    <= '0;
-      beam_re_q     <= 1'b0;
+      pipe_valid_q <= '0;
+      slice_re_q   <= '0;
+      slice_we_q   <= '0;
+      beam_re_q    <= 1'b0;
     end else begin
-      pipe1_valid_q <= accept_brick && !abort_i;
-      pipe2_valid_q <= pipe1_valid_q && !abort_i;
-      pipe3_valid_q <= pipe2_valid_q && !abort_i;
+      pipe_valid_q[1] <= accept_brick && !abort_i;
+      for (int unsigned stage = 2; stage <= StWrite; stage++) begin
+        pipe_valid_q[stage] <= pipe_valid_q[stage-1] && !abort_i;
+      end
       for (int unsigned bank = 0; bank < SliceBanks; bank++) begin
         slice_re_q[bank] <= slice_read && !abort_i && read_bank == bank[0];
-        slice_we_q[bank] <= pipe2_valid_q && !abort_i && read_bank == bank[0];
+        slice_we_q[bank] <= pipe_valid_q[StWrite-1] && !abort_i && read_bank == bank[0];
       end
       beam_re_q <= beam_read && !abort_i;
     end
@@ -327,33 +313,27 @@ module mvr_sb_fill #(
 
   always_ff @(posedge clk_i) begin
     if (accept_brick) begin
-      slot1_q       <= SLOT_W'(index_q);
-      addr1_q       <= read_addr_q;
-      slice_read1_q <= slice_read;
-      beam_read1_q  <= beam_read;
-      last1_q       <= index_q == count_q - 1'b1;
-      lines1_q      <= lines;
+      slot_q[1]       <= SLOT_W'(index_q);
+      addr_q[1]       <= read_addr_q;
+      slice_read_q[1] <= slice_read;
+      beam_read_q[1]  <= beam_read;
+      last_q[1]       <= index_q == count_q - 1'b1;
+      lines_q[1]      <= lines;
     end
-    if (pipe1_valid_q) begin
-      slot2_q       <= slot1_q;
-      addr2_q       <= addr1_q;
-      slice_read2_q <= slice_read1_q;
-      beam_read2_q  <= beam_read1_q;
-      last2_q       <= last1_q;
-      lines2_q      <= lines1_q;
-    end
-    if (pipe2_valid_q) begin
-      slot3_q       <= slot2_q;
-      addr3_q       <= addr2_q;
-      slice_read3_q <= slice_read2_q;
-      beam_read3_q  <= beam_read2_q;
-      last3_q       <= last2_q;
-      lines3_q      <= lines2_q;
+    for (int unsigned stage = 2; stage <= StWrite; stage++) begin
+      if (pipe_valid_q[stage-1]) begin
+        slot_q[stage]       <= slot_q[stage-1];
+        addr_q[stage]       <= addr_q[stage-1];
+        slice_read_q[stage] <= slice_read_q[stage-1];
+        beam_read_q[stage]  <= beam_read_q[stage-1];
+        last_q[stage]       <= last_q[stage-1];
+        lines_q[stage]      <= lines_q[stage-1];
+      end
     end
   end
 
   // Last slice of each brick row, kept for the next layer
-  assign slice_wdata = lines3_q[BRICK_W-1];
+  assign slice_wdata = lines_q[StWrite][BRICK_W-1];
 
   // Split the buffer by brick row and by row pairs
   // Narrow, shallow banks keep the read decode inside the cycle after the macro access.
@@ -370,10 +350,10 @@ module mvr_sb_fill #(
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
           .we_i        (slice_we_q[bank]),
-          .waddr_i     (addr3_q),
+          .waddr_i     (addr_q[StWrite]),
           .wdata_i     (slice_wdata[part*PartRows+:PartRows]),
           .re_i        (slice_re_q[bank]),
-          .raddr_i     (addr1_q),
+          .raddr_i     (addr_q[1]),
           .rvalid_o    (bank_rvalid[bank][part]),
           .rdata_o     (bank_rdata[bank][part]),
           .rpoison_o   (bank_rpoison[bank][part]),
@@ -395,9 +375,9 @@ module mvr_sb_fill #(
 
   // Lag row of each brick column, kept for the next brick row
   always_comb begin
-    beam_wdata[0] = slice_read3_q ? slice_lines[forward_q?BRICK_W-1 : 0] : '0;
+    beam_wdata[0] = slice_read_q[StWrite] ? slice_lines[forward_q?BRICK_W-1 : 0] : '0;
     for (int unsigned t = 0; t < BRICK_W; t++) begin
-      beam_wdata[t+1] = lines3_q[t][forward_q?BRICK_W-1 : 0];
+      beam_wdata[t+1] = lines_q[StWrite][t][forward_q?BRICK_W-1 : 0];
     end
   end
 
@@ -408,11 +388,11 @@ module mvr_sb_fill #(
   ) u_beam (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .we_i        (pipe3_valid_q),
-      .waddr_i     (slot3_q),
+      .we_i        (pipe_valid_q[StWrite]),
+      .waddr_i     (slot_q[StWrite]),
       .wdata_i     (beam_wdata),
       .re_i        (beam_re_q),
-      .raddr_i     (slot1_q),
+      .raddr_i     (slot_q[1]),
       .rvalid_o    (beam_rvalid),
       .rdata_o     (beam_rdata),
       .rpoison_o   (beam_rpoison),
@@ -438,13 +418,13 @@ module mvr_sb_fill #(
     sb_line_t lag_line;
     sb_line_t body_line[BRICK_W];
 
-    assign lag_line = beam_read3_q ? beam_lines[slice] : '0;
+    assign lag_line = beam_read_q[StWrite] ? beam_lines[slice] : '0;
 
     for (genvar row = 0; row < BRICK_W; row++) begin : g_body
       if (slice == 0) begin : g_lag_slice
-        assign body_line[row] = slice_read3_q ? slice_lines[row] : '0;
+        assign body_line[row] = slice_read_q[StWrite] ? slice_lines[row] : '0;
       end else begin : g_brick_slice
-        assign body_line[row] = lines3_q[slice-1][row];
+        assign body_line[row] = lines_q[StWrite][slice-1][row];
       end
     end
 
@@ -459,9 +439,9 @@ module mvr_sb_fill #(
     end
   end
 
-  assign stage_we_o    = pipe3_valid_q;
+  assign stage_we_o    = pipe_valid_q[StWrite];
   assign stage_half_o  = fill_half_q;
-  assign stage_slot_o  = slot3_q;
+  assign stage_slot_o  = slot_q[StWrite];
   assign staged_o      = staged_q;
   assign stage_count_o = half_count_q;
 
@@ -495,8 +475,8 @@ module mvr_sb_fill #(
                    brick_i.pos.pz == bz_q)
   else $error("brick out of order");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_re_q != '0 && pipe3_valid_q |->
-                   addr1_q != addr3_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_re_q != '0 && pipe_valid_q[StWrite] |->
+                   addr_q[1] != addr_q[StWrite])
   else $error("slice buffer read and write of one word in a cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_brick |->
@@ -504,15 +484,15 @@ module mvr_sb_fill #(
                    read_addr_q == row_base_q + SliceAddrW'(read_slot_q))
   else $error("slice buffer address out of step with the brick index");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beam_re_q && pipe3_valid_q |->
-                   slot1_q != slot3_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beam_re_q && pipe_valid_q[StWrite] |->
+                   slot_q[1] != slot_q[StWrite])
   else $error("beam buffer read and write of one word in a cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe3_valid_q && slice_read3_q |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid_q[StWrite] && slice_read_q[StWrite] |->
                    bank_rvalid[read_bank][0] && bank_rvalid[read_bank][1])
   else $error("slice buffer read lost");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe3_valid_q && beam_read3_q |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid_q[StWrite] && beam_read_q[StWrite] |->
                    beam_rvalid)
   else $error("beam buffer read lost");
 

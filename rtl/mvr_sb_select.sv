@@ -32,7 +32,22 @@ module mvr_sb_select #(
 
   typedef sb_line_t [1:0][1:0] cell_lines_t;  // by slice, then row
 
+  // Slot registers until the staged read returns
+  localparam int unsigned Wait = RAM_READ_LATENCY - 1;
+
+  typedef struct packed {
+    lane_meta_t                       meta;
+    sample_weights_t                  weights;
+    logic [1:0][2:0]                  row;
+    logic [1:0][2:0]                  slice;
+    logic [LANES-1:0][1:0][COL_W-1:0] col;
+    logic [LANES-1:0]                 exists;
+  } slot_t;
+
   // Staged read
+  slot_t                       slot_in;
+  slot_t                       slot_q          [ Wait];
+  logic            [ Wait-1:0] wait_valid_q;
   logic                        valid_q;
   lane_meta_t                  meta_q;
   sample_weights_t             weights_q;
@@ -51,24 +66,51 @@ module mvr_sb_select #(
   sample_cell_t                lane_cell       [LANES];
 
   // Wait for the staged read
+  always_comb begin
+    slot_in.meta     = slot_meta_i;
+    slot_in.weights  = slot_weights_i;
+    slot_in.row[0]   = slot_row_a_i;
+    slot_in.row[1]   = slot_row_b_i;
+    slot_in.slice[0] = slot_slice_a_i;
+    slot_in.slice[1] = slot_slice_b_i;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      slot_in.col[lane][0] = slot_col_a_i[lane];
+      slot_in.col[lane][1] = slot_col_b_i[lane];
+      slot_in.exists[lane] = slot_exists_i[lane];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid_q <= 1'b0;
-    else valid_q <= slot_valid_i && !abort_i;
+    if (!rst_ni) begin
+      wait_valid_q <= '0;
+    end else begin
+      wait_valid_q[0] <= slot_valid_i && !abort_i;
+      for (int unsigned stage = 1; stage < Wait; stage++) begin
+        wait_valid_q[stage] <= wait_valid_q[stage-1] && !abort_i;
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (slot_valid_i) begin
-      meta_q     <= slot_meta_i;
-      weights_q  <= slot_weights_i;
-      row_q[0]   <= slot_row_a_i;
-      row_q[1]   <= slot_row_b_i;
-      slice_q[0] <= slot_slice_a_i;
-      slice_q[1] <= slot_slice_b_i;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        col_q[lane][0] <= slot_col_a_i[lane];
-        col_q[lane][1] <= slot_col_b_i[lane];
-        exists_q[lane] <= slot_exists_i[lane];
-      end
+    if (slot_valid_i) slot_q[0] <= slot_in;
+    for (int unsigned stage = 1; stage < Wait; stage++) begin
+      if (wait_valid_q[stage-1]) slot_q[stage] <= slot_q[stage-1];
+    end
+  end
+
+  assign valid_q   = wait_valid_q[Wait-1];
+  assign meta_q    = slot_q[Wait-1].meta;
+  assign weights_q = slot_q[Wait-1].weights;
+
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      row_q[index]   = slot_q[Wait-1].row[index];
+      slice_q[index] = slot_q[Wait-1].slice[index];
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      col_q[lane][0] = slot_q[Wait-1].col[lane][0];
+      col_q[lane][1] = slot_q[Wait-1].col[lane][1];
+      exists_q[lane] = slot_q[Wait-1].exists[lane];
     end
   end
 
@@ -139,8 +181,8 @@ module mvr_sb_select #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) slot_valid_i |-> ##3
-                   issue_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) slot_valid_i |->
+                   ##(RAM_READ_LATENCY + 1) issue_valid_o)
   else $error("issue pipeline dropped a bundle");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check

@@ -169,7 +169,7 @@ module sb_harness #(
   longint first_group_cycle;
   longint last_group_cycle;
   int job_groups;
-  int rows_free_history[5];
+  int rows_free_history[RAM_READ_LATENCY+3];
   int rows_free_recent;
   longint group_cycle;
   int group_v;
@@ -521,11 +521,13 @@ module sb_harness #(
   end
 
   // Check the issue bundle against the model
-  // The issue stage decides four cycles before its bundle leaves, so the free row
-  // count is compared with the largest of the last few.
+  // The issue stage decides RAM_READ_LATENCY + 2 cycles before its bundle leaves, so the
+  // free row count is compared with the largest of the last few.
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    for (int age = 4; age > 0; age--) rows_free_history[age] = rows_free_history[age-1];
+    for (int age = $size(rows_free_history) - 1; age > 0; age--) begin
+      rows_free_history[age] = rows_free_history[age-1];
+    end
     rows_free_history[0] = int'(acc_rows_free);
     rows_free_recent = 0;
     foreach (rows_free_history[age])

@@ -35,6 +35,7 @@ module mvr_gradient #(
   localparam int unsigned LayerAddrW = $clog2(LayerDepth);
   localparam int unsigned AddrW = LayerAddrW > BlockAddrW ? LayerAddrW : BlockAddrW;
   localparam int unsigned LaneLatency = gr_lane_latency();
+  localparam int unsigned StData = 2 + RAM_READ_LATENCY;
 
   // The issue stage takes the held abort a cycle after the pulse, so the interpolator can
   // deliver bundles of the aborted job for one cycle more than its latency.
@@ -137,16 +138,12 @@ module mvr_gradient #(
   logic         [LayerBanks-1:0] unused_layer_rvalid;
 
   // Read return stage
-  logic                          valid3_q;
-  logic                          valid4_q;
-  logic                          emit3_q;
-  logic                          emit4_q;
-  access_t                       read3_q             [     Reads];
-  access_t                       read4_q             [     Reads];
+  logic         [      StData:3] valid_read_q;
+  logic         [      StData:3] emit_read_q;
+  access_t                       read_q              [3:StData] [Reads];
   entry_t                        read_entry          [     Reads];
   logic                          read_poison         [     Reads];
-  lane_meta_t                    meta3_q;
-  lane_meta_t                    meta4_q;
+  lane_meta_t                    meta_read_q         [3:StData];
 
   // Stencil stage
   logic                          valid5_q;
@@ -392,36 +389,38 @@ module mvr_gradient #(
     );
   end
 
-  // Follow the reads for two cycles
+  // Follow the reads until their data returns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid3_q <= 1'b0;
-      valid4_q <= 1'b0;
-      emit3_q  <= 1'b0;
-      emit4_q  <= 1'b0;
+      valid_read_q <= '0;
+      emit_read_q  <= '0;
     end else begin
-      valid3_q <= valid2_q && !abort_i;
-      valid4_q <= valid3_q && !abort_i;
-      emit3_q  <= emit2 && !abort_i;
-      emit4_q  <= emit3_q && !abort_i;
+      valid_read_q[3] <= valid2_q && !abort_i;
+      emit_read_q[3]  <= emit2 && !abort_i;
+      for (int unsigned stage = 4; stage <= StData; stage++) begin
+        valid_read_q[stage] <= valid_read_q[stage-1] && !abort_i;
+        emit_read_q[stage]  <= emit_read_q[stage-1] && !abort_i;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    meta3_q <= meta2_q;
-    meta4_q <= meta3_q;
-    read3_q <= read_acc;
-    read4_q <= read3_q;
+    meta_read_q[3] <= meta2_q;
+    read_q[3]      <= read_acc;
+    for (int unsigned stage = 4; stage <= StData; stage++) begin
+      meta_read_q[stage] <= meta_read_q[stage-1];
+      read_q[stage]      <= read_q[stage-1];
+    end
   end
 
   always_comb begin
     for (int unsigned index = 0; index < Reads; index++) begin
-      if (read4_q[index].layer) begin
-        read_entry[index]  = layer_rdata[read4_q[index].bank[2:0]];
-        read_poison[index] = layer_poison[read4_q[index].bank[2:0]];
+      if (read_q[StData][index].layer) begin
+        read_entry[index]  = layer_rdata[read_q[StData][index].bank[2:0]];
+        read_poison[index] = layer_poison[read_q[StData][index].bank[2:0]];
       end else begin
-        read_entry[index]  = block_rdata[read4_q[index].bank];
-        read_poison[index] = block_poison[read4_q[index].bank];
+        read_entry[index]  = block_rdata[read_q[StData][index].bank];
+        read_poison[index] = block_poison[read_q[StData][index].bank];
       end
 
       // Use an uncorrectable word's samples as 0; the poison flag follows them
@@ -448,10 +447,10 @@ module mvr_gradient #(
       near[5]      = read_entry[RD_AFTER].lanes[lane+1];
       near_real[0] = 1'b1;
       near_real[1] = 1'b1;
-      near_real[2] = read4_q[RD_BACK].real_pos;
-      near_real[3] = read4_q[RD_AHEAD].real_pos;
-      near_real[4] = read4_q[RD_BEFORE].real_pos;
-      near_real[5] = read4_q[RD_AFTER].real_pos;
+      near_real[2] = read_q[StData][RD_BACK].real_pos;
+      near_real[3] = read_q[StData][RD_AHEAD].real_pos;
+      near_real[4] = read_q[StData][RD_BEFORE].real_pos;
+      near_real[5] = read_q[StData][RD_AFTER].real_pos;
       centre.poisoned |= read_poison[RD_CENTRE];
       for (int unsigned index = 0; index < 6; index++) begin
         near[index].exists = near[index].exists && near_real[index];
@@ -482,18 +481,18 @@ module mvr_gradient #(
   // Describe the centre sample
   always_comb begin
     wide_t row;
-    centre_meta             = meta4_q;
-    centre_meta.m           = meta4_q.m - 1'b1;
-    centre_meta.v           = bp_coord_t'(wide_t'($signed(meta4_q.v)) - delta);
-    centre_meta.fx_exact    = meta4_q.fx_exact - job_cfg_i.setup.dax;
-    centre_meta.fy_exact    = meta4_q.fy_exact - job_cfg_i.setup.day;
+    centre_meta             = meta_read_q[StData];
+    centre_meta.m           = meta_read_q[StData].m - 1'b1;
+    centre_meta.v           = bp_coord_t'(wide_t'($signed(meta_read_q[StData].v)) - delta);
+    centre_meta.fx_exact    = meta_read_q[StData].fx_exact - job_cfg_i.setup.dax;
+    centre_meta.fy_exact    = meta_read_q[StData].fy_exact - job_cfg_i.setup.day;
     centre_meta.first_plane = centre_meta.m == '0;
     centre_meta.last_plane  = wide_t'(centre_meta.m) == plane_count - wide_t'(1);
-    row                     = wide_t'(meta4_q.acc_row) - delta;
+    row                     = wide_t'(meta_read_q[StData].acc_row) - delta;
     if (row < 0) row = row + wide_t'(RingRows);
     else if (row >= wide_t'(RingRows)) row = row - wide_t'(RingRows);
     centre_meta.acc_row = ACC_ROW_W'(row);
-    if (meta4_q.kind != TOK_GROUP) centre_meta = meta4_q;
+    if (meta_read_q[StData].kind != TOK_GROUP) centre_meta = meta_read_q[StData];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -501,8 +500,8 @@ module mvr_gradient #(
       valid5_q <= 1'b0;
       emit5_q  <= 1'b0;
     end else begin
-      valid5_q <= valid4_q && !abort_i && (emit4_q || meta4_q.kind != TOK_GROUP);
-      emit5_q  <= emit4_q && !abort_i;
+      valid5_q <= valid_read_q[StData] && !abort_i && (emit_read_q[StData] || meta_read_q[StData].kind != TOK_GROUP);
+      emit5_q  <= emit_read_q[StData] && !abort_i;
     end
   end
 
@@ -602,9 +601,9 @@ module mvr_gradient #(
     tag_t found;
     tag_t wanted;
     assign found  = read_entry[index].tag;
-    assign wanted = read4_q[index].tag;
+    assign wanted = read_q[StData][index].tag;
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid4_q && read4_q[index].real_pos &&
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_read_q[StData] && read_q[StData][index].real_pos &&
                      !read_poison[index] |-> found == wanted)
     else
       $error(

@@ -61,7 +61,7 @@ module mvr_vf_rob #(
 
   localparam int unsigned RamDepth = DEPTH * BEATS;
   localparam int unsigned RamAddrW = TAG_W + BEAT_W;
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = mvr_pkg::RAM_READ_LATENCY + 2;
   localparam int unsigned QueuedW = $clog2(OutDepth + 1);
   localparam int unsigned Latency = mvr_pkg::RAM_READ_LATENCY;
 

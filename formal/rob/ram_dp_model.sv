@@ -23,24 +23,27 @@ module mvr_ram_dp #(
     output logic [ADDR_W-1:0] ecc_addr_o
 );
 
-  logic [DATA_W-1:0] words   [DEPTH];
-  logic [DATA_W-1:0] read_q;
-  logic [       1:0] valid_q;
+  localparam int unsigned Latency = mvr_pkg::RAM_READ_LATENCY;
+
+  logic [DATA_W-1:0] words   [  DEPTH];
+  logic [DATA_W-1:0] read_q  [Latency];
+  logic [Latency-1:0] valid_q;
 
   // Write and read in the same cycle
   // A read of the row being written returns the new word, as the wrapper's bypass does.
   always_ff @(posedge clk_i) begin
     if (we_i) words[waddr_i] <= wdata_i;
-    if (re_i) read_q <= we_i && waddr_i == raddr_i ? wdata_i : words[raddr_i];
-    rdata_o <= read_q;
+    if (re_i) read_q[0] <= we_i && waddr_i == raddr_i ? wdata_i : words[raddr_i];
+    for (int unsigned stage = 1; stage < Latency; stage++) read_q[stage] <= read_q[stage-1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
-    else valid_q <= {valid_q[0], re_i};
+    else valid_q <= {valid_q[Latency-2:0], re_i};
   end
 
-  assign rvalid_o     = valid_q[1];
+  assign rdata_o      = read_q[Latency-1];
+  assign rvalid_o     = valid_q[Latency-1];
   assign rpoison_o    = 1'b0;
   assign ecc_corr_o   = 1'b0;
   assign ecc_uncorr_o = 1'b0;

@@ -24,14 +24,16 @@ module mvr_ram_dp #(
     output logic [ADDR_W-1:0] ecc_addr_o
 );
 
-  logic [1:0] valid_q;
+  localparam int unsigned Latency = mvr_pkg::RAM_READ_LATENCY;
+
+  logic [Latency-1:0] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
-    else valid_q <= {valid_q[0], re_i};
+    else valid_q <= {valid_q[Latency-2:0], re_i};
   end
 
-  assign rvalid_o     = valid_q[1];
+  assign rvalid_o     = valid_q[Latency-1];
   assign rdata_o      = '0;
   assign rpoison_o    = 1'b0;
   assign ecc_corr_o   = 1'b0;

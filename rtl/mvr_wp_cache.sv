@@ -28,6 +28,7 @@ module mvr_wp_cache (
   localparam int unsigned Banks = 4;
   localparam int unsigned BankAddrW = $clog2(WP_BANK_DEPTH);
   localparam int unsigned PixelW = 64;
+  localparam int unsigned Latency = RAM_READ_LATENCY;
 
   typedef logic signed [WP_TAP_W-1:0] tap_t;
 
@@ -53,9 +54,9 @@ module mvr_wp_cache (
   logic [Banks-1:0][BankAddrW-1:0] read_addr_q;
   logic valid_q;
   meta_t meta_q;
-  logic [1:0] valid_d;
-  meta_t meta_d[2];
-  logic [Banks-1:0] read_d[2];
+  logic [Latency-1:0] valid_d;
+  meta_t meta_d[Latency];
+  logic [Banks-1:0] read_d[Latency];
 
   logic [Banks-1:0] bank_rvalid;
   logic [Banks-1:0][PixelW-1:0] bank_rdata;
@@ -100,15 +101,14 @@ module mvr_wp_cache (
       valid_q      <= 1'b0;
       valid_d      <= '0;
       taps_valid_q <= 1'b0;
-      read_d[0]    <= '0;
-      read_d[1]    <= '0;
+      for (int unsigned stage = 0; stage < Latency; stage++) read_d[stage] <= '0;
     end else begin
       read_q       <= read_req;
       valid_q      <= pix_valid_i;
-      valid_d      <= {valid_d[0], valid_q};
+      valid_d      <= {valid_d[Latency-2:0], valid_q};
       read_d[0]    <= read_q;
-      read_d[1]    <= read_d[0];
-      taps_valid_q <= valid_d[1];
+      for (int unsigned stage = 1; stage < Latency; stage++) read_d[stage] <= read_d[stage-1];
+      taps_valid_q <= valid_d[Latency-1];
     end
   end
 
@@ -120,7 +120,7 @@ module mvr_wp_cache (
     meta_q.odd_u <= iu[0];
     meta_q.odd_v <= iv[0];
     meta_d[0] <= meta_q;
-    meta_d[1] <= meta_d[0];
+    for (int unsigned stage = 1; stage < Latency; stage++) meta_d[stage] <= meta_d[stage-1];
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
@@ -154,13 +154,13 @@ module mvr_wp_cache (
 
   // Taps back in filter order, zero outside the base plane or when poisoned
   always_ff @(posedge clk_i) begin
-    taps_q.dummy <= meta_d[1].dummy;
-    taps_q.fu <= meta_d[1].fu;
-    taps_q.fv <= meta_d[1].fv;
+    taps_q.dummy <= meta_d[Latency-1].dummy;
+    taps_q.fu <= meta_d[Latency-1].fu;
+    taps_q.fv <= meta_d[Latency-1].fv;
     for (int unsigned tap = 0; tap < 4; tap++) begin
       logic [1:0] bank;
-      bank = {meta_d[1].odd_v ^ tap[1], meta_d[1].odd_u ^ tap[0]};
-      taps_q.tap[tap] <= read_d[1][bank] && !bank_poison[bank] ? bank_rdata[bank] : '0;
+      bank = {meta_d[Latency-1].odd_v ^ tap[1], meta_d[Latency-1].odd_u ^ tap[0]};
+      taps_q.tap[tap] <= read_d[Latency-1][bank] && !bank_poison[bank] ? bank_rdata[bank] : '0;
     end
   end
 
@@ -179,7 +179,7 @@ module mvr_wp_cache (
   assert property (@(posedge clk_i) disable iff (!rst_ni) pix_valid_i |-> &bank_match)
   else $error("bilinear taps collide in a bank");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_d[1] == bank_rvalid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_d[Latency-1] == bank_rvalid)
   else $error("tap read lost");
 `endif
 

@@ -121,8 +121,8 @@ module mvr_ram_dp #(
   logic bypass;
   logic bypass_q;
   logic decode_bypass_q;
+  logic access_q;
   logic read_q;
-  logic decode_q;
   logic [ADDR_W-1:0] addr_q;
   logic [ADDR_W-1:0] decode_addr_q;
   logic [DATA_W-1:0] decoded;
@@ -162,7 +162,7 @@ module mvr_ram_dp #(
     );
 
     always_ff @(posedge clk_i) begin
-      if (read_q) code_q <= flops_code;
+      if (access_q) code_q <= flops_code;
     end
 
     assign stored_code = code_q;
@@ -194,7 +194,7 @@ module mvr_ram_dp #(
     // Remember the bank of a read for the output mux
     always_ff @(posedge clk_i) begin
       if (re_i) read_row_q <= read_row;
-      if (read_q) decode_row_q <= read_row_q;
+      if (access_q) decode_row_q <= read_row_q;
     end
 
     assign stored_code = CodeW'(wide_q[decode_row_q]);
@@ -222,7 +222,7 @@ module mvr_ram_dp #(
 
       // Register the read row's output
       always_ff @(posedge clk_i) begin
-        if (read_q && read_row_q == RowW'(r)) wide_q[r] <= read_wide[r];
+        if (access_q && read_row_q == RowW'(r)) wide_q[r] <= read_wide[r];
       end
     end
   end
@@ -239,11 +239,11 @@ module mvr_ram_dp #(
       addr_q   <= raddr_i;
     end
     if (bypass) bypass_code <= write_code;
-    if (read_q) begin
+    if (access_q) begin
       decode_bypass_q <= bypass_q;
       decode_addr_q   <= addr_q;
     end
-    if (read_q && bypass_q) bypass_code_q <= bypass_code;
+    if (access_q && bypass_q) bypass_code_q <= bypass_code;
   end
 
   assign read_code = decode_bypass_q ? bypass_code_q : stored_code;
@@ -251,17 +251,17 @@ module mvr_ram_dp #(
   // Track reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      access_q   <= 1'b0;
       read_q     <= 1'b0;
-      decode_q   <= 1'b0;
       rvalid     <= 1'b0;
       ecc_corr   <= 1'b0;
       ecc_uncorr <= 1'b0;
     end else begin
-      read_q     <= re_i;
-      decode_q   <= read_q;
-      rvalid     <= decode_q;
-      ecc_corr   <= decode_q && corrected;
-      ecc_uncorr <= decode_q && uncorrected;
+      access_q   <= re_i;
+      read_q     <= access_q;
+      rvalid     <= read_q;
+      ecc_corr   <= read_q && corrected;
+      ecc_uncorr <= read_q && uncorrected;
     end
   end
 
@@ -277,7 +277,7 @@ module mvr_ram_dp #(
   );
 
   always_ff @(posedge clk_i) begin
-    if (decode_q) begin
+    if (read_q) begin
       rdata_o    <= decoded;
       rpoison_o  <= uncorrected;
       ecc_addr_o <= decode_addr_q;
@@ -374,7 +374,7 @@ module mvr_ram_dp #(
   ) && 32'(raddr_i) < DEPTH)
   else $error("%s: read address unknown or out of range", ARRAY_ID.name());
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decode_q |-> !$isunknown(read_code))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> !$isunknown(read_code))
   else $error("%s: read of a row never written", ARRAY_ID.name());
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> ##(mvr_pkg::RAM_READ_LATENCY) rvalid_o)

@@ -125,8 +125,8 @@ module mvr_ram_sp #(
   logic [CodeW-1:0] write_code;
   logic [CodeW-1:0] read_code;
   logic read;
+  logic access_q;
   logic read_q;
-  logic decode_q;
   logic [ADDR_W-1:0] addr_q;
   logic [ADDR_W-1:0] decode_addr_q;
   logic [DATA_W-1:0] decoded;
@@ -168,7 +168,7 @@ module mvr_ram_sp #(
     );
 
     always_ff @(posedge clk_i) begin
-      if (read_q) code_q <= stored_code;
+      if (access_q) code_q <= stored_code;
     end
 
     assign read_code = code_q;
@@ -194,7 +194,7 @@ module mvr_ram_sp #(
     // Remember the bank of a read for the output mux
     always_ff @(posedge clk_i) begin
       if (read) row_q <= row;
-      if (read_q) decode_row_q <= row_q;
+      if (access_q) decode_row_q <= row_q;
     end
 
     assign read_code = CodeW'(wide_q[decode_row_q]);
@@ -221,7 +221,7 @@ module mvr_ram_sp #(
 
       // Register the read row's output
       always_ff @(posedge clk_i) begin
-        if (read_q && row_q == RowW'(r)) wide_q[r] <= read_wide[r];
+        if (access_q && row_q == RowW'(r)) wide_q[r] <= read_wide[r];
       end
     end
   end
@@ -229,23 +229,23 @@ module mvr_ram_sp #(
   // Track reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      access_q   <= 1'b0;
       read_q     <= 1'b0;
-      decode_q   <= 1'b0;
       rvalid     <= 1'b0;
       ecc_corr   <= 1'b0;
       ecc_uncorr <= 1'b0;
     end else begin
-      read_q     <= read;
-      decode_q   <= read_q;
-      rvalid     <= decode_q;
-      ecc_corr   <= decode_q && corrected;
-      ecc_uncorr <= decode_q && uncorrected;
+      access_q   <= read;
+      read_q     <= access_q;
+      rvalid     <= read_q;
+      ecc_corr   <= read_q && corrected;
+      ecc_uncorr <= read_q && uncorrected;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read) addr_q <= addr_i;
-    if (read_q) decode_addr_q <= addr_q;
+    if (access_q) decode_addr_q <= addr_q;
   end
 
   // Decode and register read data
@@ -260,7 +260,7 @@ module mvr_ram_sp #(
   );
 
   always_ff @(posedge clk_i) begin
-    if (decode_q) begin
+    if (read_q) begin
       rdata_o    <= decoded;
       rpoison_o  <= uncorrected;
       ecc_addr_o <= decode_addr_q;
@@ -353,7 +353,7 @@ module mvr_ram_sp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> 32'(addr_i) < DEPTH)
   else $error("%s: address %0d out of range", ARRAY_ID.name(), addr_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decode_q |-> !$isunknown(read_code))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> !$isunknown(read_code))
   else $error("%s: read of a row never written", ARRAY_ID.name());
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i && !we_i |-> ##(mvr_pkg::RAM_READ_LATENCY) rvalid_o)

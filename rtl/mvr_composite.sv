@@ -206,8 +206,8 @@ module mvr_composite #(
     for (int unsigned slot = 0; slot < BufDepth; slot++) begin
       buf_hit_write[slot] = buf_valid_q[slot] && buf_row_q[slot] == write_row;
       buf_hit_drain[slot] = buf_valid_q[slot] && buf_row_q[slot] == drain_row;
-      buf_hit_read[slot] = buf_valid_q[slot] && buf_row_q[slot] == ctl_q[0].row;
-      buf_blocked[slot] = is_group[0] && first_in && ctl_q[0].row == buf_row_q[slot];
+      buf_hit_read[slot]  = buf_valid_q[slot] && buf_row_q[slot] == ctl_q[0].row;
+      buf_blocked[slot]   = is_group[0] && first_in && ctl_q[0].row == buf_row_q[slot];
       for (int unsigned stage = 1; stage < StData; stage++) begin
         if (is_group[stage] && ctl_q[stage].first && ctl_q[stage].row == buf_row_q[slot]) begin
           buf_blocked[slot] = 1'b1;

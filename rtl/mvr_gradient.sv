@@ -140,10 +140,10 @@ module mvr_gradient #(
   // Read return stage
   logic         [      StData:3] valid_read_q;
   logic         [      StData:3] emit_read_q;
-  access_t                       read_q              [3:StData] [Reads];
+  access_t                       read_q              [  3:StData] [Reads];
   entry_t                        read_entry          [     Reads];
   logic                          read_poison         [     Reads];
-  lane_meta_t                    meta_read_q         [3:StData];
+  lane_meta_t                    meta_read_q         [  3:StData];
 
   // Stencil stage
   logic                          valid5_q;
@@ -500,8 +500,9 @@ module mvr_gradient #(
       valid5_q <= 1'b0;
       emit5_q  <= 1'b0;
     end else begin
-      valid5_q <= valid_read_q[StData] && !abort_i && (emit_read_q[StData] || meta_read_q[StData].kind != TOK_GROUP);
-      emit5_q  <= emit_read_q[StData] && !abort_i;
+      valid5_q <= valid_read_q[StData] && !abort_i &&
+          (emit_read_q[StData] || meta_read_q[StData].kind != TOK_GROUP);
+      emit5_q <= emit_read_q[StData] && !abort_i;
     end
   end
 
@@ -603,7 +604,8 @@ module mvr_gradient #(
     assign found  = read_entry[index].tag;
     assign wanted = read_q[StData][index].tag;
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_read_q[StData] && read_q[StData][index].real_pos &&
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     valid_read_q[StData] && read_q[StData][index].real_pos &&
                      !read_poison[index] |-> found == wanted)
     else
       $error(

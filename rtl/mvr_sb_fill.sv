@@ -99,12 +99,12 @@ module mvr_sb_fill #(
   logic         [SliceBanks-1:0] slice_we_q;
   logic                          read_bank;
   logic                          beam_re_q;
-  logic         [    SLOT_W-1:0] slot_q           [1:StWrite];
-  logic         [SliceAddrW-1:0] addr_q           [1:StWrite];
+  logic         [    SLOT_W-1:0] slot_q           [ 1:StWrite];
+  logic         [SliceAddrW-1:0] addr_q           [ 1:StWrite];
   logic         [     StWrite:1] slice_read_q;
   logic         [     StWrite:1] beam_read_q;
   logic         [     StWrite:1] last_q;
-  brick_lines_t                  lines_q          [1:StWrite];
+  brick_lines_t                  lines_q          [ 1:StWrite];
 
   // RAM ports
   sb_line_t     [   BRICK_W-1:0] slice_wdata;
@@ -475,7 +475,8 @@ module mvr_sb_fill #(
                    brick_i.pos.pz == bz_q)
   else $error("brick out of order");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_re_q != '0 && pipe_valid_q[StWrite] |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   slice_re_q != '0 && pipe_valid_q[StWrite] |->
                    addr_q[1] != addr_q[StWrite])
   else $error("slice buffer read and write of one word in a cycle");
 
@@ -488,11 +489,13 @@ module mvr_sb_fill #(
                    slot_q[1] != slot_q[StWrite])
   else $error("beam buffer read and write of one word in a cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid_q[StWrite] && slice_read_q[StWrite] |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pipe_valid_q[StWrite] && slice_read_q[StWrite] |->
                    bank_rvalid[read_bank][0] && bank_rvalid[read_bank][1])
   else $error("slice buffer read lost");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid_q[StWrite] && beam_read_q[StWrite] |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pipe_valid_q[StWrite] && beam_read_q[StWrite] |->
                    beam_rvalid)
   else $error("beam buffer read lost");
 

@@ -103,10 +103,10 @@ module mvr_wp_cache (
       taps_valid_q <= 1'b0;
       for (int unsigned stage = 0; stage < Latency; stage++) read_d[stage] <= '0;
     end else begin
-      read_q       <= read_req;
-      valid_q      <= pix_valid_i;
-      valid_d      <= {valid_d[Latency-2:0], valid_q};
-      read_d[0]    <= read_q;
+      read_q    <= read_req;
+      valid_q   <= pix_valid_i;
+      valid_d   <= {valid_d[Latency-2:0], valid_q};
+      read_d[0] <= read_q;
       for (int unsigned stage = 1; stage < Latency; stage++) read_d[stage] <= read_d[stage-1];
       taps_valid_q <= valid_d[Latency-1];
     end

@@ -378,7 +378,7 @@ module mvr_composite #(
       logic [BankAddrW-1:0] part_addr[Parts];
 
       // Split the row word in halves with a code each
-      // A whole-word code decodes too slowly after the macro read at the slow corner.
+      // A double-bit error then zeroes only the half that holds it.
       for (genvar part = 0; part < Parts; part++) begin : g_part
         logic [PartW-1:0] part_rdata;
 

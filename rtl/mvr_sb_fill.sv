@@ -336,7 +336,6 @@ module mvr_sb_fill #(
   assign slice_wdata = lines_q[StWrite][BRICK_W-1];
 
   // Split the buffer by brick row and by row pairs
-  // Narrow, shallow banks keep the read decode inside the cycle after the macro access.
   // A block stays in one bank, and its reads return before the next block is taken.
   assign read_bank   = brow_q[0];
 

@@ -101,8 +101,8 @@ module mvr_co_opaque #(
   assign rsp_opaque_o = live_q[1] && !touched_q[1] && !poison && seq == want_q[1];
 
   assign ecc_o = '{
-          corrected: corrected,
-          uncorrected: uncorrected,
+          corrected: ecc_count_t'(corrected),
+          uncorrected: ecc_count_t'(uncorrected),
           array_id: ARR_ACCUM,
           index: 32'(ecc_addr)
       };

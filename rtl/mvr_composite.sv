@@ -409,8 +409,8 @@ module mvr_composite #(
       assign unused_part = ^{part_rvalid, part_addr[Parts-1]};
 
       assign ecc_acc_o[2*lane+bank] = '{
-              corrected: corr[bank],
-              uncorrected: uncorr[bank],
+              corrected: ecc_count_t'(corr[bank]),
+              uncorrected: ecc_count_t'(uncorr[bank]),
               array_id: ARR_ACCUM,
               index: 32'({ecc_addr[bank], bank[0]})
           };

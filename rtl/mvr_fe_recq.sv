@@ -241,8 +241,9 @@ module mvr_fe_recq #(
             w_beat_q  <= 1'b0;
             w_sent_q  <= 1'b0;
             if (accept_corr || result_corr || accept_uncorr || result_uncorr) begin
-              evt_q.corrected <= (accept_corr || result_corr) && !(accept_uncorr || result_uncorr);
-              evt_q.uncorrected <= accept_uncorr || result_uncorr;
+              evt_q.corrected <= ecc_count_t'((accept_corr || result_corr) &&
+                                              !(accept_uncorr || result_uncorr));
+              evt_q.uncorrected <= ecc_count_t'(accept_uncorr || result_uncorr);
               evt_q.array_id <= ARR_RECQ;
               evt_q.index <= 32'(head_ptr_q);
               evt_job_q <= result_rdata.job_id;
@@ -267,7 +268,7 @@ module mvr_fe_recq #(
             irq_q[IRQ_JOB_ABORT] <= record_q.status == ST_ABORTED || record_q.status == ST_WATCHDOG;
             irq_q[IRQ_JOB_REJECT] <= record_q.status >= ST_REJ_DIMS;
             if (axi_rsp_i.b.resp[1]) begin
-              evt_q.uncorrected <= 1'b1;
+              evt_q.uncorrected <= ecc_count_t'(1);
               evt_q.array_id <= ARR_AXI_SHARED;
               evt_q.index <= 32'(axi_req_o.aw.addr >> 4);
               evt_job_q <= record_q.job_id;

@@ -125,7 +125,8 @@ module mvr_fe_ring #(
     end else begin
       evt_q             <= '0;
       evt_q.array_id    <= ARR_AXI_SHARED;
-      evt_q.uncorrected <= state_q == FETCH_DATA && axi_rsp_i.r_valid && axi_rsp_i.r.resp[1];
+      evt_q.uncorrected <= ecc_count_t'(state_q == FETCH_DATA && axi_rsp_i.r_valid &&
+                                        axi_rsp_i.r.resp[1]);
       evt_q.index       <= 32'(axi_req_o.ar.addr >> 4) + 32'(beat_q);
       evt_job_q         <= beat_q == '0 ? '0 : words_q[DW_CTRL][D0_JOB_ID_LSB+:16];
     end

@@ -347,9 +347,8 @@ module mvr_frontend #(
   // Address of the LUT beat now arriving
   assign lut_beat_addr = load_cfg_q.desc.lut_base + axi_addr_t'({lut_beat_q, 4'h0});
 
-  // Add the erroring beat and the event the RAS has not counted yet
-  assign load_uncorr = uncorr_count_i[StageLoad] + 32'(load_evt_q.uncorrected) +
-      32'(dma_error_beat);
+  // Add the erroring beat, which reaches the RAS a cycle later
+  assign load_uncorr = uncorr_count_i[StageLoad] + 32'(dma_error_beat);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,7 +361,7 @@ module mvr_frontend #(
       load_post_q <= load_post;
       load_evt_q  <= '0;
       if (dma_error_beat) begin
-        load_evt_q.uncorrected <= 1'b1;
+        load_evt_q.uncorrected <= ecc_count_t'(1);
         load_evt_q.array_id    <= ARR_AXI_SHARED;
         load_evt_q.index       <= lut_beat_addr[35:4];
       end

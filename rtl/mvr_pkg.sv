@@ -538,9 +538,15 @@ package mvr_pkg;
     ARR_AXI_SHARED = 4'd14
   } array_id_e;
 
+  // Reads or beats of one event output in one cycle. The staging buffer of a 64-ray strip
+  // merges the most wrappers, 95.
+  localparam int unsigned ECC_CNT_W = 7;
+
+  typedef logic [ECC_CNT_W-1:0] ecc_count_t;
+
   typedef struct packed {
-    logic        corrected;
-    logic        uncorrected;
+    ecc_count_t  corrected;
+    ecc_count_t  uncorrected;
     array_id_e   array_id;
     logic [31:0] index;        // RAM word, or beat address bits 35:4 for an AXI error
   } ecc_event_t;

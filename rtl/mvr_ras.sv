@@ -48,7 +48,7 @@ module mvr_ras #(
   import mvr_pkg::*;
 
   localparam int unsigned N_ALL = N_LOAD + N_RENDER + N_WARP;
-  localparam int unsigned CNT_W = $clog2(N_ALL + 1);
+  localparam int unsigned CNT_W = $clog2(N_ALL * ((1 << ECC_CNT_W) - 1) + 1);
   localparam int unsigned LOG_DEPTH = 16;
 
   typedef enum logic [1:0] {
@@ -107,12 +107,10 @@ module mvr_ras #(
     render_uncorr_ecc = 1'b0;
     render_axi        = 1'b0;
     for (int k = 0; k < N_ALL; k++) begin
-      if (evt[k].corrected) begin
-        corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(1);
-        any_corr = 1'b1;
-      end
-      if (evt[k].uncorrected) begin
-        uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(1);
+      corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(evt[k].corrected);
+      uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(evt[k].uncorrected);
+      if (evt[k].corrected != '0) any_corr = 1'b1;
+      if (evt[k].uncorrected != '0) begin
         if (is_axi(evt[k].array_id)) begin
           any_axi = 1'b1;
           render_axi = render_axi || evt_stage[k] == STAGE_RENDER;
@@ -123,8 +121,8 @@ module mvr_ras #(
       end
     end
     for (int k = 0; k < N_LOG; k++) begin
-      if (log_evt_i[k].corrected) any_corr = 1'b1;
-      if (log_evt_i[k].uncorrected) begin
+      if (log_evt_i[k].corrected != '0) any_corr = 1'b1;
+      if (log_evt_i[k].uncorrected != '0) begin
         if (is_axi(log_evt_i[k].array_id)) any_axi = 1'b1;
         else any_uncorr_ecc = 1'b1;
       end
@@ -132,8 +130,17 @@ module mvr_ras #(
   end
 
   // Per-stage counters, cleared when a job enters the stage
+  // The outputs include this cycle's events, so that a job leaving its stage takes the
+  // events of its last cycle with it.
   logic [31:0] corr_q  [3];
   logic [31:0] uncorr_q[3];
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      corr_count_o[s]   = (stage_clear_i[s] ? '0 : corr_q[s]) + 32'(corr_n[s]);
+      uncorr_count_o[s] = (stage_clear_i[s] ? '0 : uncorr_q[s]) + 32'(uncorr_n[s]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,20 +149,10 @@ module mvr_ras #(
         uncorr_q[s] <= '0;
       end
     end else begin
-      for (int s = 0; s < 3; s++) begin
-        if (stage_clear_i[s]) begin
-          corr_q[s]   <= 32'(corr_n[s]);
-          uncorr_q[s] <= 32'(uncorr_n[s]);
-        end else begin
-          corr_q[s]   <= corr_q[s] + 32'(corr_n[s]);
-          uncorr_q[s] <= uncorr_q[s] + 32'(uncorr_n[s]);
-        end
-      end
+      corr_q   <= corr_count_o;
+      uncorr_q <= uncorr_count_o;
     end
   end
-
-  assign corr_count_o   = corr_q;
-  assign uncorr_count_o = uncorr_q;
 
   // Abort under the policy, once per job
   logic abort_sent_q;
@@ -271,12 +268,13 @@ module mvr_ras #(
     log_new  = '0;
     // Log the lowest array of the cycle, the lowest source on a tie
     for (int k = 0; k < N_ALL; k++) begin
-      if ((evt[k].corrected || evt[k].uncorrected) &&
+      if ((evt[k].corrected != '0 || evt[k].uncorrected != '0) &&
           (!log_push || evt[k].array_id < log_new.array_id)) begin
         log_push         = 1'b1;
         log_new.array_id = evt[k].array_id;
         log_new.index    = evt[k].index;
-        log_new.kind     = evt[k].uncorrected ? (is_axi(evt[k].array_id) ? 2'd3 : 2'd2) : 2'd1;
+        log_new.kind     = evt[k].uncorrected != '0 ? (is_axi(evt[k].array_id) ? 2'd3 : 2'd2) :
+            2'd1;
         unique case (evt_stage[k])
           STAGE_LOAD:   log_new.job_id = load_job_i;
           STAGE_RENDER: log_new.job_id = render_job_i;
@@ -285,13 +283,13 @@ module mvr_ras #(
       end
     end
     for (int k = 0; k < N_LOG; k++) begin
-      if ((log_evt_i[k].corrected || log_evt_i[k].uncorrected) &&
+      if ((log_evt_i[k].corrected != '0 || log_evt_i[k].uncorrected != '0) &&
           (!log_push || log_evt_i[k].array_id < log_new.array_id)) begin
         log_push = 1'b1;
         log_new.array_id = log_evt_i[k].array_id;
         log_new.index = log_evt_i[k].index;
-        log_new.kind = log_evt_i[k].uncorrected ? (is_axi(log_evt_i[k].array_id) ? 2'd3 : 2'd2) :
-            2'd1;
+        log_new.kind = log_evt_i[k].uncorrected != '0 ?
+            (is_axi(log_evt_i[k].array_id) ? 2'd3 : 2'd2) : 2'd1;
         log_new.job_id = log_job_i[k];
       end
     end

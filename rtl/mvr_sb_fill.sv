@@ -474,13 +474,13 @@ module mvr_sb_fill #(
         if (bank_corr[bank][part] || bank_uncorr[bank][part]) begin
           slice_ecc_o.index = 32'({bank[0], bank_ecc_addr[bank][part]});
         end
-        slice_ecc_o.corrected |= bank_corr[bank][part];
-        slice_ecc_o.uncorrected |= bank_uncorr[bank][part];
+        slice_ecc_o.corrected |= ecc_count_t'(bank_corr[bank][part]);
+        slice_ecc_o.uncorrected |= ecc_count_t'(bank_uncorr[bank][part]);
       end
     end
     beam_ecc_o             = '0;
-    beam_ecc_o.corrected   = beam_corr;
-    beam_ecc_o.uncorrected = beam_uncorr;
+    beam_ecc_o.corrected   = ecc_count_t'(beam_corr);
+    beam_ecc_o.uncorrected = ecc_count_t'(beam_uncorr);
     beam_ecc_o.array_id    = ARR_BEAM;
     beam_ecc_o.index       = 32'(beam_ecc_addr);
   end

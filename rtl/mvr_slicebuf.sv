@@ -252,8 +252,8 @@ module mvr_slicebuf #(
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       for (int slice = SB_SPAN - 1; slice >= 0; slice--) begin
         if (stage_corr[slot][slice] || stage_uncorr[slot][slice]) begin
-          staging_ecc_o.corrected = stage_corr[slot][slice];
-          staging_ecc_o.uncorrected = stage_uncorr[slot][slice];
+          staging_ecc_o.corrected = ecc_count_t'(stage_corr[slot][slice]);
+          staging_ecc_o.uncorrected = ecc_count_t'(stage_uncorr[slot][slice]);
           staging_ecc_o.index = 32'(slot * SB_SPAN + slice);
         end
       end

@@ -621,7 +621,7 @@ module mvr_top #(
 
   always_comb begin
     bp_evt             = '0;
-    bp_evt.uncorrected = bp_axi_error;
+    bp_evt.uncorrected = ecc_count_t'(bp_axi_error);
     bp_evt.array_id    = ARR_AXI_SHARED;
     bp_evt.index       = bp_error_index_q;
   end

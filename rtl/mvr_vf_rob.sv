@@ -350,8 +350,8 @@ module mvr_vf_rob #(
   assign axi_err_index_o = axi_err_index_q;
 
   assign ecc_event_o = '{
-          corrected: ram_corr,
-          uncorrected: ram_uncorr,
+          corrected: mvr_pkg::ecc_count_t'(ram_corr),
+          uncorrected: mvr_pkg::ecc_count_t'(ram_uncorr),
           array_id: ARRAY_ID,
           index: 32'({ECC_INDEX_TAG, ram_ecc_addr})
       };

@@ -315,7 +315,7 @@ module mvr_warp #(
       if (state_q == WARP_CRC && r_fire) begin
         if (crc_rsp_i.r.resp[1]) begin
           error_q           <= 1'b1;
-          evt_q.uncorrected <= 1'b1;
+          evt_q.uncorrected <= ecc_count_t'(1);
           evt_q.array_id    <= ARR_AXI_SHARED;
           evt_q.index       <= r_addr_q[35:4];
         end

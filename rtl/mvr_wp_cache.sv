@@ -146,8 +146,8 @@ module mvr_wp_cache (
         .ecc_addr_o  (bank_ecc_addr[bank])
     );
 
-    assign evt_o[bank].corrected = bank_corr[bank];
-    assign evt_o[bank].uncorrected = bank_uncorr[bank];
+    assign evt_o[bank].corrected = ecc_count_t'(bank_corr[bank]);
+    assign evt_o[bank].uncorrected = ecc_count_t'(bank_uncorr[bank]);
     assign evt_o[bank].array_id = ARR_TILE;
     assign evt_o[bank].index = 32'({2'(bank), bank_ecc_addr[bank]});
   end

@@ -166,7 +166,7 @@ module mvr_wp_fill #(
       if (r_fire && state_q == FILL_RUN) begin
         if (tile_rsp_i.r.resp[1]) begin
           error_q           <= 1'b1;
-          evt_q.uncorrected <= 1'b1;
+          evt_q.uncorrected <= ecc_count_t'(1);
           evt_q.array_id    <= ARR_AXI_SHARED;
           evt_q.index       <= r_beat_addr[35:4];
         end

@@ -205,7 +205,7 @@ module mvr_wp_write #(
 
       if (b_fire && img_rsp_i.b.resp[1]) begin
         error_q           <= 1'b1;
-        evt_q.uncorrected <= 1'b1;
+        evt_q.uncorrected <= ecc_count_t'(1);
         evt_q.array_id    <= ARR_AXI_SHARED;
         evt_q.index       <= index_head;
       end

@@ -221,16 +221,16 @@ module tb_frontend;
   assign corr_count[0] = CorrLoad;
   assign corr_count[1] = CorrRender;
   assign corr_count[2] = CorrWarp;
-  assign uncorr_count[0] = load_uncorr;
+  assign uncorr_count[0] = (stage_clear[0] ? '0 : load_uncorr) + 32'(load_evt.uncorrected);
   assign uncorr_count[1] = '0;
   assign uncorr_count[2] = '0;
   assign render_wdog = 1'b0;
 
-  // Count load-stage events as the RAS does, restarting when a job enters the stage
+  // Count load-stage events as the RAS does, restarting when a job enters the stage and
+  // showing the events of the current cycle
   always @(posedge clk) begin
     if (!rst_n) load_uncorr <= '0;
-    else if (stage_clear[0]) load_uncorr <= 32'(load_evt.uncorrected);
-    else load_uncorr <= load_uncorr + 32'(load_evt.uncorrected);
+    else load_uncorr <= uncorr_count[0];
   end
 
   // Keep every load-stage event for the checks

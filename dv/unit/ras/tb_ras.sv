@@ -178,7 +178,7 @@ module tb_ras;
   endfunction
 
   function automatic bit event_valid(ecc_event_t event_value);
-    return event_value.corrected || event_value.uncorrected;
+    return event_value.corrected != 0 || event_value.uncorrected != 0;
   endfunction
 
   function automatic outputs_t reset_outputs();
@@ -244,16 +244,16 @@ module tb_ras;
       if (!event_valid(event_value)) continue;
       // Descriptor and record events are logged but counted for no stage
       if (source_stage(source) != StageLogOnly) begin
-        if (event_value.corrected) m_corr[source_stage(source)]++;
-        if (event_value.uncorrected) m_uncorr[source_stage(source)]++;
+        m_corr[source_stage(source)] += 32'(event_value.corrected);
+        m_uncorr[source_stage(source)] += 32'(event_value.uncorrected);
       end
-      if (event_value.corrected) any_corr = 1'b1;
-      if (event_value.uncorrected && !is_axi(event_value.array_id)) any_uncorr = 1'b1;
+      if (event_value.corrected != 0) any_corr = 1'b1;
+      if (event_value.uncorrected != 0 && !is_axi(event_value.array_id)) any_uncorr = 1'b1;
       if (is_axi(event_value.array_id)) any_axi = 1'b1;
       if (first < 0 || event_value.array_id < source_event(first).array_id) first = source;
 
       // Abort policy, render stage only
-      if (source_stage(source) == 1 && stage_busy[2] && event_value.uncorrected) begin
+      if (source_stage(source) == 1 && stage_busy[2] && event_value.uncorrected != 0) begin
         if (is_axi(
                 event_value.array_id
             ) ? abort_policy[POLICY_ABORT_AXI] : abort_policy[POLICY_ABORT_ECC])
@@ -267,7 +267,7 @@ module tb_ras;
                cycle, stage_busy, abort_policy, stage_clear, m_aborted, qualify, render_abort);
       foreach (render_evt[lane]) begin
         if (event_valid(render_evt[lane])) begin
-          $display("ras trace   lane %0d corr %b uncorr %b array %0d", lane,
+          $display("ras trace   lane %0d corr %0d uncorr %0d array %0d", lane,
                    render_evt[lane].corrected, render_evt[lane].uncorrected,
                    render_evt[lane].array_id);
         end
@@ -287,7 +287,7 @@ module tb_ras;
       log_entry_t entry;
       logic [1:0] kind;
       event_value = source_event(first);
-      kind = is_axi(event_value.array_id) ? 2'd3 : event_value.uncorrected ? 2'd2 : 2'd1;
+      kind = is_axi(event_value.array_id) ? 2'd3 : event_value.uncorrected != 0 ? 2'd2 : 2'd1;
       entry.info = {10'd0, kind, event_value.array_id, source_job(first)};
       entry.index = {16'd0, event_value.index};
       if (m_log.size() < LogDepth) begin
@@ -403,11 +403,12 @@ module tb_ras;
     endcase
   endfunction
 
-  // Allowed timings per group: counts and log entries one cycle after their events, pulses
-  // in the cycle of their cause or one after, watchdogs one cycle either way
+  // Allowed timings per group: counts in the cycle of their events, log entries one cycle
+  // after, pulses in the cycle of their cause or one after, watchdogs one cycle either way
   function automatic bit allowed(group_e group, int candidate);
     case (group)
-      GROUP_COUNTS, GROUP_LOG:      return candidate == CandNext;
+      GROUP_COUNTS:                 return candidate == CandSame;
+      GROUP_LOG:                    return candidate == CandNext;
       GROUP_ABORT, GROUP_IRQ_EVENT: return candidate != CandLate;
       default:                      return 1'b1;
     endcase
@@ -513,6 +514,15 @@ module tb_ras;
     return value;
   endfunction
 
+  // Reads behind one output in a cycle: mostly one, sometimes several, now and then many.
+  // The count is taken from random bits already drawn, so the later tests see the same
+  // random sequence as before counts were drawn.
+  function automatic ecc_count_t count_from(logic [7:0] bits);
+    if (bits < 8'd180) return ecc_count_t'(1);
+    if (bits < 8'd245) return ecc_count_t'(2 + bits % 7);
+    return ecc_count_t'(9 + 11 * (bits - 8'd245));
+  endfunction
+
   // A random event on an array not yet used this cycle
   function automatic ecc_event_t random_event(ref bit [15:0] used);
     ecc_event_t value;
@@ -523,9 +533,11 @@ module tb_ras;
           array_id_e'($urandom_range(0, 10));
     end while (used[value.array_id]);
     used[value.array_id] = 1'b1;
-    value.corrected      = kind == 0;
-    value.uncorrected    = kind != 0;
     value.index          = 16'($urandom);
+    value.corrected      = kind == 0 ? count_from(value.index[7:0]) : '0;
+    value.uncorrected    = kind != 0 ? count_from(value.index[15:8]) : '0;
+    // Let an ECC output now and then report corrected and uncorrectable reads at once
+    if (kind == 1 && value.index[3:0] == 4'd0) value.corrected = count_from(value.index[11:4]);
     return value;
   endfunction
 
@@ -725,6 +737,102 @@ module tb_ras;
     wait_cycles(2);
   endtask
 
+  // Compare a stage's counts in the current cycle with values worked out by hand
+  task automatic expect_counts(string what, int stage, int corr, int uncorr);
+    #1;
+    if (corr_count[stage] !== 32'(corr) || uncorr_count[stage] !== 32'(uncorr)) begin
+      fail($sformatf("%s: stage %0d counts %0d/%0d, expected %0d/%0d", what, stage,
+                     corr_count[stage], uncorr_count[stage], corr, uncorr), "directed counts");
+    end
+  endtask
+
+  function automatic ecc_event_t make_event(int corrected, int uncorrected, array_id_e array_id,
+                                            int index);
+    ecc_event_t value;
+    value.corrected   = ecc_count_t'(corrected);
+    value.uncorrected = ecc_count_t'(uncorrected);
+    value.array_id    = array_id;
+    value.index       = 32'(index);
+    return value;
+  endfunction
+
+  // Several reads behind one output, and several outputs, in one cycle
+  task automatic test_exact_counts();
+    $display("ras: exact counts of several events in one cycle");
+    quiet_events();
+    stage_clear = 3'b111;
+    next_cycle();
+    stage_clear = '0;
+
+    load_evt[0]   = make_event(1, 0, ARR_ROB, 'h10);
+    render_evt[0] = make_event(5, 0, ARR_STAGING, 'h20);
+    render_evt[1] = make_event(3, 2, ARR_BEAM, 'h21);
+    warp_evt[0]   = make_event(0, 4, ARR_AXI_SHARED, 'h30);
+    log_evt[0]    = make_event(6, 0, ARR_RECQ, 'h40);
+    expect_counts("one cycle", 0, 1, 0);
+    expect_counts("one cycle", 1, 8, 2);
+    expect_counts("one cycle", 2, 0, 4);
+    next_cycle();
+
+    quiet_events();
+    render_evt[3] = make_event((1 << ECC_CNT_W) - 1, 0, ARR_STAGING, 'h22);
+    render_evt[2] = make_event(2, 1, ARR_PLANE, 'h23);
+    expect_counts("full output", 1, 8 + (1 << ECC_CNT_W) + 1, 3);
+    next_cycle();
+
+    quiet_events();
+    expect_counts("held", 0, 1, 0);
+    expect_counts("held", 1, 8 + (1 << ECC_CNT_W) + 1, 3);
+    expect_counts("held", 2, 0, 4);
+    next_cycle();
+    elog_pop = 1'b1;
+    wait_cycles(LogDepth + 2);
+    elog_pop = 1'b0;
+  endtask
+
+  // The counts a job takes as it leaves hold that cycle's events, and the next job's do not
+  task automatic test_leave_cycle();
+    $display("ras: events in the cycle a job leaves its stage");
+    for (int stage = 0; stage < int'(NumStages); stage++) begin
+      quiet_events();
+      stage_clear[stage] = 1'b1;
+      set_source(stage == 0 ? 0 : stage == 1 ? NumLoad + 2 : NumLoad + NumRender,
+                 make_event(2, 0, ARR_SLICE, 'h50));
+      expect_counts("entry cycle", stage, 2, 0);
+      next_cycle();
+      stage_clear = '0;
+      repeat (3) begin
+        quiet_events();
+        set_source(stage == 0 ? 0 : stage == 1 ? NumLoad + 1 : NumLoad + NumRender,
+                   make_event(1, 0, ARR_SLICE, 'h51));
+        next_cycle();
+      end
+
+      // Leaving cycle: the job takes the counts shown now
+      quiet_events();
+      set_source(stage == 0 ? 0 : stage == 1 ? NumLoad + 3 : NumLoad + NumRender,
+                 make_event(3, 1, ARR_BEAM, 'h52));
+      expect_counts("leaving cycle", stage, 8, 1);
+      next_cycle();
+      quiet_events();
+      next_cycle();
+
+      // The next job's clearing cycle carries its own event only
+      stage_clear[stage] = 1'b1;
+      set_source(stage == 0 ? 0 : stage == 1 ? NumLoad : NumLoad + NumRender,
+                 make_event(0, 1, ARR_AXI_SHARED, 'h53));
+      expect_counts("next job", stage, 0, 1);
+      next_cycle();
+      stage_clear = '0;
+      quiet_events();
+      expect_counts("next job held", stage, 0, 1);
+      next_cycle();
+    end
+    elog_pop = 1'b1;
+    wait_cycles(LogDepth + 2);
+    elog_pop = 1'b0;
+  endtask
+
   // Strip watchdog at several limits and strip lengths
   task automatic test_strip_watchdog();
     $display("ras: strip watchdog");
@@ -875,6 +983,10 @@ module tb_ras;
     test_strip_watchdog();
     test_reset_in_traffic();
     test_fatal();
+
+    // Directed tests last, so that the random tests above keep their sequences
+    test_exact_counts();
+    test_leave_cycle();
 
     wait_cycles(4);
     $display("ras: %0d events logged, %0d dropped, %0d aborts, %0d fatal sources", logged, dropped,

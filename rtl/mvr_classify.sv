@@ -432,14 +432,14 @@ module mvr_classify #(
     assign lane_uncorr_bank[lane] = gm_uncorr[1] || color_uncorr[1];
 
     assign ecc_gm_o[lane] = '{
-            corrected: ecc_count_t'(|gm_corr),
-            uncorrected: ecc_count_t'(|gm_uncorr),
+            corrected: ecc_count_t'(gm_corr[0]) + ecc_count_t'(gm_corr[1]),
+            uncorrected: ecc_count_t'(gm_uncorr[0]) + ecc_count_t'(gm_uncorr[1]),
             array_id: ARR_GM_LUT,
             index: 32'(gm_corr[1] || gm_uncorr[1] ? gm_ecc_addr[1] : gm_ecc_addr[0])
         };
     assign ecc_color_o[lane] = '{
-            corrected: ecc_count_t'(|color_corr),
-            uncorrected: ecc_count_t'(|color_uncorr),
+            corrected: ecc_count_t'(color_corr[0]) + ecc_count_t'(color_corr[1]),
+            uncorrected: ecc_count_t'(color_uncorr[0]) + ecc_count_t'(color_uncorr[1]),
             array_id: ARR_COLOR_LUT,
             index: 32'(color_corr[1] || color_uncorr[1] ? color_ecc_addr[1] : color_ecc_addr[0])
         };

@@ -311,8 +311,8 @@ module mvr_composite #(
     word_t rdata[2];
     logic [1:0] rvalid;
     logic [1:0] rpoison;
-    logic [1:0] corr;
-    logic [1:0] uncorr;
+    ecc_count_t corr[2];
+    ecc_count_t uncorr[2];
     logic [BankAddrW-1:0] ecc_addr[2];
     word_t cap_q[1:StData];
     word_t merged;
@@ -401,16 +401,23 @@ module mvr_composite #(
 
       assign rvalid[bank] = part_rvalid[0];
       assign rpoison[bank] = |part_poison;
-      assign corr[bank] = |part_corr;
-      assign uncorr[bank] = |part_uncorr;
+      // Count each half's read
+      always_comb begin
+        corr[bank]   = '0;
+        uncorr[bank] = '0;
+        for (int part = 0; part < Parts; part++) begin
+          corr[bank]   += ecc_count_t'(part_corr[part]);
+          uncorr[bank] += ecc_count_t'(part_uncorr[part]);
+        end
+      end
       assign ecc_addr[bank] = part_addr[0];
 
       logic unused_part;
       assign unused_part = ^{part_rvalid, part_addr[Parts-1]};
 
       assign ecc_acc_o[2*lane+bank] = '{
-              corrected: ecc_count_t'(corr[bank]),
-              uncorrected: ecc_count_t'(uncorr[bank]),
+              corrected: corr[bank],
+              uncorrected: uncorr[bank],
               array_id: ARR_ACCUM,
               index: 32'({ecc_addr[bank], bank[0]})
           };

@@ -241,9 +241,8 @@ module mvr_fe_recq #(
             w_beat_q  <= 1'b0;
             w_sent_q  <= 1'b0;
             if (accept_corr || result_corr || accept_uncorr || result_uncorr) begin
-              evt_q.corrected <= ecc_count_t'((accept_corr || result_corr) &&
-                                              !(accept_uncorr || result_uncorr));
-              evt_q.uncorrected <= ecc_count_t'(accept_uncorr || result_uncorr);
+              evt_q.corrected <= ecc_count_t'(accept_corr) + ecc_count_t'(result_corr);
+              evt_q.uncorrected <= ecc_count_t'(accept_uncorr) + ecc_count_t'(result_uncorr);
               evt_q.array_id <= ARR_RECQ;
               evt_q.index <= 32'(head_ptr_q);
               evt_job_q <= result_rdata.job_id;

@@ -555,17 +555,17 @@ module mvr_gradient #(
     layer_ecc_o.array_id = ARR_PLANE;
     for (int bank = BlockBanks - 1; bank >= 0; bank--) begin
       if (block_corr[bank] || block_uncorr[bank]) begin
-        block_ecc_o.corrected   = ecc_count_t'(block_corr[bank]);
-        block_ecc_o.uncorrected = ecc_count_t'(block_uncorr[bank]);
-        block_ecc_o.index       = 32'(bank * BlockDepth + int'(block_ecc_addr[bank]));
+        block_ecc_o.index = 32'(bank * BlockDepth + int'(block_ecc_addr[bank]));
       end
+      block_ecc_o.corrected += ecc_count_t'(block_corr[bank]);
+      block_ecc_o.uncorrected += ecc_count_t'(block_uncorr[bank]);
     end
     for (int bank = LayerBanks - 1; bank >= 0; bank--) begin
       if (layer_corr[bank] || layer_uncorr[bank]) begin
-        layer_ecc_o.corrected   = ecc_count_t'(layer_corr[bank]);
-        layer_ecc_o.uncorrected = ecc_count_t'(layer_uncorr[bank]);
-        layer_ecc_o.index       = 32'(bank * LayerDepth + int'(layer_ecc_addr[bank]));
+        layer_ecc_o.index = 32'(bank * LayerDepth + int'(layer_ecc_addr[bank]));
       end
+      layer_ecc_o.corrected += ecc_count_t'(layer_corr[bank]);
+      layer_ecc_o.uncorrected += ecc_count_t'(layer_uncorr[bank]);
     end
   end
 

@@ -351,8 +351,8 @@ module mvr_illum #(
       assign corrected[lane][bank] = |set_corr;
       assign uncorr[bank] = |set_uncorr;
       assign ecc_refl_o[4*lane+bank] = '{
-              corrected: ecc_count_t'(|set_corr),
-              uncorrected: ecc_count_t'(|set_uncorr),
+              corrected: ecc_count_t'(set_corr[0]) + ecc_count_t'(set_corr[1]),
+              uncorrected: ecc_count_t'(set_uncorr[0]) + ecc_count_t'(set_uncorr[1]),
               array_id: ARR_REFL_LUT,
               index: 32'(set_corr[1] || set_uncorr[1] ? ecc_addr[1] : ecc_addr[0])
           };

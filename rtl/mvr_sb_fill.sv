@@ -474,8 +474,8 @@ module mvr_sb_fill #(
         if (bank_corr[bank][part] || bank_uncorr[bank][part]) begin
           slice_ecc_o.index = 32'({bank[0], bank_ecc_addr[bank][part]});
         end
-        slice_ecc_o.corrected |= ecc_count_t'(bank_corr[bank][part]);
-        slice_ecc_o.uncorrected |= ecc_count_t'(bank_uncorr[bank][part]);
+        slice_ecc_o.corrected += ecc_count_t'(bank_corr[bank][part]);
+        slice_ecc_o.uncorrected += ecc_count_t'(bank_uncorr[bank][part]);
       end
     end
     beam_ecc_o             = '0;

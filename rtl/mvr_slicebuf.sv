@@ -245,22 +245,27 @@ module mvr_slicebuf #(
       .issue_lane_o   (issue_lane_o)
   );
 
-  // Report staging errors, first bank first
+  // Report staging errors, first bank first, with a count over all banks
   always_comb begin
     staging_ecc_o          = '0;
     staging_ecc_o.array_id = ARR_STAGING;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       for (int slice = SB_SPAN - 1; slice >= 0; slice--) begin
         if (stage_corr[slot][slice] || stage_uncorr[slot][slice]) begin
-          staging_ecc_o.corrected = ecc_count_t'(stage_corr[slot][slice]);
-          staging_ecc_o.uncorrected = ecc_count_t'(stage_uncorr[slot][slice]);
           staging_ecc_o.index = 32'(slot * SB_SPAN + slice);
         end
+        staging_ecc_o.corrected += ecc_count_t'(stage_corr[slot][slice]);
+        staging_ecc_o.uncorrected += ecc_count_t'(stage_uncorr[slot][slice]);
       end
     end
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (SLOTS * SB_SPAN < 2 ** ECC_CNT_W)
+    else $fatal(1, "staging event count too narrow for the strip width");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       abort_i
   ) |-> !cmd_valid && !desc_valid)

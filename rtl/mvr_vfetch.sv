@@ -402,7 +402,7 @@ module mvr_vfetch #(
   always_comb begin
     axi_err_o[0] = '0;
     axi_err_o[0].array_id = ARR_AXI_VOX0;
-    axi_err_o[0].uncorrected = ecc_count_t'(rob_axi_err[0] || map_axi_err);
+    axi_err_o[0].uncorrected = ecc_count_t'(rob_axi_err[0]) + ecc_count_t'(map_axi_err);
     axi_err_o[0].index = map_axi_err ? map_axi_err_index : rob_axi_err_index[0];
     axi_err_o[1] = '0;
     axi_err_o[1].array_id = ARR_AXI_VOX1;

@@ -41,6 +41,7 @@ module mvr_ras #(
     output logic                [               4:0] elog_count_o,
     output logic                [              31:0] elog_info_o,
     output logic                [              31:0] elog_index_o,
+    output logic                [              31:0] elog_lost_o,
     // Interrupt events
     output logic                [mvr_pkg::IRQ_W-1:0] irq_set_o
 );
@@ -48,7 +49,7 @@ module mvr_ras #(
   import mvr_pkg::*;
 
   localparam int unsigned N_ALL = N_LOAD + N_RENDER + N_WARP;
-  localparam int unsigned CNT_W = $clog2(N_ALL * ((1 << ECC_CNT_W) - 1) + 1);
+  localparam int unsigned CNT_W = $clog2(2 * (N_ALL + N_LOG) * ((1 << ECC_CNT_W) - 1) + 1);
   localparam int unsigned LOG_DEPTH = 16;
 
   typedef enum logic [1:0] {
@@ -90,6 +91,7 @@ module mvr_ras #(
   // Count this cycle's events per stage
   logic [CNT_W-1:0] corr_n            [4];
   logic [CNT_W-1:0] uncorr_n          [4];
+  logic [CNT_W-1:0] events_n;
   logic             any_corr;
   logic             any_uncorr_ecc;
   logic             any_axi;
@@ -101,6 +103,7 @@ module mvr_ras #(
       corr_n[s]   = '0;
       uncorr_n[s] = '0;
     end
+    events_n          = '0;
     any_corr          = 1'b0;
     any_uncorr_ecc    = 1'b0;
     any_axi           = 1'b0;
@@ -109,6 +112,7 @@ module mvr_ras #(
     for (int k = 0; k < N_ALL; k++) begin
       corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(evt[k].corrected);
       uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(evt[k].uncorrected);
+      events_n = events_n + CNT_W'(evt[k].corrected) + CNT_W'(evt[k].uncorrected);
       if (evt[k].corrected != '0) any_corr = 1'b1;
       if (evt[k].uncorrected != '0) begin
         if (is_axi(evt[k].array_id)) begin
@@ -121,6 +125,7 @@ module mvr_ras #(
       end
     end
     for (int k = 0; k < N_LOG; k++) begin
+      events_n = events_n + CNT_W'(log_evt_i[k].corrected) + CNT_W'(log_evt_i[k].uncorrected);
       if (log_evt_i[k].corrected != '0) any_corr = 1'b1;
       if (log_evt_i[k].uncorrected != '0) begin
         if (is_axi(log_evt_i[k].array_id)) any_axi = 1'b1;
@@ -253,7 +258,7 @@ module mvr_ras #(
   assign fatal_o     = fatal_q;
   assign fatal_src_o = fatal_src_q;
 
-  // Error log: the first event of a cycle is logged, every event is counted
+  // Error log: the first event of a cycle is logged, the others are reported lost
   log_entry_t       log_q        [LOG_DEPTH];
   logic       [3:0] log_rd_q;
   logic       [3:0] log_wr_q;
@@ -326,6 +331,9 @@ module mvr_ras #(
   assign elog_info_o  = {10'd0, log_head.kind, log_head.array_id, log_head.job_id};
   assign elog_index_o = log_head.index;
 
+  // Report the events of this cycle that found no place in the log
+  assign elog_lost_o  = 32'(events_n) - 32'(log_push && !log_overflow);
+
   // Interrupt events
   always_comb begin
     irq_set_o                 = '0;
@@ -340,6 +348,10 @@ module mvr_ras #(
   // Log pointers agree with the count
   a_log_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_count_q <= 5'(LOG_DEPTH));
+
+  // The log takes an entry whenever there are events
+  a_log_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_push == (events_n != '0));
 
   a_log_ptrs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

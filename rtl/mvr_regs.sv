@@ -37,6 +37,7 @@ module mvr_regs #(
     input  logic               [              31:0] elog_info_i,
     input  logic               [              31:0] elog_index_i,
     output logic                                    elog_pop_o,
+    input  logic               [              31:0] elog_lost_i,
     // Interrupt
     output logic                                    irq_o
 );
@@ -68,6 +69,7 @@ module mvr_regs #(
   logic [IRQ_W-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
   logic [     31:0] jobs_done_q;
+  logic [     31:0] elog_lost_q;
   logic [     31:0] rdata_out;
   logic             slverr_out;
 
@@ -165,6 +167,7 @@ module mvr_regs #(
         writable = 1'b0;
       end
       REG_ELOG_POP:     rdata = '0;  // write only
+      REG_ELOG_LOST:    rdata = elog_lost_q;
       default: begin
         mapped   = 1'b0;
         writable = 1'b0;
@@ -285,6 +288,22 @@ module mvr_regs #(
       jobs_done_q <= '0;
     end else if (record_written_i) begin
       jobs_done_q <= jobs_done_q + 32'd1;
+    end
+  end
+
+  // Events the error log did not take, saturating
+  // A clearing write drops the old count only, so events of the same cycle are kept.
+  logic        lost_clear;
+  logic [32:0] lost_sum;
+
+  assign lost_clear = write_ok && addr == REG_ELOG_LOST;
+  assign lost_sum   = (lost_clear ? 33'd0 : {1'b0, elog_lost_q}) + {1'b0, elog_lost_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elog_lost_q <= '0;
+    end else begin
+      elog_lost_q <= lost_sum[32] ? '1 : lost_sum[31:0];
     end
   end
 

@@ -69,6 +69,7 @@ module mvr_top #(
   logic      [     31:0] elog_info;
   logic      [     31:0] elog_index;
   logic                  elog_pop;
+  logic      [     31:0] elog_lost;
   logic                  fatal;
   fatal_e                fatal_src;
 
@@ -106,6 +107,7 @@ module mvr_top #(
       .elog_info_i     (elog_info),
       .elog_index_i    (elog_index),
       .elog_pop_o      (elog_pop),
+      .elog_lost_i     (elog_lost),
       .irq_o           (irq_o)
   );
 
@@ -848,6 +850,7 @@ module mvr_top #(
       .elog_count_o  (elog_count),
       .elog_info_o   (elog_info),
       .elog_index_o  (elog_index),
+      .elog_lost_o   (elog_lost),
       .irq_set_o     (ras_irq_set)
   );
 

@@ -33,6 +33,7 @@ module tb_ras;
     logic [4:0]       count;
     logic [31:0]      info;
     logic [31:0]      index;
+    logic [31:0]      lost;
     logic [IRQ_W-1:0] irq;
   } outputs_t;
 
@@ -45,6 +46,7 @@ module tb_ras;
   typedef enum int {
     GROUP_COUNTS,
     GROUP_LOG,
+    GROUP_LOST,
     GROUP_ABORT,
     GROUP_STRIP,
     GROUP_FATAL,
@@ -86,6 +88,7 @@ module tb_ras;
   logic [4:0] elog_count;
   logic [31:0] elog_info;
   logic [31:0] elog_index;
+  logic [31:0] elog_lost;
   logic [IRQ_W-1:0] irq_set;
 
   mvr_ras #(
@@ -123,6 +126,7 @@ module tb_ras;
       .elog_count_o  (elog_count),
       .elog_info_o   (elog_info),
       .elog_index_o  (elog_index),
+      .elog_lost_o   (elog_lost),
       .irq_set_o     (irq_set)
   );
 
@@ -144,6 +148,7 @@ module tb_ras;
   bit alive[GROUP_COUNT][NumCandidates];
   int logged;
   int dropped;
+  longint lost_total;
   int aborts_expected;
   int fatal_expected;
   bit trace;
@@ -194,6 +199,7 @@ module tb_ras;
     value.count  = '0;
     value.info   = '0;
     value.index  = '0;
+    value.lost   = '0;
     value.irq    = '0;
     return value;
   endfunction
@@ -220,6 +226,7 @@ module tb_ras;
     bit any_uncorr;
     bit any_axi;
     bit qualify;
+    int events;
     logic [3:0] busy;
     fatal_e expired;
     longint stage_limit;
@@ -230,6 +237,7 @@ module tb_ras;
     any_uncorr = 1'b0;
     any_axi    = 1'b0;
     qualify    = 1'b0;
+    events     = 0;
 
     // Count every event per stage, reloading on a clear
     foreach (m_corr[stage]) begin
@@ -242,6 +250,7 @@ module tb_ras;
       ecc_event_t event_value;
       event_value = source_event(source);
       if (!event_valid(event_value)) continue;
+      events += int'(event_value.corrected) + int'(event_value.uncorrected);
       // Descriptor and record events are logged but counted for no stage
       if (source_stage(source) != StageLogOnly) begin
         m_corr[source_stage(source)] += 32'(event_value.corrected);
@@ -293,6 +302,7 @@ module tb_ras;
       if (m_log.size() < LogDepth) begin
         m_log.push_back(entry);
         logged++;
+        events--;
       end else begin
         next.irq[IRQ_ELOG_OVF] = 1'b1;
         dropped++;
@@ -329,6 +339,10 @@ module tb_ras;
       next.irq[IRQ_FATAL] = 1'b1;
       fatal_expected++;
     end
+
+    // Every event the log did not take is lost
+    next.lost = 32'(events);
+    lost_total += events;
 
     next.irq[IRQ_ECC_CORR]   = any_corr;
     next.irq[IRQ_ECC_UNCORR] = any_uncorr;
@@ -373,6 +387,7 @@ module tb_ras;
     case (group)
       GROUP_COUNTS:    return "error counts";
       GROUP_LOG:       return "error log head";
+      GROUP_LOST:      return "elog_lost_o";
       GROUP_ABORT:     return "render_abort_o";
       GROUP_STRIP:     return "render_wdog_o";
       GROUP_FATAL:     return "fatal_o and fatal_src_o";
@@ -395,6 +410,7 @@ module tb_ras;
       );
       GROUP_LOG:
       return $sformatf("count %0d info 0x%08h index 0x%08h", value.count, value.info, value.index);
+      GROUP_LOST: return $sformatf("%0d", value.lost);
       GROUP_ABORT: return $sformatf("%b", value.abort);
       GROUP_STRIP: return $sformatf("%b", value.wdog);
       GROUP_FATAL: return $sformatf("%b source %0d", value.fatal, value.source);
@@ -407,7 +423,7 @@ module tb_ras;
   // after, pulses in the cycle of their cause or one after, watchdogs one cycle either way
   function automatic bit allowed(group_e group, int candidate);
     case (group)
-      GROUP_COUNTS:                 return candidate == CandSame;
+      GROUP_COUNTS, GROUP_LOST:     return candidate == CandSame;
       GROUP_LOG:                    return candidate == CandNext;
       GROUP_ABORT, GROUP_IRQ_EVENT: return candidate != CandLate;
       default:                      return 1'b1;
@@ -475,6 +491,7 @@ module tb_ras;
       sampled.count  = elog_count;
       sampled.info   = elog_info;
       sampled.index  = elog_index;
+      sampled.lost   = elog_lost;
       sampled.irq    = irq_set;
       sampled_valid  = rst_n;
       if (irq_set[3:0] !== 4'd0) fail("irq_set_o sets a record bit", "record bits");
@@ -833,6 +850,59 @@ module tb_ras;
     elog_pop = 1'b0;
   endtask
 
+  task automatic expect_lost(string what, int lost);
+    #1;
+    if (elog_lost !== 32'(lost)) begin
+      fail($sformatf("%s: elog_lost_o %0d, expected %0d", what, elog_lost, lost), "directed lost");
+    end
+  endtask
+
+  // Events the log does not take: beside a logged one, from one output or several, and with
+  // the log full
+  task automatic test_lost_events();
+    $display("ras: events not logged");
+    quiet_events();
+    elog_pop = 1'b1;
+    wait_cycles(LogDepth + 2);
+    elog_pop = 1'b0;
+    expect_lost("no event", 0);
+
+    render_evt[2] = make_event(3, 0, ARR_STAGING, 'h60);
+    expect_lost("one output", 2);
+    next_cycle();
+
+    quiet_events();
+    load_evt[0]   = make_event(1, 0, ARR_ROB, 'h61);
+    render_evt[0] = make_event(0, 2, ARR_AXI_VOX0, 'h62);
+    warp_evt[0]   = make_event(2, 1, ARR_TILE, 'h63);
+    log_evt[0]    = make_event(1, 0, ARR_RECQ, 'h64);
+    expect_lost("several outputs", 6);
+    next_cycle();
+
+    // Fill the log, one event a cycle
+    quiet_events();
+    for (int entry = 2; entry < int'(LogDepth); entry++) begin
+      render_evt[1] = make_event(1, 0, ARR_SLICE, entry);
+      expect_lost("filling", 0);
+      next_cycle();
+    end
+    quiet_events();
+    if (elog_count !== 5'(LogDepth)) fail($sformatf("log holds %0d", elog_count), "directed lost");
+
+    // Full log: every event is lost, unless a pop makes room in the same cycle
+    render_evt[3] = make_event(2, 0, ARR_ACCUM, 'h70);
+    expect_lost("log full", 2);
+    next_cycle();
+    render_evt[3] = make_event(1, 0, ARR_ACCUM, 'h71);
+    elog_pop      = 1'b1;
+    expect_lost("log full with a pop", 0);
+    next_cycle();
+    quiet_events();
+    wait_cycles(LogDepth + 2);
+    elog_pop = 1'b0;
+    next_cycle();
+  endtask
+
   // Strip watchdog at several limits and strip lengths
   task automatic test_strip_watchdog();
     $display("ras: strip watchdog");
@@ -963,6 +1033,7 @@ module tb_ras;
     errors          = 0;
     logged          = 0;
     dropped         = 0;
+    lost_total      = 0;
     aborts_expected = 0;
     fatal_expected  = 0;
     event_rate      = 0;
@@ -987,10 +1058,11 @@ module tb_ras;
     // Directed tests last, so that the random tests above keep their sequences
     test_exact_counts();
     test_leave_cycle();
+    test_lost_events();
 
     wait_cycles(4);
-    $display("ras: %0d events logged, %0d dropped, %0d aborts, %0d fatal sources", logged, dropped,
-             aborts_expected, fatal_expected);
+    $display("ras: %0d events logged, %0d dropped, %0d lost, %0d aborts, %0d fatal sources",
+             logged, dropped, lost_total, aborts_expected, fatal_expected);
     for (int group = 0; group < GROUP_COUNT; group++) begin
       string timings;
       timings = "";

@@ -12,7 +12,7 @@ module tb_regs;
   typedef logic [APB_ADDR_W-1:0] apb_addr_t;
 
   // Map of every register
-  localparam int unsigned RegCount = 29;
+  localparam int unsigned RegCount = 30;
   localparam apb_addr_t RegList[RegCount] = '{
       REG_ID,
       REG_BUILD,
@@ -42,6 +42,7 @@ module tb_regs;
       REG_ELOG_INFO,
       REG_ELOG_INDEX,
       REG_ELOG_POP,
+      REG_ELOG_LOST,
       12'h0FC
   };
 
@@ -88,6 +89,7 @@ module tb_regs;
   logic [31:0] elog_info;
   logic [31:0] elog_index;
   logic elog_pop;
+  logic [31:0] elog_lost;
   logic irq;
 
   // Random and directed pulse sources
@@ -97,9 +99,13 @@ module tb_regs;
   logic [IRQ_W-1:0] irq_directed;
   logic record_random;
   logic record_directed;
+  int lost_rate;
+  logic [31:0] lost_random;
+  logic [31:0] lost_directed;
 
   assign irq_set        = irq_random | irq_directed;
   assign record_written = record_random | record_directed;
+  assign elog_lost      = lost_random | lost_directed;
 
   mvr_regs #(
       .CFG      (Cfg),
@@ -134,6 +140,7 @@ module tb_regs;
       .elog_info_i     (elog_info),
       .elog_index_i    (elog_index),
       .elog_pop_o      (elog_pop),
+      .elog_lost_i     (elog_lost),
       .irq_o           (irq)
   );
 
@@ -159,6 +166,7 @@ module tb_regs;
   logic [31:0] m_irq_status;
   logic [31:0] m_irq_enable;
   logic [31:0] m_jobs;
+  logic [31:0] m_lost;
   logic        m_irq;
   logic        m_soft_abort;
   logic        m_pop;
@@ -224,6 +232,7 @@ module tb_regs;
       REG_ELOG_COUNT: return {27'd0, elog_count};
       REG_ELOG_INFO: return elog_info & ElogInfoMask;
       REG_ELOG_INDEX: return elog_index;
+      REG_ELOG_LOST: return m_lost;
       default: return 32'd0;
     endcase
   endfunction
@@ -259,6 +268,7 @@ module tb_regs;
     m_irq_status   = '0;
     m_irq_enable   = '0;
     m_jobs         = '0;
+    m_lost         = '0;
     m_irq          = 1'b0;
     m_soft_abort   = 1'b0;
     m_pop          = 1'b0;
@@ -268,6 +278,7 @@ module tb_regs;
   always @(posedge clk or negedge rst_n) begin
     logic [31:0] clear;
     logic [31:0] data;
+    logic [32:0] lost_sum;
     if (!rst_n) begin
       model_reset();
     end else begin
@@ -276,6 +287,7 @@ module tb_regs;
       m_pop        = 1'b0;
       clear        = '0;
       data         = apb_req.pwdata;
+      lost_sum     = {1'b0, m_lost};
       if (access_done && apb_req.pwrite && !model_error(apb_req)) begin
         case (apb_req.paddr)
           REG_CTRL: begin
@@ -302,11 +314,14 @@ module tb_regs;
           REG_IRQ_STATUS:   clear = data & IrqMask;
           REG_IRQ_ENABLE:   m_irq_enable = data & IrqMask;
           REG_ELOG_POP:     m_pop = 1'b1;
+          REG_ELOG_LOST:    lost_sum = '0;
           default:          ;
         endcase
       end
       m_irq_status = (m_irq_status & ~clear) | 32'(irq_set);
       if (record_written) m_jobs = m_jobs + 32'd1;
+      lost_sum = lost_sum + {1'b0, elog_lost};
+      m_lost   = lost_sum[32] ? '1 : lost_sum[31:0];
     end
   end
 
@@ -782,12 +797,89 @@ module tb_regs;
     record_rate = 0;
   endtask
 
+  task automatic expect_lost(string what, logic [31:0] expected);
+    logic [31:0] rdata;
+    apb_read(REG_ELOG_LOST, rdata);
+    if (rdata !== expected) fail($sformatf("%s: ELOG_LOST reads 0x%08h, expected 0x%08h", what,
+                                           rdata, expected));
+  endtask
+
+  // Lost events for one cycle
+  task automatic pulse_lost(logic [31:0] value);
+    @(posedge clk);
+    #1 lost_directed = value;
+    @(posedge clk);
+    #1 lost_directed = '0;
+  endtask
+
+  // A clearing write with lost events in its access phase
+  task automatic clear_lost(logic [31:0] value, logic [3:0] strb = 4'hF);
+    @(posedge clk);
+    #1;
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = 1'b1;
+    apb_req.paddr   = REG_ELOG_LOST;
+    apb_req.pwdata  = ~value;
+    apb_req.pstrb   = strb;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    lost_directed   = value;
+    @(negedge clk);
+    @(posedge clk);
+    #1;
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    lost_directed   = '0;
+  endtask
+
+  // ELOG_LOST counting, clearing, the clear meeting lost events, and saturation
+  task automatic test_elog_lost();
+    $display("regs: ELOG_LOST");
+    lost_rate = 0;
+    wait_cycles(2);
+    clear_lost(0);
+    expect_lost("after clear", 0);
+    pulse_lost(1);
+    pulse_lost(3);
+    wait_cycles(2);
+    pulse_lost(5);
+    expect_lost("counting", 9);
+
+    // Events in the access phase of the clearing write stay counted
+    clear_lost(1);
+    expect_lost("clear meets one event", 1);
+    clear_lost(6);
+    expect_lost("clear meets six events", 6);
+    clear_lost(0);
+    expect_lost("clear alone", 0);
+
+    // A refused write does not clear
+    pulse_lost(2);
+    clear_lost(1, 4'b0111);
+    expect_lost("refused clear", 3);
+
+    // Saturation at the top, and a clear from there
+    pulse_lost(32'hFFFF_0000);
+    expect_lost("near the top", 32'hFFFF_0003);
+    pulse_lost(32'h0000_FFFC);
+    expect_lost("at the top", 32'hFFFF_FFFF);
+    pulse_lost(1);
+    pulse_lost(32'hFFFF_FFFF);
+    expect_lost("saturated", 32'hFFFF_FFFF);
+    clear_lost(2);
+    expect_lost("clear from saturation", 2);
+    clear_lost(0);
+  endtask
+
   // Random transfers over the whole map with random engine inputs
   task automatic test_random(int count);
     logic [31:0] rdata;
     $display("regs: %0d random transfers", count);
     irq_rate    = 10;
     record_rate = 10;
+    lost_rate   = 10;
     for (int trial = 0; trial < count; trial++) begin
       apb_addr_t addr;
       logic [31:0] data;
@@ -813,6 +905,7 @@ module tb_regs;
     end
     irq_rate    = 0;
     record_rate = 0;
+    lost_rate   = 0;
   endtask
 
   // Reset while transfers and events run, then an access in the first cycle after it
@@ -834,6 +927,7 @@ module tb_regs;
     disable fork;
     irq_rate    = 0;
     record_rate = 0;
+    lost_rate   = 0;
     #1;
     apb_idle();
     engine_reset_values();
@@ -902,6 +996,9 @@ module tb_regs;
     record_directed = 1'b0;
     irq_random      = '0;
     record_random   = 1'b0;
+    lost_rate       = 0;
+    lost_directed   = '0;
+    lost_random     = '0;
     apb_idle();
     idle       = 1'b1;
     stage_busy = '0;
@@ -934,12 +1031,25 @@ module tb_regs;
     for (int pass = 0; pass < 4; pass++) test_reset_in_traffic(pass);
     test_random(500);
 
+    // Directed tests last, so that the random tests above keep their sequences
+    test_elog_lost();
+
     wait_cycles(4);
     $display("regs: %0d transfers checked, %0d answered pslverr", transfers, error_responses);
     foreach (failures_of[kind]) $display("regs: %0d failures: %s", failures_of[kind], kind);
     if (errors != 0) $fatal(1, "%0d failures", errors);
     $display("TEST PASSED");
     $finish;
+  end
+
+  // Random lost events: mostly a few, now and then enough to reach saturation
+  always @(posedge clk) begin
+    #1;
+    if ($urandom_range(99) < lost_rate) begin
+      lost_random <= $urandom_range(99) == 0 ? $urandom : 32'($urandom_range(1, 40));
+    end else begin
+      lost_random <= '0;
+    end
   end
 
 endmodule

@@ -143,8 +143,9 @@ Registers
 
 All registers are 32 bits wide at the byte offsets below. Bits not listed read 0 and
 ignore writes. Access types are RO (read only), RW (read and write), W1C (write 1 to
-clear) and WO (write only, reads 0). The reset values of ``BUILD`` and ``BUILD_DIM``
-follow the configuration, and the values shown are those of ``CFG_DEFAULT``.
+clear), WC (read only, cleared by a write of any value) and WO (write only, reads 0).
+The reset values of ``BUILD`` and ``BUILD_DIM`` follow the configuration, and the values
+shown are those of ``CFG_DEFAULT``.
 
 ======  ================  ===================  =====  ======  ============  ===========================================
 Offset  Register          Field                Bits   Access  Reset         Meaning
@@ -197,6 +198,7 @@ Offset  Register          Field                Bits   Access  Reset         Mean
 0x078   ``ELOG_INDEX``    ``index``            31:0   RO      0             RAM word index, or beat address bits
                                                                             35:4 for an AXI error
 0x07C   ``ELOG_POP``      (any)                31:0   WO      n/a           Any write removes the oldest entry
+0x080   ``ELOG_LOST``     ``count``            31:0   WC      0             Events not logged, saturating
 ======  ================  ===================  =====  ======  ============  ===========================================
 
 Register access rules
@@ -386,8 +388,8 @@ Word  Field             Bits   Meaning
 \     ``status``        23:16  Status code
 \     ``flags``         31:24  Bit 0: the job loaded its LUT set. Bit 1: a taken sample or a
                                used LUT or accumulator word was poisoned.
-1     ``corrected``     31:0   Corrected ECC events of the job, saturating
-2     ``uncorrected``   31:0   Uncorrectable ECC events and AXI error responses of the job,
+1     ``corrected``     31:0   Corrected ECC reads of the job, saturating
+2     ``uncorrected``   31:0   Uncorrectable ECC reads and AXI error responses of the job,
                                saturating
 3     ``crc``           31:0   Frame CRC-32 of the base plane, 0 when rejected or aborted
 4, 5  ``cycles``        63:0   Cycle count, low word first
@@ -902,11 +904,17 @@ SLVERR or DECERR on a       ``uncorrected``             The data in memory is no
 write response
 ==========================  ==========================  ==================================================
 
-Events are counted for the job that owns the data. Because a corrected word is counted
-each time it is read, the counts depend on the configuration and on the traffic, and a
-test can rely only on whether a count is 0. After an uncorrectable error in an on-chip
-RAM the base plane is not defined by this specification, but the status, the counts, the
-log and all later jobs are. Error responses to a descriptor read or a record write are
+Counts are exact. Each corrected or uncorrectable read of a RAM word counts once in the
+record of the job owning the data, also when several RAMs report in the same cycle. Each
+error response counts once per read beat or write response. A word that is read several
+times counts at each read, so the counts depend on the configuration and on the traffic,
+but they equal the totals that a testbench can gather at the RAMs and the ports for the
+job.
+
+An event is counted for the job that owns the data also in the cycle that job leaves its
+stage, and it is never counted for the job before or after it in that stage. After an
+uncorrectable error in an on-chip RAM the base plane is not defined by this
+specification, but the status, the counts, the log and all later jobs are. Error responses to a descriptor read or a record write are
 logged and raise ``IRQ_AXI_ERROR``, but are counted in no record. The record queue's own
 ECC reads of a job's entry are counted in that job's record. A read error on a beat that
 an abort drops is counted and logged for the aborted job.
@@ -1026,14 +1034,24 @@ ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, a
 gradient beam buffer copy * 64 + word. Every other array logs the word index within the
 copy that reported, and the lane or copy is not identified.
 When several events are detected in one cycle, only the first of them (lowest array,
-then lowest lane) is logged, and all of them are counted. The job ID is that of the job owning the data, or, for a scrub event with no job
-rendering, the last job that rendered (0 after reset). For a descriptor read error it is
-the job ID that the record gets, which is 0 when the first beat failed.
+then lowest lane) is logged. Every event is still counted in the record, and every event
+that is not logged is counted in ``ELOG_LOST``. The job ID is that of the job owning the
+data, or, for a scrub event with no job rendering, the last job that rendered (0 after
+reset). For a descriptor read error it is the job ID that the record gets, which is 0
+when the first beat failed.
 
 ``ELOG_INFO`` and ``ELOG_INDEX`` show the oldest entry, and read 0 when the log is empty.
 A write to ``ELOG_POP`` removes the oldest entry and has no effect on an empty log. An
 event that finds the log full is dropped and sets ``IRQ_ELOG_OVF``. A pop and an event in
 the same cycle both take effect, so that event is not dropped.
+
+``ELOG_LOST`` counts the events that were not logged, either because another event was
+logged in the same cycle or because the log was full. An event here is one corrected or
+uncorrectable read of a RAM word, or one error response, so several reads that one RAM
+group reports in a cycle count as several events. The count saturates at
+2\ :sup:`32` - 1 and is cleared by a write of any value to ``ELOG_LOST``. Events that
+are not logged in the cycle of the clearing write are counted after the clear, so one such
+event leaves ``ELOG_LOST`` at 1.
 
 Interrupts
 ----------
@@ -1141,7 +1159,9 @@ The table gives the outcome wherever two requests can meet on one address or res
    * - Error log pop and new event in one cycle
      - Both take effect
    * - New event with the error log full
-     - Dropped, and ``IRQ_ELOG_OVF`` is set
+     - Dropped, counted in ``ELOG_LOST``, and ``IRQ_ELOG_OVF`` is set
+   * - Unlogged event and ``ELOG_LOST`` write in one cycle
+     - The count is cleared and then counts the event
    * - Descriptor and record rings overlapping each other or a job's buffers
      - Not defined
 

@@ -108,8 +108,8 @@ module mvr_co_opaque #(
       seq == want_q[Latency-1];
 
   assign ecc_o = '{
-          corrected: corrected,
-          uncorrected: uncorrected,
+          corrected: ecc_count_t'(corrected),
+          uncorrected: ecc_count_t'(uncorrected),
           array_id: ARR_ACCUM,
           index: 32'(ecc_addr)
       };

@@ -11,6 +11,7 @@ SYNTH_OUT   ?= build/synth
 SYNTH_JOBS  ?= 2
 SYNTH_FILTER ?=
 SYNTH_STAGES ?= 0
+SYNTH_TOP   ?= top
 
 PNR_CONFIG ?= syn/config.mk
 PNR_OUT    ?= build/pnr
@@ -92,6 +93,17 @@ tight=$$(cat $$records /dev/null | grep -c '^slack=-'); \
 echo "synth: $$failed units failed, $$missed miss the clock by the layout estimate," \
   "$$tight have negative slack in the timing report"; \
 test $$failed -eq 0 && test $$missed -eq 0
+endef
+
+# Synthesize the whole design, the line SYNTH_TOP of the unit list, and summarize it
+# The summary fails on a missing report or record field and when the layout estimate
+# misses the clock.
+define synth_top
+mkdir -p $(SYNTH_OUT); \
+line=$$(sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | awk -v unit=$(SYNTH_TOP) '$$1 == unit'); \
+test -n "$$line" || { echo "synth: $(SYNTH_TOP) is not in $(SYNTH_UNITS)"; exit 1; }; \
+echo "$$line" | xargs -L 1 sh -c '$(synth_one_sh)' synth; \
+$(PYTHON) syn/summary.py $(SYNTH_OUT)/$(SYNTH_TOP)
 endef
 
 # Place and route one synthesized unit with the stock flow: name, top

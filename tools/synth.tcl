@@ -75,7 +75,11 @@ read_lef $kit/sg13g2_stdcell/lef/sg13g2_tech.lef $kit/sg13g2_stdcell/lef/sg13g2_
 read_lef [lsort [glob $kit/sg13g2_sram/lef/RM_IHPSG13_*.lef]]
 
 # Set synthesis options
-set_thread_count 4
+if {[info exists env(SYNTH_THREADS)]} {
+  set_thread_count $env(SYNTH_THREADS)
+} else {
+  set_thread_count 4
+}
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 
@@ -116,9 +120,11 @@ proc read_text {path} {
 
 # Read cell count, area and worst slack
 set results [read_text $out_dir/results.txt]
-regexp -line {^cells\s+(\S+)} $results -> cells
-regexp -line {^registers\s+(\S+)} $results -> registers
-regexp -line {^area\s+(\S+)} $results -> area
+foreach {name pattern} {cells {^cells\s+(\S+)} registers {^registers\s+(\S+)} area {^area\s+(\S+)}} {
+  if {![regexp -line $pattern $results -> $name]} {
+    error "results.txt has no $name line"
+  }
+}
 set slack [worst_slack]
 if {$slack > 1e29} {
   set slack none
@@ -143,10 +149,12 @@ foreach line [split [read_text $out_dir/worst_path.txt] "\n"] {
 # List the macros and their area
 set macros {}
 set macro_area 0.0
+set macro_count 0
 foreach line [split [read_text $out_dir/cells.txt] "\n"] {
   if {[regexp {^\s*(\d+)\s+(\S+)\s+(RM_IHPSG13_\S+)} $line -> count cell_area cell]} {
     lappend macros "${count}x$cell"
     set macro_area [expr {$macro_area + $cell_area}]
+    incr macro_count $count
   }
 }
 if {$macros eq ""} {
@@ -186,6 +194,80 @@ foreach row [lsort -real -index 0 $rows] {
 }
 close $grouped
 
+# Group every timed endpoint by the unit that holds it
+# The unit is the first level of the flattened name, and the top's own registers and
+# ports count under the top.
+proc unit_of {pin top} {
+  set name [string trimleft $pin "\\"]
+  set dot [string first . $name]
+  if {$dot < 0} {
+    return $top
+  }
+  regsub {\[\d+\]$} [string range $name 0 [expr {$dot - 1}]] {[*]} unit
+  return $unit
+}
+
+report_checks -path_count 10000000 -format end -digits 3 > $out_dir/endpoints.txt
+set units [dict create]
+set unit_failing [dict create]
+set endpoints 0
+foreach line [split [read_text $out_dir/endpoints.txt] "\n"] {
+  if {![string match Endpoint* $line]} {
+    continue
+  }
+  if {![regexp {^Endpoint\s+([^,]+), slack (-?[0-9.]+), from (\S+)$} $line -> end_pin path_slack \
+      start_pin]} {
+    error "endpoints.txt: line not understood: $line"
+  }
+  incr endpoints
+  set unit [unit_of $end_pin $top]
+  if {![dict exists $units $unit]} {
+    dict set units $unit [list $path_slack 0 0 $end_pin $start_pin]
+  }
+  lassign [dict get $units $unit] worst failing count worst_end worst_start
+  if {$path_slack < $worst} {
+    set worst $path_slack
+    set worst_end $end_pin
+    set worst_start $start_pin
+  }
+  if {$path_slack < 0} {
+    incr failing
+    set key "[register_of $end_pin] <- [register_of $start_pin]"
+    if {[dict exists $unit_failing $unit $key]} {
+      lassign [dict get $unit_failing $unit $key] group_worst group_count
+      dict set unit_failing $unit $key [list [expr {min($group_worst, $path_slack)}] \
+          [incr group_count]]
+    } else {
+      dict set unit_failing $unit $key [list $path_slack 1]
+    }
+  }
+  dict set units $unit [list $worst $failing [incr count] $worst_end $worst_start]
+}
+if {$endpoints == 0} {
+  error "endpoints.txt holds no timed endpoint"
+}
+
+set listing [open $out_dir/unit_paths.txt w]
+dict for {unit value} $units {
+  lassign $value worst failing count worst_end worst_start
+  puts $listing [format "%s %.3f %d %d %s %s" $unit $worst $failing $count $worst_end $worst_start]
+}
+close $listing
+
+# Write the failing register groups of each unit, worst first
+set listing [open $out_dir/unit_groups.txt w]
+dict for {unit groups_of_unit} $unit_failing {
+  set rows {}
+  dict for {key value} $groups_of_unit {
+    lappend rows [list {*}$value $key]
+  }
+  foreach row [lsort -real -index 0 $rows] {
+    lassign $row worst count key
+    puts $listing [format "%s %.3f %d %s" $unit $worst $count $key]
+  }
+}
+close $listing
+
 # Write one record of the figures
 set record [open $out_dir/record.txt w]
 puts $record "unit=$unit_name"
@@ -195,6 +277,7 @@ puts $record "cells=$cells"
 puts $record "registers=$registers"
 puts $record "area=$area"
 puts $record "macro_area=[format %.1f $macro_area]"
+puts $record "macro_count=$macro_count"
 puts $record "slack=$slack"
 puts $record "start=$start"
 puts $record "end=$end"

@@ -14,7 +14,7 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all lint test elab clean versions synth pnr equiv mutants coverage formal
+.PHONY: all lint test elab clean versions synth synth-top pnr equiv mutants coverage formal
 
 all: lint test elab
 
@@ -64,6 +64,10 @@ mutants:
 # Unit synthesis and timing at the slow corner
 synth:
 	@$(synth_all)
+
+# Whole-design synthesis and timing of mvr_top, summarized in build/synth/top/summary.txt
+synth-top:
+	@$(synth_top)
 
 # Layout of PNR_UNITS with the stock flow, outside CI
 pnr:

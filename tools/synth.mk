@@ -102,7 +102,7 @@ define synth_top
 mkdir -p $(SYNTH_OUT); \
 line=$$(sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | awk -v unit=$(SYNTH_TOP) '$$1 == unit'); \
 test -n "$$line" || { echo "synth: $(SYNTH_TOP) is not in $(SYNTH_UNITS)"; exit 1; }; \
-echo "$$line" | xargs -L 1 sh -c '$(synth_one_sh)' synth; \
+echo "$$line" | SYNTH_KEEP_MODULES='$(SYNTH_KEEP_MODULES)' xargs -L 1 sh -c '$(synth_one_sh)' synth; \
 $(PYTHON) syn/summary.py $(SYNTH_OUT)/$(SYNTH_TOP)
 endef
 

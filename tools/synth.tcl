@@ -83,6 +83,16 @@ if {[info exists env(SYNTH_THREADS)]} {
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 
+# Keep the modules of SYNTH_KEEP_MODULES, each built once with the ports of its text
+set kept {}
+if {[info exists env(SYNTH_KEEP_MODULES)]} {
+  set kept [string trim $env(SYNTH_KEEP_MODULES)]
+}
+if {$kept ne ""} {
+  progress "$unit_name: keeping $kept"
+  set_keep_hierarchy -ports {*}$kept
+}
+
 # Read the design
 set read_options [list -top $top]
 foreach parameter $parameters {
@@ -198,12 +208,11 @@ close $grouped
 # The unit is the first level of the flattened name, and the top's own registers and
 # ports count under the top.
 proc unit_of {pin top} {
-  set name [string trimleft $pin "\\"]
-  set dot [string first . $name]
-  if {$dot < 0} {
+  regsub {/[A-Za-z_0-9]+(\[\d+\])?$} [string trimleft $pin "\\"] {} name
+  if {![regexp {^([^./]+)[./]} $name -> unit]} {
     return $top
   }
-  regsub {\[\d+\]$} [string range $name 0 [expr {$dot - 1}]] {[*]} unit
+  regsub {\[\d+\]$} $unit {[*]} unit
   return $unit
 }
 
@@ -278,6 +287,7 @@ puts $record "registers=$registers"
 puts $record "area=$area"
 puts $record "macro_area=[format %.1f $macro_area]"
 puts $record "macro_count=$macro_count"
+puts $record "kept=[join $kept ,]"
 puts $record "slack=$slack"
 puts $record "start=$start"
 puts $record "end=$end"

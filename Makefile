@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include syn/top.mk
 
 BUILD     := build
 JOBS      ?= $(shell nproc)

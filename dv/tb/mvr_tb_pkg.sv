@@ -15,4 +15,5 @@ package mvr_tb_pkg;
   `include "mvr_tb_axi.sv"
   `include "mvr_tb_apb.sv"
   `include "mvr_tb_env.sv"
+  `include "mvr_tb_stage_count.sv"
 endpackage

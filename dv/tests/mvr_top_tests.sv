@@ -24,6 +24,9 @@ package mvr_top_tests_pkg;
         "registers": registers();
         "random": random_jobs(12);
         "throughput": throughput();
+        "throughput_scrub": throughput_scrub();
+        "frame_256": frame_256();
+        "render_warp": render_warp();
         "errors": errors();
         "errors_recovery": recovery();
         "errors_fatal": fatal_timeouts();
@@ -71,9 +74,13 @@ package mvr_top_tests_pkg;
       repeat (count) @(posedge env.host.vif.clk_i);
     endtask
 
+    task throughput();
+      throughput_views(1);
+    endtask
+
     // Three oblique views of a 128-cube 12-bit phantom back to back, one of them with a
     // single group in its last strip, against the 40-cycle full-ready memory
-    task throughput();
+    task throughput_views(bit check_target);
       real views[3][2] = '{'{25.0, -30.0}, '{-35.0, 20.0}, '{3.0, 30.0}};
       int signed m[3][4];
       mvr_ref_desc first, d;
@@ -99,8 +106,9 @@ package mvr_top_tests_pkg;
         begin
           mvr_ref_result r = env.expected[$];
           int unsigned   last_rays = r.bw % env.cfg.strip_w;
-          $display("[throughput] view %0d: major axis %0d, sx %0.3f, sy %0.3f, last strip %0d rays",
-                   i, r.view.major, r.view.sx / 16777216.0, r.view.sy / 16777216.0, last_rays);
+          $display("[%s] view %0d: major axis %0d, sx %0.3f, sy %0.3f, last strip %0d rays",
+                   env.test_name, i, r.view.major, r.view.sx / 16777216.0,
+                   r.view.sy / 16777216.0, last_rays);
           if (last_rays != 0 && last_rays <= env.cfg.npipe) narrow = 1;
         end
       end
@@ -122,9 +130,9 @@ package mvr_top_tests_pkg;
         return;
       end
       percent = 100.0 * samples / (8.0 * (end_cycle - start_cycle));
-      $display("[throughput] %0d samples in %0d cycles: %0.2f%% of 8 samples per cycle", samples,
-               end_cycle - start_cycle, percent);
-      if (percent < 85.0)
+      $display("[%s] %0d samples in %0d cycles: %0.2f%% of 8 samples per cycle", env.test_name,
+               samples, end_cycle - start_cycle, percent);
+      if (check_target && percent < 85.0)
         env.fail("throughput", $sformatf("%0.2f%% is below the 85%% target", percent));
     endtask
 
@@ -811,5 +819,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_integrity.svh"
 `include "mvr_top_tests_ecc.svh"
 `include "mvr_top_tests_errpath.svh"
+`include "mvr_top_tests_perf.svh"
   endclass
 endpackage

@@ -112,7 +112,8 @@ module tb_top;
     end
     env.configure();
     tests.run(test_name);
-    if (test_name == "throughput") u_dut.u_slicebuf.u_issue.u_perf.report();
+    if (test_name inside {"throughput", "throughput_scrub"})
+      u_dut.u_slicebuf.u_issue.u_perf.report();
     env.report_coverage();
     $display("[%s] %0d jobs submitted, %0d checked, %0d cycles", test_name, env.jobs_submitted,
              env.jobs_checked, cycles);

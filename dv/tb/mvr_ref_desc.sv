@@ -158,6 +158,11 @@ class mvr_ref_desc;
     return (longint'(bricks(0)) * bricks(1) * bricks(2) + 7) / 8;
   endfunction
 
+  // Bitmap region of the window and overlap checks, in whole 16-byte beats
+  function longint unsigned bitmap_region_bytes();
+    return 16 * ((longint'(bricks(0)) * bricks(1) * bricks(2) + 127) / 128);
+  endfunction
+
   function longint unsigned brick_addr(int bx, int by, int bz);
     int unsigned slot = (bx & ~7) | ((bx + by + bz) & 7);
     return vol_base + ((longint'(bz) * bricks(1) + by) * bricks_x_padded() + slot) * brick_bytes();

@@ -30,7 +30,9 @@ class mvr_ref_result;
 
   function string allowed_text();
     string text = "";
-    foreach (allowed[i]) text = {text, (i == 0) ? "" : "/", allowed[i].name()};
+    foreach (allowed[i])
+      text = {text, (i == 0) ? "" : "/",
+              allowed[i].name() != "" ? allowed[i].name() : $sformatf("status %02h", allowed[i])};
     return text;
   endfunction
 endclass
@@ -40,6 +42,11 @@ class mvr_ref_model;
   int unsigned max_dim;
   longint unsigned win_base;
   longint unsigned win_limit;
+
+  // Rings, for the overlap check
+  longint unsigned ring_base;
+  int unsigned ring_size = 1;
+  longint unsigned rec_base;
 
   function new(int unsigned max_dim_value = MAX_DIM_MAX);
     luts = new();
@@ -55,6 +62,32 @@ class mvr_ref_model;
   static function bit in_range(longint unsigned base, longint unsigned bytes, longint unsigned lo,
                                longint unsigned hi);
     return base >= lo && base + bytes <= hi && base + bytes >= base;
+  endfunction
+
+  // [a, a + n) and [b, b + m) share a byte; touching ranges do not
+  static function bit overlaps(longint unsigned a, longint unsigned n, longint unsigned b,
+                               longint unsigned m);
+    return a < b + m && b < a + n;
+  endfunction
+
+  // Overlap of the image and the base-plane buffer with every other region of the job and
+  // with both rings
+  function bit overlap_fault(mvr_ref_desc d);
+    longint unsigned base[$], bytes[$];
+    longint unsigned image_bytes = d.img_pitch * d.img_height;
+    base = '{d.vol_base, d.lut_base, ring_base, rec_base};
+    bytes = '{d.volume_bytes(), LUT_IMAGE_BYTES, longint'(ring_size) * DESC_BYTES,
+              longint'(ring_size) * REC_BYTES};
+    if (d.skip_en) begin
+      base.push_back(d.map_base);
+      bytes.push_back(d.bitmap_region_bytes());
+    end
+    if (overlaps(d.img_base, image_bytes, d.bp_base, d.bp_size)) return 1;
+    foreach (base[i]) begin
+      if (overlaps(d.img_base, image_bytes, base[i], bytes[i])) return 1;
+      if (overlaps(d.bp_base, d.bp_size, base[i], bytes[i])) return 1;
+    end
+    return 0;
   endfunction
 
   static function void note(ref status_e list[$], input status_e value);
@@ -94,7 +127,7 @@ class mvr_ref_model;
 
     // Address window
     if (!in_range(d.vol_base, d.volume_bytes(), win_base, win_limit)) note(definite, ST_REJ_RANGE);
-    if (!in_range(d.map_base, d.bitmap_bytes(), win_base, win_limit)) begin
+    if (!in_range(d.map_base, d.bitmap_region_bytes(), win_base, win_limit)) begin
       if (d.skip_en) note(definite, ST_REJ_RANGE);
       else note(possible, ST_REJ_RANGE);
     end
@@ -114,6 +147,9 @@ class mvr_ref_model;
       if (d.bp_pitch * v.bh > d.bp_size) note(possible, ST_REJ_FIT);
     end
     if (d.img_pitch < 4 * d.img_width) note(possible, ST_REJ_FIT);
+
+    // Overlap, checked last
+    if (overlap_fault(d)) note(definite, STATUS_REJ_OVERLAP);
 
     r.allowed.delete();
     if (definite.size() == 0) begin

@@ -58,7 +58,7 @@ class mvr_ref_render;
         brick_empty[b] = 0;
       end
       brick_poison[b] = !brick_empty[b] &&
-          mem.error_for(desc.brick_addr(bx, by, bz), desc.brick_bytes()) != 2'b00;
+          mem.poisoned(desc.brick_addr(bx, by, bz), desc.brick_bytes());
       if (brick_poison[b]) poisoned_bricks++;
     end
 

@@ -10,6 +10,10 @@ class mvr_tb_axi_burst;
   longint unsigned issued_at;
   bit [1:0] resp;
   bit [1:0] beat_resp[];
+
+  // Beats returned, with RLAST on the last of them; differs from len for a broken burst
+  int delivered;
+  bit stray;
 endclass
 
 class mvr_tb_axi_sub;
@@ -40,6 +44,19 @@ class mvr_tb_axi_sub;
   longint unsigned flip_addr;
   byte unsigned flip_mask;
   longint unsigned flip_cycle;
+
+  // The next read burst at rlast_addr returns rlast_shift beats more (or fewer) than it
+  // asked for, with RLAST on its last returned beat
+  bit rlast_armed = 0;
+  longint unsigned rlast_addr;
+  int rlast_shift;
+  longint unsigned rlast_cycle;
+
+  // Once stray_armed is set and no burst is being returned, one beat goes out with an ID
+  // that no accepted burst holds
+  bit stray_armed = 0;
+  bit [AXI_ID_W-1:0] stray_id;
+  longint unsigned stray_cycle;
 
   // State
   longint unsigned cycle;
@@ -148,9 +165,14 @@ class mvr_tb_axi_sub;
     burst.issued_at = cycle;
     burst.ready_at = start + latency();
     burst.resp = mem.error_for(ar.addr, burst.len * 16);
-    burst.beat_resp = new[burst.len];
+    burst.delivered = burst.len;
+    if (rlast_armed && ar.addr == rlast_addr) begin
+      burst.delivered = burst.len + rlast_shift;
+      rlast_armed = 0;
+    end
+    burst.beat_resp = new[burst.delivered > burst.len ? burst.delivered : burst.len];
     foreach (burst.beat_resp[b])
-      burst.beat_resp[b] = mem.beat_error(ar.addr, burst.len * 16, ar.addr + 16 * b);
+      burst.beat_resp[b] = (b < burst.len) ? mem.beat_error(ar.addr, burst.len * 16, ar.addr + 16 * b) : 2'b00;
     if (flip_armed && ar.id == flip_id) begin
       mem.wr8(flip_addr, mem.rd8(flip_addr) ^ flip_mask);
       flip_armed = 0;
@@ -220,6 +242,29 @@ class mvr_tb_axi_sub;
     end
   endfunction
 
+  // A one-beat burst with an ID free of accepted bursts, or null while all are taken
+  function mvr_tb_axi_burst stray_beat();
+    bit taken[16];
+    mvr_tb_axi_burst burst;
+    foreach (taken[i]) taken[i] = 0;
+    foreach (reads[i]) taken[reads[i].id] = 1;
+    for (int id = 15; id >= 0; id--)
+      if (!taken[id]) begin
+        burst = new();
+        burst.id = AXI_ID_W'(id);
+        burst.addr = 0;
+        burst.len = 1;
+        burst.delivered = 1;
+        burst.beat_resp = new[1];
+        burst.beat_resp[0] = 2'b00;
+        burst.stray = 1;
+        stray_id = burst.id;
+        stray_armed = 0;
+        return burst;
+      end
+    return null;
+  endfunction
+
   function mvr_tb_axi_burst next_write_rsp();
     bit seen[16];
     foreach (seen[i]) seen[i] = 0;
@@ -272,7 +317,9 @@ class mvr_tb_axi_sub;
         end
         read_active.beat++;
         beats_read++;
-        if (read_active.beat == read_active.len) begin
+        if (read_active.beat == read_active.delivered) begin
+          if (read_active.delivered != read_active.len) rlast_cycle = cycle;
+          if (read_active.stray) stray_cycle = cycle;
           r_last_addr.push_back(read_active.addr);
           r_last_cycle.push_back(cycle);
           r_last_id.push_back(read_active.id);
@@ -292,13 +339,14 @@ class mvr_tb_axi_sub;
       rsp.w_ready = !stop && writes.size() != 0 && chance(ready_pct);
       if (!(rsp.r_valid && !req.r_ready)) begin
         rsp.r_valid = 0;
+        if (read_active == null && !stop && stray_armed) read_active = stray_beat();
         if (read_active == null && !stop) read_active = next_read();
         if (read_active != null && !stop && chance(valid_pct)) begin
           rsp.r_valid = 1;
           rsp.r.id = read_active.id;
           rsp.r.data = mem.rd_beat(read_active.addr + 16 * read_active.beat);
           rsp.r.resp = read_active.beat_resp[read_active.beat];
-          rsp.r.last = (read_active.beat + 1 == read_active.len);
+          rsp.r.last = (read_active.beat + 1 == read_active.delivered);
         end
       end
       if (!(rsp.b_valid && !req.b_ready)) begin

@@ -105,6 +105,9 @@ class mvr_tb_env;
     win_limit = 64'h4000_0000;
     model.win_base = win_base;
     model.win_limit = win_limit;
+    model.ring_base = ring_base;
+    model.ring_size = ring_size;
+    model.rec_base = rec_base;
     head = 0;
     errors = 0;
   endfunction
@@ -438,6 +441,10 @@ class mvr_tb_env;
       "point": begin
         vol.constant(0);
         vol.point(nx / 3, ny / 2, nz - 1, 16'hFFF0);
+      end
+      "bright": begin
+        vol.constant(0);
+        vol.point(nx / 3, ny / 2, nz / 2, 16'hFFF0);
       end
       default:  vol.noise(seed ^ (nx * 131 + ny * 17 + nz));
     endcase

@@ -48,8 +48,10 @@ class mvr_tb_ram;
   mvr_tb_ram_tile tiles_of_row[int][$];
   int rows_read[int];
 
-  // Injection state: mode 0 idle, 1 single-bit, 2 double-bit
+  // Injection state: mode 0 idle, 1 single-bit, 2 double-bit, 3 count reads only
   int mode;
+  int reads_seen;
+  longint last_event_cycle;
   mvr_tb_flip_budget budget;
   int holdoff;
   int max_gap;
@@ -144,6 +146,25 @@ class mvr_tb_ram;
     watch(1);
   endfunction
 
+  // Count events without flipping
+  function void count_only();
+    mode = 0;
+    corrected = 0;
+    uncorrected = 0;
+    double_read = 0;
+    watch(1);
+  endfunction
+
+  // Flip one or two bits of a word through the backdoor now, as if the word had decayed
+  function void plant(int addr, int bit_count);
+    int first = $urandom_range(width - 1, 0);
+    backdoor(addr, first);
+    if (bit_count == 2) backdoor(addr, (first + 1 + $urandom_range(width - 2, 0)) % width);
+    flipped[addr] = bit_count;
+    flipped_ever[addr] = bit_count;
+    written.delete(addr);
+  endfunction
+
   function void disarm();
     mode = 0;
     watch(flipped.size() != 0);
@@ -182,6 +203,10 @@ class mvr_tb_ram;
         waiting--;
       end
     if (!read) return;
+    if (mode == 3) begin
+      reads_seen++;
+      return;
+    end
     row = addr / row_size;
     rows_read[row]++;
     if (holdoff > 0) begin
@@ -245,6 +270,12 @@ class mvr_tb_ram;
                is_corrected ? "corrected" : "uncorrectable", addr);
     if (is_corrected) corrected++;
     else uncorrected++;
+    last_event_cycle = mvr_tb_ram_registry::cycle;
+    if (mvr_tb_ram_registry::log_events) begin
+      mvr_tb_ram_registry::event_log_cycle.push_back(mvr_tb_ram_registry::cycle);
+      mvr_tb_ram_registry::event_log_array.push_back(array_id);
+      mvr_tb_ram_registry::event_log_corrected.push_back(is_corrected);
+    end
     if (!mvr_tb_ram_registry::last_cycle_of.exists(array_id) ||
         mvr_tb_ram_registry::last_cycle_of[array_id] != mvr_tb_ram_registry::cycle) begin
       mvr_tb_ram_registry::last_cycle_of[array_id] = mvr_tb_ram_registry::cycle;
@@ -286,6 +317,28 @@ class mvr_tb_ram_registry;
   static longint last_cycle_of[array_id_e];
   static string recent[array_id_e][$];
   static int event_cycles;
+
+  // Every event with its cycle, while log_events is set
+  static bit log_events;
+  static longint event_log_cycle[$];
+  static array_id_e event_log_array[$];
+  static bit event_log_corrected[$];
+
+  static function void clear_event_log();
+    event_log_cycle.delete();
+    event_log_array.delete();
+    event_log_corrected.delete();
+  endfunction
+
+  // Cycles that saw more than one event
+  static function int crowded_cycles();
+    int count = 0;
+    for (int i = 1; i < event_log_cycle.size(); i++)
+      if (event_log_cycle[i] == event_log_cycle[i-1] &&
+          (i == 1 || event_log_cycle[i-1] != event_log_cycle[i-2]))
+        count++;
+    return count;
+  endfunction
 
   static function void add_holder(string path, int depth, int width);
     holder_paths.push_back(path);

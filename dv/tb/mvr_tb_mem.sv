@@ -10,6 +10,11 @@ class mvr_tb_mem;
   bit [1:0] err_resp[$];
   bit err_burst[$];
 
+  // Bursts the bus model breaks without an error response (a wrong RLAST), which poison
+  // their bricks all the same
+  longint unsigned poison_lo[$];
+  longint unsigned poison_hi[$];
+
   longint unsigned alloc_next;
 
   function new(longint unsigned heap_base = 64'h0020_0000);
@@ -66,6 +71,20 @@ class mvr_tb_mem;
     err_hi.delete();
     err_resp.delete();
     err_burst.delete();
+    poison_lo.delete();
+    poison_hi.delete();
+  endfunction
+
+  function void add_poison(longint unsigned lo, longint unsigned bytes);
+    poison_lo.push_back(lo);
+    poison_hi.push_back(lo + bytes);
+  endfunction
+
+  // True when a read of [addr, addr + bytes) errs or is broken by the bus model
+  function bit poisoned(longint unsigned addr, longint unsigned bytes);
+    if (error_for(addr, bytes) != 2'b00) return 1;
+    foreach (poison_lo[i]) if (addr < poison_hi[i] && poison_lo[i] < addr + bytes) return 1;
+    return 0;
   endfunction
 
   // Return the error response of any window touching [addr, addr + bytes), or OKAY

@@ -3,6 +3,11 @@
 package mvr_tb_pkg;
   import mvr_pkg::*;
 
+  // Overlap rejection and the lost-event counter, by value, so that the testbench builds
+  // with and without them in the design's package
+  localparam status_e STATUS_REJ_OVERLAP = status_e'(8'h19);
+  localparam logic [APB_ADDR_W-1:0] ELOG_LOST_OFFSET = 12'h080;
+
   `include "mvr_tb_mem.sv"
   `include "mvr_tb_flip.sv"
   `include "mvr_ref_crc.sv"

@@ -36,6 +36,9 @@ package mvr_top_tests_pkg;
         "common": common();
         "accuracy": accuracy();
         "bp_write_errors": bp_write_errors();
+        "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
+            "broken_bursts", "lost_events", "stage_exits", "last_beat_ecc":
+          error_cases(name);
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -811,5 +814,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_integrity.svh"
 `include "mvr_top_tests_ecc.svh"
 `include "mvr_top_tests_errpath.svh"
+`include "mvr_top_tests_errcases.svh"
   endclass
 endpackage

@@ -127,11 +127,17 @@
     endtask
 
     // Single-bit flips into every tile, over jobs in both LUT banks, several views and a wide
-    // thin volume, until every tile had a flip that was read
+    // thin volume, until every tile had a flip that was read. The slice buffer holds 8 voxels
+    // of a column along y in a word, so only a volume with Ny near MAX_DIM reaches its upper
+    // words. Issue slot 10 takes the eleventh brick of a brick row, which only a strip-wide
+    // volume at a shear near 1 needs. The low threshold makes rays opaque early, so that
+    // opacity skipping reads its sequence numbers.
     task ecc_single();
-      string shapes[5] = '{"sphere", "noise", "sphere", "ramp", "noise"};
-      int sizes[5][3] = '{'{48, 40, 36}, '{36, 48, 40}, '{40, 36, 48}, '{72, 160, 8}, '{44, 44, 44}};
-      real views[5][2] = '{'{30.0, 25.0}, '{-40.0, 15.0}, '{10.0, -35.0}, '{0.0, 0.0}, '{-20.0, -30.0}};
+      string shapes[8] = '{"sphere", "noise", "sphere", "ramp", "noise", "noise", "sphere", "sphere"};
+      int sizes[8][3] = '{'{48, 40, 36}, '{36, 48, 40}, '{40, 36, 48}, '{72, 160, 8}, '{44, 44, 44},
+                          '{48, 512, 4}, '{64, 24, 20}, '{40, 36, 30}};
+      real views[8][2] = '{'{30.0, 25.0}, '{-40.0, 15.0}, '{10.0, -35.0}, '{0.0, 0.0}, '{-20.0, -30.0},
+                           '{0.0, 0.0}, '{44.0, 10.0}, '{25.0, -20.0}};
       int signed m[3][4];
       int total_tiles = 0;
       int open_tiles;
@@ -148,7 +154,20 @@
         // Alternate the LUT sets, so that both banks are read
         mvr_tb_views::oblique(views[j][0], views[j][1], m);
         d = env.make_job(shapes[j], sizes[j][0], sizes[j][1], sizes[j][2], FMT_U12, MODE_COMPOSITE,
-                         0, m, 8'h31 + 8'(j % 2));
+                         0, m, 8'h31 + 8'(j % 2), 0, sizes[j][1] < 256);
+
+        // Give the tall volume a base-plane buffer of its own size and a small image
+        if (sizes[j][1] >= 256) begin
+          mvr_ref_view view = new();
+          view.compute(d);
+          d.bp_pitch = 16 * ((view.bw + 1) / 2);
+          d.bp_size = d.bp_pitch * view.bh;
+          env.mem.fill_junk(d.bp_base, d.bp_size, env.seed + 5);
+          d.img_width = 64;
+          d.img_height = 64;
+          d.img_pitch = 256;
+        end
+        if (j == 7) d.threshold = 12'h100;
 
         // Ask for opacity skipping, so that the opacity sequence RAM is read if it ever is
         d.term_skip = 1;
@@ -191,10 +210,29 @@
                  mvr_tb_ram_registry::event_cycles);
         if (probe_events != 0 && logged.size() == 0)
           env.fail(label, "corrected events at the RAMs, none in the error log");
+        if (env.last_record.corrected != probe_events)
+          env.fail(label, $sformatf(
+                   "record corrected expected %0d (corrected reads at the RAMs), actual %0d",
+                   probe_events, env.last_record.corrected));
         open_tiles = total_tiles - covered.size();
         $display("[%s] %0d of %0d macro and flop arrays had a flip that was read", env.test_name,
                  covered.size(), total_tiles);
         if (open_tiles == 0) break;
+      end
+
+      // Print the coverage of each array kind
+      begin
+        int tiles_of[array_id_e];
+        int covered_of[array_id_e];
+        foreach (mvr_tb_ram_registry::rams[i]) begin
+          mvr_tb_ram ram = mvr_tb_ram_registry::rams[i];
+          if (!tiles_of.exists(ram.array_id)) covered_of[ram.array_id] = 0;
+          tiles_of[ram.array_id] += ram.tiles.size();
+          foreach (ram.tiles[t]) if (covered.exists(ram.tiles[t].path)) covered_of[ram.array_id]++;
+        end
+        foreach (tiles_of[id])
+          $display("[%s] coverage %s: %0d of %0d arrays had a flip that was read", env.test_name,
+                   id.name(), covered_of[id], tiles_of[id]);
       end
 
       // Every tile must have had a flip that was read

@@ -76,6 +76,23 @@
       foreach (mvr_tb_ram_registry::rams[i]) mvr_tb_ram_registry::rams[i].disarm();
     endfunction
 
+    // Wait for the records, and end the test when the design hangs
+    task wait_bounded(string job, int unsigned limit);
+      bit [31:0] tail, fatal;
+      for (int unsigned waited = 0; waited < limit; waited += 200) begin
+        wait_cycles(200);
+        env.host.read_ok(REG_RING_TAIL, tail);
+        if (tail == env.head) begin
+          env.wait_and_check(1);
+          return;
+        end
+      end
+      env.host.read_ok(REG_FATAL, fatal);
+      env.fail(job, $sformatf("records stopped at slot %0d of %0d, FATAL %0d", tail, env.head, fatal));
+      env.report_progress();
+      $fatal(1, "%s: %s, no record after %0d cycles", env.test_name, job, limit);
+    endtask
+
     // A small clean job, checked bit for bit
     task clean_job(bit [7:0] lut_set = 1);
       env.submit(error_job(lut_set));
@@ -447,6 +464,9 @@
       mvr_ref_desc d;
       mvr_tb_views::oblique(20.0, 15.0, m);
       if (env.loopback) return;
+
+      // Turn a hang on a broken burst into a fatal error soon
+      env.host.write_ok(REG_RSP_TIMEOUT, 20_000);
       foreach (env.vox[p]) env.vox[p].clear_logs();
       for (int policy = 0; policy < 2; policy++)
         for (int variant = 0; variant < 3; variant++) begin
@@ -479,7 +499,7 @@
               wait_cycles(10);
             env.vox[0].stray_armed = 1;
           end
-          env.wait_and_check();
+          wait_bounded(job, 300_000);
           env.mem.clear_errors();
           if (variant < 2) begin
             foreach (env.vox[port].ar_log_addr[i]) if (env.vox[port].ar_log_addr[i] == addr) reads++;

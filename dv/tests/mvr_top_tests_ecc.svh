@@ -154,18 +154,19 @@
         // Alternate the LUT sets, so that both banks are read
         mvr_tb_views::oblique(views[j][0], views[j][1], m);
         d = env.make_job(shapes[j], sizes[j][0], sizes[j][1], sizes[j][2], FMT_U12, MODE_COMPOSITE,
-                         0, m, 8'h31 + 8'(j % 2), 0, sizes[j][1] < 256);
+                         0, m, 8'h31 + 8'(j % 2), 0, 0);
 
-        // Give the tall volume a base-plane buffer of its own size and a small image
-        if (sizes[j][1] >= 256) begin
+        // Size the base-plane buffer and the image to the base plane, which keeps the warp
+        // short and still reads every tile of it
+        begin
           mvr_ref_view view = new();
           view.compute(d);
           d.bp_pitch = 16 * ((view.bw + 1) / 2);
           d.bp_size = d.bp_pitch * view.bh;
           env.mem.fill_junk(d.bp_base, d.bp_size, env.seed + 5);
-          d.img_width = 64;
-          d.img_height = 64;
-          d.img_pitch = 256;
+          d.img_width = view.bw;
+          d.img_height = view.bh;
+          d.img_pitch = (4 * view.bw + 15) / 16 * 16;
         end
         if (j == 7) d.threshold = 12'h100;
 

@@ -67,9 +67,12 @@
       end
     endfunction
 
-    function void count_all_rams();
+    // Watch only the flipped array kind, because a watcher on every RAM slows the
+    // simulation several times over; no other RAM holds a flipped bit
+    function void count_rams(array_id_e kind);
       mvr_tb_ram_registry::link();
-      foreach (mvr_tb_ram_registry::rams[i]) mvr_tb_ram_registry::rams[i].count_only();
+      foreach (mvr_tb_ram_registry::rams[i])
+        if (mvr_tb_ram_registry::rams[i].array_id == kind) mvr_tb_ram_registry::rams[i].count_only();
     endfunction
 
     function void stop_counting();
@@ -211,7 +214,7 @@
         env.fail(job, $sformatf("no GM LUT copy of bank %0d found", bank));
         return;
       end
-      count_all_rams();
+      count_rams(ARR_GM_LUT);
       for (int word = 0; word < copy.depth; word++) copy.plant(word, 2);
       $display("[%s] %s: two bits flipped in each of %0d words of %s", env.test_name, job,
                copy.depth, copy.path);
@@ -548,7 +551,7 @@
         drain_elog();
         env.host.write_ok(ELOG_LOST_OFFSET, 0);
         env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
-        count_all_rams();
+        count_rams(ARR_GM_LUT);
         copies = 0;
         foreach (mvr_tb_ram_registry::rams[i]) begin
           mvr_tb_ram ram = mvr_tb_ram_registry::rams[i];

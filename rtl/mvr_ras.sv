@@ -41,6 +41,7 @@ module mvr_ras #(
     output logic                [               4:0] elog_count_o,
     output logic                [              31:0] elog_info_o,
     output logic                [              31:0] elog_index_o,
+    output logic                [              31:0] elog_lost_o,
     // Interrupt events
     output logic                [mvr_pkg::IRQ_W-1:0] irq_set_o
 );
@@ -48,7 +49,7 @@ module mvr_ras #(
   import mvr_pkg::*;
 
   localparam int unsigned N_ALL = N_LOAD + N_RENDER + N_WARP;
-  localparam int unsigned CNT_W = $clog2(N_ALL + 1);
+  localparam int unsigned CNT_W = $clog2(2 * (N_ALL + N_LOG) * ((1 << ECC_CNT_W) - 1) + 1);
   localparam int unsigned LOG_DEPTH = 16;
 
   typedef enum logic [1:0] {
@@ -90,6 +91,7 @@ module mvr_ras #(
   // Count this cycle's events per stage
   logic [CNT_W-1:0] corr_n            [4];
   logic [CNT_W-1:0] uncorr_n          [4];
+  logic [CNT_W-1:0] events_n;
   logic             any_corr;
   logic             any_uncorr_ecc;
   logic             any_axi;
@@ -101,18 +103,18 @@ module mvr_ras #(
       corr_n[s]   = '0;
       uncorr_n[s] = '0;
     end
+    events_n          = '0;
     any_corr          = 1'b0;
     any_uncorr_ecc    = 1'b0;
     any_axi           = 1'b0;
     render_uncorr_ecc = 1'b0;
     render_axi        = 1'b0;
     for (int k = 0; k < N_ALL; k++) begin
-      if (evt[k].corrected) begin
-        corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(1);
-        any_corr = 1'b1;
-      end
-      if (evt[k].uncorrected) begin
-        uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(1);
+      corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(evt[k].corrected);
+      uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(evt[k].uncorrected);
+      events_n = events_n + CNT_W'(evt[k].corrected) + CNT_W'(evt[k].uncorrected);
+      if (evt[k].corrected != '0) any_corr = 1'b1;
+      if (evt[k].uncorrected != '0) begin
         if (is_axi(evt[k].array_id)) begin
           any_axi = 1'b1;
           render_axi = render_axi || evt_stage[k] == STAGE_RENDER;
@@ -123,8 +125,9 @@ module mvr_ras #(
       end
     end
     for (int k = 0; k < N_LOG; k++) begin
-      if (log_evt_i[k].corrected) any_corr = 1'b1;
-      if (log_evt_i[k].uncorrected) begin
+      events_n = events_n + CNT_W'(log_evt_i[k].corrected) + CNT_W'(log_evt_i[k].uncorrected);
+      if (log_evt_i[k].corrected != '0) any_corr = 1'b1;
+      if (log_evt_i[k].uncorrected != '0) begin
         if (is_axi(log_evt_i[k].array_id)) any_axi = 1'b1;
         else any_uncorr_ecc = 1'b1;
       end
@@ -132,8 +135,17 @@ module mvr_ras #(
   end
 
   // Per-stage counters, cleared when a job enters the stage
+  // The outputs include this cycle's events, so that a job leaving its stage takes the
+  // events of its last cycle with it.
   logic [31:0] corr_q  [3];
   logic [31:0] uncorr_q[3];
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      corr_count_o[s]   = (stage_clear_i[s] ? '0 : corr_q[s]) + 32'(corr_n[s]);
+      uncorr_count_o[s] = (stage_clear_i[s] ? '0 : uncorr_q[s]) + 32'(uncorr_n[s]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,20 +154,10 @@ module mvr_ras #(
         uncorr_q[s] <= '0;
       end
     end else begin
-      for (int s = 0; s < 3; s++) begin
-        if (stage_clear_i[s]) begin
-          corr_q[s]   <= 32'(corr_n[s]);
-          uncorr_q[s] <= 32'(uncorr_n[s]);
-        end else begin
-          corr_q[s]   <= corr_q[s] + 32'(corr_n[s]);
-          uncorr_q[s] <= uncorr_q[s] + 32'(uncorr_n[s]);
-        end
-      end
+      corr_q   <= corr_count_o;
+      uncorr_q <= uncorr_count_o;
     end
   end
-
-  assign corr_count_o   = corr_q;
-  assign uncorr_count_o = uncorr_q;
 
   // Abort under the policy, once per job
   logic abort_sent_q;
@@ -256,7 +258,7 @@ module mvr_ras #(
   assign fatal_o     = fatal_q;
   assign fatal_src_o = fatal_src_q;
 
-  // Error log: the first event of a cycle is logged, every event is counted
+  // Error log: the first event of a cycle is logged, the others are reported lost
   log_entry_t       log_q        [LOG_DEPTH];
   logic       [3:0] log_rd_q;
   logic       [3:0] log_wr_q;
@@ -271,12 +273,13 @@ module mvr_ras #(
     log_new  = '0;
     // Log the lowest array of the cycle, the lowest source on a tie
     for (int k = 0; k < N_ALL; k++) begin
-      if ((evt[k].corrected || evt[k].uncorrected) &&
+      if ((evt[k].corrected != '0 || evt[k].uncorrected != '0) &&
           (!log_push || evt[k].array_id < log_new.array_id)) begin
         log_push         = 1'b1;
         log_new.array_id = evt[k].array_id;
         log_new.index    = evt[k].index;
-        log_new.kind     = evt[k].uncorrected ? (is_axi(evt[k].array_id) ? 2'd3 : 2'd2) : 2'd1;
+        log_new.kind     = evt[k].uncorrected != '0 ? (is_axi(evt[k].array_id) ? 2'd3 : 2'd2) :
+            2'd1;
         unique case (evt_stage[k])
           STAGE_LOAD:   log_new.job_id = load_job_i;
           STAGE_RENDER: log_new.job_id = render_job_i;
@@ -285,13 +288,13 @@ module mvr_ras #(
       end
     end
     for (int k = 0; k < N_LOG; k++) begin
-      if ((log_evt_i[k].corrected || log_evt_i[k].uncorrected) &&
+      if ((log_evt_i[k].corrected != '0 || log_evt_i[k].uncorrected != '0) &&
           (!log_push || log_evt_i[k].array_id < log_new.array_id)) begin
         log_push = 1'b1;
         log_new.array_id = log_evt_i[k].array_id;
         log_new.index = log_evt_i[k].index;
-        log_new.kind = log_evt_i[k].uncorrected ? (is_axi(log_evt_i[k].array_id) ? 2'd3 : 2'd2) :
-            2'd1;
+        log_new.kind = log_evt_i[k].uncorrected != '0 ?
+            (is_axi(log_evt_i[k].array_id) ? 2'd3 : 2'd2) : 2'd1;
         log_new.job_id = log_job_i[k];
       end
     end
@@ -328,6 +331,9 @@ module mvr_ras #(
   assign elog_info_o  = {10'd0, log_head.kind, log_head.array_id, log_head.job_id};
   assign elog_index_o = log_head.index;
 
+  // Report the events of this cycle that found no place in the log
+  assign elog_lost_o  = 32'(events_n) - 32'(log_push && !log_overflow);
+
   // Interrupt events
   always_comb begin
     irq_set_o                 = '0;
@@ -342,6 +348,10 @@ module mvr_ras #(
   // Log pointers agree with the count
   a_log_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_count_q <= 5'(LOG_DEPTH));
+
+  // The log takes an entry whenever there are events
+  a_log_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_push == (events_n != '0));
 
   a_log_ptrs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

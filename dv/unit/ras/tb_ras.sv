@@ -33,6 +33,7 @@ module tb_ras;
     logic [4:0]       count;
     logic [31:0]      info;
     logic [31:0]      index;
+    logic [31:0]      lost;
     logic [IRQ_W-1:0] irq;
   } outputs_t;
 
@@ -45,6 +46,7 @@ module tb_ras;
   typedef enum int {
     GROUP_COUNTS,
     GROUP_LOG,
+    GROUP_LOST,
     GROUP_ABORT,
     GROUP_STRIP,
     GROUP_FATAL,
@@ -86,6 +88,7 @@ module tb_ras;
   logic [4:0] elog_count;
   logic [31:0] elog_info;
   logic [31:0] elog_index;
+  logic [31:0] elog_lost;
   logic [IRQ_W-1:0] irq_set;
 
   mvr_ras #(
@@ -123,6 +126,7 @@ module tb_ras;
       .elog_count_o  (elog_count),
       .elog_info_o   (elog_info),
       .elog_index_o  (elog_index),
+      .elog_lost_o   (elog_lost),
       .irq_set_o     (irq_set)
   );
 
@@ -144,6 +148,7 @@ module tb_ras;
   bit alive[GROUP_COUNT][NumCandidates];
   int logged;
   int dropped;
+  longint lost_total;
   int aborts_expected;
   int fatal_expected;
   bit trace;
@@ -178,7 +183,7 @@ module tb_ras;
   endfunction
 
   function automatic bit event_valid(ecc_event_t event_value);
-    return event_value.corrected || event_value.uncorrected;
+    return event_value.corrected != 0 || event_value.uncorrected != 0;
   endfunction
 
   function automatic outputs_t reset_outputs();
@@ -194,6 +199,7 @@ module tb_ras;
     value.count  = '0;
     value.info   = '0;
     value.index  = '0;
+    value.lost   = '0;
     value.irq    = '0;
     return value;
   endfunction
@@ -220,6 +226,7 @@ module tb_ras;
     bit any_uncorr;
     bit any_axi;
     bit qualify;
+    int events;
     logic [3:0] busy;
     fatal_e expired;
     longint stage_limit;
@@ -230,6 +237,7 @@ module tb_ras;
     any_uncorr = 1'b0;
     any_axi    = 1'b0;
     qualify    = 1'b0;
+    events     = 0;
 
     // Count every event per stage, reloading on a clear
     foreach (m_corr[stage]) begin
@@ -242,18 +250,19 @@ module tb_ras;
       ecc_event_t event_value;
       event_value = source_event(source);
       if (!event_valid(event_value)) continue;
+      events += int'(event_value.corrected) + int'(event_value.uncorrected);
       // Descriptor and record events are logged but counted for no stage
       if (source_stage(source) != StageLogOnly) begin
-        if (event_value.corrected) m_corr[source_stage(source)]++;
-        if (event_value.uncorrected) m_uncorr[source_stage(source)]++;
+        m_corr[source_stage(source)] += 32'(event_value.corrected);
+        m_uncorr[source_stage(source)] += 32'(event_value.uncorrected);
       end
-      if (event_value.corrected) any_corr = 1'b1;
-      if (event_value.uncorrected && !is_axi(event_value.array_id)) any_uncorr = 1'b1;
+      if (event_value.corrected != 0) any_corr = 1'b1;
+      if (event_value.uncorrected != 0 && !is_axi(event_value.array_id)) any_uncorr = 1'b1;
       if (is_axi(event_value.array_id)) any_axi = 1'b1;
       if (first < 0 || event_value.array_id < source_event(first).array_id) first = source;
 
       // Abort policy, render stage only
-      if (source_stage(source) == 1 && stage_busy[2] && event_value.uncorrected) begin
+      if (source_stage(source) == 1 && stage_busy[2] && event_value.uncorrected != 0) begin
         if (is_axi(
                 event_value.array_id
             ) ? abort_policy[POLICY_ABORT_AXI] : abort_policy[POLICY_ABORT_ECC])
@@ -267,7 +276,7 @@ module tb_ras;
                cycle, stage_busy, abort_policy, stage_clear, m_aborted, qualify, render_abort);
       foreach (render_evt[lane]) begin
         if (event_valid(render_evt[lane])) begin
-          $display("ras trace   lane %0d corr %b uncorr %b array %0d", lane,
+          $display("ras trace   lane %0d corr %0d uncorr %0d array %0d", lane,
                    render_evt[lane].corrected, render_evt[lane].uncorrected,
                    render_evt[lane].array_id);
         end
@@ -287,12 +296,13 @@ module tb_ras;
       log_entry_t entry;
       logic [1:0] kind;
       event_value = source_event(first);
-      kind = is_axi(event_value.array_id) ? 2'd3 : event_value.uncorrected ? 2'd2 : 2'd1;
+      kind = is_axi(event_value.array_id) ? 2'd3 : event_value.uncorrected != 0 ? 2'd2 : 2'd1;
       entry.info = {10'd0, kind, event_value.array_id, source_job(first)};
       entry.index = {16'd0, event_value.index};
       if (m_log.size() < LogDepth) begin
         m_log.push_back(entry);
         logged++;
+        events--;
       end else begin
         next.irq[IRQ_ELOG_OVF] = 1'b1;
         dropped++;
@@ -329,6 +339,10 @@ module tb_ras;
       next.irq[IRQ_FATAL] = 1'b1;
       fatal_expected++;
     end
+
+    // Every event the log did not take is lost
+    next.lost = 32'(events);
+    lost_total += events;
 
     next.irq[IRQ_ECC_CORR]   = any_corr;
     next.irq[IRQ_ECC_UNCORR] = any_uncorr;
@@ -373,6 +387,7 @@ module tb_ras;
     case (group)
       GROUP_COUNTS:    return "error counts";
       GROUP_LOG:       return "error log head";
+      GROUP_LOST:      return "elog_lost_o";
       GROUP_ABORT:     return "render_abort_o";
       GROUP_STRIP:     return "render_wdog_o";
       GROUP_FATAL:     return "fatal_o and fatal_src_o";
@@ -395,6 +410,7 @@ module tb_ras;
       );
       GROUP_LOG:
       return $sformatf("count %0d info 0x%08h index 0x%08h", value.count, value.info, value.index);
+      GROUP_LOST: return $sformatf("%0d", value.lost);
       GROUP_ABORT: return $sformatf("%b", value.abort);
       GROUP_STRIP: return $sformatf("%b", value.wdog);
       GROUP_FATAL: return $sformatf("%b source %0d", value.fatal, value.source);
@@ -403,11 +419,12 @@ module tb_ras;
     endcase
   endfunction
 
-  // Allowed timings per group: counts and log entries one cycle after their events, pulses
-  // in the cycle of their cause or one after, watchdogs one cycle either way
+  // Allowed timings per group: counts in the cycle of their events, log entries one cycle
+  // after, pulses in the cycle of their cause or one after, watchdogs one cycle either way
   function automatic bit allowed(group_e group, int candidate);
     case (group)
-      GROUP_COUNTS, GROUP_LOG:      return candidate == CandNext;
+      GROUP_COUNTS, GROUP_LOST:     return candidate == CandSame;
+      GROUP_LOG:                    return candidate == CandNext;
       GROUP_ABORT, GROUP_IRQ_EVENT: return candidate != CandLate;
       default:                      return 1'b1;
     endcase
@@ -474,6 +491,7 @@ module tb_ras;
       sampled.count  = elog_count;
       sampled.info   = elog_info;
       sampled.index  = elog_index;
+      sampled.lost   = elog_lost;
       sampled.irq    = irq_set;
       sampled_valid  = rst_n;
       if (irq_set[3:0] !== 4'd0) fail("irq_set_o sets a record bit", "record bits");
@@ -513,6 +531,15 @@ module tb_ras;
     return value;
   endfunction
 
+  // Reads behind one output in a cycle: mostly one, sometimes several, now and then many.
+  // The count is taken from random bits already drawn, so the later tests see the same
+  // random sequence as before counts were drawn.
+  function automatic ecc_count_t count_from(logic [7:0] bits);
+    if (bits < 8'd180) return ecc_count_t'(1);
+    if (bits < 8'd245) return ecc_count_t'(2 + bits % 7);
+    return ecc_count_t'(9 + 11 * (bits - 8'd245));
+  endfunction
+
   // A random event on an array not yet used this cycle
   function automatic ecc_event_t random_event(ref bit [15:0] used);
     ecc_event_t value;
@@ -523,9 +550,11 @@ module tb_ras;
           array_id_e'($urandom_range(0, 10));
     end while (used[value.array_id]);
     used[value.array_id] = 1'b1;
-    value.corrected      = kind == 0;
-    value.uncorrected    = kind != 0;
     value.index          = 16'($urandom);
+    value.corrected      = kind == 0 ? count_from(value.index[7:0]) : '0;
+    value.uncorrected    = kind != 0 ? count_from(value.index[15:8]) : '0;
+    // Let an ECC output now and then report corrected and uncorrectable reads at once
+    if (kind == 1 && value.index[3:0] == 4'd0) value.corrected = count_from(value.index[11:4]);
     return value;
   endfunction
 
@@ -725,6 +754,155 @@ module tb_ras;
     wait_cycles(2);
   endtask
 
+  // Compare a stage's counts in the current cycle with values worked out by hand
+  task automatic expect_counts(string what, int stage, int corr, int uncorr);
+    #1;
+    if (corr_count[stage] !== 32'(corr) || uncorr_count[stage] !== 32'(uncorr)) begin
+      fail($sformatf("%s: stage %0d counts %0d/%0d, expected %0d/%0d", what, stage,
+                     corr_count[stage], uncorr_count[stage], corr, uncorr), "directed counts");
+    end
+  endtask
+
+  function automatic ecc_event_t make_event(int corrected, int uncorrected, array_id_e array_id,
+                                            int index);
+    ecc_event_t value;
+    value.corrected   = ecc_count_t'(corrected);
+    value.uncorrected = ecc_count_t'(uncorrected);
+    value.array_id    = array_id;
+    value.index       = 32'(index);
+    return value;
+  endfunction
+
+  // Several reads behind one output, and several outputs, in one cycle
+  task automatic test_exact_counts();
+    $display("ras: exact counts of several events in one cycle");
+    quiet_events();
+    stage_clear = 3'b111;
+    next_cycle();
+    stage_clear = '0;
+
+    load_evt[0]   = make_event(1, 0, ARR_ROB, 'h10);
+    render_evt[0] = make_event(5, 0, ARR_STAGING, 'h20);
+    render_evt[1] = make_event(3, 2, ARR_BEAM, 'h21);
+    warp_evt[0]   = make_event(0, 4, ARR_AXI_SHARED, 'h30);
+    log_evt[0]    = make_event(6, 0, ARR_RECQ, 'h40);
+    expect_counts("one cycle", 0, 1, 0);
+    expect_counts("one cycle", 1, 8, 2);
+    expect_counts("one cycle", 2, 0, 4);
+    next_cycle();
+
+    quiet_events();
+    render_evt[3] = make_event((1 << ECC_CNT_W) - 1, 0, ARR_STAGING, 'h22);
+    render_evt[2] = make_event(2, 1, ARR_PLANE, 'h23);
+    expect_counts("full output", 1, 8 + (1 << ECC_CNT_W) + 1, 3);
+    next_cycle();
+
+    quiet_events();
+    expect_counts("held", 0, 1, 0);
+    expect_counts("held", 1, 8 + (1 << ECC_CNT_W) + 1, 3);
+    expect_counts("held", 2, 0, 4);
+    next_cycle();
+    elog_pop = 1'b1;
+    wait_cycles(LogDepth + 2);
+    elog_pop = 1'b0;
+  endtask
+
+  // The counts a job takes as it leaves hold that cycle's events, and the next job's do not
+  task automatic test_leave_cycle();
+    $display("ras: events in the cycle a job leaves its stage");
+    for (int stage = 0; stage < int'(NumStages); stage++) begin
+      quiet_events();
+      stage_clear[stage] = 1'b1;
+      set_source(stage == 0 ? 0 : stage == 1 ? NumLoad + 2 : NumLoad + NumRender,
+                 make_event(2, 0, ARR_SLICE, 'h50));
+      expect_counts("entry cycle", stage, 2, 0);
+      next_cycle();
+      stage_clear = '0;
+      repeat (3) begin
+        quiet_events();
+        set_source(stage == 0 ? 0 : stage == 1 ? NumLoad + 1 : NumLoad + NumRender,
+                   make_event(1, 0, ARR_SLICE, 'h51));
+        next_cycle();
+      end
+
+      // Leaving cycle: the job takes the counts shown now
+      quiet_events();
+      set_source(stage == 0 ? 0 : stage == 1 ? NumLoad + 3 : NumLoad + NumRender,
+                 make_event(3, 1, ARR_BEAM, 'h52));
+      expect_counts("leaving cycle", stage, 8, 1);
+      next_cycle();
+      quiet_events();
+      next_cycle();
+
+      // The next job's clearing cycle carries its own event only
+      stage_clear[stage] = 1'b1;
+      set_source(stage == 0 ? 0 : stage == 1 ? NumLoad : NumLoad + NumRender,
+                 make_event(0, 1, ARR_AXI_SHARED, 'h53));
+      expect_counts("next job", stage, 0, 1);
+      next_cycle();
+      stage_clear = '0;
+      quiet_events();
+      expect_counts("next job held", stage, 0, 1);
+      next_cycle();
+    end
+    elog_pop = 1'b1;
+    wait_cycles(LogDepth + 2);
+    elog_pop = 1'b0;
+  endtask
+
+  task automatic expect_lost(string what, int lost);
+    #1;
+    if (elog_lost !== 32'(lost)) begin
+      fail($sformatf("%s: elog_lost_o %0d, expected %0d", what, elog_lost, lost), "directed lost");
+    end
+  endtask
+
+  // Events the log does not take: beside a logged one, from one output or several, and with
+  // the log full
+  task automatic test_lost_events();
+    $display("ras: events not logged");
+    quiet_events();
+    elog_pop = 1'b1;
+    wait_cycles(LogDepth + 2);
+    elog_pop = 1'b0;
+    expect_lost("no event", 0);
+
+    render_evt[2] = make_event(3, 0, ARR_STAGING, 'h60);
+    expect_lost("one output", 2);
+    next_cycle();
+
+    quiet_events();
+    load_evt[0]   = make_event(1, 0, ARR_ROB, 'h61);
+    render_evt[0] = make_event(0, 2, ARR_AXI_VOX0, 'h62);
+    warp_evt[0]   = make_event(2, 1, ARR_TILE, 'h63);
+    log_evt[0]    = make_event(1, 0, ARR_RECQ, 'h64);
+    expect_lost("several outputs", 6);
+    next_cycle();
+
+    // Fill the log, one event a cycle
+    quiet_events();
+    for (int entry = 2; entry < int'(LogDepth); entry++) begin
+      render_evt[1] = make_event(1, 0, ARR_SLICE, entry);
+      expect_lost("filling", 0);
+      next_cycle();
+    end
+    quiet_events();
+    if (elog_count !== 5'(LogDepth)) fail($sformatf("log holds %0d", elog_count), "directed lost");
+
+    // Full log: every event is lost, unless a pop makes room in the same cycle
+    render_evt[3] = make_event(2, 0, ARR_ACCUM, 'h70);
+    expect_lost("log full", 2);
+    next_cycle();
+    render_evt[3] = make_event(1, 0, ARR_ACCUM, 'h71);
+    elog_pop      = 1'b1;
+    expect_lost("log full with a pop", 0);
+    next_cycle();
+    quiet_events();
+    wait_cycles(LogDepth + 2);
+    elog_pop = 1'b0;
+    next_cycle();
+  endtask
+
   // Strip watchdog at several limits and strip lengths
   task automatic test_strip_watchdog();
     $display("ras: strip watchdog");
@@ -855,6 +1033,7 @@ module tb_ras;
     errors          = 0;
     logged          = 0;
     dropped         = 0;
+    lost_total      = 0;
     aborts_expected = 0;
     fatal_expected  = 0;
     event_rate      = 0;
@@ -876,9 +1055,14 @@ module tb_ras;
     test_reset_in_traffic();
     test_fatal();
 
+    // Directed tests last, so that the random tests above keep their sequences
+    test_exact_counts();
+    test_leave_cycle();
+    test_lost_events();
+
     wait_cycles(4);
-    $display("ras: %0d events logged, %0d dropped, %0d aborts, %0d fatal sources", logged, dropped,
-             aborts_expected, fatal_expected);
+    $display("ras: %0d events logged, %0d dropped, %0d lost, %0d aborts, %0d fatal sources",
+             logged, dropped, lost_total, aborts_expected, fatal_expected);
     for (int group = 0; group < GROUP_COUNT; group++) begin
       string timings;
       timings = "";

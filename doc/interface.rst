@@ -266,7 +266,9 @@ cannot be repeated. A record slot is rewritten only when its descriptor slot is 
 again, so you must read each record before you reuse its descriptor slot.
 
 The descriptor ring and the record ring must not overlap each other or any buffer that a
-job names. The engine does not check them against the permitted window.
+job names. The check stage rejects a job whose image or base plane overlaps either ring
+(see `Checks`_), but it does not check the rings against each other, against the
+buffers that are only read, or against the permitted window.
 
 Descriptor
 ----------
@@ -358,21 +360,32 @@ Order  Status                  Rejected when
 10     ``ST_REJ_DIMS``         The image width or height is 0
 11     ``ST_REJ_FIT``          4 * width exceeds the image pitch
 12     ``ST_REJ_RANGE``        The image lies partly or wholly outside the window
+13     ``ST_REJ_OVERLAP``      The image or the base-plane buffer overlaps another region of
+                               the job or one of the rings (see below)
 =====  ======================  ==============================================================
 
 A region [a, a + n) lies inside the window when a >= ``WIN_BASE`` and a + n <=
 ``WIN_LIMIT``, computed without wrap. The window resets to empty, so all jobs are
 rejected with ``ST_REJ_RANGE`` until you program it. The regions are:
 
-=============  ===================  ======================================================
-Region         Start                Bytes
-=============  ===================  ======================================================
-Volume         volume base          BXP * BY * BZ * brick bytes (see `Volume bricks`_)
-Bitmap         bitmap base          16 * ceil(BX * BY * BZ / 128), only with ``skip_en``
-LUT image      LUT image base       41,984, always
-Base plane     base-plane base      base-plane buffer size (word 15)
-Image          image base           image pitch * height
-=============  ===================  ======================================================
+=================  ===================  ======================================================
+Region             Start                Bytes
+=================  ===================  ======================================================
+Volume             volume base          BXP * BY * BZ * brick bytes (see `Volume bricks`_)
+Bitmap             bitmap base          16 * ceil(BX * BY * BZ / 128), only with ``skip_en``
+LUT image          LUT image base       41,984, always
+Base plane         base-plane base      base-plane buffer size (word 15)
+Image              image base           image pitch * height
+Descriptor ring    ``RING_BASE``        256 * ``RING_SIZE``
+Record ring        ``REC_BASE``         32 * ``RING_SIZE``
+=================  ===================  ======================================================
+
+The two rings take part only in the overlap check. Two regions [a, a + n) and [b, b + m)
+overlap when a < b + m and b < a + n, so regions that touch do not overlap. The job is
+rejected with ``ST_REJ_OVERLAP`` when the image overlaps the base plane, or when the image
+or the base plane overlaps the volume, the bitmap (only with ``skip_en``), the LUT image,
+the descriptor ring or the record ring. Overlaps among the volume, the bitmap, the LUT
+image and the rings are not checked.
 
 Completion record
 -----------------
@@ -412,7 +425,7 @@ Code       Status                Meaning
 0x03       ``ST_WATCHDOG``       Aborted because a strip exceeded ``WDOG_LIMIT``
 0x04       ``ST_INTEGRITY``      Completed, but the base plane read back does not match the
                                  write signature
-0x10-0x18  ``ST_REJ_*``          Rejected by the check stage (see `Checks`_)
+0x10-0x19  ``ST_REJ_*``          Rejected by the check stage (see `Checks`_)
 =========  ====================  ==================================================================
 
 When several apply to a job that was not rejected, the status is the first of

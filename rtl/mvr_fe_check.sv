@@ -13,8 +13,11 @@ module mvr_fe_check #(
     input  mvr_pkg::rec_idx_t           in_index_i,
     input  logic                        in_error_i,
 
-    input mvr_pkg::axi_addr_t win_base_i,
-    input mvr_pkg::axi_addr_t win_limit_i,
+    input mvr_pkg::axi_addr_t        win_base_i,
+    input mvr_pkg::axi_addr_t        win_limit_i,
+    input mvr_pkg::axi_addr_t        ring_base_i,
+    input logic               [15:0] ring_size_i,
+    input mvr_pkg::axi_addr_t        rec_base_i,
 
     output logic                         setup_valid_o,
     input  logic                         setup_ready_i,
@@ -46,6 +49,8 @@ module mvr_fe_check #(
   localparam int unsigned MulBW = 16;
   localparam int unsigned MulOps = 5;
   localparam int unsigned OpIdxW = 3;
+  localparam int unsigned Outputs = 2;
+  localparam int unsigned Regions = 7;
 
   typedef logic [ExtentW-1:0] extent_t;
   typedef logic [EndW-1:0] end_t;
@@ -60,6 +65,17 @@ module mvr_fe_check #(
     CHK_IMAGE,
     CHK_PASS
   } check_state_e;
+
+  // The job's outputs come first, each checked against the regions after it
+  typedef enum int unsigned {
+    RegionImage,
+    RegionPlane,
+    RegionVolume,
+    RegionBitmap,
+    RegionLut,
+    RegionRing,
+    RegionRecord
+  } region_e;
 
   // Decode the fields of the descriptor words
   function automatic job_desc_t decode(input desc_words_t w);
@@ -125,6 +141,11 @@ module mvr_fe_check #(
     return base >= lo && last <= end_t'(hi);
   endfunction
 
+  function automatic logic overlaps(input axi_addr_t base_a, input end_t end_a,
+                                    input axi_addr_t base_b, input end_t end_b);
+    return end_t'(base_a) < end_b && end_t'(base_b) < end_a;
+  endfunction
+
   check_state_e state_q;
   job_desc_t desc_q;
   view_matrix_t matrix_q;
@@ -144,6 +165,9 @@ module mvr_fe_check #(
   end_t lut_end_q;
   end_t bp_end_q;
   end_t img_end_q;
+  end_t ring_end_q;
+  end_t rec_end_q;
+  logic [Outputs-1:0][Regions-1:0] overlap_q;
   logic done_valid_q;
   fe_done_t done_q;
 
@@ -165,6 +189,9 @@ module mvr_fe_check #(
   logic range_bad;
   status_e field_status;
   status_e image_status;
+  axi_addr_t region_base[Regions];
+  end_t region_end[Regions];
+  logic [Regions-1:0] region_used;
   logic finish;
   status_e finish_status;
 
@@ -251,7 +278,8 @@ module mvr_fe_check #(
   //   supersampling code, volume dimensions, alignment, address ranges (upper address bits,
   //   volume, bitmap when skipping, LUT image, base-plane buffer), matrix entries,
   //   then the setup engine's view and fit results,
-  //   then the image: zero size, width against pitch, image range.
+  //   then the image: zero size, width against pitch, image range,
+  //   and last the overlap of the image or base plane with another region.
   always_comb begin
     if (desc_error_q) field_status = ST_REJ_DESC_ERR;
     else if (reserved_q) field_status = ST_REJ_RESERVED;
@@ -269,6 +297,7 @@ module mvr_fe_check #(
     else if (34'({desc_q.img_width, 2'b00}) > 34'(desc_q.img_pitch)) image_status = ST_REJ_FIT;
     else if (!in_window(desc_q.img_base, img_end_q, win_base_i, win_limit_i))
       image_status = ST_REJ_RANGE;
+    else if (overlap_q != '0) image_status = ST_REJ_OVERLAP;
     else image_status = ST_OK;
   end
 
@@ -366,10 +395,49 @@ module mvr_fe_check #(
     if (state_q == CHK_SUM) begin
       vol_end_q <= end_t'(desc_q.vol_base) +
           (desc_q.format == FMT_U8 ? end_t'(product_q[3]) << 6 : end_t'(product_q[3]) << 7);
-      map_end_q <= end_t'(desc_q.map_base) + ((end_t'(product_q[4]) + end_t'(7)) >> 3);
+      map_end_q <= end_t'(desc_q.map_base) + (((end_t'(product_q[4]) + end_t'(127)) >> 7) << 4);
       lut_end_q <= end_t'(desc_q.lut_base) + end_t'(LUT_IMAGE_BYTES);
       bp_end_q <= end_t'(desc_q.bp_base) + end_t'(bp_size_q);
       img_end_q <= end_t'(desc_q.img_base) + end_t'(product_q[2]);
+      ring_end_q <= end_t'(ring_base_i) + (end_t'(ring_size_i) << 8);
+      rec_end_q <= end_t'(rec_base_i) + (end_t'(ring_size_i) << 5);
+    end
+  end
+
+  // Collect the regions
+  assign region_base[RegionImage] = desc_q.img_base;
+  assign region_base[RegionPlane] = desc_q.bp_base;
+  assign region_base[RegionVolume] = desc_q.vol_base;
+  assign region_base[RegionBitmap] = desc_q.map_base;
+  assign region_base[RegionLut] = desc_q.lut_base;
+  assign region_base[RegionRing] = ring_base_i;
+  assign region_base[RegionRecord] = rec_base_i;
+
+  assign region_end[RegionImage] = img_end_q;
+  assign region_end[RegionPlane] = bp_end_q;
+  assign region_end[RegionVolume] = vol_end_q;
+  assign region_end[RegionBitmap] = map_end_q;
+  assign region_end[RegionLut] = lut_end_q;
+  assign region_end[RegionRing] = ring_end_q;
+  assign region_end[RegionRecord] = rec_end_q;
+
+  always_comb begin
+    region_used = '1;
+    region_used[RegionBitmap] = desc_q.skip_en;
+  end
+
+  // Compare the outputs with the other regions, one cycle after the ends
+  // The result waits in a register until the image checks, so the comparators are off the
+  // path of the status decision.
+  always_ff @(posedge clk_i) begin
+    if (state_q == CHK_FIELDS) begin
+      for (int unsigned out = 0; out < Outputs; out++) begin
+        for (int unsigned other = 0; other < Regions; other++) begin
+          overlap_q[out][other] <= other > out && region_used[other] && overlaps(
+              region_base[out], region_end[out], region_base[other], region_end[other]
+          );
+        end
+      end
     end
   end
 

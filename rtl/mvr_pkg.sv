@@ -411,7 +411,8 @@ package mvr_pkg;
     ST_REJ_VIEW     = 8'h15,
     ST_REJ_FIT      = 8'h16,
     ST_REJ_RESERVED = 8'h17,
-    ST_REJ_DESC_ERR = 8'h18
+    ST_REJ_DESC_ERR = 8'h18,
+    ST_REJ_OVERLAP  = 8'h19
   } status_e;
 
   typedef struct packed {

@@ -163,6 +163,7 @@
 #define MVR_ST_REJ_FIT                   0x16u
 #define MVR_ST_REJ_RESERVED              0x17u
 #define MVR_ST_REJ_DESC_ERR              0x18u
+#define MVR_ST_REJ_OVERLAP               0x19u
 
 #define MVR_ST_IS_REJECT(status)         (((status) & 0xF0u) == 0x10u)
 

@@ -11,8 +11,9 @@ module tb_frontend;
   localparam int unsigned Ports = 3;
   localparam longint WatchdogCycles = 3_000_000;
 
-  localparam axi_addr_t RingBase = 40'h00_0100_0000;
-  localparam axi_addr_t RecBase = 40'h00_0200_0000;
+  // The rings lie inside the window, away from every buffer, so the overlap rule can reach them
+  localparam axi_addr_t RingBase = 40'h00_6000_0000;
+  localparam axi_addr_t RecBase = 40'h00_6800_0000;
   localparam axi_addr_t WinBase = 40'h00_1000_0000;
   localparam axi_addr_t WinLimit = 40'h00_8000_0000;
   localparam axi_addr_t LutArea = 40'h00_2000_0000;
@@ -504,6 +505,51 @@ module tb_frontend;
     return base >= 64'(WinBase) && base + bytes <= 64'(WinLimit);
   endfunction
 
+  function automatic logic [63:0] volume_bytes(desc_image_t w);
+    logic [63:0] bricks_x;
+    bricks_x = (w[DW_DIM_XY][11:0] + 3) / 4;
+    return (bricks_x + 7) / 8 * 8 * ((w[DW_DIM_XY][27:16] + 3) / 4) * ((w[DW_DIM_Z][11:0] + 3) / 4) *
+        (w[DW_CTRL][17:16] == 0 ? 64 : 128);
+  endfunction
+
+  // The bitmap is read in whole beats
+  function automatic logic [63:0] bitmap_bytes(desc_image_t w);
+    logic [63:0] bricks;
+    bricks = ((w[DW_DIM_XY][11:0] + 3) / 4) * ((w[DW_DIM_XY][27:16] + 3) / 4) *
+        ((w[DW_DIM_Z][11:0] + 3) / 4);
+    return 16 * ((bricks + 127) / 128);
+  endfunction
+
+  // Regions of the overlap rule: image, base plane, volume, bitmap, LUT image, rings
+  typedef struct {
+    logic [63:0] base;
+    logic [63:0] bytes;
+    logic        used;
+  } region_t;
+
+  function automatic void job_regions(desc_image_t w, output region_t region[7]);
+    region[0] = '{addr_of(w, DW_IMG_LO), 64'(w[DW_IMG_DIM][31:16]) * w[DW_IMG_PITCH], 1'b1};
+    region[1] = '{addr_of(w, DW_BP_LO), 64'(w[DW_BP_SIZE]), 1'b1};
+    region[2] = '{addr_of(w, DW_VOL_LO), volume_bytes(w), 1'b1};
+    region[3] = '{addr_of(w, DW_MAP_LO), bitmap_bytes(w), w[DW_CTRL][D0_SKIP_EN]};
+    region[4] = '{addr_of(w, DW_LUTA_LO), 64'(LUT_IMAGE_BYTES), 1'b1};
+    region[5] = '{64'(RingBase), 256 * 64'(ring_size), 1'b1};
+    region[6] = '{64'(RecBase), 32 * 64'(ring_size), 1'b1};
+  endfunction
+
+  function automatic logic overlap_found(desc_image_t w);
+    region_t region[7];
+    job_regions(w, region);
+    for (int a = 0; a < 2; a++) begin
+      for (int b = a + 1; b < 7; b++) begin
+        if (region[b].used && region[a].base < region[b].base + region[b].bytes &&
+            region[b].base < region[a].base + region[a].bytes)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Reject status from the descriptor rules, in the documented precedence
   function automatic status_e expect_status(desc_image_t w);
     logic [63:0] vol;
@@ -546,9 +592,7 @@ module tb_frontend;
     padded_x = (bricks_x + 7) / 8 * 8;
     brick_bytes = fmt == 0 ? 64 : 128;
     if (!in_window(vol, padded_x * bricks_y * bricks_z * brick_bytes)) return ST_REJ_RANGE;
-    if (w[DW_CTRL][23] && !in_window(
-            addr_of(w, DW_MAP_LO), (bricks_x * bricks_y * bricks_z + 7) / 8
-        ))
+    if (w[DW_CTRL][23] && !in_window(addr_of(w, DW_MAP_LO), bitmap_bytes(w)))
       return ST_REJ_RANGE;
     if (!in_window(addr_of(w, DW_LUTA_LO), LUT_IMAGE_BYTES)) return ST_REJ_RANGE;
     if (!in_window(addr_of(w, DW_BP_LO), w[DW_BP_SIZE])) return ST_REJ_RANGE;
@@ -565,6 +609,7 @@ module tb_frontend;
     if (img_w == 0 || img_h == 0) return ST_REJ_DIMS;
     if (img_w * 4 > w[DW_IMG_PITCH]) return ST_REJ_FIT;
     if (!in_window(addr_of(w, DW_IMG_LO), img_h * w[DW_IMG_PITCH])) return ST_REJ_RANGE;
+    if (overlap_found(w)) return ST_REJ_OVERLAP;
     return ST_OK;
   endfunction
 
@@ -983,6 +1028,76 @@ module tb_frontend;
     wait_records(count);
     u_mem.clear_errors();
     check_records("reject precedence");
+    ring_size = 16;
+  endtask
+
+  // Overlap rule: each output against each region, one step inside and touching on both sides
+  task automatic test_overlap_rule();
+    string names[7] = '{"image", "base plane", "volume", "bitmap", "LUT image", "ring", "records"};
+    desc_image_t w;
+    region_t region[7];
+    status_e intended[$];
+    job_id_t id;
+    $display("[%0d] test: overlap rule", cycle);
+    reset_dut();
+    ring_size = 64;
+    id = 16'h0800;
+
+    for (int unsigned out = 0; out < 2; out++) begin
+      for (int unsigned other = out + 1; other < 7; other++) begin
+        for (int unsigned place = 0; place < 4; place++) begin
+          logic [63:0] low;
+          logic [63:0] high;
+          w = make_desc(id, 1, 1'b0);
+          if (other == 3) w[DW_CTRL][D0_SKIP_EN] = 1'b1;
+          job_regions(w, region);
+          // Move the base plane, whose size sets its end to the byte, next to the image
+          low  = other == 1 ? region[0].base : region[other].base;
+          high = other == 1 ? region[0].base + region[0].bytes :
+              region[other].base + region[other].bytes;
+
+          if (out == 1 || other == 1) begin
+            unique case (place)
+              0: begin
+                put_addr(w, DW_BP_LO, 40'(low - 64'h1_0000));
+                w[DW_BP_SIZE] = 32'h1_0001;
+              end
+              1: put_addr(w, DW_BP_LO, 40'(low - 64'h1_0000));
+              2: put_addr(w, DW_BP_LO, 40'(high));
+              default: put_addr(w, DW_BP_LO, 40'(high - 16));
+            endcase
+          end else begin
+            unique case (place)
+              0: put_addr(w, DW_IMG_LO, 40'(low - region[0].bytes + 16));
+              1: put_addr(w, DW_IMG_LO, 40'(low - region[0].bytes));
+              2: put_addr(w, DW_IMG_LO, 40'(high));
+              default: put_addr(w, DW_IMG_LO, 40'(high - 16));
+            endcase
+          end
+          intended.push_back(place == 0 || place == 3 ? ST_REJ_OVERLAP : ST_OK);
+          if (expect_status(w) != intended[$])
+            $fatal(1, "%s against %s, placement %0d: rule model gives %h, the case intends %h",
+                   names[out], names[other], place, expect_status(w), intended[$]);
+          submit(plan_job(w));
+          id++;
+        end
+      end
+    end
+
+    // The bitmap counts only with skipping on
+    w = make_desc(id, 1, 1'b0);
+    job_regions(w, region);
+    put_addr(w, DW_IMG_LO, 40'(region[3].base));
+    if (expect_status(w) != ST_OK) $fatal(1, "bitmap without skipping: rule model rejects");
+    submit(plan_job(w));
+    id++;
+    w = make_desc(id, 1, 1'b0);
+    put_addr(w, DW_BP_LO, 40'(region[3].base - 64'h10));
+    if (expect_status(w) != ST_OK) $fatal(1, "bitmap without skipping: rule model rejects");
+    submit(plan_job(w));
+
+    wait_records(jobs.size());
+    check_records("overlap rule");
     ring_size = 16;
   endtask
 
@@ -1484,6 +1599,7 @@ module tb_frontend;
     test_good_job();
     test_reject_between();
     test_reject_precedence();
+    test_overlap_rule();
     test_lut_sequences();
     test_failed_reload(1'b0);
     test_failed_reload(1'b1);

@@ -433,9 +433,8 @@ module mvr_fe_check #(
     if (state_q == CHK_FIELDS) begin
       for (int unsigned out = 0; out < Outputs; out++) begin
         for (int unsigned other = 0; other < Regions; other++) begin
-          overlap_q[out][other] <= other > out && region_used[other] && overlaps(
-              region_base[out], region_end[out], region_base[other], region_end[other]
-          );
+          overlap_q[out][other] <= other > out && region_used[other] &&
+              overlaps(region_base[out], region_end[out], region_base[other], region_end[other]);
         end
       end
     end

@@ -58,6 +58,9 @@ class mvr_tb_axi_sub;
   bit [AXI_ID_W-1:0] ar_log_id[$];
   longint unsigned aw_log_addr[$];
 
+  // Read addresses for the fetch scoreboard, which empties it; clear_logs leaves it alone
+  longint unsigned fetch_log[$];
+
   // Write responses and erroring read beats, with the cycle of their handshake
   longint unsigned b_log_addr[$];
   longint unsigned b_log_cycle[$];
@@ -161,6 +164,7 @@ class mvr_tb_axi_sub;
     ar_log_bytes.push_back(burst.len * 16);
     ar_log_cycle.push_back(cycle);
     ar_log_id.push_back(ar.id);
+    fetch_log.push_back(ar.addr);
   endfunction
 
   function void accept_write(mvr_pkg::axi_ax_t aw);

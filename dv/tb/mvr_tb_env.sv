@@ -37,6 +37,11 @@ class mvr_tb_env;
   record_t last_record;
   record_t records[$];
 
+  // Brick reads of the jobs that render, in ring order, and the job each port is in
+  mvr_tb_fetch_job fetch_jobs[$];
+  mvr_tb_fetch_job fetch_of[int];
+  int fetch_current[2] = '{0, 0};
+
   // Job coverage, sampled by the scoreboard
   int previous_major = -1;
   bit previous_dir_neg;
@@ -156,6 +161,11 @@ class mvr_tb_env;
     mem.fill_junk(rec_base + REC_BYTES * head, REC_BYTES, head + 99);
     r = model.run_job(mem, slot_addr, head);
     expected.push_back(r);
+    if (!is_rejection(r.status) && r.view.valid) begin
+      mvr_tb_fetch_job tracker = new(r.desc, r.view, cfg.strip_w, mem);
+      fetch_jobs.push_back(tracker);
+      fetch_of[r.desc.job_id] = tracker;
+    end
     $display("[%s] job %04h in slot %0d: expect %s, base plane %0dx%0d, crc %08h", test_name,
              desc.job_id, head, r.allowed_text(), r.bw, r.bh, r.crc);
     head = (head + 1) % ring_size;
@@ -179,6 +189,7 @@ class mvr_tb_env;
       repeat (poll_cycles) @(posedge host.vif.clk_i);
       host.read_ok(REG_RING_TAIL, tail);
       if (tail == head) break;
+      if (poll % 16 == 0) check_fetches();
       if (poll % (100_000 / poll_cycles) == 0)
         $display(
             "[%s] waiting for records: tail %0d, head %0d, %0d voxel beats read",
@@ -188,8 +199,38 @@ class mvr_tb_env;
             vox[0].beats_read + vox[1].beats_read
         );
     end
+    check_fetches();
     while (expected.size() != 0) check_job(expected.pop_front());
   endtask
+
+  // Place one voxel read in its job: the port's current job, or a later one once the
+  // current job cannot hold it. Jobs render one after another, so a port never goes back.
+  function void place_fetch(int port, longint unsigned addr);
+    int owner = -1;
+    string text;
+    for (int k = fetch_current[port]; k < fetch_jobs.size(); k++)
+    if (fetch_jobs[k].holds(addr) && fetch_jobs[k].fits(port, addr)) begin
+      owner = k;
+      break;
+    end
+    if (owner < 0)
+      for (int k = fetch_current[port]; k < fetch_jobs.size(); k++)
+      if (fetch_jobs[k].holds(addr)) begin
+        owner = k;
+        break;
+      end
+    if (owner < 0) return;
+    fetch_current[port] = owner;
+    text = fetch_jobs[owner].take(port, addr);
+    if (text != "" && fetch_jobs[owner].violations <= 4) fail(fetch_jobs[owner].label, text);
+  endfunction
+
+  // Take the voxel reads seen so far into the fetch scoreboard
+  function void check_fetches();
+    if (loopback) return;
+    foreach (vox[p])
+    while (vox[p].fetch_log.size() != 0) place_fetch(p, vox[p].fetch_log.pop_front());
+  endfunction
 
   function void write_prediction(mvr_ref_result r);
     record_t rec = '0;
@@ -354,6 +395,9 @@ class mvr_tb_env;
       end
     end
     if (dump_dir != "") dump_case($sformatf("%s_%04h", test_name, r.desc.job_id), r, 1);
+    if (fetch_of.exists(r.desc.job_id))
+      $display("[%s] job %04h fetch: %s", test_name, r.desc.job_id,
+               fetch_of[r.desc.job_id].summary());
     $display("[%s] job %04h checked: %s, %0dx%0d pixels, crc %08h, %0d cycles, corrected %0d",
              test_name, r.desc.job_id, rec.status.name(), r.bw, r.bh, rec.crc, rec.cycles,
              rec.corrected);
@@ -366,6 +410,9 @@ class mvr_tb_env;
     #2 ctrl.rst_n = 0;
     repeat (hold_cycles) @(posedge ctrl.clk_i);
     @(negedge ctrl.clk_i) ctrl.rst_n <= 1;
+    check_fetches();
+    fetch_jobs.delete();
+    fetch_current = '{0, 0};
     jobs_submitted -= expected.size();
     expected.delete();
     model.reset();

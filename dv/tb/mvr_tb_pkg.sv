@@ -11,6 +11,7 @@ package mvr_tb_pkg;
   `include "mvr_ref_lut.sv"
   `include "mvr_ref_render.sv"
   `include "mvr_ref_model.sv"
+  `include "mvr_tb_fetch.sv"
   `include "mvr_tb_build.sv"
   `include "mvr_tb_axi.sv"
   `include "mvr_tb_apb.sv"

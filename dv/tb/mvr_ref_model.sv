@@ -168,6 +168,10 @@ class mvr_ref_model;
     r.status = (render.poisoned_bricks != 0 || luts.current().poisoned) ? ST_ERROR : ST_OK;
     r.allowed.delete();
     r.allowed.push_back(r.status);
+
+    // Opacity skipping may drop the read of a poisoned brick, and its error with it
+    if (r.desc.term_skip && r.status == ST_ERROR && !luts.current().poisoned)
+      r.allowed.push_back(ST_OK);
   endfunction
 
   // Predict the last submitted job again after its LUT load, from the error windows the

@@ -22,6 +22,10 @@ class mvr_ref_render;
   int unsigned sample[];
   bit exists[];
 
+  // Footprint offsets around the sample's voxel; only a what-if run changes them
+  int footprint_lo = -1;
+  int footprint_hi = 2;
+
   // Trace one ray when set
   int trace_u = -1;
   int trace_v = -1;
@@ -114,12 +118,12 @@ class mvr_ref_render;
     int a, b;
     empty = 0;
     poison = 0;
-    lo[view.perm[0]] = clamp(ix - 1, 0, view.p[0] - 1);
-    hi[view.perm[0]] = clamp(ix + 2, 0, view.p[0] - 1);
-    lo[view.perm[1]] = clamp(iy - 1, 0, view.p[1] - 1);
-    hi[view.perm[1]] = clamp(iy + 2, 0, view.p[1] - 1);
-    a = view.object_slice(clamp(iw - 1, 0, view.p[2] - 1));
-    b = view.object_slice(clamp(iw + 2, 0, view.p[2] - 1));
+    lo[view.perm[0]] = clamp(ix + footprint_lo, 0, view.p[0] - 1);
+    hi[view.perm[0]] = clamp(ix + footprint_hi, 0, view.p[0] - 1);
+    lo[view.perm[1]] = clamp(iy + footprint_lo, 0, view.p[1] - 1);
+    hi[view.perm[1]] = clamp(iy + footprint_hi, 0, view.p[1] - 1);
+    a = view.object_slice(clamp(iw + footprint_lo, 0, view.p[2] - 1));
+    b = view.object_slice(clamp(iw + footprint_hi, 0, view.p[2] - 1));
     lo[view.perm[2]] = (a < b) ? a : b;
     hi[view.perm[2]] = (a < b) ? b : a;
     for (int k = 0; k < 3; k++) begin

@@ -395,7 +395,7 @@ class mvr_tb_env;
       end
     end
     if (dump_dir != "") dump_case($sformatf("%s_%04h", test_name, r.desc.job_id), r, 1);
-    if (fetch_of.exists(r.desc.job_id))
+    if (!loopback && fetch_of.exists(r.desc.job_id))
       $display("[%s] job %04h fetch: %s", test_name, r.desc.job_id,
                fetch_of[r.desc.job_id].summary());
     $display("[%s] job %04h checked: %s, %0dx%0d pixels, crc %08h, %0d cycles, corrected %0d",

@@ -36,6 +36,12 @@ package mvr_top_tests_pkg;
         "common": common();
         "accuracy": accuracy();
         "bp_write_errors": bp_write_errors();
+        "skip_footprint": skip_footprint();
+        "skip_errors": skip_errors();
+        "term_skip": term_skip();
+        "skip_abort": skip_abort();
+        "skip_ecc": skip_ecc();
+        "throughput_skip": throughput_skip();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -811,5 +817,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_integrity.svh"
 `include "mvr_top_tests_ecc.svh"
 `include "mvr_top_tests_errpath.svh"
+`include "mvr_top_tests_skip.svh"
   endclass
 endpackage

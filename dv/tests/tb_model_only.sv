@@ -112,7 +112,9 @@ module tb_model_only;
         "crop_all",
         "reject",
         "lut_sets",
-        "random"
+        "random",
+        "skip_footprint",
+        "skip_errors"
     };
     foreach (names[i]) begin
       automatic mvr_tb_env env = new(names[i], 5 + i, CFG_DEFAULT, null, null, null, null);

@@ -168,6 +168,44 @@ module mvr_tb_selfcheck (
     end
   endtask
 
+  // Feed the fetch scoreboard every brick once per strip that reaches it, which it must
+  // accept, and then the same with one brick read twice in a strip, which it must refuse
+  function automatic int fetch_reads(mvr_tb_mem mem, mvr_ref_desc desc, mvr_ref_view view,
+                                     bit twice);
+    mvr_tb_fetch_job tracker = new(desc, view, 32, mem);
+    bit doubled = 0;
+    for (int s = 0; s < tracker.strips; s++)
+    for (int bz = 0; bz < tracker.brick_count[2]; bz++)
+    for (int by = 0; by < tracker.brick_count[1]; by++)
+    for (int bx = 0; bx < tracker.brick_count[0]; bx++) begin
+      int brick[3] = '{bx, by, bz};
+      if (tracker.meets[tracker.meets_index(s, brick[view.perm[0]], brick[view.perm[2]])]) begin
+        void'(tracker.take((bx + by + bz) & 1, desc.brick_addr(bx, by, bz)));
+        if (twice && !doubled && s == 0) begin
+          void'(tracker.take((bx + by + bz) & 1, desc.brick_addr(bx, by, bz)));
+          doubled = 1;
+        end
+      end
+    end
+    $display("self-check: fetch scoreboard, %s, %0d strips: %s, %0d violations",
+             twice ? "one brick twice" : "legal order", tracker.strips, tracker.summary(),
+             tracker.violations);
+    return tracker.violations;
+  endfunction
+
+  function automatic void fetch_scoreboard(mvr_tb_mem mem);
+    mvr_ref_desc desc = new();
+    mvr_ref_view view = new();
+    desc.format = FMT_U12;
+    desc.n = '{90, 40, 30};
+    desc.vol_base = 64'h0050_0000;
+    desc.map_base = 64'h004F_0000;
+    mvr_tb_views::oblique(20.0, -25.0, desc.m);
+    view.compute(desc);
+    if (fetch_reads(mem, desc, view, 0) != 0) fail("fetch scoreboard refused a legal order");
+    if (fetch_reads(mem, desc, view, 1) == 0) fail("fetch scoreboard took a brick read twice");
+  endfunction
+
   initial begin
     mvr_tb_mem mem;
     mvr_tb_axi_sub sub;
@@ -255,6 +293,7 @@ module mvr_tb_selfcheck (
       drive('0);
     end
     $display("self-check: stopped memory stays silent");
+    fetch_scoreboard(mem);
     if (sub.errors != 0 || host.errors != 0)
       fail($sformatf("%0d AXI and %0d APB model errors", sub.errors, host.errors));
     failures_o = failures;

@@ -115,10 +115,10 @@
             drain_elog();
           end
 
-          // Data in brick (4, 4, 4) only, so the bitmap holds bricks 3 to 5 on every axis
-          d = sparse_job(36, 36, 32, FMT_U12, MODE_COMPOSITE, 0, m, '{4, 4, 4});
-          addr = variant ? d.brick_addr(4, 3, 5) : d.brick_addr(3, 3, 3);
-          unused = d.brick_addr(7, 1, 6);
+          // Data in brick (3, 3, 3) only, so the bitmap holds bricks 2 to 4 on every axis
+          d = sparse_job(28, 28, 24, FMT_U12, MODE_COMPOSITE, 0, m, '{3, 3, 3});
+          addr = variant ? d.brick_addr(3, 2, 4) : d.brick_addr(2, 2, 2);
+          unused = d.brick_addr(6, 1, 5);
           env.mem.add_error(variant ? addr : addr + 16 * 5, variant ? d.brick_bytes() : 16, resp,
                             variant);
           env.mem.add_error(unused, d.brick_bytes(), AXI_RESP_SLVERR, 1);
@@ -127,7 +127,7 @@
             env.fail(job, "the model takes no poisoned sample, so the case is weak");
           if (policy) expect_error(ST_ABORTED);
           else env.expected[$].need_uncorrected = 1;
-          env.submit(sparse_job(36, 36, 32, FMT_U12, MODE_COMPOSITE, 0, m, '{4, 4, 4, 5, 4, 4}));
+          env.submit(sparse_job(28, 28, 24, FMT_U12, MODE_COMPOSITE, 0, m, '{3, 3, 3, 4, 3, 3}));
           run_jobs();
           env.mem.clear_errors();
           if (env.loopback) continue;
@@ -327,7 +327,7 @@
     // Single-bit flips in the compositor's opacity sequence RAM, read and corrected with the
     // image unchanged. The RAM is found by its instance name, +opaque_ram=TEXT.
     task skip_ecc();
-      string name = "u_opq";
+      string name = "u_opaque.u_seq";
       mvr_tb_ram found[$];
       int signed m[3][4];
       int logged[array_id_e];

@@ -42,6 +42,12 @@ package mvr_top_tests_pkg;
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "last_beat_ecc":
           error_cases(name);
+        "skip_footprint": skip_footprint();
+        "skip_errors": skip_errors();
+        "term_skip": term_skip();
+        "skip_abort": skip_abort();
+        "skip_ecc": skip_ecc();
+        "throughput_skip": throughput_skip();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -824,5 +830,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_errpath.svh"
 `include "mvr_top_tests_perf.svh"
 `include "mvr_top_tests_errcases.svh"
+`include "mvr_top_tests_skip.svh"
   endclass
 endpackage

@@ -61,9 +61,13 @@ module mvr_vf_rob #(
 
   localparam int unsigned RamDepth = DEPTH * BEATS;
   localparam int unsigned RamAddrW = TAG_W + BEAT_W;
-  localparam int unsigned OutDepth = mvr_pkg::RAM_READ_LATENCY + 2;
-  localparam int unsigned QueuedW = $clog2(OutDepth + 1);
   localparam int unsigned Latency = mvr_pkg::RAM_READ_LATENCY;
+
+  // Size the output queue for a read every cycle
+  // A read holds its place from the read until its beat leaves, Latency + 2 cycles. The
+  // queue is rounded up to a power of two, so its read pointer never passes the end.
+  localparam int unsigned OutDepth = 2 ** $clog2(Latency + 2);
+  localparam int unsigned QueuedW = $clog2(OutDepth + 1);
 
   typedef struct packed {
     logic [DATA_W-1:0] data;

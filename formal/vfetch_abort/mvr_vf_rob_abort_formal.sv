@@ -175,7 +175,7 @@ module mvr_vf_rob_abort_formal #(
       dut.u_ram.valid_q
   ));
   ap_queue_bound :
-  assert property (@(posedge clk_i) !rst_ni || dut.queued_q <= 3'd4);
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.queued_q) <= dut.OutDepth);
   ap_queue_start :
   assert property (@(posedge clk_i) !rst_ni || dut.u_out_fifo.running || dut.queued_q == '0);
   ap_no_read :

@@ -10,7 +10,7 @@
 # data, the bitmap occupancy bit and the address generator's request fields are
 # cut to free values, and the fetch runs with 2 outstanding bursts per port.
 # rob: one reorder buffer at the built size (32 entries, 4-bit IDs, 16
-# outstanding bursts of up to 8 beats), unbounded by k-induction (depth 8).
+# outstanding bursts of up to 8 beats), unbounded by k-induction (depth 12).
 # bmp: the bitmap lookup at the built size (4 lines, a 16-entry wait queue),
 # unbounded by k-induction (depth 4). Bricks come in blocks that each start on a
 # first brick, as the address generator sends them. The harness checks the wait
@@ -31,7 +31,7 @@ cover
 
 [options]
 unit: mode prove
-unit: depth 8
+unit: depth 12
 bmp: mode prove
 bmp: depth 4
 top: mode prove

@@ -157,10 +157,17 @@ foreach line [split [read_text $out_dir/worst_path.txt] "\n"] {
 }
 
 # List the macros and their area
+# A run with kept modules lists each module, then the whole design last, so only the
+# last section counts.
+set usage [split [read_text $out_dir/cells.txt] "\n"]
+set last_section [lsearch -all -regexp $usage {^=== .* ===$}]
+if {$last_section ne ""} {
+  set usage [lrange $usage [lindex $last_section end] end]
+}
 set macros {}
 set macro_area 0.0
 set macro_count 0
-foreach line [split [read_text $out_dir/cells.txt] "\n"] {
+foreach line $usage {
   if {[regexp {^\s*(\d+)\s+(\S+)\s+(RM_IHPSG13_\S+)} $line -> count cell_area cell]} {
     lappend macros "${count}x$cell"
     set macro_area [expr {$macro_area + $cell_area}]

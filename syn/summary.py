@@ -8,7 +8,7 @@ from pathlib import Path
 
 NUMBER = re.compile(r"^-?\d+(\.\d+)?$")
 REQUIRED = ["unit", "top", "cells", "registers", "area", "macro_area", "macro_count", "macros",
-            "slack", "start", "end", "depth", "estimate_slack"]
+            "kept", "slack", "start", "end", "depth", "estimate_slack"]
 
 
 class SummaryError(Exception):
@@ -90,6 +90,8 @@ def summarize(folder, period, corner, groups_per_unit):
     ]
     if record.get("estimate_path"):
         lines.append(f"  estimate: {record['estimate_path']}")
+    kept = record["kept"].replace(",", " ") or "none"
+    lines += ["", f"Modules kept apart: {kept}"]
     lines += ["", "Macros"]
     if record["macros"] == "none":
         lines.append("  none")

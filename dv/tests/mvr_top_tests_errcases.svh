@@ -96,9 +96,30 @@
       $fatal(1, "%s: %s, no record after %0d cycles", env.test_name, job, limit);
     endtask
 
+    // Shrink the base-plane buffer and the image to the base plane, which keeps the warp
+    // short
+    function mvr_ref_desc tight(mvr_ref_desc d);
+      mvr_ref_view view = new();
+      view.compute(d);
+      d.bp_pitch = 16 * ((view.bw + 1) / 2);
+      d.bp_size = d.bp_pitch * view.bh;
+      d.img_width = view.bw;
+      d.img_height = view.bh;
+      d.img_pitch = (4 * view.bw + 15) / 16 * 16;
+      return d;
+    endfunction
+
+    function mvr_ref_desc small_job_of(string phantom, int unsigned nx, int unsigned ny,
+                                       int unsigned nz, bit [7:0] lut_set, real yaw = 35.0,
+                                       real pitch = -25.0);
+      int signed m[3][4];
+      mvr_tb_views::oblique(yaw, pitch, m);
+      return tight(env.make_job(phantom, nx, ny, nz, FMT_U12, MODE_COMPOSITE, 0, m, lut_set));
+    endfunction
+
     // A small clean job, checked bit for bit
     task clean_job(bit [7:0] lut_set = 1);
-      env.submit(error_job(lut_set));
+      env.submit(small_job_of("sphere", 12, 10, 8, lut_set));
       run_jobs();
     endtask
 
@@ -116,8 +137,8 @@
 
       // Measure the start latency of a waiting job behind a clean one
       previous = warp_heavy_job(m);
-      victim = env.make_job("noise", 40, 40, 40, FMT_U12, MODE_COMPOSITE, 0, m);
-      waiting = env.make_job("sphere", 24, 20, 18, FMT_U12, MODE_COMPOSITE, 0, m);
+      victim = tight(env.make_job("noise", 28, 28, 24, FMT_U12, MODE_COMPOSITE, 0, m));
+      waiting = tight(env.make_job("sphere", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m));
       env.submit(previous);
       env.submit(victim);
       env.submit(waiting);
@@ -135,20 +156,20 @@
         foreach (env.vox[p]) env.vox[p].clear_logs();
         env.shr.clear_logs();
         previous = warp_heavy_job(m);
-        victim = env.make_job("noise", 40, 40, 40, FMT_U12, MODE_COMPOSITE, 0, m);
+        victim = tight(env.make_job("noise", 28, 28, 24, FMT_U12, MODE_COMPOSITE, 0, m));
         env.submit(previous);
         env.submit(victim);
         expect_status(ST_ABORTED, 0, 0);
         if (with_waiting) begin
-          waiting = env.make_job("sphere", 24, 20, 18, FMT_U12, MODE_COMPOSITE, 0, m);
+          waiting = tight(env.make_job("sphere", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m));
           env.submit(waiting);
         end
         env.doorbell();
 
-        // Abort 600 cycles into the victim's render, with the previous job still warping
+        // Abort 300 cycles into the victim's render, with the previous job still warping
         for (int waited = 0; waited < 400_000 && first_voxel_read(victim) == 0; waited += 20)
           wait_cycles(20);
-        wait_cycles(600);
+        wait_cycles(300);
         env.host.read_ok(REG_STATUS, status);
         if (!status[3] || !status[4])
           env.fail(job, $sformatf("STATUS %08h: the victim is not rendering while the previous job warps",
@@ -180,10 +201,10 @@
 
     // A small render with a large image, so that its warp outlasts the next job's start
     function mvr_ref_desc warp_heavy_job(int signed m[3][4]);
-      mvr_ref_desc d = env.make_job("sphere", 24, 20, 18, FMT_U12, MODE_COMPOSITE, 0, m);
-      d.img_width = 320;
-      d.img_height = 320;
-      d.img_pitch = 4 * 320;
+      mvr_ref_desc d = env.make_job("sphere", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m);
+      d.img_width = 160;
+      d.img_height = 160;
+      d.img_pitch = 4 * 160;
       d.img_base = env.mem.alloc(d.img_pitch * d.img_height, 16);
       return d;
     endfunction
@@ -201,7 +222,7 @@
       if (env.loopback) return;
       mvr_tb_ram_registry::link();
       mvr_tb_views::oblique(25.0, 30.0, m);
-      env.submit(env.make_job("noise", 20, 18, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h61));
+      env.submit(tight(env.make_job("noise", 14, 12, 10, FMT_U12, MODE_COMPOSITE, 0, m, 8'h61)));
       run_jobs();
 
       // Flip the first GM LUT copy of the bank that holds the set
@@ -221,7 +242,7 @@
 
       // The job using the set meets the flips, and the set is dropped
       env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
-      d = env.make_job("noise", 20, 18, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h61);
+      d = tight(env.make_job("noise", 14, 12, 10, FMT_U12, MODE_COMPOSITE, 0, m, 8'h61));
       env.submit(d);
       if (env.expected[$].lut_loaded) env.fail(job, "model loads the set again before the flip");
       expect_status(ST_ERROR, 1, 0);
@@ -243,7 +264,7 @@
       if (!logged) env.fail(job, "no uncorrectable GM LUT entry of the job in the error log");
 
       // The next job of the set loads it again, flag bit 0 set, bit-exact
-      env.submit(env.make_job("noise", 20, 18, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h61));
+      env.submit(tight(env.make_job("noise", 14, 12, 10, FMT_U12, MODE_COMPOSITE, 0, m, 8'h61)));
       if (!env.expected[$].lut_loaded) env.fail(job, "model does not load the dropped set");
       run_jobs();
     endtask
@@ -336,8 +357,8 @@
       foreach (sizes[i]) begin
         mvr_ref_result r;
         mvr_tb_views::oblique(views[i][0], views[i][1], m);
-        env.submit(env.make_job(phantoms[i], sizes[i][0], sizes[i][1], sizes[i][2], FMT_U12,
-                                i == 3 ? MODE_MIP : MODE_COMPOSITE, i % 3, m));
+        env.submit(tight(env.make_job(phantoms[i], sizes[i][0], sizes[i][1], sizes[i][2], FMT_U12,
+                                      i == 3 ? MODE_MIP : MODE_COMPOSITE, i % 3, m)));
         r = env.expected[$];
         $display("[%s] job %04h: SS %0d, base plane %0dx%0d, %0d strips, last strip %0d rays",
                  env.test_name, r.desc.job_id, 1 << (i % 3), r.bw, r.bh,
@@ -353,8 +374,8 @@
       longint unsigned words = 0;
       if (env.loopback) return;
       mvr_tb_views::oblique(-31.0, 24.0, m);
-      env.submit(env.make_job("noise", 48, 40, 20, FMT_U16, MODE_COMPOSITE, 2, m, 8'h21));
-      env.submit(env.make_job("sphere", 70, 33, 9, FMT_U12, MODE_COMPOSITE, 0, m, 8'h22));
+      env.submit(tight(env.make_job("noise", 24, 20, 12, FMT_U16, MODE_COMPOSITE, 2, m, 8'h21)));
+      env.submit(tight(env.make_job("sphere", 40, 17, 9, FMT_U12, MODE_COMPOSITE, 0, m, 8'h22)));
       run_jobs();
       env.reset_dut(6, 0);
       if (env.flipper == null || env.flipper.count() == 0) begin
@@ -370,8 +391,8 @@
       $display("[%s] random bits flipped in %0d words of %0d RAMs", env.test_name, words,
                env.flipper.count());
       env.configure();
-      env.submit(env.make_job("ramp", 48, 40, 20, FMT_U16, MODE_COMPOSITE, 2, m, 8'h21));
-      env.submit(env.make_job("noise", 70, 33, 9, FMT_U12, MODE_COMPOSITE, 0, m, 8'h22));
+      env.submit(tight(env.make_job("ramp", 24, 20, 12, FMT_U16, MODE_COMPOSITE, 2, m, 8'h21)));
+      env.submit(tight(env.make_job("noise", 40, 17, 9, FMT_U12, MODE_COMPOSITE, 0, m, 8'h22)));
       run_jobs();
     endtask
 
@@ -481,7 +502,7 @@
           env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
           drain_elog();
           foreach (env.vox[p]) env.vox[p].clear_logs();
-          d = env.make_job("noise", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m, 8'h7C);
+          d = tight(env.make_job("noise", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m, 8'h7C));
 
           // Brick (1, 2, 1) sits in slot 4, on voxel port 0
           addr = d.brick_addr(1, 2, 1);
@@ -541,7 +562,7 @@
       env.host.read_ok(ELOG_LOST_OFFSET, value);
       if (value != 0) env.fail("ELOG_LOST", $sformatf("reset value expected 0, actual %0d", value));
       mvr_tb_views::oblique(-25.0, 35.0, m);
-      env.submit(env.make_job("noise", 24, 20, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71));
+      env.submit(tight(env.make_job("noise", 14, 12, 10, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71)));
       run_jobs();
       bank = env.model.luts.active;
       probe_offset(offset);
@@ -562,7 +583,7 @@
         end
         mvr_tb_ram_registry::clear_event_log();
         mvr_tb_ram_registry::log_events = 1;
-        d = env.make_job("noise", 24, 20, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
+        d = tight(env.make_job("noise", 14, 12, 10, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71));
         env.submit(d);
         env.expected[$].need_corrected = 1;
         env.doorbell();
@@ -653,9 +674,9 @@
         int beats;
         drain_elog();
         env.shr.clear_logs();
-        leading = env.make_job("sphere", 20, 18, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h11);
-        victim = env.make_job("noise", 20, 18, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h12 + 8'(s));
-        trailing = env.make_job("ramp", 20, 18, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h11);
+        leading = tight(env.make_job("sphere", 12, 10, 8, FMT_U12, MODE_COMPOSITE, 0, m, 8'h11));
+        victim = tight(env.make_job("noise", 12, 10, 8, FMT_U12, MODE_COMPOSITE, 0, m, 8'h12 + 8'(s)));
+        trailing = tight(env.make_job("ramp", 12, 10, 8, FMT_U12, MODE_COMPOSITE, 0, m, 8'h11));
         env.submit(leading);
         case (s)
           0: addr = env.ring_base + DESC_BYTES * env.head + DESC_BYTES - 16;
@@ -716,7 +737,7 @@
 
       // Load the set, then count the reorder-buffer reads per brick in a job that loads
       // nothing, and find its last voxel burst
-      first = env.make_job("noise", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m);
+      first = tight(env.make_job("noise", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m));
       env.submit(first);
       run_jobs();
       foreach (env.vox[p]) env.vox[p].clear_logs();
@@ -773,7 +794,7 @@
         env.submit(again);
         expect_status(policy ? ST_ABORTED : ST_ERROR, 1, 0);
         env.doorbell();
-        second = env.make_job("sphere", 20, 18, 16, FMT_U12, MODE_COMPOSITE, 0, m);
+        second = tight(env.make_job("sphere", 12, 10, 8, FMT_U12, MODE_COMPOSITE, 0, m));
         slot_addr = env.ring_base + DESC_BYTES * env.head;
         env.submit(second);
         for (int waited = 0; waited < 1_000_000 && !env.vox[port].holding(); waited += 10)

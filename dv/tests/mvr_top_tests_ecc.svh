@@ -127,17 +127,14 @@
     endtask
 
     // Single-bit flips into every tile, over jobs in both LUT banks, several views and a wide
-    // thin volume, until every tile had a flip that was read. The slice buffer holds 8 voxels
-    // of a column along y in a word, so only a volume with Ny near MAX_DIM reaches its upper
-    // words. Issue slot 10 takes the eleventh brick of a brick row, which only a strip-wide
-    // volume at a shear near 1 needs. The low threshold makes rays opaque early, so that
-    // opacity skipping reads its sequence numbers.
+    // thin volume, until every tile had a flip that was read. Only a volume with Ny near
+    // MAX_DIM reaches the upper words of the slice buffer. Issue slot 10 takes the eleventh brick of a brick row, which only a volume wider
+    // than a strip at a shear near 1 needs. The low threshold of the last job makes rays
+    // opaque early, so that opacity skipping reads its sequence numbers.
     task ecc_single();
-      string shapes[8] = '{"sphere", "noise", "sphere", "ramp", "noise", "noise", "sphere", "sphere"};
-      int sizes[8][3] = '{'{48, 40, 36}, '{36, 48, 40}, '{40, 36, 48}, '{72, 160, 8}, '{44, 44, 44},
-                          '{48, 512, 4}, '{64, 24, 20}, '{40, 36, 30}};
-      real views[8][2] = '{'{30.0, 25.0}, '{-40.0, 15.0}, '{10.0, -35.0}, '{0.0, 0.0}, '{-20.0, -30.0},
-                           '{0.0, 0.0}, '{44.0, 10.0}, '{25.0, -20.0}};
+      string shapes[5] = '{"sphere", "noise", "sphere", "ramp", "noise"};
+      int sizes[5][3] = '{'{64, 40, 28}, '{36, 48, 40}, '{40, 36, 48}, '{72, 512, 4}, '{44, 44, 44}};
+      real views[5][2] = '{'{44.0, 25.0}, '{-40.0, 15.0}, '{10.0, -35.0}, '{0.0, 0.0}, '{-20.0, -30.0}};
       int signed m[3][4];
       int total_tiles = 0;
       int open_tiles;
@@ -168,7 +165,7 @@
           d.img_height = view.bh;
           d.img_pitch = (4 * view.bw + 15) / 16 * 16;
         end
-        if (j == 7) d.threshold = 12'h100;
+        if (j == 4) d.threshold = 12'h100;
 
         // Ask for opacity skipping, so that the opacity sequence RAM is read if it ever is
         d.term_skip = 1;

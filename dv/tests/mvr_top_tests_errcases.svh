@@ -574,10 +574,12 @@
         env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
         count_rams(ARR_GM_LUT);
         copies = 0;
+
+        // Flip the words that hold no flip from the first pass, so that none gets two
         foreach (mvr_tb_ram_registry::rams[i]) begin
           mvr_tb_ram ram = mvr_tb_ram_registry::rams[i];
           if (ram.array_id == ARR_GM_LUT && ram.lut_bank == bank) begin
-            for (int word = 0; word < ram.depth; word++) ram.plant(word, 1);
+            for (int word = 0; word < ram.depth; word++) if (!ram.holds_flip(word)) ram.plant(word, 1);
             copies++;
           end
         end

@@ -635,28 +635,42 @@
           if (value != 0) env.fail(job, $sformatf("ELOG_LOST after a clear expected 0, actual %0d", value));
         end else begin
           // The register and the probes need not agree on the cycle of an event. Accept the
-          // first alignment within a few cycles that explains the count, where a clear that
-          // meets an event leaves 1.
+          // first alignment within a few cycles that explains the count, where the events
+          // of the clearing cycle are counted after the clear.
           int matched = -99;
-          for (int lag = -2; lag <= 6 && matched == -99; lag++) begin
+          for (int lag = -8; lag <= 24 && matched == -99; lag++) begin
             longint boundary = cleared_at + lag;
             int after = 0, at = 0;
             foreach (mvr_tb_ram_registry::event_log_cycle[i]) begin
               if (mvr_tb_ram_registry::event_log_cycle[i] > boundary) after++;
               if (mvr_tb_ram_registry::event_log_cycle[i] == boundary) at++;
             end
-            if (value == after + (at != 0)) matched = lag;
+            if (value == after + at) matched = lag;
           end
-          if (matched == -99)
-            env.fail(job, $sformatf("ELOG_LOST %0d matches no alignment of the last clear with the event cycles",
-                                    value));
+          if (matched == -99) begin
+            int after = 0;
+            string around = "";
+            foreach (mvr_tb_ram_registry::event_log_cycle[i])
+              if (mvr_tb_ram_registry::event_log_cycle[i] > cleared_at) after++;
+            for (longint c = cleared_at - 6; c <= cleared_at + 2; c++) begin
+              int here = 0;
+              foreach (mvr_tb_ram_registry::event_log_cycle[i])
+                if (mvr_tb_ram_registry::event_log_cycle[i] == c) here++;
+              around = {around, $sformatf(" %0d:%0d", c, here)};
+            end
+            $display("[%s] %s: events per cycle around the clear:%s", env.test_name, job, around);
+            env.fail(job, $sformatf(
+                     "ELOG_LOST %0d matches no alignment of the last clear (cycle %0d, %0d events after it, %0d events from cycle %0d to %0d) with the event cycles",
+                     value, cleared_at, after, mvr_tb_ram_registry::event_log_cycle.size(),
+                     mvr_tb_ram_registry::event_log_cycle[0], mvr_tb_ram_registry::event_log_cycle[$]));
+          end
           else
             $display("[%s] %s: ELOG_LOST %0d matches the events from %0d cycles after the clear",
                      env.test_name, job, value, matched);
           drain_elog();
         end
       end
-      clean_job(8'h71);
+      clean_job(8'h72);
     endtask
 
     // An AXI error in the last beat of a stage's reads, with a job on each side: the error

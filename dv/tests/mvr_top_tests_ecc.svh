@@ -127,13 +127,14 @@
     endtask
 
     // Single-bit flips into every tile, over jobs in both LUT banks, several views and a wide
-    // thin volume, until every tile had a flip that was read. Only a volume with Ny near
-    // MAX_DIM reaches the upper words of the slice buffer. Issue slot 10 takes the eleventh brick of a brick row, which only a volume wider
+    // thin volume, until every tile had a flip that was read. The slice buffer holds the last
+    // slice of the previous layer, so only a volume of two layers or more with Ny near MAX_DIM
+    // reaches its upper words. Issue slot 10 takes the eleventh brick of a brick row, which only a volume wider
     // than a strip at a shear near 1 needs. The low threshold of the last job makes rays
     // opaque early, so that opacity skipping reads its sequence numbers.
     task ecc_single();
       string shapes[5] = '{"sphere", "noise", "sphere", "ramp", "noise"};
-      int sizes[5][3] = '{'{64, 40, 28}, '{36, 48, 40}, '{40, 36, 48}, '{72, 512, 4}, '{44, 44, 44}};
+      int sizes[5][3] = '{'{64, 40, 28}, '{36, 48, 40}, '{40, 36, 48}, '{72, 512, 8}, '{44, 44, 44}};
       real views[5][2] = '{'{44.0, 25.0}, '{-40.0, 15.0}, '{10.0, -35.0}, '{0.0, 0.0}, '{-20.0, -30.0}};
       int signed m[3][4];
       int total_tiles = 0;

@@ -435,6 +435,10 @@
             base = base / 16 * 16;
             if (moved) d.bp_base = base;
             else d.img_base = base;
+
+            // Forget earlier traffic, so that the check of a rejected job sees only its own
+            foreach (env.vox[p]) env.vox[p].clear_logs();
+            env.shr.clear_logs();
             env.submit(d);
             r = env.expected[$];
             status = (place == 0 && other != 6) ? STATUS_REJ_OVERLAP : ST_OK;

@@ -913,6 +913,10 @@ Uncorrectable ECC read      ``uncorrected``             The word is used as 0 an
 SLVERR or DECERR on a read  ``uncorrected``, per beat   The beat's data is poisoned and used as 0
 SLVERR or DECERR on a       ``uncorrected``             The data in memory is not defined
 write response
+Voxel burst of the wrong    ``uncorrected``, per burst  The whole brick is poisoned and read as 0
+length
+Voxel read beat with an ID  ``uncorrected``, per beat   The beat is dropped
+not in flight
 ==========================  ==========================  ==================================================
 
 Events are counted for the job that owns the data. Because a corrected word is counted
@@ -938,8 +942,23 @@ Warp tile            The pixels of the beat read as 0
 CRC read-back        The beat enters the CRC and the read-back sum as zero data
 ===================  ===========================================================================
 
-A job with any uncorrectable ECC event or AXI error response ends with ``ST_ERROR``
-unless it is aborted. Record flag bit 1 is set when a taken sample, a LUT entry or a
+A voxel burst has the wrong length when RLAST comes on a beat before the last one
+requested, or is missing on the last requested beat. The brick is then poisoned and
+delivered with all its voxels at 0, including those of the beats that did arrive. Beats
+after the last requested one are accepted and dropped up to and including the beat with
+RLAST, and their response codes are ignored. An error response on a beat up to the last
+requested one is counted as usual, and one burst can therefore count twice. When one
+beat carries both events, the port holds ``r_ready`` low in the next cycle.
+
+An ID is in flight on a voxel port from the first cycle in which the engine presents its
+read address until the beat with RLAST. A read beat with an ID not in flight is accepted
+and dropped, whatever its response code and RLAST, and each such beat counts as one AXI
+error of the job in the render stage. With no job in the render stage it is logged and
+raises ``IRQ_AXI_ERROR``, but is counted in no record.
+
+Both are treated as AXI error responses by the abort policy, the interrupts and the
+error log. A job with any uncorrectable ECC event or AXI error response ends with
+``ST_ERROR`` unless it is aborted. Record flag bit 1 is set when a taken sample, a LUT entry or a
 partial result that was used was poisoned.
 
 Abort policy
@@ -1033,15 +1052,18 @@ Each ECC event and AXI error response is also written to a 16-entry log. An entr
 the job ID, the array (``array_id_e``, with ``ARR_AXI_VOX0``, ``ARR_AXI_VOX1`` and
 ``ARR_AXI_SHARED`` for error responses), the kind (1 corrected, 2 uncorrected, 3 AXI
 error) and an index. The index is the RAM word index for an ECC event, and bits 35:4 of
-the beat address for an AXI error (the first address of the burst for a write response).
+the beat address for an AXI error. A write response and a voxel burst of the wrong length
+log the first address of the burst, and a voxel read beat with an ID not in flight logs
+index 0.
 Arrays held in several copies or banks number their words across them: the accumulator
 ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, and the
 gradient beam buffer copy * 64 + word. Every other array logs the word index within the
 copy that reported, and the lane or copy is not identified.
 When several events are detected in one cycle, only the first of them (lowest array,
-then lowest lane) is logged, and all of them are counted. The job ID is that of the job owning the data, or, for a scrub event with no job
-rendering, the last job that rendered (0 after reset). For a descriptor read error it is
-the job ID that the record gets, which is 0 when the first beat failed.
+then lowest lane) is logged, and all of them are counted. The job ID is that of the job
+owning the data. For a scrub event or a voxel read beat with an ID not in flight while no
+job renders, it is the last job that rendered (0 after reset). For a descriptor read
+error it is the job ID that the record gets, which is 0 when the first beat failed.
 
 ``ELOG_INFO`` and ``ELOG_INDEX`` show the oldest entry, and read 0 when the log is empty.
 A write to ``ELOG_POP`` removes the oldest entry and has no effect on an empty log. An

@@ -36,6 +36,7 @@ module mvr_vf_rob #(
     output logic                [       ID_W-1:0] ar_id_o,
     output logic                [     BEAT_W-1:0] ar_len_o,
     // Read data, already steered to this buffer
+    output logic                                  r_ready_o,
     input  logic                                  r_valid_i,
     input  logic                [       ID_W-1:0] r_id_i,
     input  logic                [     DATA_W-1:0] r_data_i,
@@ -81,6 +82,7 @@ module mvr_vf_rob #(
   // Entry state
   logic       [      DEPTH-1:0] filled_q;
   logic       [      DEPTH-1:0] err_q;
+  logic       [      DEPTH-1:0] len_err_q;
   logic       [     BEAT_W-1:0] len_q           [  DEPTH];
   logic       [      TAG_W-1:0] wr_ptr_q;
   logic       [      TAG_W-1:0] rd_ptr_q;
@@ -91,6 +93,7 @@ module mvr_vf_rob #(
   logic       [        IDS-1:0] busy_q;
   logic       [       HI_W-1:0] id_hi_q         [    IDS];
   logic       [     BEAT_W-1:0] beat_q          [    IDS];
+  logic       [        IDS-1:0] over_q;
   logic       [           31:0] burst_index_q   [    IDS];
   logic       [OUT_COUNT_W-1:0] outstanding_q;
 
@@ -103,6 +106,8 @@ module mvr_vf_rob #(
   // Read pipeline
   logic       [    QueuedW-1:0] queued_q;
   read_side_t                   side_q          [Latency];
+  logic       [    Latency-1:0] blank_q;
+  logic                         head_read;
   logic                         ram_re;
   logic       [   RamAddrW-1:0] ram_raddr;
   logic                         ram_rvalid;
@@ -119,6 +124,11 @@ module mvr_vf_rob #(
   logic                         r_take;
   logic       [      TAG_W-1:0] r_entry;
   logic                         r_done;
+  logic                         r_expected_last;
+  logic                         r_keep;
+  logic                         r_stray;
+  logic                         beat_err;
+  logic                         len_err;
   logic                         rd_last;
   logic                         fifo_push;
   logic                         fifo_ready;
@@ -132,6 +142,8 @@ module mvr_vf_rob #(
   logic                         timeout_q;
   logic                         axi_err_q;
   logic       [           31:0] axi_err_index_q;
+  logic                         err_held_q;
+  logic       [           31:0] held_index_q;
   logic                         drained;
 
   // Allocate the next entry and its ID
@@ -145,13 +157,27 @@ module mvr_vf_rob #(
 
   // Steer a response beat to its entry
   assign r_take = r_valid_i && busy_q[r_id_i];
+  assign r_stray = r_valid_i && !busy_q[r_id_i];
   assign r_entry = {id_hi_q[r_id_i], r_id_i};
   assign r_done = r_take && r_last_i;
-  assign ram_we = r_take && beat_q[r_id_i] <= len_q[r_entry];
+  assign r_expected_last = beat_q[r_id_i] == len_q[r_entry];
+  assign r_keep = r_take && !over_q[r_id_i];
+  assign ram_we = r_keep;
   assign ram_waddr = {r_entry, beat_q[r_id_i]};
 
+  // Flag a burst whose RLAST comes early, or is missing on the expected last beat
+  assign len_err = r_keep && r_last_i != r_expected_last;
+  assign beat_err = r_keep && r_err_i;
+
+  // Hold the read data for one cycle after a beat with two events, so the second is sent
+  assign r_ready_o = !err_held_q;
+
   // Read the head entry beat by beat
-  assign ram_re = !flush_i && count_q != '0 && filled_q[rd_ptr_q] && queued_q != QueuedW'(OutDepth);
+  // A burst of the wrong length is sent as zero beats without reading the RAM, because
+  // the rows of its missing beats hold stale words that could raise false ECC events.
+  assign head_read = !flush_i && count_q != '0 && filled_q[rd_ptr_q] &&
+      queued_q != QueuedW'(OutDepth);
+  assign ram_re = head_read && !len_err_q[rd_ptr_q];
   assign ram_raddr = {rd_ptr_q, rd_beat_q};
   assign rd_last = rd_beat_q == len_q[rd_ptr_q];
 
@@ -159,6 +185,8 @@ module mvr_vf_rob #(
     if (!rst_ni) begin
       filled_q <= '0;
       err_q <= '0;
+      len_err_q <= '0;
+      over_q <= '0;
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       rd_beat_q <= '0;
@@ -175,6 +203,7 @@ module mvr_vf_rob #(
       if (alloc_fire) begin
         filled_q[wr_ptr_q] <= 1'b0;
         err_q[wr_ptr_q] <= 1'b0;
+        len_err_q[wr_ptr_q] <= 1'b0;
         len_q[wr_ptr_q] <= alloc_len_i;
         wr_ptr_q <= wr_ptr_q + 1'b1;
         busy_q[wr_id] <= 1'b1;
@@ -182,21 +211,22 @@ module mvr_vf_rob #(
         beat_q[wr_id] <= '0;
       end
 
-      // Collect response beats
-      if (r_take) begin
-        beat_q[r_id_i] <= beat_q[r_id_i] + 1'b1;
-        if (r_err_i) err_q[r_entry] <= 1'b1;
-        if (r_last_i) begin
-          filled_q[r_entry] <= 1'b1;
-          busy_q[r_id_i] <= 1'b0;
-        end
+      // Collect response beats and drop those past the expected last
+      if (r_keep) beat_q[r_id_i] <= beat_q[r_id_i] + 1'b1;
+      if (beat_err || len_err) err_q[r_entry] <= 1'b1;
+      if (len_err) len_err_q[r_entry] <= 1'b1;
+      if (len_err && !r_last_i) over_q[r_id_i] <= 1'b1;
+      if (r_done) begin
+        filled_q[r_entry] <= 1'b1;
+        busy_q[r_id_i] <= 1'b0;
+        over_q[r_id_i] <= 1'b0;
       end
 
       // Free the ID of an address that an abort dropped before it was issued
       if (ar_drop_i) busy_q[ar_id_q] <= 1'b0;
 
       // Release the head after its last beat is read
-      if (ram_re) begin
+      if (head_read) begin
         if (rd_last) begin
           rd_beat_q <= '0;
           rd_ptr_q  <= rd_ptr_q + 1'b1;
@@ -206,8 +236,8 @@ module mvr_vf_rob #(
       end
 
       // Count entries and bursts
-      if (alloc_fire && !(ram_re && rd_last)) count_q <= count_q + 1'b1;
-      else if (!alloc_fire && ram_re && rd_last) count_q <= count_q - 1'b1;
+      if (alloc_fire && !(head_read && rd_last)) count_q <= count_q + 1'b1;
+      else if (!alloc_fire && head_read && rd_last) count_q <= count_q - 1'b1;
       outstanding_q <= outstanding_q + OUT_COUNT_W'(alloc_fire) - OUT_COUNT_W'(r_done) -
           OUT_COUNT_W'(ar_drop_i);
 
@@ -275,12 +305,21 @@ module mvr_vf_rob #(
     for (int unsigned stage = 1; stage < Latency; stage++) side_q[stage] <= side_q[stage-1];
   end
 
+  // Time the zero beats like reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) blank_q <= '0;
+    else begin
+      blank_q[0] <= head_read && len_err_q[rd_ptr_q];
+      for (int unsigned stage = 1; stage < Latency; stage++) blank_q[stage] <= blank_q[stage-1];
+    end
+  end
+
   // Queue read beats
-  assign fifo_push = ram_rvalid;
+  assign fifo_push = ram_rvalid || blank_q[Latency-1];
   assign fifo_in = '{
-          data: ram_rdata,
+          data: blank_q[Latency-1] ? '0 : ram_rdata,
           last: side_q[Latency-1].last,
-          poison: side_q[Latency-1].err || ram_rpoison,
+          poison: side_q[Latency-1].err || ram_rpoison || blank_q[Latency-1],
           tag: side_q[Latency-1].tag
       };
   assign fifo_pop = fifo_valid && (out_ready_i || flush_i);
@@ -304,9 +343,9 @@ module mvr_vf_rob #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_q <= '0;
-    end else if (ram_re && !fifo_pop) begin
+    end else if (head_read && !fifo_pop) begin
       queued_q <= queued_q + 1'b1;
-    end else if (!ram_re && fifo_pop) begin
+    end else if (!head_read && fifo_pop) begin
       queued_q <= queued_q - 1'b1;
     end
   end
@@ -335,14 +374,26 @@ module mvr_vf_rob #(
 
   assign timeout_o = timeout_q;
 
-  // Report every erroring beat with its address
+  // Report erroring beats, bursts of the wrong length and beats of IDs not in flight
+  // An erroring beat that also ends or overruns its burst has two events. The burst's
+  // event is held for a cycle, in which r_ready_o is low.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       axi_err_q       <= 1'b0;
       axi_err_index_q <= '0;
+      err_held_q      <= 1'b0;
+      held_index_q    <= '0;
+    end else if (err_held_q) begin
+      axi_err_q       <= 1'b1;
+      axi_err_index_q <= held_index_q;
+      err_held_q      <= 1'b0;
     end else begin
-      axi_err_q       <= r_take && r_err_i;
-      axi_err_index_q <= burst_index_q[r_id_i] + 32'(beat_q[r_id_i]);
+      axi_err_q    <= beat_err || len_err || r_stray;
+      err_held_q   <= beat_err && len_err;
+      held_index_q <= burst_index_q[r_id_i];
+      if (beat_err) axi_err_index_q <= burst_index_q[r_id_i] + 32'(beat_q[r_id_i]);
+      else if (len_err) axi_err_index_q <= burst_index_q[r_id_i];
+      else axi_err_index_q <= '0;
     end
   end
 
@@ -358,7 +409,8 @@ module mvr_vf_rob #(
 
   assign outstanding_o = outstanding_q;
   assign count_o = count_q;
-  assign idle_o = count_q == '0 && outstanding_q == '0 && !ar_valid_q && queued_q == '0;
+  assign idle_o = count_q == '0 && outstanding_q == '0 && !ar_valid_q && queued_q == '0 &&
+      !err_held_q;
 
 `ifndef SYNTHESIS
   // Shadow delivery counter for the ordering checks
@@ -400,12 +452,18 @@ module mvr_vf_rob #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> !busy_q[wr_id])
   else $error("ID reused while in flight");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> busy_q[r_id_i])
-  else $error("response for an ID not in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_ready_o)
+  else $error("response beat taken while held");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_take |-> (beat_q[r_id_i] == len_q[r_entry]) == r_last_i)
-  else $error("burst length does not match the request");
+      r_take && !over_q[r_id_i] |-> beat_q[r_id_i] <= len_q[r_entry])
+  else $error("beat stored past the requested length");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (over_q & ~busy_q) == '0)
+  else $error("burst overrun for an ID not in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (len_err_q & ~err_q) == '0)
+  else $error("burst of the wrong length not poisoned");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count <= queued_q)
   else $error("queue holds beats that were never read");

@@ -101,6 +101,7 @@ module mvr_vfetch #(
   axi_addr_t [Ports-1:0] rob_ar_addr;
   axi_id_t [Ports-1:0] rob_ar_id;
   logic [Ports-1:0][BeatW-1:0] rob_ar_len;
+  logic [Ports-1:0] rob_r_ready;
   logic [Ports-1:0] rob_r_valid;
   axi_rsp_t [Ports-1:0] rsp;
   logic [Ports-1:0] beat_valid;
@@ -220,9 +221,9 @@ module mvr_vfetch #(
 
   assign rob_reserved[0] = map_busy;
   assign rob_reserved[1] = '0;
-  assign rob_r_valid[0] = run_q && vox0_rsp_i.r_valid && !map_busy[vox0_rsp_i.r.id];
-  assign rob_r_valid[1] = run_q && vox1_rsp_i.r_valid;
-  assign map_r_valid = run_q && vox0_rsp_i.r_valid && map_busy[vox0_rsp_i.r.id];
+  assign rob_r_valid[0] = vox0_req_o.r_ready && vox0_rsp_i.r_valid && !map_busy[vox0_rsp_i.r.id];
+  assign rob_r_valid[1] = vox1_req_o.r_ready && vox1_rsp_i.r_valid;
+  assign map_r_valid = vox0_req_o.r_ready && vox0_rsp_i.r_valid && map_busy[vox0_rsp_i.r.id];
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     mvr_vf_rob #(
@@ -246,6 +247,7 @@ module mvr_vfetch #(
         .ar_addr_o      (rob_ar_addr[port]),
         .ar_id_o        (rob_ar_id[port]),
         .ar_len_o       (rob_ar_len[port]),
+        .r_ready_o      (rob_r_ready[port]),
         .r_valid_i      (rob_r_valid[port]),
         .r_id_i         (rsp[port].r.id),
         .r_data_i       (rsp[port].r.data),
@@ -384,7 +386,7 @@ module mvr_vfetch #(
     vox0_req_o.ar.len = ar0_from_map ? '0 : AXI_LEN_W'(rob_ar_len[0]);
     vox0_req_o.ar.size = 3'd4;
     vox0_req_o.ar.burst = AXI_BURST_INCR;
-    vox0_req_o.r_ready = run_q;
+    vox0_req_o.r_ready = run_q && rob_r_ready[0];
     vox0_req_o.b_ready = run_q;
 
     vox1_req_o = '0;
@@ -394,7 +396,7 @@ module mvr_vfetch #(
     vox1_req_o.ar.len = AXI_LEN_W'(rob_ar_len[1]);
     vox1_req_o.ar.size = 3'd4;
     vox1_req_o.ar.burst = AXI_BURST_INCR;
-    vox1_req_o.r_ready = run_q;
+    vox1_req_o.r_ready = run_q && rob_r_ready[1];
     vox1_req_o.b_ready = run_q;
   end
 

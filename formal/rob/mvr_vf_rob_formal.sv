@@ -28,6 +28,7 @@ module mvr_vf_rob_formal #(
     input logic [  ID_W-1:0] r_id_i,
     input logic [DATA_W-1:0] r_data_i,
     input logic              r_err_i,
+    input logic              r_last_i,
     input logic              out_ready_i,
     input logic              pick_i,
     input logic              pick_beat_i,
@@ -45,7 +46,8 @@ module mvr_vf_rob_formal #(
   logic [ AddrW-1:0] ar_addr;
   logic [  ID_W-1:0] ar_id;
   logic [ BeatW-1:0] ar_len;
-  logic              r_last;
+  logic              r_ready;
+  logic              axi_err;
   logic              out_valid;
   logic [DATA_W-1:0] out_data;
   logic              out_last;
@@ -103,11 +105,12 @@ module mvr_vf_rob_formal #(
       .ar_addr_o    (ar_addr),
       .ar_id_o      (ar_id),
       .ar_len_o     (ar_len),
+      .r_ready_o    (r_ready),
       .r_valid_i    (r_valid_i),
       .r_id_i       (r_id_i),
       .r_data_i     (r_data_i),
       .r_err_i      (r_err_i),
-      .r_last_i     (r_last),
+      .r_last_i     (r_last_i),
       .out_valid_o  (out_valid),
       .out_ready_i  (out_ready_i),
       .out_data_o   (out_data),
@@ -115,6 +118,7 @@ module mvr_vf_rob_formal #(
       .out_poison_o (out_poison),
       .out_tag_o    (out_tag),
       .rsp_timeout_i(32'd0),
+      .axi_err_o    (axi_err),
       .outstanding_o(outstanding),
       .count_o      (count),
       .idle_o       (idle)
@@ -136,18 +140,26 @@ module mvr_vf_rob_formal #(
     ar_held_q <= rst_ni && ar_valid && ar_grant_i && !ar_ready_i && !ar_drop_i;
   end
 
-  // Memory: bursts accepted and beats returned per ID
+  // Memory: bursts accepted and beats returned per ID, past the expected last beat or not
   logic [  Ids-1:0] flight_q;
+  logic [  Ids-1:0] over_of_q;
   logic [BeatW-1:0] len_of_q  [Ids];
   logic [BeatW-1:0] beat_of_q [Ids];
   logic             aborted_q;
+  logic             r_stray;
+  logic             r_kept;
+  logic             r_wrong;
 
-  assign r_last = beat_of_q[r_id_i] == len_of_q[r_id_i];
-
-  // Answer only bursts in flight
+  // Return any number of beats with RLAST anywhere, and beats of IDs with no burst
+  // The one beat excluded is a stray one on the ID of an address not yet accepted,
+  // which the buffer cannot tell from the burst's own first beat.
   always_comb begin
-    if (r_valid_i) assume (rst_ni && flight_q[r_id_i]);
+    if (r_valid_i) assume (rst_ni && r_ready && (flight_q[r_id_i] || !id_busy[r_id_i]));
   end
+
+  assign r_stray = r_valid_i && !flight_q[r_id_i];
+  assign r_kept  = r_valid_i && flight_q[r_id_i] && !over_of_q[r_id_i];
+  assign r_wrong = r_kept && r_last_i != (beat_of_q[r_id_i] == len_of_q[r_id_i]);
 
   // Hold an abort until the buffer reports idle, as the voxel fetch does
   logic flush_q;
@@ -166,7 +178,8 @@ module mvr_vf_rob_formal #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      flight_q <= '0;
+      flight_q  <= '0;
+      over_of_q <= '0;
       for (int id = 0; id < Ids; id++) begin
         len_of_q[id]  <= '0;
         beat_of_q[id] <= '0;
@@ -174,15 +187,28 @@ module mvr_vf_rob_formal #(
     end else begin
       if (ar_fire) begin
         flight_q[ar_id]  <= 1'b1;
+        over_of_q[ar_id] <= 1'b0;
         len_of_q[ar_id]  <= ar_len;
         beat_of_q[ar_id] <= '0;
       end
-      if (r_valid_i) begin
-        beat_of_q[r_id_i] <= beat_of_q[r_id_i] + 1'b1;
-        if (r_last) flight_q[r_id_i] <= 1'b0;
-      end
+      if (r_kept) beat_of_q[r_id_i] <= beat_of_q[r_id_i] + 1'b1;
+      if (r_wrong && !r_last_i) over_of_q[r_id_i] <= 1'b1;
+      if (r_valid_i && flight_q[r_id_i] && r_last_i) flight_q[r_id_i] <= 1'b0;
     end
   end
+
+  // Events: every stray beat, every erroring beat up to the expected last, and every burst
+  // of the wrong length, each reported once, one a cycle, one cycle late
+  // At most one further event waits, while the read data is held.
+  logic [2:0] owed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) owed_q <= '0;
+    else owed_q <= owed_q + 3'(r_stray) + 3'(r_kept && r_err_i) + 3'(r_wrong) - 3'(axi_err);
+  end
+
+  ap_events :
+  assert property (@(posedge clk_i) !rst_ni || owed_q == 3'(axi_err) + 3'(!r_ready));
 
   // Requests: tag, bricks not yet read out, addresses not yet issued, beats read but not taken
   logic [  TagW-1:0] tag_q;
@@ -194,8 +220,8 @@ module mvr_vf_rob_formal #(
   logic              queue_pop;
   logic [DATA_W-1:0] read_word;
 
-  assign ram_read = dut.ram_re;
-  assign brick_read = dut.ram_re && dut.rd_last;
+  assign ram_read = dut.head_read;
+  assign brick_read = dut.head_read && dut.rd_last;
   assign queue_pop = dut.fifo_pop;
 
   // Take the word a read sees, with a write to the same row forwarded
@@ -226,6 +252,9 @@ module mvr_vf_rob_formal #(
   logic [   BeatW:0] received_q;
   logic [   BeatW:0] read_q;
   logic              err_q;
+  logic              wrong_q;
+  logic              over_q;
+  logic              done_q;
   logic [DATA_W-1:0] data_q      [BEATS];
   logic              track_start;
   logic              track_ar;
@@ -236,8 +265,7 @@ module mvr_vf_rob_formal #(
   // after the allocation
   assign track_start = alloc_fire && tag_q == watch_tag && pick_i && !track_q;
   assign track_ar = track_q && !issued_q && ar_fire;
-  assign track_r = track_q && issued_q && r_valid_i && r_id_i == id_q &&
-      received_q <= {1'b0, len_q};
+  assign track_r = track_q && issued_q && !done_q && r_valid_i && r_id_i == id_q;
   assign track_read = track_q && ram_read && ahead_q == '0;
 
   always_ff @(posedge clk_i) begin
@@ -254,6 +282,9 @@ module mvr_vf_rob_formal #(
         received_q <= '0;
         read_q     <= '0;
         err_q      <= 1'b0;
+        wrong_q    <= 1'b0;
+        over_q     <= 1'b0;
+        done_q     <= 1'b0;
       end
 
       if (track_ar) begin
@@ -261,12 +292,15 @@ module mvr_vf_rob_formal #(
         id_q     <= ar_id;
       end
 
-      // Record the beats as the memory returns them
-      if (track_r) begin
+      // Record the beats as the memory returns them, up to the expected last
+      if (track_r && !over_q) begin
         data_q[received_q[BeatW-1:0]] <= r_data_i;
         received_q <= received_q + 1'b1;
         if (r_err_i) err_q <= 1'b1;
+        if (r_last_i != (received_q == {1'b0, len_q})) wrong_q <= 1'b1;
+        if (!r_last_i && received_q == {1'b0, len_q}) over_q <= 1'b1;
       end
+      if (track_r && r_last_i) done_q <= 1'b1;
 
       if (track_q && brick_read && ahead_q != '0) ahead_q <= ahead_q - 1'b1;
       if (track_read) begin
@@ -304,7 +338,7 @@ module mvr_vf_rob_formal #(
         beat_tag_q    <= dut.rd_ptr_q;
         beat_last_q   <= dut.rd_last;
         beat_poison_q <= dut.err_q[dut.rd_ptr_q];
-        beat_data_q   <= read_word;
+        beat_data_q   <= dut.len_err_q[dut.rd_ptr_q] ? '0 : read_word;
       end
       if (beat_q && queue_pop && beat_ahead_q != '0) beat_ahead_q <= beat_ahead_q - 1'b1;
       if (beat_leave) beat_q <= 1'b0;
@@ -320,15 +354,18 @@ module mvr_vf_rob_formal #(
     end
   end
 
-  // The tracked brick is read next, whole and once its beats are all in, with its own
-  // beats and error
+  // The tracked brick is read next, whole and once its burst has ended, with its own
+  // beats and error, or as a poisoned brick that reads no RAM when its length was wrong
   always_comb begin
     if (rst_ni && track_read) begin
       ap_read_entry : assert (dut.ram_raddr == {watch_tag, read_q[BeatW-1:0]});
-      ap_read_filled : assert (received_q == {1'b0, len_q} + 1'b1);
-      ap_read_data : assert (read_word == data_q[read_q[BeatW-1:0]]);
+      ap_read_done : assert (done_q);
+      ap_read_filled : assert (wrong_q || received_q == {1'b0, len_q} + 1'b1);
+      ap_read_wrong : assert (dut.len_err_q[watch_tag] == wrong_q);
+      ap_read_ram : assert (dut.ram_re == !wrong_q);
+      ap_read_data : assert (wrong_q || read_word == data_q[read_q[BeatW-1:0]]);
       ap_read_last : assert (dut.rd_last == (read_q[BeatW-1:0] == len_q));
-      ap_read_error : assert (dut.err_q[watch_tag] == err_q);
+      ap_read_error : assert (dut.err_q[watch_tag] == (err_q || wrong_q));
     end
   end
 
@@ -388,5 +425,18 @@ module mvr_vf_rob_formal #(
   cover property (@(posedge clk_i) rst_ni && beat_leave && dropped_q);
   cp_after_abort :
   cover property (@(posedge clk_i) rst_ni && aborted_q && beat_leave && out_fire && out_last);
+
+  // Reach an early and a late RLAST, a stray beat, a held beat and a short brick sent
+  cp_early :
+  cover property (@(posedge clk_i) rst_ni && r_wrong && r_last_i);
+  cp_late :
+  cover property (@(posedge clk_i) rst_ni && r_valid_i && flight_q[r_id_i] && over_of_q[r_id_i]);
+  cp_stray :
+  cover property (@(posedge clk_i) rst_ni && r_stray);
+  cp_held :
+  cover property (@(posedge clk_i) rst_ni && !r_ready);
+  cp_short_sent :
+  cover property (@(posedge clk_i) rst_ni && beat_leave && out_fire && out_poison && out_last &&
+                  out_data == '0 && dut.len_err_q[out_tag]);
 
 endmodule

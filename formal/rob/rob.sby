@@ -1,7 +1,13 @@
 # Reorder buffer: every brick is read out once, whole and in request order,
-# only after all its beats are in, with its own beats and error flag, from
+# only after its burst has ended, with its own beats and error flag, from
 # responses in any order; every beat read leaves next after those read before
 # it, unchanged, and an abort drops every brick and beat that has not left.
+# The memory may end a burst early or late and may return beats of IDs with no
+# burst. A brick of the wrong length is poisoned and sent as zero beats without
+# a RAM read, beats past the last requested one are dropped, and every stray
+# beat, erroring beat and wrong length is reported once, one event a cycle.
+# The memory is assumed to honour r_ready and to send no stray beat on the ID
+# of an address that is valid but not yet accepted.
 # A brick with one tag, fixed but arbitrary, is picked at random, and so is a
 # beat, so every brick and beat is covered. The RAM wrapper is replaced by an
 # ideal RAM with the same latency and write forwarding, and data is 2 bits wide.
@@ -10,8 +16,9 @@
 # full: the built size (32 entries, 4-bit IDs, 16 outstanding bursts of up to
 # 8 beats), bounded to depth 10.
 # cover: depth 30, a full buffer, a tag wrap, a beat stored as another is read
-# or sent, an abort with every burst out, a dropped beat, and a brick sent
-# after an abort.
+# or sent, an abort with every burst out, a dropped beat, a brick sent after an
+# abort, an early and a late RLAST, a stray beat, a held beat, and a brick of
+# the wrong length sent.
 
 [tasks]
 prove

@@ -173,7 +173,26 @@ module mvr_vf_rob_abort_formal #(
   assert property (@(posedge clk_i)
       !rst_ni || 32'(dut.queued_q) == 32'(dut.fifo_count) + $countones(
       dut.u_ram.valid_q
+  ) + $countones(
+      dut.blank_q
   ));
+
+  // Bursts come back whole, so no burst is flagged for its length and no beat is held
+  ap_whole_bursts :
+  assert property (@(posedge clk_i)
+      !rst_ni || (dut.len_err_q == '0 && dut.over_q == '0 && dut.blank_q == '0 && dut.r_ready_o));
+
+  ap_ar_entry :
+  assert property (@(posedge clk_i)
+      !rst_ni || !ar_valid || (dut.beat_q[ar_id] == '0 &&
+                               dut.len_q[{dut.id_hi_q[ar_id], ar_id}] == ar_len));
+
+  for (genvar id = 0; id < Ids; id++) begin : g_burst
+    ap_burst_count :
+    assert property (@(posedge clk_i)
+        !rst_ni || !flight_q[id] || (dut.beat_q[id] == beat_q[id] &&
+                                     dut.len_q[{dut.id_hi_q[id], ID_W'(id)}] == len_q[id]));
+  end
   ap_queue_bound :
   assert property (@(posedge clk_i) !rst_ni || dut.queued_q <= 3'd4);
   ap_queue_start :

@@ -258,7 +258,45 @@ module mvr_vfetch_abort_formal #(
     assert property (@(posedge clk_i) !rst_ni || !aborting_q || !ar_valid[port] || ar_hold_q[port]);
     ap_beats_taken :
     assert property (@(posedge clk_i) !rst_ni || !r_valid_i[port] || req[port].r_ready);
+
+    // Bursts come back whole, so no reorder buffer flags a length or holds a beat
+    ap_whole_bursts :
+    assert property (@(posedge clk_i)
+        !rst_ni || (dut.g_port[port].u_rob.len_err_q == '0 &&
+                    dut.g_port[port].u_rob.over_q == '0 &&
+                    dut.g_port[port].u_rob.blank_q == '0 && dut.g_port[port].u_rob.r_ready_o));
+
+    // Keep the buffers' burst counts in step with the memory, so that induction closes
+    ap_ar_entry :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.g_port[port].u_rob.ar_valid_q || (
+        dut.g_port[port].u_rob.busy_q[dut.g_port[port].u_rob.ar_id_q] &&
+        !flight_q[port][dut.g_port[port].u_rob.ar_id_q] &&
+        dut.g_port[port].u_rob.beat_q[dut.g_port[port].u_rob.ar_id_q] == '0 &&
+        dut.g_port[port].u_rob.len_q[{dut.g_port[port].u_rob.id_hi_q[dut.g_port[port].u_rob.ar_id_q],
+                                      dut.g_port[port].u_rob.ar_id_q}] ==
+        dut.g_port[port].u_rob.ar_len_q));
+
+    ap_flight_owned :
+    assert property (@(posedge clk_i)
+        !rst_ni || (flight_q[port] & ~(dut.rob_busy[port] | (port == 0 ? dut.map_busy : '0))) == '0);
+    for (genvar id = 0; id < Ids; id++) begin : g_burst
+      ap_burst_count :
+      assert property (@(posedge clk_i)
+          !rst_ni || !flight_q[port][id] || !dut.g_port[port].u_rob.busy_q[id] || (
+          dut.g_port[port].u_rob.beat_q[id] == beat_q[port][id] &&
+          dut.g_port[port].u_rob.len_q[{dut.g_port[port].u_rob.id_hi_q[id], AXI_ID_W'(id)}] ==
+          len_q[port][id]));
+    end
   end
+
+  // Port 0 serves the line reads and one buffer on distinct IDs
+  ap_ids_apart :
+  assert property (@(posedge clk_i) !rst_ni || (dut.map_busy & dut.rob_busy[0]) == '0);
+  ap_map_ar_free :
+  assert property (@(posedge clk_i)
+      !rst_ni || !dut.map_ar_valid || (dut.map_busy[dut.map_ar_id] && !flight_q[0][dut.map_ar_id] &&
+                                       !dut.rob_busy[0][dut.map_ar_id]));
 
   // Reach an abort with bursts out on both ports, and its end
   cp_abort_busy :

@@ -6,6 +6,8 @@
 # buffer and the bitmap lookup is idle within 20 cycles of the abort, with no
 # burst of its own left in flight, for twice the address wait because port 0
 # serves two sources in turn.
+# The memory returns every burst whole and only on IDs in flight, so bursts of
+# the wrong length and stray beats are left to the reorder buffer proof.
 # Datapath abstraction: the reorder-buffer RAM keeps its read timing but no
 # data, the bitmap occupancy bit and the address generator's request fields are
 # cut to free values, and the fetch runs with 2 outstanding bursts per port.

@@ -135,8 +135,10 @@
       env.set_throughput();
       mvr_tb_views::oblique(40.0, 20.0, m);
 
-      // Measure the start latency of a waiting job behind a clean one
-      previous = warp_heavy_job(m);
+      // Measure the start latency of a waiting job behind a clean one. The previous job
+      // warps briefly here, because a victim that is not aborted holds the render stage until
+      // the warp stage is free.
+      previous = tight(env.make_job("sphere", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m));
       victim = tight(env.make_job("noise", 28, 28, 24, FMT_U12, MODE_COMPOSITE, 0, m));
       waiting = tight(env.make_job("sphere", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m));
       env.submit(previous);

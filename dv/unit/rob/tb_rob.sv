@@ -170,16 +170,24 @@ module tb_rob;
     end
   endtask
 
-  // Present one response beat, waiting while the buffer holds the channel
+  // Present one response beat, back to back with the one before, waiting while the buffer
+  // holds the channel
   task automatic respond(axi_id_t id, axi_data_t data, logic err, logic last);
-    @(negedge clk);
-    while (!r_ready) @(negedge clk);
+    if (!r_valid) @(negedge clk);
+    while (!r_ready) begin
+      r_valid = 1'b0;
+      @(negedge clk);
+    end
     r_valid = 1'b1;
     r_id    = id;
     r_data  = data;
     r_err   = err;
     r_last  = last;
     @(negedge clk);
+  endtask
+
+  // End a run of beats
+  task automatic quiet();
     r_valid = 1'b0;
   endtask
 
@@ -226,6 +234,7 @@ module tb_rob;
     for (int beat = 0; beat < beats; beat++) begin
       respond(burst.id, beat_data(burst.addr, beat), beat == err_beat, beat == beats - 1);
     end
+    quiet();
   endtask
 
   function automatic void expect_sent(burst_t burst, int beats, int err_beat = -1);
@@ -290,6 +299,7 @@ module tb_rob;
     expect_sent(first, 8);
     expect_sent(second, 4);
     respond(stray, pattern(40'h0, 0), 1'b0, 1'b1);
+    quiet();
     expect_events.push_back(32'h0);
     for (int beat = 0; beat < 2; beat++) begin
       respond(second.id, beat_data(second.addr, beat), 1'b0, 1'b0);
@@ -304,6 +314,24 @@ module tb_rob;
     send(first, 8);
     settle("stray ID");
     clean_bursts("clean bursts after stray beats", 40'h00_0500_0000, 8, 7);
+  endtask
+
+  // A beat with two events followed at once by a stray beat, which must wait for the channel
+  task automatic held_then_stray();
+    burst_t  burst;
+    axi_id_t stray;
+    $display("[%0d] test: stray beat right after a beat with two events", cycle);
+    request(40'h00_0600_0000, 7, burst);
+    stray = burst.id + 8;
+    expect_sent(burst, 5, 4);
+    expect_events.push_back(32'h0);
+    for (int beat = 0; beat < 5; beat++) begin
+      respond(burst.id, beat_data(burst.addr, beat), beat == 4, beat == 4);
+    end
+    respond(stray, pattern(40'h0, 0), 1'b0, 1'b1);
+    quiet();
+    settle("stray beat after two events");
+    clean_bursts("clean bursts after the held beat", 40'h00_0700_0000, 4, 7);
   endtask
 
   initial begin
@@ -332,9 +360,10 @@ module tb_rob;
     odd_burst("early RLAST on an erroring beat", 40'h00_0250_0000, 7, 5, 4);
     odd_burst("late RLAST after an erroring last beat", 40'h00_0260_0000, 3, 6, 3);
     stray_beats();
+    held_then_stray();
 
-    if (held_cycles != 2) begin
-      $error("read data held for %0d cycles, expected 2", held_cycles);
+    if (held_cycles != 3) begin
+      $error("read data held for %0d cycles, expected 3", held_cycles);
       failures++;
     end
     if (failures != 0) $fatal(1, "%0d failures", failures);

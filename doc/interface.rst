@@ -825,13 +825,17 @@ if that bank is invalidated later. A bank's valid bit is cleared by:
 * a reload request naming its tag (rule 1),
 * an uncorrectable ECC error in any lane copy of any of its tables, found by a read or by
   the scrubber,
-* an error response during its load,
+* an error response or an uncorrectable error in the DMA's beat buffer during its load,
 * an abort of the job that is loading it.
 
 The DMA reads the 41,984-byte image with ID 1, in bursts of up to 16 beats within 4 KiB
-pages, and writes all lane copies of the bank at once. Entries that lie in a beat that
-returned SLVERR or DECERR are stored as poisoned and read as 0. A rejected job does not
-change the banks.
+pages, and writes all lane copies of the bank at once, one entry per cycle. Because the
+lanes take entries more slowly than the port delivers beats, each beat is placed in a
+32-beat buffer in the cycle it arrives. A burst is issued only when the buffer has room
+for all of its beats, so ``r_ready`` is 1 for ID 1 and the read data of other IDs never
+waits behind a LUT beat. Entries that lie in a beat that returned SLVERR or DECERR are
+stored as poisoned and read as 0, and so are the entries of a beat that is uncorrectable
+in the buffer (array ``ARR_LUT_DMA``). A rejected job does not change the banks.
 
 Scrubbing
 ~~~~~~~~~

@@ -17,12 +17,13 @@ module mvr_fe_lutdma #(
     input  logic               uncorr_i,
     input  logic               uncorr_bank_i,
 
-    output logic        done_valid_o,
-    output logic        done_bank_o,
-    output logic        done_loaded_o,
-    output logic        done_error_o,
-    output logic [31:0] done_errors_o,
-    output logic        error_o,
+    output logic                       done_valid_o,
+    output logic                       done_bank_o,
+    output logic                       done_loaded_o,
+    output logic                       done_error_o,
+    output logic                [31:0] done_errors_o,
+    output logic                       error_o,
+    output mvr_pkg::ecc_event_t        evt_o,
 
     output axi_req_t axi_req_o,
     input  axi_rsp_t axi_rsp_i,
@@ -51,9 +52,19 @@ module mvr_fe_lutdma #(
   localparam int unsigned ReadBeats = LUT_IMAGE_BYTES / BeatBytes;
   localparam int unsigned BeatIdxW = $clog2(ReadBeats + 1);
   localparam int unsigned MaxBurst = 16;
-  localparam int unsigned MaxOutstanding = 2;
+  localparam int unsigned MaxOutstanding = 4;
+  localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
+  // Two whole bursts keep the lanes writing across the memory latency
+  localparam int unsigned BufferBeats = 2 * MaxBurst;
+  localparam int unsigned BufferPtrW = $clog2(BufferBeats);
+  localparam int unsigned BufferCountW = $clog2(BufferBeats + 1);
+  localparam int unsigned SkidDepth = RAM_READ_LATENCY + 1;
+  localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
 
   typedef logic [BeatIdxW-1:0] beat_idx_t;
+  typedef logic [BufferPtrW-1:0] buffer_ptr_t;
+  typedef logic [BufferCountW-1:0] buffer_count_t;
+  typedef logic [SkidCountW-1:0] skid_count_t;
 
   typedef enum logic [1:0] {
     DMA_IDLE,
@@ -72,12 +83,8 @@ module mvr_fe_lutdma #(
   axi_addr_t ar_addr_q;
   beat_idx_t ar_beat_q;
   beat_idx_t r_beat_q;
-  logic [1:0] outstanding_q;
+  logic [OutstandingW-1:0] outstanding_q;
   logic ar_hold_q;
-  logic hold_valid_q;
-  axi_data_t hold_data_q;
-  beat_idx_t hold_beat_q;
-  logic [1:0] piece_q;
   logic done_valid_q;
   logic done_loaded_q;
   logic lut_we_q;
@@ -85,14 +92,44 @@ module mvr_fe_lutdma #(
   logic [11:0] lut_index_q;
   logic [63:0] lut_data_q;
 
+  // Beat buffer and its read side
+  buffer_ptr_t write_ptr_q;
+  buffer_ptr_t read_ptr_q;
+  buffer_count_t stored_q;
+  buffer_count_t reserved_q;
+  skid_count_t in_flight_q;
+  beat_idx_t skid_beat_q;
+  logic hold_valid_q;
+  axi_data_t hold_data_q;
+  beat_idx_t hold_beat_q;
+  logic [1:0] piece_q;
+
   logic hit_active;
   logic hit_inactive;
   logic accept;
   beat_idx_t beats_left;
   logic [8:0] to_boundary;
   logic [4:0] burst_beats;
+  logic burst_room;
   logic ar_fire;
   logic r_fire;
+  logic beat_keep;
+  logic beat_drop;
+  logic buffer_write;
+  logic buffer_read;
+  logic buffer_rvalid;
+  axi_data_t buffer_rdata;
+  logic buffer_poison;
+  logic buffer_corr;
+  logic buffer_uncorr;
+  buffer_ptr_t buffer_ecc_addr;
+  logic skid_push_ready;
+  logic skid_valid;
+  logic skid_pop;
+  axi_data_t skid_in;
+  axi_data_t skid_head;
+  skid_count_t skid_count;
+  logic hold_write;
   logic last_piece;
   logic [1:0] piece_last;
   logic load_end;
@@ -118,11 +155,61 @@ module mvr_fe_lutdma #(
     if (32'(to_boundary) < 32'(burst_beats)) burst_beats = 5'(to_boundary);
   end
 
+  // A burst is asked for only when the buffer can take all of it, so r_ready stays high
+  assign burst_room = 32'(reserved_q) + 32'(burst_beats) <= BufferBeats;
+
   assign ar_fire = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
   assign r_fire = axi_req_o.r_ready && axi_rsp_i.r_valid;
 
+  // Keep table beats, drop the padding and everything of an aborted load
+  assign beat_keep = r_fire && state_q == DMA_LOAD && !abort_i && 32'(r_beat_q) < LutBeats;
+  assign beat_drop = r_fire && state_q == DMA_LOAD && !abort_i && 32'(r_beat_q) >= LutBeats;
+  assign buffer_write = beat_keep;
+
+  // Read a beat when the skid buffer has room for it and every read ahead of it
+  assign buffer_read = state_q == DMA_LOAD && !abort_i && stored_q != '0 &&
+      32'(skid_count) + 32'(in_flight_q) < SkidDepth;
+
+  mvr_ram_dp #(
+      .DEPTH   (BufferBeats),
+      .DATA_W  (AXI_DATA_W),
+      .ARRAY_ID(ARR_LUT_DMA)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .we_i        (buffer_write),
+      .waddr_i     (write_ptr_q),
+      .wdata_i     (axi_rsp_i.r.resp[1] ? '0 : axi_rsp_i.r.data),
+      .re_i        (buffer_read),
+      .raddr_i     (read_ptr_q),
+      .rvalid_o    (buffer_rvalid),
+      .rdata_o     (buffer_rdata),
+      .rpoison_o   (buffer_poison),
+      .ecc_corr_o  (buffer_corr),
+      .ecc_uncorr_o(buffer_uncorr),
+      .ecc_addr_o  (buffer_ecc_addr)
+  );
+
+  // An uncorrectable buffer word is written to the lanes as zero, like an erroring beat
+  assign skid_in = buffer_poison ? '0 : buffer_rdata;
+
+  mvr_fifo #(
+      .T    (axi_data_t),
+      .DEPTH(SkidDepth)
+  ) u_skid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(buffer_rvalid),
+      .push_ready_o(skid_push_ready),
+      .push_data_i (skid_in),
+      .pop_valid_o (skid_valid),
+      .pop_ready_i (skid_pop),
+      .pop_data_o  (skid_head),
+      .count_o     (skid_count)
+  );
+
   // Unpack the held beat, two 8-byte entries or four 4-byte entries
-  assign gm_beat = hold_beat_q - beat_idx_t'(GmFirst);
+  assign gm_beat   = hold_beat_q - beat_idx_t'(GmFirst);
   assign refl_beat = hold_beat_q - beat_idx_t'(ReflFirst);
   always_comb begin
     if (32'(hold_beat_q) < GmFirst) begin
@@ -143,7 +230,13 @@ module mvr_fe_lutdma #(
     end
   end
   assign last_piece = piece_q == piece_last;
-  assign load_end   = state_q == DMA_LOAD && 32'(r_beat_q) == ReadBeats && !hold_valid_q;
+  assign hold_write = state_q == DMA_LOAD && hold_valid_q && !abort_i;
+
+  // Take the next beat as the last piece of the held one goes out; drop them while draining
+  assign skid_pop = skid_valid && (state_q != DMA_LOAD || abort_i || !hold_valid_q || last_piece);
+
+  assign load_end = state_q == DMA_LOAD && 32'(r_beat_q) == ReadBeats && stored_q == '0 &&
+      in_flight_q == '0 && !skid_valid && !hold_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,6 +252,12 @@ module mvr_fe_lutdma #(
       r_beat_q      <= '0;
       outstanding_q <= '0;
       ar_hold_q     <= 1'b0;
+      write_ptr_q   <= '0;
+      read_ptr_q    <= '0;
+      stored_q      <= '0;
+      reserved_q    <= '0;
+      in_flight_q   <= '0;
+      skid_beat_q   <= '0;
       hold_valid_q  <= 1'b0;
       hold_beat_q   <= '0;
       piece_q       <= '0;
@@ -209,7 +308,9 @@ module mvr_fe_lutdma #(
           end
         end
         DMA_DRAIN: begin
-          if (outstanding_q == '0 && !ar_hold_q) state_q <= DMA_IDLE;
+          if (outstanding_q == '0 && !ar_hold_q && in_flight_q == '0 && !skid_valid) begin
+            state_q <= DMA_IDLE;
+          end
         end
         default: state_q <= DMA_IDLE;
       endcase
@@ -220,9 +321,10 @@ module mvr_fe_lutdma #(
         ar_addr_q <= ar_addr_q + {31'h0, burst_beats, 4'h0};
         ar_beat_q <= ar_beat_q + beat_idx_t'(burst_beats);
       end
-      outstanding_q <= outstanding_q + 2'(ar_fire) - 2'(r_fire && axi_rsp_i.r.last);
+      outstanding_q <= outstanding_q + OutstandingW'(ar_fire) -
+          OutstandingW'(r_fire && axi_rsp_i.r.last);
 
-      // Take beats, dropped while draining
+      // Take every beat as it arrives
       if (r_fire) begin
         r_beat_q <= r_beat_q + 1'b1;
         if (axi_rsp_i.r.resp[1] && state_q == DMA_LOAD) begin
@@ -231,17 +333,34 @@ module mvr_fe_lutdma #(
         end
       end
 
+      // Track buffer slots: reserved by a burst, freed by the read of their beat
+      if (accept) begin
+        write_ptr_q <= '0;
+        read_ptr_q  <= '0;
+        stored_q    <= '0;
+        reserved_q  <= '0;
+      end else begin
+        if (buffer_write) write_ptr_q <= write_ptr_q + 1'b1;
+        if (buffer_read) read_ptr_q <= read_ptr_q + 1'b1;
+        stored_q <= stored_q + buffer_count_t'(buffer_write) - buffer_count_t'(buffer_read);
+        reserved_q <= reserved_q + (ar_fire ? buffer_count_t'(burst_beats) : '0) -
+            buffer_count_t'(buffer_read) - buffer_count_t'(beat_drop);
+      end
+      in_flight_q <= in_flight_q + skid_count_t'(buffer_read) - skid_count_t'(buffer_rvalid);
+
       // Write one entry a cycle to the lanes
-      if (state_q == DMA_LOAD && hold_valid_q && !abort_i) begin
+      if (hold_write) begin
         lut_we_q    <= 1'b1;
         lut_kind_q  <= kind;
         lut_index_q <= index;
         lut_data_q  <= data;
         piece_q     <= piece_q + 1'b1;
       end
-      if (state_q == DMA_LOAD && r_fire && !abort_i && 32'(r_beat_q) < LutBeats) begin
+      if (accept) skid_beat_q <= '0;
+      else if (skid_pop) skid_beat_q <= skid_beat_q + 1'b1;
+      if (skid_pop && state_q == DMA_LOAD && !abort_i) begin
         hold_valid_q <= 1'b1;
-        hold_beat_q  <= r_beat_q;
+        hold_beat_q  <= skid_beat_q;
         piece_q      <= '0;
       end else if (state_q != DMA_LOAD || abort_i || (hold_valid_q && last_piece)) begin
         hold_valid_q <= 1'b0;
@@ -252,12 +371,12 @@ module mvr_fe_lutdma #(
         valid_q[uncorr_bank_i] <= 1'b0;
         if (state_q == DMA_LOAD && uncorr_bank_i == target_q) spoiled_q <= 1'b1;
       end
+      if (buffer_uncorr && state_q == DMA_LOAD) error_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    // Entries of an erroring beat are stored as zero
-    if (state_q == DMA_LOAD && r_fire) hold_data_q <= axi_rsp_i.r.resp[1] ? '0 : axi_rsp_i.r.data;
+    if (skid_pop && state_q == DMA_LOAD && !abort_i) hold_data_q <= skid_head;
   end
 
   // Read requests
@@ -269,10 +388,9 @@ module mvr_fe_lutdma #(
     axi_req_o.ar.size = 3'd4;
     axi_req_o.ar.burst = AXI_BURST_INCR;
     axi_req_o.ar_valid = (state_q == DMA_LOAD && !abort_i && 32'(ar_beat_q) < ReadBeats &&
-                          32'(outstanding_q) < MaxOutstanding) ||
+                          32'(outstanding_q) < MaxOutstanding && burst_room) ||
         ar_hold_q;
-    axi_req_o.r_ready  = state_q == DMA_DRAIN ||
-        (state_q == DMA_LOAD && (!hold_valid_q || last_piece));
+    axi_req_o.r_ready = 1'b1;
     axi_req_o.b_ready = 1'b1;
   end
 
@@ -288,6 +406,11 @@ module mvr_fe_lutdma #(
   assign done_error_o = error_q;
   assign done_errors_o = errors_q;
   assign error_o = r_fire && axi_rsp_i.r.resp[1] && (state_q == DMA_LOAD || state_q == DMA_DRAIN);
+
+  assign evt_o.corrected = buffer_corr;
+  assign evt_o.uncorrected = buffer_uncorr;
+  assign evt_o.array_id = ARR_LUT_DMA;
+  assign evt_o.index = 32'(buffer_ecc_addr);
 
   assign lut_we_o = lut_we_q;
   assign lut_kind_o = lut_kind_q;
@@ -318,6 +441,21 @@ module mvr_fe_lutdma #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> outstanding_q != '0)
   else $error("LUT beat without a burst");
+
+  // Every beat has a buffer slot, and the skid buffer never refuses a read
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(reserved_q) <= BufferBeats && stored_q <= reserved_q)
+  else $error("LUT buffer overbooked");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buffer_write |-> 32'(stored_q) < BufferBeats)
+  else $error("LUT beat written to a full buffer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_rvalid |-> skid_push_ready)
+  else $error("LUT buffer read lost");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.r_ready)
+  else $error("LUT read data held");
 
   // Writes never go to the set in use for rendering
   assert property (@(posedge clk_i) disable iff (!rst_ni)

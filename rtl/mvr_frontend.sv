@@ -80,6 +80,7 @@ module mvr_frontend #(
     input  logic                [31:0] corr_count_i  [3],
     input  logic                [31:0] uncorr_count_i[3],
     output mvr_pkg::ecc_event_t        load_evt_o,
+    output mvr_pkg::ecc_event_t        lut_evt_o,
     output mvr_pkg::ecc_event_t        desc_evt_o,
     output mvr_pkg::job_id_t           desc_job_o,
     output mvr_pkg::ecc_event_t        recq_evt_o,
@@ -308,6 +309,7 @@ module mvr_frontend #(
       .done_error_o (dma_error),
       .done_errors_o(dma_errors),
       .error_o      (dma_error_beat),
+      .evt_o        (lut_evt_o),
       .axi_req_o    (lut_req_o),
       .axi_rsp_i    (lut_rsp_i),
       .lut_we_o     (lut_we_o),
@@ -323,8 +325,9 @@ module mvr_frontend #(
   // Load stage
   assign pass_ready = !load_valid_q;
   assign dma_req_valid = load_valid_q && load_state_q == LOAD_REQ;
-  assign dma_abort = load_valid_q && load_state_q == LOAD_WAIT && dma_error_beat &&
-      abort_policy_i[POLICY_ABORT_AXI];
+  assign dma_abort = load_valid_q && load_state_q == LOAD_WAIT &&
+      ((dma_error_beat && abort_policy_i[POLICY_ABORT_AXI]) ||
+       (lut_evt_o.uncorrected && abort_policy_i[POLICY_ABORT_ECC]));
 
   // An aborted load stays until the DMA has taken its last beat, so that erroring beats
   // of the drain are counted for it and not for the next job

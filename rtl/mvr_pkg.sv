@@ -533,6 +533,7 @@ package mvr_pkg;
     ARR_ROB        = 4'd8,
     ARR_TILE       = 4'd9,
     ARR_RECQ       = 4'd10,
+    ARR_LUT_DMA    = 4'd11,
     ARR_AXI_VOX0   = 4'd12,
     ARR_AXI_VOX1   = 4'd13,
     ARR_AXI_SHARED = 4'd14

@@ -159,6 +159,7 @@ module mvr_top #(
   logic         [31:0] corr_count           [       3];
   logic         [31:0] uncorr_count         [       3];
   ecc_event_t          load_evt;
+  ecc_event_t          lut_evt;
   ecc_event_t          desc_evt;
   job_id_t             desc_job;
   ecc_event_t          recq_evt;
@@ -230,6 +231,7 @@ module mvr_top #(
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
       .load_evt_o       (load_evt),
+      .lut_evt_o        (lut_evt),
       .desc_evt_o       (desc_evt),
       .desc_job_o       (desc_job),
       .recq_evt_o       (recq_evt),
@@ -767,7 +769,7 @@ module mvr_top #(
   // RAS
   // ---------------------------------------------------------------------
 
-  ecc_event_t load_evts   [           1];
+  ecc_event_t load_evts   [           2];
   ecc_event_t render_evts [N_RENDER_EVT];
   ecc_event_t warp_evts   [  N_WARP_EVT];
   ecc_event_t log_evts    [   N_LOG_EVT];
@@ -778,6 +780,7 @@ module mvr_top #(
   // Gather the events of each stage
   always_comb begin
     load_evts[0]   = load_evt;
+    load_evts[1]   = lut_evt;
     render_evts[0] = vf_axi_err[0];
     render_evts[1] = vf_axi_err[1];
     render_evts[2] = vf_rob_ecc[0];
@@ -814,7 +817,7 @@ module mvr_top #(
   assign drain_busy  = stage_busy[2] && !tr_busy;
 
   mvr_ras #(
-      .N_LOAD  (1),
+      .N_LOAD  (2),
       .N_RENDER(N_RENDER_EVT),
       .N_WARP  (N_WARP_EVT),
       .N_LOG   (N_LOG_EVT)

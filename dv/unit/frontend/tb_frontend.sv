@@ -100,6 +100,7 @@ module tb_frontend;
   logic [31:0] corr_count[3];
   logic [31:0] uncorr_count[3];
   ecc_event_t load_evt;
+  ecc_event_t lut_evt;
   ecc_event_t desc_evt;
   job_id_t desc_job;
   ecc_event_t recq_evt;
@@ -211,6 +212,7 @@ module tb_frontend;
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
       .load_evt_o       (load_evt),
+      .lut_evt_o        (lut_evt),
       .desc_evt_o       (desc_evt),
       .desc_job_o       (desc_job),
       .recq_evt_o       (recq_evt),
@@ -229,8 +231,8 @@ module tb_frontend;
   // Count load-stage events as the RAS does, restarting when a job enters the stage
   always @(posedge clk) begin
     if (!rst_n) load_uncorr <= '0;
-    else if (stage_clear[0]) load_uncorr <= 32'(load_evt.uncorrected);
-    else load_uncorr <= load_uncorr + 32'(load_evt.uncorrected);
+    else if (stage_clear[0]) load_uncorr <= 32'(load_evt.uncorrected) + 32'(lut_evt.uncorrected);
+    else load_uncorr <= load_uncorr + 32'(load_evt.uncorrected) + 32'(lut_evt.uncorrected);
   end
 
   // Keep every load-stage event for the checks
@@ -456,6 +458,12 @@ module tb_frontend;
       end
     end
   end
+
+  // LUT DMA on a shared manager beside another reader
+  fe_shared_lut u_shared_lut (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
 
   // ---------------------------------------------------------------------
   // Descriptors
@@ -1456,6 +1464,15 @@ module tb_frontend;
   endtask
 
   // Watchdog
+  // Another client's beats are never held behind the LUT load on the shared port
+  task automatic test_shared_port();
+    int unsigned found;
+    u_shared_lut.run("shared port, full ready", LutArea + 40'h40_0000, 0, found);
+    errors += found;
+    u_shared_lut.run("shared port, random ready", LutArea + 40'h50_0FC0, 30, found);
+    errors += found;
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -1499,6 +1516,7 @@ module tb_frontend;
     test_lut_abort_count();
     test_lut_abort_drain();
     test_record_error();
+    test_shared_port();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -768,7 +768,9 @@ filtering, with 8-bit weights and zero outside the base plane::
     c8     = min(255, (val + 128) >> 8)                             per channel R, G, B, A
 
 The warp reads the job's base plane through its tile cache (ID 4) and writes the
-image with ID 6. Aborted and rejected jobs are not warped.
+image with ID 6. The cache holds two tiles, and the fill of the next tile runs while the
+current one is resampled, so tile reads and image writes of neighbouring tiles interleave.
+Aborted and rejected jobs are not warped.
 
 Job stages
 ----------

@@ -159,14 +159,18 @@ module mvr_warp #(
   logic box_valid;
   logic box_ready;
   wp_box_t box;
+  logic box_empty;
+  logic box_buffer;
   logic fill_done;
   logic pix_valid;
   wp_pixel_t pix;
+  logic pix_buffer;
   logic burst_valid;
   logic burst_ready;
   wp_aw_t burst;
   logic [1:0] beat_free;
   logic cache_write;
+  logic cache_buffer;
   logic cache_parity;
   logic [7:0] cache_addr;
   logic [127:0] cache_data;
@@ -385,22 +389,25 @@ module mvr_warp #(
   mvr_wp_walk #(
       .WRITE_BEATS(WriteBeats)
   ) u_walk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (start),
-      .stop_i     (rs_stop),
-      .job_i      (job_q),
-      .idle_o     (walk_idle),
-      .box_valid_o(box_valid),
-      .box_ready_i(box_ready),
-      .box_o      (box),
-      .fill_done_i(fill_done),
-      .pix_valid_o(pix_valid),
-      .pix_o      (pix),
-      .aw_valid_o (burst_valid),
-      .aw_ready_i (burst_ready),
-      .aw_o       (burst),
-      .beat_free_i(beat_free)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start),
+      .stop_i      (rs_stop),
+      .job_i       (job_q),
+      .idle_o      (walk_idle),
+      .box_valid_o (box_valid),
+      .box_ready_i (box_ready),
+      .box_o       (box),
+      .box_empty_o (box_empty),
+      .box_buffer_o(box_buffer),
+      .fill_done_i (fill_done),
+      .pix_valid_o (pix_valid),
+      .pix_o       (pix),
+      .pix_buffer_o(pix_buffer),
+      .aw_valid_o  (burst_valid),
+      .aw_ready_i  (burst_ready),
+      .aw_o        (burst),
+      .beat_free_i (beat_free)
   );
 
   mvr_wp_fill #(
@@ -415,10 +422,13 @@ module mvr_warp #(
       .box_valid_i   (box_valid),
       .box_ready_o   (box_ready),
       .box_i         (box),
+      .box_empty_i   (box_empty),
+      .box_buffer_i  (box_buffer),
       .done_o        (fill_done),
       .tile_req_o    (tile_req_o),
       .tile_rsp_i    (tile_rsp_i),
       .write_o       (cache_write),
+      .write_buffer_o(cache_buffer),
       .write_parity_o(cache_parity),
       .write_addr_o  (cache_addr),
       .write_data_o  (cache_data),
@@ -432,11 +442,13 @@ module mvr_warp #(
       .bp_width_i    (job_q.setup.bp_width),
       .bp_height_i   (job_q.setup.bp_height),
       .write_i       (cache_write),
+      .write_buffer_i(cache_buffer),
       .write_parity_i(cache_parity),
       .write_addr_i  (cache_addr),
       .write_data_i  (cache_data),
       .pix_valid_i   (pix_valid),
       .pix_i         (pix),
+      .pix_buffer_i  (pix_buffer),
       .taps_valid_o  (taps_valid),
       .taps_o        (taps),
       .error_o       (cache_error),

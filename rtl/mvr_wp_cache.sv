@@ -9,6 +9,7 @@ module mvr_wp_cache (
 
     // Fill beats
     input logic         write_i,
+    input logic         write_buffer_i,
     input logic         write_parity_i,
     input logic [  7:0] write_addr_i,
     input logic [127:0] write_data_i,
@@ -16,6 +17,7 @@ module mvr_wp_cache (
     // Pixels in, taps out, valid only
     input  logic               pix_valid_i,
     input  mvr_pkg::wp_pixel_t pix_i,
+    input  logic               pix_buffer_i,
     output logic               taps_valid_o,
     output mvr_pkg::wp_taps_t  taps_o,
 
@@ -26,8 +28,13 @@ module mvr_wp_cache (
   import mvr_pkg::*;
 
   localparam int unsigned Banks = 4;
-  localparam int unsigned BankAddrW = $clog2(WP_BANK_DEPTH);
+  // Each bank has two halves in RAMs of their own: the fill of the next part writes one
+  // while the pixels read the other
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfAddrW = $clog2(WP_BANK_DEPTH);
+  localparam int unsigned BankAddrW = HalfAddrW + 1;
   localparam int unsigned PixelW = 64;
+  localparam int unsigned Latency = RAM_READ_LATENCY;
 
   typedef logic signed [WP_TAP_W-1:0] tap_t;
 
@@ -53,9 +60,9 @@ module mvr_wp_cache (
   logic [Banks-1:0][BankAddrW-1:0] read_addr_q;
   logic valid_q;
   meta_t meta_q;
-  logic [1:0] valid_d;
-  meta_t meta_d[2];
-  logic [Banks-1:0] read_d[2];
+  logic [Latency-1:0] valid_d;
+  meta_t meta_d[Latency];
+  logic [Banks-1:0] read_d[Latency];
 
   logic [Banks-1:0] bank_rvalid;
   logic [Banks-1:0][PixelW-1:0] bank_rdata;
@@ -89,7 +96,7 @@ module mvr_wp_cache (
       column = column_next ? iu_next[4:0] : iu[4:0];
       row = row_next ? iv_next[4:0] : iv[4:0];
       read_req[bank] = pix_valid_i && !pix_i.dummy && inside_u[column_next] && inside_v[row_next];
-      read_addr[bank] = {row[4:1], column[4:1]};
+      read_addr[bank] = {pix_buffer_i, row[4:1], column[4:1]};
       bank_match[bank] = column[0] == bank[0] && row[0] == bank[1];
     end
   end
@@ -100,15 +107,14 @@ module mvr_wp_cache (
       valid_q      <= 1'b0;
       valid_d      <= '0;
       taps_valid_q <= 1'b0;
-      read_d[0]    <= '0;
-      read_d[1]    <= '0;
+      for (int unsigned stage = 0; stage < Latency; stage++) read_d[stage] <= '0;
     end else begin
-      read_q       <= read_req;
-      valid_q      <= pix_valid_i;
-      valid_d      <= {valid_d[0], valid_q};
-      read_d[0]    <= read_q;
-      read_d[1]    <= read_d[0];
-      taps_valid_q <= valid_d[1];
+      read_q    <= read_req;
+      valid_q   <= pix_valid_i;
+      valid_d   <= {valid_d[Latency-2:0], valid_q};
+      read_d[0] <= read_q;
+      for (int unsigned stage = 1; stage < Latency; stage++) read_d[stage] <= read_d[stage-1];
+      taps_valid_q <= valid_d[Latency-1];
     end
   end
 
@@ -120,31 +126,54 @@ module mvr_wp_cache (
     meta_q.odd_u <= iu[0];
     meta_q.odd_v <= iv[0];
     meta_d[0] <= meta_q;
-    meta_d[1] <= meta_d[0];
+    for (int unsigned stage = 1; stage < Latency; stage++) meta_d[stage] <= meta_d[stage-1];
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     logic bank_write;
+    logic [Halves-1:0] half_rvalid;
+    logic [Halves-1:0][PixelW-1:0] half_rdata;
+    logic [Halves-1:0] half_poison;
+    logic [Halves-1:0] half_corr;
+    logic [Halves-1:0] half_uncorr;
+    logic [Halves-1:0][HalfAddrW-1:0] half_ecc_addr;
+
     assign bank_write = write_i && write_parity_i == bank[1];
 
-    mvr_ram_sp #(
-        .DEPTH   (WP_BANK_DEPTH),
-        .DATA_W  (PixelW),
-        .ARRAY_ID(ARR_TILE)
-    ) u_ram (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .req_i       (bank_write || read_q[bank]),
-        .we_i        (bank_write),
-        .addr_i      (bank_write ? write_addr_i : read_addr_q[bank]),
-        .wdata_i     (write_data_i[PixelW*bank[0]+:PixelW]),
-        .rvalid_o    (bank_rvalid[bank]),
-        .rdata_o     (bank_rdata[bank]),
-        .rpoison_o   (bank_poison[bank]),
-        .ecc_corr_o  (bank_corr[bank]),
-        .ecc_uncorr_o(bank_uncorr[bank]),
-        .ecc_addr_o  (bank_ecc_addr[bank])
-    );
+    for (genvar half = 0; half < Halves; half++) begin : g_half
+      logic half_write;
+      logic half_read;
+      assign half_write = bank_write && write_buffer_i == half[0];
+      assign half_read  = read_q[bank] && read_addr_q[bank][HalfAddrW] == half[0];
+
+      mvr_ram_sp #(
+          .DEPTH   (WP_BANK_DEPTH),
+          .DATA_W  (PixelW),
+          .ARRAY_ID(ARR_TILE)
+      ) u_ram (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .req_i       (half_write || half_read),
+          .we_i        (half_write),
+          .addr_i      (half_write ? write_addr_i : read_addr_q[bank][HalfAddrW-1:0]),
+          .wdata_i     (write_data_i[PixelW*bank[0]+:PixelW]),
+          .rvalid_o    (half_rvalid[half]),
+          .rdata_o     (half_rdata[half]),
+          .rpoison_o   (half_poison[half]),
+          .ecc_corr_o  (half_corr[half]),
+          .ecc_uncorr_o(half_uncorr[half]),
+          .ecc_addr_o  (half_ecc_addr[half])
+      );
+    end
+
+    // Merge the halves, of which at most one returns data in a cycle
+    assign bank_rvalid[bank] = |half_rvalid;
+    assign bank_rdata[bank] = half_rvalid[1] ? half_rdata[1] : half_rdata[0];
+    assign bank_poison[bank] = half_rvalid[1] ? half_poison[1] : half_poison[0];
+    assign bank_corr[bank] = |half_corr;
+    assign bank_uncorr[bank] = |half_uncorr;
+    assign bank_ecc_addr[bank] = half_rvalid[1] ? {1'b1, half_ecc_addr[1]} :
+        {1'b0, half_ecc_addr[0]};
 
     assign evt_o[bank].corrected = bank_corr[bank];
     assign evt_o[bank].uncorrected = bank_uncorr[bank];
@@ -154,13 +183,13 @@ module mvr_wp_cache (
 
   // Taps back in filter order, zero outside the base plane or when poisoned
   always_ff @(posedge clk_i) begin
-    taps_q.dummy <= meta_d[1].dummy;
-    taps_q.fu <= meta_d[1].fu;
-    taps_q.fv <= meta_d[1].fv;
+    taps_q.dummy <= meta_d[Latency-1].dummy;
+    taps_q.fu <= meta_d[Latency-1].fu;
+    taps_q.fv <= meta_d[Latency-1].fv;
     for (int unsigned tap = 0; tap < 4; tap++) begin
       logic [1:0] bank;
-      bank = {meta_d[1].odd_v ^ tap[1], meta_d[1].odd_u ^ tap[0]};
-      taps_q.tap[tap] <= read_d[1][bank] && !bank_poison[bank] ? bank_rdata[bank] : '0;
+      bank = {meta_d[Latency-1].odd_v ^ tap[1], meta_d[Latency-1].odd_u ^ tap[0]};
+      taps_q.tap[tap] <= read_d[Latency-1][bank] && !bank_poison[bank] ? bank_rdata[bank] : '0;
     end
   end
 
@@ -172,14 +201,26 @@ module mvr_wp_cache (
   assign unused = ^{bank_rvalid, pix_i.u[7:0], pix_i.v[7:0]};
 
 `ifndef SYNTHESIS
-  // Fills and tap reads never share a cycle, and the four taps never share a bank
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> read_q == '0)
-  else $error("tile fill meets a tap read");
+  // Fills and tap reads never meet in one half, and the four taps never share a bank
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_i && read_q != '0 |-> write_buffer_i != read_addr_q[0][HalfAddrW])
+  else $error("tile fill meets a tap read in the same half");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      g_bank[0].half_rvalid
+  ) && $onehot0(
+      g_bank[1].half_rvalid
+  ) && $onehot0(
+      g_bank[2].half_rvalid
+  ) && $onehot0(
+      g_bank[3].half_rvalid
+  ))
+  else $error("both halves of a bank return data");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pix_valid_i |-> &bank_match)
   else $error("bilinear taps collide in a bank");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_d[1] == bank_rvalid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_d[Latency-1] == bank_rvalid)
   else $error("tap read lost");
 `endif
 

@@ -14,6 +14,8 @@ module mvr_wp_fill #(
     input  logic             box_valid_i,
     output logic             box_ready_o,
     input  mvr_pkg::wp_box_t box_i,
+    input  logic             box_empty_i,
+    input  logic             box_buffer_i,
     output logic             done_o,
 
     // Tile reads on the shared manager
@@ -22,6 +24,7 @@ module mvr_wp_fill #(
 
     // Beat into the cache: even pixel in the low half
     output logic                        write_o,
+    output logic                        write_buffer_o,
     output logic                        write_parity_o,
     output logic                [  7:0] write_addr_o,
     output logic                [127:0] write_data_o,
@@ -31,7 +34,8 @@ module mvr_wp_fill #(
 
   import mvr_pkg::*;
 
-  localparam int unsigned MaxOutstanding = 4;
+  // Six row bursts in flight cover the 40-cycle memory at about one beat per cycle
+  localparam int unsigned MaxOutstanding = 6;
   localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
   localparam int unsigned PitchW = 32;
 
@@ -46,6 +50,7 @@ module mvr_wp_fill #(
 
   fill_state_e state_q;
   wp_box_t box_q;
+  logic buffer_q;
   logic [OutstandingW-1:0] outstanding_q;
   logic ar_hold_q;
   logic ar_done_q;
@@ -86,7 +91,7 @@ module mvr_wp_fill #(
   ) u_row_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(box_valid_i && box_ready_o),
+      .valid_i(box_valid_i && box_ready_o && !box_empty_i),
       .a_i    (box_i.v_first),
       .b_i    (job_i.desc.bp_pitch),
       .valid_o(row_mul_valid),
@@ -125,7 +130,9 @@ module mvr_wp_fill #(
 
       unique case (state_q)
         FILL_IDLE: begin
-          if (box_valid_i) begin
+          if (box_valid_i && box_empty_i) begin
+            done_q <= 1'b1;
+          end else if (box_valid_i) begin
             state_q   <= FILL_ROW;
             ar_done_q <= 1'b0;
             r_done_q  <= 1'b0;
@@ -182,7 +189,10 @@ module mvr_wp_fill #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == FILL_IDLE && box_valid_i) box_q <= box_i;
+    if (state_q == FILL_IDLE && box_valid_i) begin
+      box_q    <= box_i;
+      buffer_q <= box_buffer_i;
+    end
     if (state_q == FILL_ROW && row_mul_valid) begin
       ar_row_addr_q <= job_i.desc.bp_base + AXI_ADDR_W'(row_offset);
       ar_addr_q <= job_i.desc.bp_base + AXI_ADDR_W'(row_offset) + AXI_ADDR_W'({beat_first, 4'h0});
@@ -218,6 +228,7 @@ module mvr_wp_fill #(
 
   // A beat that returned an error enters the cache as zero
   assign write_o = r_fire && state_q == FILL_RUN;
+  assign write_buffer_o = buffer_q;
   assign write_parity_o = r_row_q[0];
   assign write_addr_o = {r_row_q[4:1], r_beat_q[3:0]};
   assign write_data_o = tile_rsp_i.r.resp[1] ? '0 : tile_rsp_i.r.data;
@@ -252,7 +263,7 @@ module mvr_wp_fill #(
   else $error("tile burst too long");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      box_valid_i && box_ready_o |->
+      box_valid_i && box_ready_o && !box_empty_i |->
       box_i.u_last[BP_COORD_W-1:1] - box_i.u_first[BP_COORD_W-1:1] < (BP_COORD_W - 1)'(WP_CACHE_SIDE / 2) &&
       box_i.v_last - box_i.v_first < bp_coord_t'(WP_CACHE_SIDE))
   else $error("tile box larger than the cache");

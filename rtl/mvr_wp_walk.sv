@@ -11,15 +11,18 @@ module mvr_wp_walk #(
     input  mvr_pkg::job_cfg_t job_i,
     output logic              idle_o,
 
-    // Tile fills
+    // Tile fills, one part ahead of the pixels; an empty box is passed on too
     output logic             box_valid_o,
     input  logic             box_ready_i,
     output mvr_pkg::wp_box_t box_o,
+    output logic             box_empty_o,
+    output logic             box_buffer_o,
     input  logic             fill_done_i,
 
     // Pixels to the cache, valid only
     output logic               pix_valid_o,
     output mvr_pkg::wp_pixel_t pix_o,
+    output logic               pix_buffer_o,
 
     // Image write bursts and free write beats
     output logic                  aw_valid_o,
@@ -39,20 +42,25 @@ module mvr_wp_walk #(
   typedef logic signed [WP_POS_W-1:0] image_pos_t;
   typedef logic signed [WP_TAP_W-1:0] tap_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_SUM,
     WALK_FIT,
     WALK_SPAN,
     WALK_OFFSET,
-    WALK_BOX,
-    WALK_CLIP,
-    WALK_FILL,
-    WALK_WAIT,
+    WALK_PART,
     WALK_PIXELS
   } walk_state_e;
 
+  typedef enum logic [1:0] {
+    AHEAD_IDLE,
+    AHEAD_BOX,
+    AHEAD_CLIP,
+    AHEAD_OFFER
+  } ahead_state_e;
+
   walk_state_e state_q;
+  ahead_state_e ahead_state_q;
 
   // Job constants
   image_pos_t i00;
@@ -102,6 +110,23 @@ module mvr_wp_walk #(
   logic aw_pending_q;
   logic [CreditW-1:0] credit_q;
 
+  // Part cursor of the fills
+  logic [1:0] ahead_part_q;
+  logic [16:0] ahead_tile_i_q;
+  logic [16:0] ahead_tile_j_q;
+  image_pos_t ahead_band_u_q;
+  image_pos_t ahead_band_v_q;
+  image_pos_t ahead_tile_u_q;
+  image_pos_t ahead_tile_v_q;
+  image_pos_t ahead_part_u_q;
+  image_pos_t ahead_part_v_q;
+
+  // Parts offered to the fill and not yet resampled, and fills done and not yet started
+  logic [1:0] offered_q;
+  logic [1:0] filled_q;
+  logic offer_buffer_q;
+  logic pix_buffer_q;
+
   // Box
   image_pos_t box_low_u_q;
   image_pos_t box_low_v_q;
@@ -118,6 +143,11 @@ module mvr_wp_walk #(
   logic tile_row_last;
   logic [16:0] next_tile_i;
   logic [16:0] next_tile_j;
+  logic box_fire;
+  logic part_done;
+  logic ahead_tile_row_last;
+  logic [16:0] ahead_next_tile_i;
+  logic [16:0] ahead_next_tile_j;
   tap_t low_iu;
   tap_t low_iv;
   tap_t high_iu;
@@ -162,6 +192,12 @@ module mvr_wp_walk #(
   assign next_tile_i = tile_i_q + (17'd1 << tile_w_log2_q);
   assign next_tile_j = tile_j_q + (17'd1 << tile_h_log2_q);
   assign tile_row_last = next_tile_i >= col_end_q;
+  assign part_done = pix_fire && part_last;
+
+  assign box_fire = ahead_state_q == AHEAD_OFFER && box_ready_i && !stop_i;
+  assign ahead_next_tile_i = ahead_tile_i_q + (17'd1 << tile_w_log2_q);
+  assign ahead_next_tile_j = ahead_tile_j_q + (17'd1 << tile_h_log2_q);
+  assign ahead_tile_row_last = ahead_next_tile_i >= col_end_q;
 
   // Box in whole base-plane pixels, clipped to the base plane
   assign low_iu = tap_t'(box_low_u_q >>> 16);
@@ -173,14 +209,22 @@ module mvr_wp_walk #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= WALK_IDLE;
-      credit_q     <= CreditW'(WRITE_BEATS);
-      aw_pending_q <= 1'b0;
-      part_q       <= '0;
-      col_q        <= '0;
-      row_q        <= '0;
-      tile_i_q     <= '0;
-      tile_j_q     <= '0;
+      state_q        <= WALK_IDLE;
+      ahead_state_q  <= AHEAD_IDLE;
+      offered_q      <= '0;
+      filled_q       <= '0;
+      offer_buffer_q <= 1'b0;
+      pix_buffer_q   <= 1'b0;
+      credit_q       <= CreditW'(WRITE_BEATS);
+      aw_pending_q   <= 1'b0;
+      part_q         <= '0;
+      col_q          <= '0;
+      row_q          <= '0;
+      tile_i_q       <= '0;
+      tile_j_q       <= '0;
+      ahead_part_q   <= '0;
+      ahead_tile_i_q <= '0;
+      ahead_tile_j_q <= '0;
     end else begin
       credit_q <= credit_q + CreditW'(beat_free_i) - CreditW'(pix_fire && new_beat);
 
@@ -194,21 +238,17 @@ module mvr_wp_walk #(
         WALK_FIT:  state_q <= WALK_SPAN;
         WALK_SPAN: state_q <= WALK_OFFSET;
         WALK_OFFSET: begin
-          state_q  <= WALK_BOX;
+          state_q  <= WALK_PART;
           tile_i_q <= '0;
           tile_j_q <= '0;
           part_q   <= '0;
         end
-        WALK_BOX:  state_q <= WALK_CLIP;
-        WALK_CLIP: state_q <= WALK_FILL;
-        WALK_FILL: begin
-          if (box_empty_q) state_q <= WALK_PIXELS;
-          else if (box_ready_i) state_q <= WALK_WAIT;
+        WALK_PART: begin
+          if (filled_q != '0) state_q <= WALK_PIXELS;
           col_q        <= '0;
           row_q        <= '0;
           aw_pending_q <= !pixel_mode_q || part_q == '0;
         end
-        WALK_WAIT: if (fill_done_i) state_q <= WALK_PIXELS;
         WALK_PIXELS: begin
           if (aw_valid_o && aw_ready_i) aw_pending_q <= 1'b0;
           if (pix_fire) begin
@@ -222,10 +262,10 @@ module mvr_wp_walk #(
               end
             end else if (pixel_mode_q && part_q != 2'd3) begin
               part_q  <= part_q + 1'b1;
-              state_q <= WALK_BOX;
+              state_q <= WALK_PART;
             end else begin
               part_q  <= '0;
-              state_q <= WALK_BOX;
+              state_q <= WALK_PART;
               if (!tile_row_last) begin
                 tile_i_q <= next_tile_i;
               end else begin
@@ -239,7 +279,55 @@ module mvr_wp_walk #(
         default:   state_q <= WALK_IDLE;
       endcase
 
-      if (stop_i) state_q <= WALK_IDLE;
+      // Offer the boxes of the parts in order, at most two parts ahead of the pixels, so that
+      // a fill never writes the half of the cache that the pixels still read
+      unique case (ahead_state_q)
+        AHEAD_IDLE: begin
+          if (state_q == WALK_OFFSET) begin
+            ahead_state_q  <= AHEAD_BOX;
+            ahead_part_q   <= '0;
+            ahead_tile_i_q <= '0;
+            ahead_tile_j_q <= '0;
+          end
+        end
+        AHEAD_BOX: if (offered_q != 2'd2) ahead_state_q <= AHEAD_CLIP;
+        AHEAD_CLIP: ahead_state_q <= AHEAD_OFFER;
+        AHEAD_OFFER: begin
+          if (box_fire) begin
+            ahead_state_q <= AHEAD_BOX;
+            if (pixel_mode_q && ahead_part_q != 2'd3) begin
+              ahead_part_q <= ahead_part_q + 1'b1;
+            end else begin
+              ahead_part_q <= '0;
+              if (!ahead_tile_row_last) begin
+                ahead_tile_i_q <= ahead_next_tile_i;
+              end else begin
+                ahead_tile_i_q <= '0;
+                ahead_tile_j_q <= ahead_next_tile_j;
+                if (ahead_next_tile_j >= 17'(job_i.desc.img_height)) ahead_state_q <= AHEAD_IDLE;
+              end
+            end
+          end
+        end
+        default: ahead_state_q <= AHEAD_IDLE;
+      endcase
+
+      // Count parts between the fill and the pixels, and flip each side's cache half per part
+      offered_q <= offered_q + 2'(box_fire) - 2'(part_done);
+      filled_q  <= filled_q + 2'(fill_done_i) - 2'(state_q == WALK_PART && filled_q != '0);
+      if (box_fire) offer_buffer_q <= !offer_buffer_q;
+      if (part_done) pix_buffer_q <= !pix_buffer_q;
+
+      if (stop_i || state_q == WALK_OFFSET) begin
+        offered_q      <= '0;
+        filled_q       <= '0;
+        offer_buffer_q <= 1'b0;
+        pix_buffer_q   <= 1'b0;
+      end
+      if (stop_i) begin
+        state_q       <= WALK_IDLE;
+        ahead_state_q <= AHEAD_IDLE;
+      end
     end
   end
 
@@ -283,22 +371,64 @@ module mvr_wp_walk #(
       band_pitch_q  <= AXI_ADDR_W'(job_i.desc.img_pitch) << tile_h_log2_q;
     end
     if (state_q == WALK_OFFSET) begin
-      low_u_q  <= min0(col_span_u_q) + min0(row_span_u_q);
-      low_v_q  <= min0(col_span_v_q) + min0(row_span_v_q);
+      low_u_q <= min0(col_span_u_q) + min0(row_span_u_q);
+      low_v_q <= min0(col_span_v_q) + min0(row_span_v_q);
       high_u_q <= max0(col_span_u_q) + max0(row_span_u_q);
       high_v_q <= max0(col_span_v_q) + max0(row_span_v_q);
       tile_u_q <= band_u_q;
       tile_v_q <= band_v_q;
       part_u_q <= band_u_q;
       part_v_q <= band_v_q;
+      ahead_band_u_q <= band_u_q;
+      ahead_band_v_q <= band_v_q;
+      ahead_tile_u_q <= band_u_q;
+      ahead_tile_v_q <= band_v_q;
+      ahead_part_u_q <= band_u_q;
+      ahead_part_v_q <= band_v_q;
     end
 
-    // Box of the part and its pixel counts
-    if (state_q == WALK_BOX) begin
-      box_low_u_q  <= part_u_q + low_u_q;
-      box_low_v_q  <= part_v_q + low_v_q;
-      box_high_u_q <= part_u_q + high_u_q;
-      box_high_v_q <= part_v_q + high_v_q;
+    // Box of the part ahead
+    if (ahead_state_q == AHEAD_BOX) begin
+      box_low_u_q  <= ahead_part_u_q + low_u_q;
+      box_low_v_q  <= ahead_part_v_q + low_v_q;
+      box_high_u_q <= ahead_part_u_q + high_u_q;
+      box_high_v_q <= ahead_part_v_q + high_v_q;
+    end
+    if (ahead_state_q == AHEAD_CLIP) begin
+      box_empty_q   <= low_iu > width_last || high_iu < 0 || low_iv > height_last || high_iv < 0;
+      box_q.u_first <= bp_coord_t'(low_iu < 0 ? '0 : low_iu);
+      box_q.u_last  <= bp_coord_t'(high_iu > width_last ? width_last : high_iu);
+      box_q.v_first <= bp_coord_t'(low_iv < 0 ? '0 : low_iv);
+      box_q.v_last  <= bp_coord_t'(high_iv > height_last ? height_last : high_iv);
+    end
+
+    // Step the part cursor of the fills
+    if (box_fire) begin
+      if (pixel_mode_q && ahead_part_q != 2'd3) begin
+        ahead_part_u_q <= ahead_part_u_q + i00;
+        ahead_part_v_q <= ahead_part_v_q + i10;
+      end else if (!ahead_tile_row_last) begin
+        ahead_tile_u_q <= ahead_tile_u_q + tile_step_u_q;
+        ahead_tile_v_q <= ahead_tile_v_q + tile_step_v_q;
+        ahead_part_u_q <= ahead_tile_u_q + tile_step_u_q;
+        ahead_part_v_q <= ahead_tile_v_q + tile_step_v_q;
+      end else begin
+        ahead_band_u_q <= ahead_band_u_q + band_step_u_q;
+        ahead_band_v_q <= ahead_band_v_q + band_step_v_q;
+        ahead_tile_u_q <= ahead_band_u_q + band_step_u_q;
+        ahead_tile_v_q <= ahead_band_v_q + band_step_v_q;
+        ahead_part_u_q <= ahead_band_u_q + band_step_u_q;
+        ahead_part_v_q <= ahead_band_v_q + band_step_v_q;
+      end
+    end
+
+    // Pixel counts and start of the part to resample
+    if (state_q == WALK_PART) begin
+      row_u_q <= part_u_q;
+      row_v_q <= part_v_q;
+      pix_u_q <= part_u_q;
+      pix_v_q <= part_v_q;
+      row_addr_q <= band_addr_q;
       if (pixel_mode_q) begin
         cols_q <= 5'd1;
         rows_q <= 5'd1;
@@ -308,20 +438,6 @@ module mvr_wp_walk #(
         rows_q <= 17'(job_i.desc.img_height) - tile_j_q < (17'd1 << tile_h_log2_q) ?
             5'(17'(job_i.desc.img_height) - tile_j_q) : 5'(17'd1 << tile_h_log2_q);
       end
-    end
-    if (state_q == WALK_CLIP) begin
-      box_empty_q   <= low_iu > width_last || high_iu < 0 || low_iv > height_last || high_iv < 0;
-      box_q.u_first <= bp_coord_t'(low_iu < 0 ? '0 : low_iu);
-      box_q.u_last  <= bp_coord_t'(high_iu > width_last ? width_last : high_iu);
-      box_q.v_first <= bp_coord_t'(low_iv < 0 ? '0 : low_iv);
-      box_q.v_last  <= bp_coord_t'(high_iv > height_last ? height_last : high_iv);
-    end
-    if (state_q == WALK_FILL) begin
-      row_u_q <= part_u_q;
-      row_v_q <= part_v_q;
-      pix_u_q <= part_u_q;
-      pix_v_q <= part_v_q;
-      row_addr_q <= band_addr_q;
     end
 
     // Step pixels, parts and tiles
@@ -357,14 +473,17 @@ module mvr_wp_walk #(
     end
   end
 
-  assign idle_o = state_q == WALK_IDLE;
-  assign box_valid_o = state_q == WALK_FILL && !box_empty_q && !stop_i;
+  assign idle_o = state_q == WALK_IDLE && ahead_state_q == AHEAD_IDLE;
+  assign box_valid_o = ahead_state_q == AHEAD_OFFER && !stop_i;
   assign box_o = box_q;
+  assign box_empty_o = box_empty_q;
+  assign box_buffer_o = offer_buffer_q;
 
   assign pix_valid_o = pix_fire;
   assign pix_o.dummy = pix_i >= 17'(job_i.desc.img_width);
   assign pix_o.u = pix_u_q;
   assign pix_o.v = pix_v_q;
+  assign pix_buffer_o = pix_buffer_q;
 
   assign aw_valid_o = state_q == WALK_PIXELS && aw_pending_q && !stop_i;
   assign aw_o.addr = row_addr_q + AXI_ADDR_W'({tile_i_q, 2'b00});
@@ -374,9 +493,14 @@ module mvr_wp_walk #(
   assign unused = ^job_i;
 
 `ifndef SYNTHESIS
+  // A stop withdraws a waiting box, because the fill stops with it
   assert property (@(posedge clk_i) disable iff (!rst_ni) box_valid_o && !box_ready_i && !stop_i
-                   |=> box_valid_o && $stable(
+                   |=> stop_i || box_valid_o && $stable(
       box_o
+  ) && $stable(
+      box_empty_o
+  ) && $stable(
+      box_buffer_o
   ))
   else $error("box request dropped or changed");
 
@@ -388,6 +512,13 @@ module mvr_wp_walk #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(WRITE_BEATS))
   else $error("write beat credits overflow");
+
+  // The fills run at most one part ahead of the pixels, and each part has its fill
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offered_q <= 2'd2 && filled_q <= offered_q)
+  else $error("fills too far ahead of the pixels");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pix_valid_o |-> offered_q != '0)
+  else $error("pixels of a part without its fill");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pix_valid_o |-> 17'(tile_j_q) + 17'(row_q) < 17'(job_i.desc.img_height))

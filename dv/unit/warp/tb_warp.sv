@@ -107,6 +107,7 @@ module tb_warp;
 
   int unsigned tile_error_events;
   int unsigned corrected_events;
+  longint job_cycles;
   int unsigned write_error_events;
   logic [31:0] write_error_index[$];
   axi_addr_t image_burst_first[$];
@@ -127,6 +128,49 @@ module tb_warp;
       end
     end
   end
+
+  // Fills whose beats arrive while the part before is not yet resampled. The fill of part k
+  // runs after the fill of part k - 1, so that part's pixels are then running or next.
+  int unsigned fills;
+  int unsigned overlapped_fills;
+  int unsigned overlapped_beats;
+  int unsigned overlapped_error_beats;
+  int unsigned fill_beats;
+  int unsigned fill_part;
+  int unsigned parts_resampled;
+  logic fill_overlapped;
+
+  always @(posedge clk) begin
+    if (rst_n && rsp[TilePort].r_valid && req[TilePort].r_ready) begin
+      fill_beats++;
+      if (parts_resampled < fill_part) begin
+        overlapped_beats++;
+        fill_overlapped = 1'b1;
+        if (rsp[TilePort].r.resp[1]) overlapped_error_beats++;
+      end
+    end
+    if (rst_n && dut.fill_done) begin
+      if (fill_beats != 0) fills++;
+      if (fill_overlapped) overlapped_fills++;
+      fill_overlapped = 1'b0;
+      fill_beats = 0;
+      fill_part++;
+    end
+    if (rst_n && dut.u_walk.part_done) parts_resampled++;
+    if (rst_n && dut.start) begin
+      fill_part = 0;
+      parts_resampled = 0;
+    end
+  end
+
+  task automatic clear_overlap();
+    fills = 0;
+    overlapped_fills = 0;
+    overlapped_beats = 0;
+    overlapped_error_beats = 0;
+    fill_beats = 0;
+    fill_overlapped = 1'b0;
+  endtask
 
   // Every read must stay inside a row of the current base plane
   axi_addr_t plane_base;
@@ -374,6 +418,7 @@ module tb_warp;
     @(posedge clk);
     while (!job_ready) @(posedge clk);
     job_valid <= 1'b0;
+    job_cycles = cycle;
 
     // Hold the write-done flag low for a while
     if (done_delay != 0) begin
@@ -398,10 +443,14 @@ module tb_warp;
     if (flip_cache) begin
       while (!dut.pix_valid) @(posedge clk);
       for (int addr = 0; addr < WP_BANK_DEPTH; addr++) begin
-        dut.u_cache.g_bank[0].u_ram.flip_bit(addr, addr % 64);
-        dut.u_cache.g_bank[1].u_ram.flip_bit(addr, 3);
-        dut.u_cache.g_bank[2].u_ram.flip_bit(addr, 40);
-        dut.u_cache.g_bank[3].u_ram.flip_bit(addr, 63);
+        dut.u_cache.g_bank[0].g_half[0].u_ram.flip_bit(addr, addr % 64);
+        dut.u_cache.g_bank[1].g_half[0].u_ram.flip_bit(addr, 3);
+        dut.u_cache.g_bank[2].g_half[0].u_ram.flip_bit(addr, 40);
+        dut.u_cache.g_bank[3].g_half[0].u_ram.flip_bit(addr, 63);
+        dut.u_cache.g_bank[0].g_half[1].u_ram.flip_bit(addr, 7);
+        dut.u_cache.g_bank[1].g_half[1].u_ram.flip_bit(addr, addr % 64);
+        dut.u_cache.g_bank[2].g_half[1].u_ram.flip_bit(addr, 0);
+        dut.u_cache.g_bank[3].g_half[1].u_ram.flip_bit(addr, 50);
       end
     end
 
@@ -411,6 +460,7 @@ module tb_warp;
       @(posedge clk);
       if (cycle - start > TimeoutCycles) $fatal(1, "%s: no CRC result", label);
     end
+    job_cycles = cycle - job_cycles;
     repeat ($urandom_range(3)) @(posedge clk);
     crc_ready <= 1'b1;
     @(posedge clk);
@@ -528,10 +578,127 @@ module tb_warp;
     return image;
   endfunction
 
+  // Inverse warp of an oblique view of an n-cubed volume at SS = 1, by the rules of the
+  // view setup, with the translation moved so that the base plane sits in the image centre
+  function automatic image_cfg_t view_map(real yaw, real pitch, int n, axi_addr_t base, int width,
+                                          int height, int pitch_bytes, output int bw,
+                                          output int bh);
+    real cy, sy, cp, sp;
+    real r[3][3];
+    longint m[3][3];
+    longint d[3];
+    longint dp[3];
+    int perm[3];
+    int major;
+    longint sx, sy_shear, ax_last, ay_last, az;
+    longint a00, a01, a10, a11, det;
+    image_cfg_t image;
+    cy   = $cos(yaw * 3.14159265358979 / 180.0);
+    sy   = $sin(yaw * 3.14159265358979 / 180.0);
+    cp   = $cos(pitch * 3.14159265358979 / 180.0);
+    sp   = $sin(pitch * 3.14159265358979 / 180.0);
+    r[0] = '{cy, 0.0, -sy};
+    r[1] = '{sy * sp, cp, cy * sp};
+    r[2] = '{sy * cp, -sp, cy * cp};
+    foreach (r[i, j]) m[i][j] = longint'(int'(r[i][j] * 65536.0));
+
+    // View direction, major axis and shear
+    d[0] = m[0][1] * m[1][2] - m[0][2] * m[1][1];
+    d[1] = m[0][2] * m[1][0] - m[0][0] * m[1][2];
+    d[2] = m[0][0] * m[1][1] - m[0][1] * m[1][0];
+    if (d[0] * m[2][0] + d[1] * m[2][1] + d[2] * m[2][2] < 0) foreach (d[k]) d[k] = -d[k];
+    if ((d[2] < 0 ? -d[2] : d[2]) >= (d[0] < 0 ? -d[0] : d[0]) &&
+        (d[2] < 0 ? -d[2] : d[2]) >= (d[1] < 0 ? -d[1] : d[1]))
+      major = 2;
+    else if ((d[1] < 0 ? -d[1] : d[1]) >= (d[0] < 0 ? -d[0] : d[0])) major = 1;
+    else major = 0;
+    perm = major == 0 ? '{1, 2, 0} : major == 1 ? '{2, 0, 1} : '{0, 1, 2};
+    foreach (dp[k]) dp[k] = d[perm[k]];
+    az = dp[2] < 0 ? -dp[2] : dp[2];
+    sx = (dp[0] <<< 24) / az;
+    sy_shear = (dp[1] <<< 24) / az;
+    ax_last = 16 * sx * (n - 1);
+    ay_last = 16 * sy_shear * (n - 1);
+    bw = n + int'(((ax_last < 0 ? -ax_last : ax_last) + (64'sd1 << 28) - 1) >>> 28);
+    bh = n + int'(((ay_last < 0 ? -ay_last : ay_last) + (64'sd1 << 28) - 1) >>> 28);
+
+    // Inverse of the image map, Q.16
+    a00 = m[0][perm[0]];
+    a01 = m[0][perm[1]];
+    a10 = m[1][perm[0]];
+    a11 = m[1][perm[1]];
+    det = a00 * a11 - a01 * a10;
+    image.a00 = (a11 <<< 32) / det;
+    image.a01 = (-a01 <<< 32) / det;
+    image.a10 = (-a10 <<< 32) / det;
+    image.a11 = (a00 <<< 32) / det;
+    image.tx = (longint'(bw) <<< 15) - image.a00 * (width / 2) - image.a01 * (height / 2);
+    image.ty = (longint'(bh) <<< 15) - image.a10 * (width / 2) - image.a11 * (height / 2);
+    image.base = base;
+    image.width = width;
+    image.height = height;
+    image.pitch = pitch_bytes;
+    return image;
+  endfunction
+
   task automatic run_warp_cases();
     image_cfg_t image;
     real pi;
     pi = 3.14159265358979;
+
+    // Resampling rate: a 256x256 image of the base plane of a 128-cubed job at an oblique view
+    begin
+      int bw;
+      int bh;
+      image = view_map(25.0, -30.0, 128, 40'h00_5080_0000, 256, 256, 1024, bw, bh);
+      clear_overlap();
+      run_plane("warp rate 256x256", 40'h00_4080_0000, bw, bh, 16 * ((bw + 1) / 2), 1'b0, ST_OK, 0,
+                0, image);
+      $display("[%0d] warp rate 256x256: %0d x %0d base plane, %0d cycles, %0.3f cycles per pixel",
+               cycle, bw, bh, job_cycles, real'(job_cycles) / 65536.0);
+      $display("[%0d] warp rate 256x256: %0d of %0d fills overlap the part before", cycle,
+               overlapped_fills, fills);
+    end
+
+    // Fills overlap the pixels of the part before at every tile boundary
+    image = make_map(0.3, 1.0, 1.0, 0, 0, 40.0, 30.0, 45.0, 35.0, 40'h00_5180_0000, 80, 60, 320);
+    clear_overlap();
+    run_plane("overlapped fills", 40'h00_4180_0000, 90, 70, 720, 1'b0, ST_OK, 0, 0, image);
+    $display("[%0d] overlapped fills: %0d of %0d fills overlap the part before, %0d beats", cycle,
+             overlapped_fills, fills, overlapped_beats);
+    if (fills < 10 || overlapped_fills + 1 < fills) begin
+      $error("overlapped fills: only %0d of %0d fills overlap", overlapped_fills, fills);
+      errors++;
+    end
+
+    // The same under back-pressure on every channel
+    u_mem.stall_percent = 60;
+    clear_overlap();
+    run_plane("overlapped fills, back-pressure", 40'h00_4180_0000, 90, 70, 720, 1'b0, ST_OK, 0, 0,
+              image);
+    $display("[%0d] overlapped fills, back-pressure: %0d of %0d fills overlap, %0d beats", cycle,
+             overlapped_fills, fills, overlapped_beats);
+    if (overlapped_fills == 0) begin
+      $error("overlapped fills, back-pressure: no fill overlaps");
+      errors++;
+    end
+    u_mem.stall_percent = 0;
+
+    // An error response on a beat of a fill that runs beside the pixels of the part before
+    u_mem.add_error(40'h00_4180_0000 + 40'(50 * 720 + 16 * 20),
+                    40'h00_4180_0000 + 40'(50 * 720 + 16 * 21));
+    clear_overlap();
+    tile_error_events = 0;
+    run_plane("error in an overlapped fill", 40'h00_4180_0000, 90, 70, 720, 1'b0, ST_ERROR, 0, 0,
+              image);
+    $display("[%0d] error in an overlapped fill: %0d tile error events, %0d in overlapped fills",
+             cycle, tile_error_events, overlapped_error_beats);
+    if (tile_error_events == 0 || overlapped_error_beats == 0) begin
+      $error("error in an overlapped fill: %0d tile error events, %0d in overlapped fills",
+             tile_error_events, overlapped_error_beats);
+      errors++;
+    end
+    u_mem.clear_errors();
 
     // Identity: every pixel copies its base-plane pixel
     image = '{65536, 0, 0, 65536, 0, 0, 40'h00_5000_0000, 40, 24, 160};
@@ -703,6 +870,7 @@ module tb_warp;
     tile_error_events = 0;
     corrected_events = 0;
     write_error_events = 0;
+    clear_overlap();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -9,6 +9,7 @@ module mvr_wp_cache (
 
     // Fill beats
     input logic         write_i,
+    input logic         write_buffer_i,
     input logic         write_parity_i,
     input logic [  7:0] write_addr_i,
     input logic [127:0] write_data_i,
@@ -16,6 +17,7 @@ module mvr_wp_cache (
     // Pixels in, taps out, valid only
     input  logic               pix_valid_i,
     input  mvr_pkg::wp_pixel_t pix_i,
+    input  logic               pix_buffer_i,
     output logic               taps_valid_o,
     output mvr_pkg::wp_taps_t  taps_o,
 
@@ -26,7 +28,11 @@ module mvr_wp_cache (
   import mvr_pkg::*;
 
   localparam int unsigned Banks = 4;
-  localparam int unsigned BankAddrW = $clog2(WP_BANK_DEPTH);
+  // Each bank has two halves in RAMs of their own: the fill of the next part writes one
+  // while the pixels read the other
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfAddrW = $clog2(WP_BANK_DEPTH);
+  localparam int unsigned BankAddrW = HalfAddrW + 1;
   localparam int unsigned PixelW = 64;
   localparam int unsigned Latency = RAM_READ_LATENCY;
 
@@ -90,7 +96,7 @@ module mvr_wp_cache (
       column = column_next ? iu_next[4:0] : iu[4:0];
       row = row_next ? iv_next[4:0] : iv[4:0];
       read_req[bank] = pix_valid_i && !pix_i.dummy && inside_u[column_next] && inside_v[row_next];
-      read_addr[bank] = {row[4:1], column[4:1]};
+      read_addr[bank] = {pix_buffer_i, row[4:1], column[4:1]};
       bank_match[bank] = column[0] == bank[0] && row[0] == bank[1];
     end
   end
@@ -125,26 +131,49 @@ module mvr_wp_cache (
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     logic bank_write;
+    logic [Halves-1:0] half_rvalid;
+    logic [Halves-1:0][PixelW-1:0] half_rdata;
+    logic [Halves-1:0] half_poison;
+    logic [Halves-1:0] half_corr;
+    logic [Halves-1:0] half_uncorr;
+    logic [Halves-1:0][HalfAddrW-1:0] half_ecc_addr;
+
     assign bank_write = write_i && write_parity_i == bank[1];
 
-    mvr_ram_sp #(
-        .DEPTH   (WP_BANK_DEPTH),
-        .DATA_W  (PixelW),
-        .ARRAY_ID(ARR_TILE)
-    ) u_ram (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .req_i       (bank_write || read_q[bank]),
-        .we_i        (bank_write),
-        .addr_i      (bank_write ? write_addr_i : read_addr_q[bank]),
-        .wdata_i     (write_data_i[PixelW*bank[0]+:PixelW]),
-        .rvalid_o    (bank_rvalid[bank]),
-        .rdata_o     (bank_rdata[bank]),
-        .rpoison_o   (bank_poison[bank]),
-        .ecc_corr_o  (bank_corr[bank]),
-        .ecc_uncorr_o(bank_uncorr[bank]),
-        .ecc_addr_o  (bank_ecc_addr[bank])
-    );
+    for (genvar half = 0; half < Halves; half++) begin : g_half
+      logic half_write;
+      logic half_read;
+      assign half_write = bank_write && write_buffer_i == half[0];
+      assign half_read  = read_q[bank] && read_addr_q[bank][HalfAddrW] == half[0];
+
+      mvr_ram_sp #(
+          .DEPTH   (WP_BANK_DEPTH),
+          .DATA_W  (PixelW),
+          .ARRAY_ID(ARR_TILE)
+      ) u_ram (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .req_i       (half_write || half_read),
+          .we_i        (half_write),
+          .addr_i      (half_write ? write_addr_i : read_addr_q[bank][HalfAddrW-1:0]),
+          .wdata_i     (write_data_i[PixelW*bank[0]+:PixelW]),
+          .rvalid_o    (half_rvalid[half]),
+          .rdata_o     (half_rdata[half]),
+          .rpoison_o   (half_poison[half]),
+          .ecc_corr_o  (half_corr[half]),
+          .ecc_uncorr_o(half_uncorr[half]),
+          .ecc_addr_o  (half_ecc_addr[half])
+      );
+    end
+
+    // Merge the halves, of which at most one returns data in a cycle
+    assign bank_rvalid[bank] = |half_rvalid;
+    assign bank_rdata[bank] = half_rvalid[1] ? half_rdata[1] : half_rdata[0];
+    assign bank_poison[bank] = half_rvalid[1] ? half_poison[1] : half_poison[0];
+    assign bank_corr[bank] = |half_corr;
+    assign bank_uncorr[bank] = |half_uncorr;
+    assign bank_ecc_addr[bank] = half_rvalid[1] ? {1'b1, half_ecc_addr[1]} :
+        {1'b0, half_ecc_addr[0]};
 
     assign evt_o[bank].corrected = ecc_count_t'(bank_corr[bank]);
     assign evt_o[bank].uncorrected = ecc_count_t'(bank_uncorr[bank]);
@@ -172,9 +201,21 @@ module mvr_wp_cache (
   assign unused = ^{bank_rvalid, pix_i.u[7:0], pix_i.v[7:0]};
 
 `ifndef SYNTHESIS
-  // Fills and tap reads never share a cycle, and the four taps never share a bank
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> read_q == '0)
-  else $error("tile fill meets a tap read");
+  // Fills and tap reads never meet in one half, and the four taps never share a bank
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_i && read_q != '0 |-> write_buffer_i != read_addr_q[0][HalfAddrW])
+  else $error("tile fill meets a tap read in the same half");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      g_bank[0].half_rvalid
+  ) && $onehot0(
+      g_bank[1].half_rvalid
+  ) && $onehot0(
+      g_bank[2].half_rvalid
+  ) && $onehot0(
+      g_bank[3].half_rvalid
+  ))
+  else $error("both halves of a bank return data");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pix_valid_i |-> &bank_match)
   else $error("bilinear taps collide in a bank");

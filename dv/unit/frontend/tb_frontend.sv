@@ -101,6 +101,7 @@ module tb_frontend;
   logic [31:0] corr_count[3];
   logic [31:0] uncorr_count[3];
   ecc_event_t load_evt;
+  ecc_event_t lut_evt;
   ecc_event_t desc_evt;
   job_id_t desc_job;
   ecc_event_t recq_evt;
@@ -212,6 +213,7 @@ module tb_frontend;
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
       .load_evt_o       (load_evt),
+      .lut_evt_o        (lut_evt),
       .desc_evt_o       (desc_evt),
       .desc_job_o       (desc_job),
       .recq_evt_o       (recq_evt),
@@ -222,7 +224,8 @@ module tb_frontend;
   assign corr_count[0] = CorrLoad;
   assign corr_count[1] = CorrRender;
   assign corr_count[2] = CorrWarp;
-  assign uncorr_count[0] = (stage_clear[0] ? '0 : load_uncorr) + 32'(load_evt.uncorrected);
+  assign uncorr_count[0] = (stage_clear[0] ? '0 : load_uncorr) + 32'(load_evt.uncorrected) +
+      32'(lut_evt.uncorrected);
   assign uncorr_count[1] = '0;
   assign uncorr_count[2] = '0;
   assign render_wdog = 1'b0;
@@ -457,6 +460,12 @@ module tb_frontend;
       end
     end
   end
+
+  // LUT DMA on a shared manager beside another reader
+  fe_shared_lut u_shared_lut (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
 
   // ---------------------------------------------------------------------
   // Descriptors
@@ -1571,6 +1580,15 @@ module tb_frontend;
   endtask
 
   // Watchdog
+  // Another client's beats are never held behind the LUT load on the shared port
+  task automatic test_shared_port();
+    int unsigned found;
+    u_shared_lut.run("shared port, full ready", LutArea + 40'h40_0000, 0, found);
+    errors += found;
+    u_shared_lut.run("shared port, random ready", LutArea + 40'h50_0FC0, 30, found);
+    errors += found;
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -1615,6 +1633,7 @@ module tb_frontend;
     test_lut_abort_count();
     test_lut_abort_drain();
     test_record_error();
+    test_shared_port();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -407,8 +407,8 @@ module mvr_fe_lutdma #(
   assign done_errors_o = errors_q;
   assign error_o = r_fire && axi_rsp_i.r.resp[1] && (state_q == DMA_LOAD || state_q == DMA_DRAIN);
 
-  assign evt_o.corrected = buffer_corr;
-  assign evt_o.uncorrected = buffer_uncorr;
+  assign evt_o.corrected = ecc_count_t'(buffer_corr);
+  assign evt_o.uncorrected = ecc_count_t'(buffer_uncorr);
   assign evt_o.array_id = ARR_LUT_DMA;
   assign evt_o.index = 32'(buffer_ecc_addr);
 

@@ -330,7 +330,7 @@ module mvr_frontend #(
   assign dma_req_valid = load_valid_q && load_state_q == LOAD_REQ;
   assign dma_abort = load_valid_q && load_state_q == LOAD_WAIT &&
       ((dma_error_beat && abort_policy_i[POLICY_ABORT_AXI]) ||
-       (lut_evt_o.uncorrected && abort_policy_i[POLICY_ABORT_ECC]));
+       (lut_evt_o.uncorrected != '0 && abort_policy_i[POLICY_ABORT_ECC]));
 
   // An aborted load stays until the DMA has taken its last beat, so that erroring beats
   // of the drain are counted for it and not for the next job

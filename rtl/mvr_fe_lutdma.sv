@@ -155,8 +155,10 @@ module mvr_fe_lutdma #(
     if (32'(to_boundary) < 32'(burst_beats)) burst_beats = 5'(to_boundary);
   end
 
-  // A burst is asked for only when the buffer can take all of it, so r_ready stays high
-  assign burst_room = 32'(reserved_q) + 32'(burst_beats) <= BufferBeats;
+  // A burst is asked for only when the buffer can take all of it, so r_ready stays high.
+  // Room for a whole sixteen-beat burst is asked even of a short one, which keeps the burst
+  // size out of the request path.
+  assign burst_room = 32'(reserved_q) <= BufferBeats - MaxBurst;
 
   assign ar_fire = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
   assign r_fire = axi_req_o.r_ready && axi_rsp_i.r_valid;

@@ -60,6 +60,7 @@ module fe_shared_lut (
   int unsigned lut_beats;
   int unsigned interleaved;
   int unsigned buffer_uncorr;
+  int unsigned buffer_corr;
   longint first_lut_beat;
   longint last_lut_beat;
   longint cycle;
@@ -188,6 +189,7 @@ module fe_shared_lut (
       end
     end
     if (rst_ni && buffer_evt.uncorrected) buffer_uncorr++;
+    if (rst_ni && buffer_evt.corrected) buffer_corr++;
   end
 
   // Lane copy of the loaded set
@@ -205,15 +207,29 @@ module fe_shared_lut (
     return {u_mem.read_word(addr + 4), u_mem.read_word(addr)};
   endfunction
 
-  function automatic int unsigned mismatches(axi_addr_t base);
+  // Entries that differ from memory, and of those the ones that are not zero
+  function automatic int unsigned mismatches(axi_addr_t base, output int unsigned nonzero);
     int unsigned bad;
     bad = 0;
-    for (int i = 0; i < ColorEntries; i++)
-    if (color_lut[i] !== mem_dword(base + LUT_COLOR_OFFSET + 8 * i)) bad++;
-    for (int i = 0; i < GmEntries; i++)
-    if (gm_lut[i] !== mem_dword(base + LUT_GM_OFFSET + 8 * i)) bad++;
-    for (int i = 0; i < ReflEntries; i++)
-    if (refl_lut[i] !== u_mem.read_word(base + LUT_REFL_OFFSET + 4 * i)) bad++;
+    nonzero = 0;
+    for (int i = 0; i < ColorEntries; i++) begin
+      if (color_lut[i] !== mem_dword(base + LUT_COLOR_OFFSET + 8 * i)) begin
+        bad++;
+        if (color_lut[i] !== '0) nonzero++;
+      end
+    end
+    for (int i = 0; i < GmEntries; i++) begin
+      if (gm_lut[i] !== mem_dword(base + LUT_GM_OFFSET + 8 * i)) begin
+        bad++;
+        if (gm_lut[i] !== '0) nonzero++;
+      end
+    end
+    for (int i = 0; i < ReflEntries; i++) begin
+      if (refl_lut[i] !== u_mem.read_word(base + LUT_REFL_OFFSET + 4 * i)) begin
+        bad++;
+        if (refl_lut[i] !== '0) nonzero++;
+      end
+    end
     return bad;
   endfunction
 
@@ -226,12 +242,17 @@ module fe_shared_lut (
     cycle = 0;
   end
 
-  // Load one set while the reader keeps two bursts in flight; returns the errors found
+  // Load one set while the reader keeps two bursts in flight; returns the errors found.
+  // With flip_bits at 1 or 2, every buffer word gets that many flipped bits a third of the way
+  // through the load.
   task automatic run(input string label, input axi_addr_t base, input int unsigned stall,
-                     output int unsigned errors);
+                     input int unsigned flip_bits, output int unsigned errors);
     longint start;
     int unsigned bad;
+    int unsigned nonzero;
+    int unsigned expect_flips;
     errors = 0;
+    expect_flips = flip_bits;
     for (int i = 0; i < LUT_IMAGE_BYTES; i += 4) u_mem.write_word(base + i, $urandom());
     u_mem.stall_percent = stall;
     held_beats = 0;
@@ -241,6 +262,7 @@ module fe_shared_lut (
     reader_bursts = 0;
     reader_bad = 0;
     buffer_uncorr = 0;
+    buffer_corr = 0;
     first_lut_beat = -1;
     reader_expect.delete();
     reader_addr = base + 40'h10_0000;
@@ -256,6 +278,14 @@ module fe_shared_lut (
     start = cycle;
     while (!done_valid) begin
       @(posedge clk_i);
+      if (flip_bits != 0 && lut_beats == LUT_IMAGE_BYTES / 48) begin
+        $display("[%0d] %s: %0d bits flipped in every buffer word", cycle, label, flip_bits);
+        for (int word = 0; word < 32; word++) begin
+          u_dma.u_buffer.flip_bit(word, word % 128);
+          if (flip_bits == 2) u_dma.u_buffer.flip_bit(word, 130);
+        end
+        flip_bits = 0;
+      end
       if (cycle - start > 100_000) begin
         $error("%s: LUT load did not finish", label);
         errors++;
@@ -266,17 +296,13 @@ module fe_shared_lut (
     while (reader_outstanding != 0) @(posedge clk_i);
     repeat (5) @(posedge clk_i);
 
-    bad = mismatches(base);
+    bad = mismatches(base, nonzero);
     $display("[%0d] %s: %0d LUT beats in %0d cycles, %0d reader beats interleaved, %0d held",
              cycle, label, lut_beats, last_lut_beat - first_lut_beat + 1, interleaved, held_beats);
+    $display("[%0d] %s: %0d corrected and %0d uncorrectable buffer reads, %0d wrong entries",
+             cycle, label, buffer_corr, buffer_uncorr, bad);
     if (held_beats != 0) begin
       $error("%s: %0d beats held on the shared port", label, held_beats);
-      errors++;
-    end
-    if (lut_beats != LUT_IMAGE_BYTES / 16 || !done_loaded || done_error || bad != 0 ||
-        set_valid[1] !== 1'b1 || done_bank !== 1'b1) begin
-      $error("%s: %0d beats, loaded %b, error %b, %0d wrong entries, valid %b", label, lut_beats,
-             done_loaded, done_error, bad, set_valid);
       errors++;
     end
     if (interleaved < 100 || reader_bad != 0) begin
@@ -284,8 +310,27 @@ module fe_shared_lut (
              reader_bad);
       errors++;
     end
-    if (buffer_uncorr != 0) begin
-      $error("%s: %0d uncorrectable buffer reads", label, buffer_uncorr);
+
+    // A corrected word leaves the set exact; an uncorrectable one zeroes its entries and
+    // leaves the set invalid
+    if (buffer_uncorr == 0) begin
+      if (lut_beats != LUT_IMAGE_BYTES / 16 || !done_loaded || done_error || bad != 0 ||
+          set_valid[1] !== 1'b1 || done_bank !== 1'b1) begin
+        $error("%s: %0d beats, loaded %b, error %b, %0d wrong entries, valid %b", label, lut_beats,
+               done_loaded, done_error, bad, set_valid);
+        errors++;
+      end
+    end else if (!done_loaded || !done_error || set_valid[1] !== 1'b0 || nonzero != 0 ||
+                 bad > 4 * buffer_uncorr) begin
+      $error("%s: loaded %b, error %b, valid %b, %0d wrong entries of which %0d not zero", label,
+             done_loaded, done_error, set_valid, bad, nonzero);
+      errors++;
+    end
+    if ((expect_flips == 1 && (buffer_corr == 0 || buffer_uncorr != 0)) ||
+        (expect_flips == 2 && buffer_uncorr == 0) || (expect_flips == 0 && buffer_corr +
+                                                      buffer_uncorr != 0)) begin
+      $error("%s: %0d corrected and %0d uncorrectable buffer reads after %0d-bit flips", label,
+             buffer_corr, buffer_uncorr, expect_flips);
       errors++;
     end
     u_mem.stall_percent = 0;

@@ -1028,9 +1028,10 @@ the job ID, the array (``array_id_e``, with ``ARR_AXI_VOX0``, ``ARR_AXI_VOX1`` a
 error) and an index. The index is the RAM word index for an ECC event, and bits 35:4 of
 the beat address for an AXI error (the first address of the burst for a write response).
 Arrays held in several copies or banks number their words across them: the accumulator
-ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, and the
-gradient beam buffer copy * 64 + word. Every other array logs the word index within the
-copy that reported, and the lane or copy is not identified.
+ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, the
+gradient beam buffer copy * 64 + word, and the warp tile cache bank * 512 + half * 256 +
+word, where the two halves of a bank hold alternate tiles. Every other array logs the word
+index within the copy that reported, and the lane or copy is not identified.
 When several events are detected in one cycle, only the first of them (lowest array,
 then lowest lane) is logged, and all of them are counted. The job ID is that of the job owning the data, or, for a scrub event with no job
 rendering, the last job that rendered (0 after reset). For a descriptor read error it is

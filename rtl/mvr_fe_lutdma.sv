@@ -22,6 +22,7 @@ module mvr_fe_lutdma #(
     output logic                       done_loaded_o,
     output logic                       done_error_o,
     output logic                [31:0] done_errors_o,
+    output logic                       done_poison_o,
     output logic                       error_o,
     output mvr_pkg::ecc_event_t        evt_o,
 
@@ -80,6 +81,7 @@ module mvr_fe_lutdma #(
   logic spoiled_q;
   logic error_q;
   logic [31:0] errors_q;
+  logic poisoned_q;
   axi_addr_t ar_addr_q;
   beat_idx_t ar_beat_q;
   beat_idx_t r_beat_q;
@@ -249,6 +251,7 @@ module mvr_fe_lutdma #(
       spoiled_q     <= 1'b0;
       error_q       <= 1'b0;
       errors_q      <= '0;
+      poisoned_q    <= 1'b0;
       ar_addr_q     <= '0;
       ar_beat_q     <= '0;
       r_beat_q      <= '0;
@@ -273,8 +276,9 @@ module mvr_fe_lutdma #(
       unique case (state_q)
         DMA_IDLE: begin
           if (accept) begin
-            error_q  <= 1'b0;
-            errors_q <= '0;
+            error_q    <= 1'b0;
+            errors_q   <= '0;
+            poisoned_q <= 1'b0;
             if (hit_active || hit_inactive) begin
               state_q  <= DMA_HIT;
               target_q <= hit_active ? active_bank_i : !active_bank_i;
@@ -374,6 +378,11 @@ module mvr_fe_lutdma #(
         if (state_q == DMA_LOAD && uncorr_bank_i == target_q) spoiled_q <= 1'b1;
       end
       if (buffer_uncorr && state_q == DMA_LOAD) error_q <= 1'b1;
+
+      // Note entries stored as poisoned; an erroring padding beat holds none
+      if ((beat_keep && axi_rsp_i.r.resp[1]) || (buffer_uncorr && state_q == DMA_LOAD)) begin
+        poisoned_q <= 1'b1;
+      end
     end
   end
 
@@ -407,6 +416,7 @@ module mvr_fe_lutdma #(
   assign done_loaded_o = done_loaded_q;
   assign done_error_o = error_q;
   assign done_errors_o = errors_q;
+  assign done_poison_o = poisoned_q;
   assign error_o = r_fire && axi_rsp_i.r.resp[1] && (state_q == DMA_LOAD || state_q == DMA_DRAIN);
 
   assign evt_o.corrected = buffer_corr;

@@ -157,6 +157,7 @@ module mvr_frontend #(
   logic dma_error;
   logic dma_error_beat;
   logic [31:0] dma_errors;
+  logic dma_poison;
   logic [1:0] set_valid;
   lut_set_t [1:0] set_tag;
   logic dma_busy;
@@ -171,6 +172,7 @@ module mvr_frontend #(
   logic load_bank_q;
   logic load_loaded_q;
   logic load_error_q;
+  logic load_poison_q;
   logic [BeatCountW-1:0] lut_beat_q;
   axi_addr_t lut_beat_addr;
   logic [31:0] load_uncorr;
@@ -184,6 +186,7 @@ module mvr_frontend #(
   end_t render_img_end_q;
   logic render_loaded_q;
   logic render_error_q;
+  logic render_poison_q;
   logic [31:0] render_corr_q;
   logic [31:0] render_uncorr_q;
   status_e render_abort_status_q;
@@ -200,6 +203,8 @@ module mvr_frontend #(
   end_t warp_img_end_q;
   logic warp_loaded_q;
   logic warp_error_q;
+  logic warp_poison_q;
+  logic warp_poisoned;
   logic [31:0] warp_corr_q;
   logic [31:0] warp_uncorr_q;
   logic [15:0] warp_bp_width_q;
@@ -308,6 +313,7 @@ module mvr_frontend #(
       .done_loaded_o(dma_loaded),
       .done_error_o (dma_error),
       .done_errors_o(dma_errors),
+      .done_poison_o(dma_poison),
       .error_o      (dma_error_beat),
       .evt_o        (lut_evt_o),
       .axi_req_o    (lut_req_o),
@@ -399,11 +405,13 @@ module mvr_frontend #(
       load_img_end_q <= pass_img_end;
       load_loaded_q  <= 1'b0;
       load_error_q   <= 1'b0;
+      load_poison_q  <= 1'b0;
     end
     if (load_valid_q && load_state_q == LOAD_WAIT && dma_done) begin
       load_bank_q   <= dma_bank;
       load_loaded_q <= dma_loaded;
       load_error_q  <= dma_error || dma_errors != '0;
+      load_poison_q <= dma_poison;
     end
     if (load_post) begin
       load_post_data_q                          <= '0;
@@ -474,6 +482,7 @@ module mvr_frontend #(
       render_img_end_q <= load_img_end_q;
       render_loaded_q  <= load_loaded_q;
       render_error_q   <= load_error_q;
+      render_poison_q  <= load_poison_q;
       render_corr_q    <= corr_count_i[StageLoad];
       render_uncorr_q  <= uncorr_count_i[StageLoad];
     end
@@ -486,8 +495,9 @@ module mvr_frontend #(
       render_post_data_q.status  <= render_state_q == RENDER_ABORT ? render_abort_status_q :
                                                                      render_event_status;
       render_post_data_q.flags[REC_FLAG_LUT_LOADED] <= render_loaded_q;
+      // A load error marks the record only when it poisoned a stored entry
       render_post_data_q.flags[REC_FLAG_POISONED] <=
-          render_uncorr_q + uncorr_count_i[StageRender] != '0;
+          render_poison_q || uncorr_count_i[StageRender] != '0;
       render_post_data_q.corrected <= render_corr_q + corr_count_i[StageRender];
       render_post_data_q.uncorrected <= render_uncorr_q + uncorr_count_i[StageRender];
     end
@@ -495,6 +505,7 @@ module mvr_frontend #(
 
   // Warp stage
   assign warp_uncorr_total = warp_uncorr_q + uncorr_count_i[StageWarp];
+  assign warp_poisoned = warp_poison_q || uncorr_count_i[StageWarp] != '0;
   always_comb begin
     if (crc_status_i != ST_OK) warp_final = crc_status_i;
     else if (warp_error_q || warp_uncorr_total != '0) warp_final = ST_ERROR;
@@ -524,6 +535,7 @@ module mvr_frontend #(
       warp_img_end_q   <= render_img_end_q;
       warp_loaded_q    <= render_loaded_q;
       warp_error_q     <= render_error_q;
+      warp_poison_q    <= render_poison_q || uncorr_count_i[StageRender] != '0;
       warp_corr_q      <= render_corr_q + corr_count_i[StageRender];
       warp_uncorr_q    <= render_uncorr_q + uncorr_count_i[StageRender];
       warp_bp_width_q  <= 16'(render_cfg_q.setup.bp_width);
@@ -535,7 +547,7 @@ module mvr_frontend #(
       warp_post_data_q.job_id                     <= warp_job_q;
       warp_post_data_q.status                     <= warp_final;
       warp_post_data_q.flags[REC_FLAG_LUT_LOADED] <= warp_loaded_q;
-      warp_post_data_q.flags[REC_FLAG_POISONED]   <= warp_uncorr_total != '0;
+      warp_post_data_q.flags[REC_FLAG_POISONED]   <= warp_poisoned;
       warp_post_data_q.corrected                  <= warp_corr_q + corr_count_i[StageWarp];
       warp_post_data_q.uncorrected                <= warp_uncorr_total;
       warp_post_data_q.crc                        <= crc_i;

@@ -35,6 +35,7 @@ module fe_shared_lut (
   logic done_loaded;
   logic done_error;
   logic [31:0] done_errors;
+  logic done_poison;
   logic error_beat;
   ecc_event_t buffer_evt;
   logic lut_we;
@@ -85,6 +86,7 @@ module fe_shared_lut (
       .done_loaded_o(done_loaded),
       .done_error_o (done_error),
       .done_errors_o(done_errors),
+      .done_poison_o(done_poison),
       .error_o      (error_beat),
       .evt_o        (buffer_evt),
       .axi_req_o    (lut_req),
@@ -244,9 +246,10 @@ module fe_shared_lut (
 
   // Load one set while the reader keeps two bursts in flight; returns the errors found.
   // With flip_bits at 1 or 2, every buffer word gets that many flipped bits a third of the way
-  // through the load.
+  // through the load. An error_beat of 0 or more answers SLVERR on that beat of the image.
   task automatic run(input string label, input axi_addr_t base, input int unsigned stall,
-                     input int unsigned flip_bits, output int unsigned errors);
+                     input int unsigned flip_bits, input int error_beat,
+                     output int unsigned errors);
     longint start;
     int unsigned bad;
     int unsigned nonzero;
@@ -254,6 +257,8 @@ module fe_shared_lut (
     errors = 0;
     expect_flips = flip_bits;
     for (int i = 0; i < LUT_IMAGE_BYTES; i += 4) u_mem.write_word(base + i, $urandom());
+    u_mem.clear_errors();
+    if (error_beat >= 0) u_mem.add_error(base + 16 * error_beat, base + 16 * error_beat + 16);
     u_mem.stall_percent = stall;
     held_beats = 0;
     lut_beats = 0;
@@ -311,17 +316,28 @@ module fe_shared_lut (
       errors++;
     end
 
-    // A corrected word leaves the set exact; an uncorrectable one zeroes its entries and
-    // leaves the set invalid
-    if (buffer_uncorr == 0) begin
+    // A corrected word leaves the set exact; an uncorrectable one or an erroring beat zeroes
+    // its entries and leaves the set invalid. Only an erroring beat with entries poisons.
+    if (error_beat >= 0) begin
+      if (!done_loaded || !done_error || set_valid[1] !== 1'b0 || nonzero != 0 || bad > 4 ||
+          done_poison !== (error_beat < LUT_REFL_OFFSET / 16 + (ReflEntries * 4 + 15) / 16)) begin
+        $error("%s: loaded %b, error %b, poison %b, valid %b, %0d wrong entries", label,
+               done_loaded, done_error, done_poison, set_valid, bad);
+        errors++;
+      end
+    end else if (buffer_uncorr == 0) begin
       if (lut_beats != LUT_IMAGE_BYTES / 16 || !done_loaded || done_error || bad != 0 ||
           set_valid[1] !== 1'b1 || done_bank !== 1'b1) begin
         $error("%s: %0d beats, loaded %b, error %b, %0d wrong entries, valid %b", label, lut_beats,
                done_loaded, done_error, bad, set_valid);
         errors++;
       end
+      if (done_poison !== 1'b0) begin
+        $error("%s: set marked poisoned", label);
+        errors++;
+      end
     end else if (!done_loaded || !done_error || set_valid[1] !== 1'b0 || nonzero != 0 ||
-                 bad > 4 * buffer_uncorr) begin
+                 bad > 4 * buffer_uncorr || done_poison !== 1'b1) begin
       $error("%s: loaded %b, error %b, valid %b, %0d wrong entries of which %0d not zero", label,
              done_loaded, done_error, set_valid, bad, nonzero);
       errors++;
@@ -334,6 +350,7 @@ module fe_shared_lut (
       errors++;
     end
     u_mem.stall_percent = 0;
+    u_mem.clear_errors();
   endtask
 
 endmodule

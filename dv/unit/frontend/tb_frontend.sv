@@ -1467,15 +1467,22 @@ module tb_frontend;
   // Another client's beats are never held behind the LUT load on the shared port
   task automatic test_shared_port();
     int unsigned found;
-    u_shared_lut.run("shared port, full ready", LutArea + 40'h40_0000, 0, 0, found);
+    u_shared_lut.run("shared port, full ready", LutArea + 40'h40_0000, 0, 0, -1, found);
     errors += found;
-    u_shared_lut.run("shared port, random ready", LutArea + 40'h50_0FC0, 30, 0, found);
+    u_shared_lut.run("shared port, random ready", LutArea + 40'h50_0FC0, 30, 0, -1, found);
     errors += found;
 
     // Single-bit flips in the DMA's beat buffer are corrected, double-bit flips poison
-    u_shared_lut.run("buffer single-bit flips", LutArea + 40'h60_0000, 0, 1, found);
+    u_shared_lut.run("buffer single-bit flips", LutArea + 40'h60_0000, 0, 1, -1, found);
     errors += found;
-    u_shared_lut.run("buffer double-bit flips", LutArea + 40'h70_0000, 0, 2, found);
+    u_shared_lut.run("buffer double-bit flips", LutArea + 40'h70_0000, 0, 2, -1, found);
+    errors += found;
+
+    // An erroring beat poisons the set only when it holds entries: the last reflectance beat
+    // does, the padding beat after it does not
+    u_shared_lut.run("error on the last entry beat", LutArea + 40'h80_0000, 0, 0, 2609, found);
+    errors += found;
+    u_shared_lut.run("error on a padding beat", LutArea + 40'h90_0000, 0, 0, 2623, found);
     errors += found;
   endtask
 

@@ -1070,9 +1070,10 @@ the beat address for an AXI error. A write response and a voxel burst of the wro
 log the first address of the burst, and a voxel read beat with an ID not in flight logs
 index 0.
 Arrays held in several copies or banks number their words across them: the accumulator
-ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, and the
-gradient beam buffer copy * 64 + word. Every other array logs the word index within the
-copy that reported, and the lane or copy is not identified.
+ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, the
+gradient beam buffer copy * 64 + word, and the warp tile cache bank * 512 + half * 256 +
+word, where the two halves of a bank hold alternate tiles. Every other array logs the word
+index within the copy that reported, and the lane or copy is not identified.
 When several events are detected in one cycle, only the first of them (lowest array,
 then lowest lane) is logged. Every event is still counted in the record, and every event
 that is not logged is counted in ``ELOG_LOST``. The job ID is that of the job owning the

@@ -79,6 +79,7 @@ module mvr_frontend #(
     output mvr_pkg::job_id_t           warp_job_o,
     input  logic                [31:0] corr_count_i  [3],
     input  logic                [31:0] uncorr_count_i[3],
+    input  logic                [ 1:0] render_stray_i,
     output mvr_pkg::ecc_event_t        load_evt_o,
     output mvr_pkg::ecc_event_t        desc_evt_o,
     output mvr_pkg::job_id_t           desc_job_o,
@@ -185,6 +186,7 @@ module mvr_frontend #(
   logic render_error_q;
   logic [31:0] render_corr_q;
   logic [31:0] render_uncorr_q;
+  logic [31:0] render_stray_q;
   status_e render_abort_status_q;
   logic render_start_q;
   logic lut_active_q;
@@ -201,6 +203,7 @@ module mvr_frontend #(
   logic warp_error_q;
   logic [31:0] warp_corr_q;
   logic [31:0] warp_uncorr_q;
+  logic [31:0] warp_stray_q;
   logic [15:0] warp_bp_width_q;
   logic [15:0] warp_bp_height_q;
 
@@ -416,6 +419,15 @@ module mvr_frontend #(
     end
   end
 
+  // Count stray voxel beats as the RAS counts the render stage's events
+  // They are counted as errors but poison nothing, so the poisoned flag leaves them out.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) render_stray_q <= '0;
+    else if (stage_clear_q[StageRender])
+      render_stray_q <= 32'(render_stray_i[0]) + 32'(render_stray_i[1]);
+    else render_stray_q <= render_stray_q + 32'(render_stray_i[0]) + 32'(render_stray_i[1]);
+  end
+
   // Render stage
   always_comb begin
     render_event = 1'b0;
@@ -487,7 +499,7 @@ module mvr_frontend #(
                                                                      render_event_status;
       render_post_data_q.flags[REC_FLAG_LUT_LOADED] <= render_loaded_q;
       render_post_data_q.flags[REC_FLAG_POISONED] <=
-          render_uncorr_q + uncorr_count_i[StageRender] != '0;
+          render_uncorr_q + uncorr_count_i[StageRender] != render_stray_q;
       render_post_data_q.corrected <= render_corr_q + corr_count_i[StageRender];
       render_post_data_q.uncorrected <= render_uncorr_q + uncorr_count_i[StageRender];
     end
@@ -526,6 +538,7 @@ module mvr_frontend #(
       warp_error_q     <= render_error_q;
       warp_corr_q      <= render_corr_q + corr_count_i[StageRender];
       warp_uncorr_q    <= render_uncorr_q + uncorr_count_i[StageRender];
+      warp_stray_q     <= render_stray_q;
       warp_bp_width_q  <= 16'(render_cfg_q.setup.bp_width);
       warp_bp_height_q <= 16'(render_cfg_q.setup.bp_height);
     end
@@ -535,7 +548,7 @@ module mvr_frontend #(
       warp_post_data_q.job_id                     <= warp_job_q;
       warp_post_data_q.status                     <= warp_final;
       warp_post_data_q.flags[REC_FLAG_LUT_LOADED] <= warp_loaded_q;
-      warp_post_data_q.flags[REC_FLAG_POISONED]   <= warp_uncorr_total != '0;
+      warp_post_data_q.flags[REC_FLAG_POISONED]   <= warp_uncorr_total != warp_stray_q;
       warp_post_data_q.corrected                  <= warp_corr_q + corr_count_i[StageWarp];
       warp_post_data_q.uncorrected                <= warp_uncorr_total;
       warp_post_data_q.crc                        <= crc_i;

@@ -158,6 +158,7 @@ module mvr_top #(
   job_id_t             warp_job;
   logic         [31:0] corr_count           [       3];
   logic         [31:0] uncorr_count         [       3];
+  logic         [ 1:0] vf_stray;
   ecc_event_t          load_evt;
   ecc_event_t          desc_evt;
   job_id_t             desc_job;
@@ -229,6 +230,7 @@ module mvr_top #(
       .warp_job_o       (warp_job),
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
+      .render_stray_i   (vf_stray),
       .load_evt_o       (load_evt),
       .desc_evt_o       (desc_evt),
       .desc_job_o       (desc_job),
@@ -380,6 +382,7 @@ module mvr_top #(
       .rsp_timeout_i(rsp_timeout),
       .fatal_o      (vf_fatal),
       .axi_err_o    (vf_axi_err),
+      .axi_stray_o  (vf_stray),
       .rob_ecc_o    (vf_rob_ecc)
   );
 

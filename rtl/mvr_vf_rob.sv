@@ -54,6 +54,7 @@ module mvr_vf_rob #(
     output logic                                  timeout_o,
     output logic                                  axi_err_o,
     output logic                [           31:0] axi_err_index_o,
+    output logic                                  axi_stray_o,
     output mvr_pkg::ecc_event_t                   ecc_event_o,
     output logic                [OUT_COUNT_W-1:0] outstanding_o,
     output logic                [    COUNT_W-1:0] count_o,
@@ -143,6 +144,7 @@ module mvr_vf_rob #(
   logic                         axi_err_q;
   logic       [           31:0] axi_err_index_q;
   logic                         err_held_q;
+  logic                         stray_q;
   logic       [           31:0] held_index_q;
   logic                         drained;
 
@@ -383,12 +385,15 @@ module mvr_vf_rob #(
       axi_err_index_q <= '0;
       err_held_q      <= 1'b0;
       held_index_q    <= '0;
+      stray_q         <= 1'b0;
     end else if (err_held_q) begin
       axi_err_q       <= 1'b1;
       axi_err_index_q <= held_index_q;
       err_held_q      <= 1'b0;
+      stray_q         <= 1'b0;
     end else begin
       axi_err_q    <= beat_err || len_err || r_stray;
+      stray_q      <= r_stray;
       err_held_q   <= beat_err && len_err;
       held_index_q <= burst_index_q[r_id_i];
       if (beat_err) axi_err_index_q <= burst_index_q[r_id_i] + 32'(beat_q[r_id_i]);
@@ -399,6 +404,7 @@ module mvr_vf_rob #(
 
   assign axi_err_o = axi_err_q;
   assign axi_err_index_o = axi_err_index_q;
+  assign axi_stray_o = stray_q;
 
   assign ecc_event_o = '{
           corrected: ram_corr,

@@ -28,6 +28,7 @@ module mvr_vfetch #(
     input  logic                  [31:0] rsp_timeout_i,
     output logic                  [ 1:0] fatal_o,
     output mvr_pkg::ecc_event_t   [ 1:0] axi_err_o,
+    output logic                  [ 1:0] axi_stray_o,
     output mvr_pkg::ecc_event_t   [ 1:0] rob_ecc_o
 );
 
@@ -263,6 +264,7 @@ module mvr_vfetch #(
         .timeout_o      (rob_timeout[port]),
         .axi_err_o      (rob_axi_err[port]),
         .axi_err_index_o(rob_axi_err_index[port]),
+        .axi_stray_o    (axi_stray_o[port]),
         .ecc_event_o    (rob_ecc_o[port]),
         .outstanding_o  (rob_outstanding[port]),
         .count_o        (rob_count[port]),

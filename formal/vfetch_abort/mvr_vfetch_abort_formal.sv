@@ -83,6 +83,7 @@ module mvr_vfetch_abort_formal #(
       .rsp_timeout_i(32'd0),
       .fatal_o      (),
       .axi_err_o    (),
+      .axi_stray_o  (),
       .rob_ecc_o    ()
   );
 

@@ -211,6 +211,7 @@ module tb_frontend;
       .warp_job_o       (warp_job),
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
+      .render_stray_i   (2'b00),
       .load_evt_o       (load_evt),
       .desc_evt_o       (desc_evt),
       .desc_job_o       (desc_job),

@@ -79,6 +79,7 @@ module mvr_frontend #(
     output mvr_pkg::job_id_t           warp_job_o,
     input  logic                [31:0] corr_count_i  [3],
     input  logic                [31:0] uncorr_count_i[3],
+    input  logic                [ 1:0] render_stray_i,
     output mvr_pkg::ecc_event_t        load_evt_o,
     output mvr_pkg::ecc_event_t        lut_evt_o,
     output mvr_pkg::ecc_event_t        desc_evt_o,
@@ -189,6 +190,7 @@ module mvr_frontend #(
   logic render_poison_q;
   logic [31:0] render_corr_q;
   logic [31:0] render_uncorr_q;
+  logic [31:0] render_stray_q;
   status_e render_abort_status_q;
   logic render_start_q;
   logic lut_active_q;
@@ -426,6 +428,15 @@ module mvr_frontend #(
     end
   end
 
+  // Count stray voxel beats as the RAS counts the render stage's events
+  // They are counted as errors but poison nothing, so the poisoned flag leaves them out.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) render_stray_q <= '0;
+    else if (stage_clear_q[StageRender])
+      render_stray_q <= 32'(render_stray_i[0]) + 32'(render_stray_i[1]);
+    else render_stray_q <= render_stray_q + 32'(render_stray_i[0]) + 32'(render_stray_i[1]);
+  end
+
   // Render stage
   always_comb begin
     render_event = 1'b0;
@@ -499,7 +510,7 @@ module mvr_frontend #(
       render_post_data_q.flags[REC_FLAG_LUT_LOADED] <= render_loaded_q;
       // A load error marks the record only when it poisoned a stored entry
       render_post_data_q.flags[REC_FLAG_POISONED] <=
-          render_poison_q || uncorr_count_i[StageRender] != '0;
+          render_poison_q || uncorr_count_i[StageRender] != render_stray_q;
       render_post_data_q.corrected <= render_corr_q + corr_count_i[StageRender];
       render_post_data_q.uncorrected <= render_uncorr_q + uncorr_count_i[StageRender];
     end
@@ -537,7 +548,7 @@ module mvr_frontend #(
       warp_img_end_q   <= render_img_end_q;
       warp_loaded_q    <= render_loaded_q;
       warp_error_q     <= render_error_q;
-      warp_poison_q    <= render_poison_q || uncorr_count_i[StageRender] != '0;
+      warp_poison_q    <= render_poison_q || uncorr_count_i[StageRender] != render_stray_q;
       warp_corr_q      <= render_corr_q + corr_count_i[StageRender];
       warp_uncorr_q    <= render_uncorr_q + uncorr_count_i[StageRender];
       warp_bp_width_q  <= 16'(render_cfg_q.setup.bp_width);

@@ -160,6 +160,7 @@ module mvr_top #(
   job_id_t             warp_job;
   logic         [31:0] corr_count           [       3];
   logic         [31:0] uncorr_count         [       3];
+  logic         [ 1:0] vf_stray;
   ecc_event_t          load_evt;
   ecc_event_t          lut_evt;
   ecc_event_t          desc_evt;
@@ -232,6 +233,7 @@ module mvr_top #(
       .warp_job_o       (warp_job),
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
+      .render_stray_i   (vf_stray),
       .load_evt_o       (load_evt),
       .lut_evt_o        (lut_evt),
       .desc_evt_o       (desc_evt),
@@ -384,6 +386,7 @@ module mvr_top #(
       .rsp_timeout_i(rsp_timeout),
       .fatal_o      (vf_fatal),
       .axi_err_o    (vf_axi_err),
+      .axi_stray_o  (vf_stray),
       .rob_ecc_o    (vf_rob_ecc)
   );
 

@@ -78,6 +78,8 @@ module mvr_vf_bmp #(
   axi_id_t                               free_id;
   logic                                  can_request;
   logic                                  in_fire;
+  logic                                  block_open_q;
+  logic                                  block_start;
   logic                                  request;
   logic                                  queue_ready;
   logic                                  queue_valid;
@@ -120,8 +122,12 @@ module mvr_vf_bmp #(
   // Every block starts with a fresh 16-byte line, so no line outlives its job.
   // Bricks of one line share a read, and up to LINES reads run ahead of the
   // bricks that wait for them.
+  // A brick that arrives outside an open block starts one even when it is not marked
+  // first. Reusing the last line there could overwrite a slot whose read is pending.
   assign in_line = in_i.map_bit[BRICK_ROW_W-1:OffsetW];
-  assign need_line = job_cfg_i.desc.skip_en && (in_i.first || !last_valid_q || in_line != last_line_q);
+  assign block_start = in_i.first || !block_open_q;
+  assign need_line = job_cfg_i.desc.skip_en && (block_start || !last_valid_q ||
+      in_line != last_line_q);
   assign can_request = line_count_q != CountW'(LINES) && id_found && (!ar_valid_q || ar_ready_i);
   assign in_ready_o = !flush_i && queue_ready && (!need_line || can_request);
   assign in_fire = in_valid_i && in_ready_o;
@@ -148,6 +154,13 @@ module mvr_vf_bmp #(
       .pop_data_o  (queue_out),
       .count_o     (queue_count)
   );
+
+  // Track the open block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) block_open_q <= 1'b0;
+    else if (flush_i) block_open_q <= 1'b0;
+    else if (in_fire) block_open_q <= job_cfg_i.desc.skip_en && !in_i.last;
+  end
 
   // Issue line reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,20 +316,6 @@ module mvr_vf_bmp #(
   assign unused_cfg = ^job_cfg_i;
 
 `ifndef SYNTHESIS
-  // Track an open block for the check of the input order
-  logic block_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) block_open_q <= 1'b0;
-    else if (flush_i) block_open_q <= 1'b0;
-    else if (in_valid_i && in_ready_o) block_open_q <= job_cfg_i.desc.skip_en && !in_i.last;
-  end
-
-  // A brick not marked first would take a stale line whose slot may still be pending
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      in_valid_i && job_cfg_i.desc.skip_en && !in_i.first |-> block_open_q)
-  else $error("brick not marked first outside an open block");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid == (queue_count != '0))
   else $error("wait queue count out of step");
 

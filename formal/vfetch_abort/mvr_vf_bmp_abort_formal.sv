@@ -38,7 +38,6 @@ module mvr_vf_bmp_abort_formal #(
   logic              ar_hold_q;
   logic              ar_fire;
   logic              in_ready;
-  logic              open_q;
 
   // Start in reset
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -129,20 +128,6 @@ module mvr_vf_bmp_abort_formal #(
     end
   end
 
-  // Keep the brick stream in blocks
-  // A brick that is not first must follow an unfinished block with the same bitmap setting,
-  // as the address generator starts every block on a first brick, restarts after an abort
-  // and holds the job's setting. Without it a brick can take a stale filled line as its
-  // own, so the line count no longer covers every read in flight.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) open_q <= 1'b0;
-    else if (in_valid_i && in_ready) open_q <= job_cfg_i.desc.skip_en && !in_i.last;
-  end
-
-  always_comb begin
-    if (in_valid_i && job_cfg_i.desc.skip_en && !in_i.first) assume (open_q);
-  end
-
   `include "abort_checks.svh"
 
   // Keep the lines, IDs and wait queue in step, so that induction closes
@@ -194,12 +179,12 @@ module mvr_vf_bmp_abort_formal #(
       dut.current_q);
   ap_tail_open :
   assert property (@(posedge clk_i)
-      !rst_ni || flush_i || dut.u_queue.count == '0 || open_q == (
+      !rst_ni || flush_i || dut.u_queue.count == '0 || dut.block_open_q == (
       dut.u_queue.entries[dut.u_queue.write_ptr-1'b1].use_map &&
       !dut.u_queue.entries[dut.u_queue.write_ptr-1'b1].req.last));
   ap_empty_open :
   assert property (@(posedge clk_i)
-      !rst_ni || flush_i || dut.u_queue.count != '0 || !open_q || dut.current_q);
+      !rst_ni || flush_i || dut.u_queue.count != '0 || !dut.block_open_q || dut.current_q);
   ap_queue_ptr :
   assert property (@(posedge clk_i) !rst_ni ||
       (32'(dut.u_queue.count) <= Depth &&

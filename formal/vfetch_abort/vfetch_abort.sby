@@ -12,9 +12,9 @@
 # rob: one reorder buffer at the built size (32 entries, 4-bit IDs, 16
 # outstanding bursts of up to 8 beats), unbounded by k-induction (depth 8).
 # bmp: the bitmap lookup at the built size (4 lines, a 16-entry wait queue),
-# unbounded by k-induction (depth 4). Bricks come in blocks that each start on a
-# first brick, as the address generator sends them. The harness checks the wait
-# queue's entries, so the queue is read as flops rather than as a memory.
+# unbounded by k-induction (depth 4), for any order of first and last marks on
+# the bricks. The harness checks the wait queue's entries, so the queue is read
+# as flops rather than as a memory.
 # fetch: the whole fetch, unbounded by k-induction (depth 4).
 # rob_slow, fetch_slow: the same with the last beat within 168 cycles (a
 # 40-cycle memory behind 16 bursts of 8 beats), a unit bound of 176 and a

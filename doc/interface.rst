@@ -706,6 +706,16 @@ it is marked poisoned. A poisoned sample sets record flag bit 1.
 A sample is taken when it exists, is not skipped, is not removed by crop or cut, and, in
 composite mode, its ray has A[15:4] < ``threshold``.
 
+The footprint of a sample can reach one brick row or layer past the block that issues
+it, so with ``skip_en`` the fetch reads, for every block, the bitmap bits of the block's
+bricks and of the bricks in the same x window of the eight neighbouring brick rows and
+layers that lie in the volume. Only the block's own bricks are fetched. The bitmap is read
+again for each of these rows, one beat for each run of bricks of a row that falls in the
+beat, so a bitmap beat is read several times per block and an erroring bitmap beat is
+counted and logged once for each read. A test can rely only on ``uncorrected`` being
+nonzero after a bitmap error. A bitmap error on a neighbouring row's beat makes its bricks
+count as occupied for the footprint, as it does for the bricks that are fetched.
+
 Compositing
 ~~~~~~~~~~~
 

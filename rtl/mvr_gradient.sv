@@ -432,8 +432,8 @@ module mvr_gradient #(
   end
 
   // Build each lane's stencil
-  // A neighbour counts only when its group was issued with rays in the volume, and its skip
-  // and poison flags join the centre's, which extends the cell rule over the stencil.
+  // A neighbour counts only when its group was issued with rays in the volume. Its skip and
+  // poison flags are not joined, because the centre's flags already cover the footprint.
   always_comb begin
     for (int unsigned lane = 0; lane < NPIPE; lane++) begin
       lane_sample_t centre;
@@ -455,10 +455,6 @@ module mvr_gradient #(
       centre.poisoned |= read_poison[RD_CENTRE];
       for (int unsigned index = 0; index < 6; index++) begin
         near[index].exists = near[index].exists && near_real[index];
-        if (near[index].exists) begin
-          centre.skipped |= near[index].skipped;
-          centre.poisoned |= near[index].poisoned;
-        end
 
         // Take a neighbour word's poison even when its exists flag reads 0, because that
         // flag is one of the bits the uncorrectable error may have damaged

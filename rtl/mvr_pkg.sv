@@ -803,6 +803,14 @@ package mvr_pkg;
 
   localparam int unsigned BRICK_ROW_W = 3 * BRICK_IDX_W;  // linear brick index
 
+  // Bricks around a block's brick, numbered 3 * (dz + 1) + (dy + 1) in permuted axes with
+  // dz in object order
+  localparam int unsigned NEIGHBOUR_N = 9;
+  localparam int unsigned NEIGHBOUR_W = 4;
+  localparam logic [NEIGHBOUR_W-1:0] NEIGHBOUR_SELF = 4'd4;
+
+  typedef logic [NEIGHBOUR_N-1:0] neighbours_t;  // one bit per neighbour
+
   typedef struct packed {
     brick_idx_t px;  // permuted brick coordinates
     brick_idx_t py;
@@ -814,14 +822,18 @@ package mvr_pkg;
     brick_pos_t             pos;
     axi_addr_t              addr;
     logic                   port;
-    logic [BRICK_ROW_W-1:0] map_bit;  // occupancy bitmap bit index
-    logic                   first;    // first and last brick of the block
+    logic [BRICK_ROW_W-1:0] map_bit;    // occupancy bitmap bit index
+    logic                   first;      // first and last brick of the block
     logic                   last;
+    logic                   peek;       // bitmap bit only, for a neighbouring row or layer
+    logic [NEIGHBOUR_W-1:0] neighbour;
   } vf_req_t;
 
   // Brick to the slice buffer, voxels normalised, in object order i + 4j + 16k
   typedef struct packed {
     brick_pos_t                        pos;
+    logic                              peek;
+    logic [NEIGHBOUR_W-1:0]            neighbour;
     logic                              poisoned;
     logic                              skipped;
     logic [BRICK_VOX-1:0][VOXEL_W-1:0] voxels;
@@ -880,7 +892,6 @@ package mvr_pkg;
   localparam int unsigned SB_SPAN = 5;
 
   typedef struct packed {
-    logic                            skipped;
     logic                            poisoned;
     logic [BRICK_W-1:0][VOXEL_W-1:0] voxels;
   } sb_line_t;
@@ -913,6 +924,9 @@ package mvr_pkg;
     logic signed [COORD_W-1:0] y_base;        // y of staged row 0
     logic [2:0]                slice_a;       // staged slices of iz0 and iz0 + 1
     logic [2:0]                slice_b;
+    logic [2:0]                slice_lo;      // staged slices of iz0 - 1 and iz0 + 2, saturated
+    logic [2:0]                slice_hi;
+    logic [1:0]                layer_near;    // footprint meets the layer before, after
     logic signed [COORD_W-1:0] col_base;      // x of staged column 0
     bp_coord_t                 u_first;
     logic [STRIP_IDX_W-1:0]    strip;

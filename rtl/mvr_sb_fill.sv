@@ -26,6 +26,7 @@ module mvr_sb_fill #(
     output logic                               stage_half_o,
     output logic                  [SLOT_W-1:0] stage_slot_o,
     output mvr_pkg::sb_slice_t                 stage_data_o  [mvr_pkg::SB_SPAN],
+    output mvr_pkg::neighbours_t               stage_near_o  [               2][SLOTS],
     output mvr_pkg::ecc_event_t                slice_ecc_o,
     output mvr_pkg::ecc_event_t                beam_ecc_o
 );
@@ -89,6 +90,9 @@ module mvr_sb_fill #(
 
   // Brick pipeline
   logic                          accept_brick;
+  logic                          accept_peek;
+  logic         [    SLOT_W-1:0] peek_slot;
+  neighbours_t                   near_q           [         2] [     SLOTS];
   brick_idx_t                    brick_x;
   logic                          slice_read;
   logic                          beam_read;
@@ -275,7 +279,28 @@ module mvr_sb_fill #(
 
   // Accept bricks
   assign brick_ready_o = !abort_i && state_q == FILL_BRICKS;
-  assign accept_brick = brick_valid_i && brick_ready_o;
+  assign accept_brick = brick_valid_i && brick_ready_o && !brick_i.peek;
+  assign accept_peek = brick_valid_i && brick_ready_o && brick_i.peek;
+  assign peek_slot = SLOT_W'(brick_i.pos.px - bx_first_q);
+
+  // Keep the bitmap bits of each column's brick and its neighbours
+  // Neighbour bits arrive ahead of the block's own bricks, so they are all in place by the
+  // time the half is staged.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) near_q[half][slot] <= '0;
+      end
+    end else begin
+      if (accept_block) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) near_q[half_next_q][slot] <= '0;
+      end
+      if (accept_peek) near_q[fill_half_q][peek_slot][brick_i.neighbour] <= brick_i.skipped;
+      if (accept_brick) near_q[fill_half_q][SLOT_W'(index_q)][NEIGHBOUR_SELF] <= brick_i.skipped;
+    end
+  end
+
+  assign stage_near_o = near_q;
   assign brick_x = bx_first_q + BRICK_IDX_W'(index_q);
   assign slice_read = accept_brick && !first_layer_q && prev_valid_q &&
       brick_x >= prev_first_q && brick_x <= prev_last_q;
@@ -285,7 +310,6 @@ module mvr_sb_fill #(
   always_comb begin
     for (int unsigned t = 0; t < BRICK_W; t++) begin
       for (int unsigned y = 0; y < BRICK_W; y++) begin
-        lines[t][y].skipped  = brick_i.skipped;
         lines[t][y].poisoned = brick_i.poisoned;
         for (int unsigned x = 0; x < BRICK_W; x++) begin
           int unsigned z;
@@ -494,6 +518,11 @@ module mvr_sb_fill #(
                    brick_i.pos.px == brick_x && brick_i.pos.py == brow_q &&
                    brick_i.pos.pz == bz_q)
   else $error("brick out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_peek |->
+                   brick_i.pos.px >= bx_first_q && CountW'(peek_slot) < count_q &&
+                   brick_i.pos.py == brow_q && brick_i.pos.pz == bz_q && index_q == '0)
+  else $error("neighbour bit out of order");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) slice_re_q != '0 && pipe3_valid_q |->
                    addr1_q != addr3_q)

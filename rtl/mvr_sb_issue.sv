@@ -29,7 +29,14 @@ module mvr_sb_issue #(
     output logic                     [                 2:0] slot_slice_b_o,
     output logic                     [           COL_W-1:0] slot_col_a_o   [LANES],
     output logic                     [           COL_W-1:0] slot_col_b_o   [LANES],
-    output logic                                            slot_exists_o  [LANES]
+    output logic                                            slot_exists_o  [LANES],
+    output logic                     [                 2:0] slot_row_lo_o,
+    output logic                     [                 2:0] slot_row_hi_o,
+    output logic                     [                 2:0] slot_slice_lo_o,
+    output logic                     [                 2:0] slot_slice_hi_o,
+    output mvr_pkg::neighbours_t                            slot_near_o,
+    output logic                     [           COL_W-1:0] slot_col_lo_o  [LANES],
+    output logic                     [           COL_W-1:0] slot_col_hi_o  [LANES]
 );
 
   import mvr_pkg::*;
@@ -38,6 +45,7 @@ module mvr_sb_issue #(
   localparam int unsigned RingRows = 2 * CFG.max_dim;
   localparam int unsigned History = 3;
   localparam int unsigned NpipeLog2 = $clog2(CFG.npipe);
+  localparam int unsigned StagedCols = 4 * ((CFG.strip_w + 14) / 4);
   localparam int unsigned ScrubGap = 4;
 
   typedef logic signed [WideW-1:0] wide_t;
@@ -105,6 +113,16 @@ module mvr_sb_issue #(
   wide_t                         col_a         [  LANES];
   wide_t                         col_b         [  LANES];
   logic                          exists        [  LANES];
+
+  // Footprint of each lane
+  wide_t                         row_lo;
+  wide_t                         row_hi;
+  wide_t                         brick_y;
+  logic                          row_near_lo;
+  logic                          row_near_hi;
+  neighbours_t                   near_mask;
+  wide_t                         col_lo        [  LANES];
+  wide_t                         col_hi        [  LANES];
 
   assign nx = wide_t'(job_cfg_i.setup.px);
   assign ny = wide_t'(job_cfg_i.setup.py);
@@ -348,6 +366,62 @@ module mvr_sb_issue #(
   assign read_o      = issue_group;
   assign read_half_o = desc_i.half;
 
+  // Bound each lane's footprint, x0 - 1 to x0 + 2 on every axis after clamping
+  // Rows and slices are saturated to the staged span, and a footprint that runs past the
+  // block's own brick row or layer is named in the mask of neighbouring bricks.
+  always_comb begin
+    row_lo = iy - 1 < 0 ? wide_t'(0) : (iy - 1 > ny - 1 ? ny - 1 : iy - 1);
+    row_hi = iy + 2 < 0 ? wide_t'(0) : (iy + 2 > ny - 1 ? ny - 1 : iy + 2);
+    brick_y = wide_t'(desc_i.y_base) + (desc_i.reverse ? wide_t'(0) : wide_t'(1));
+    row_near_lo = row_lo < brick_y;
+    row_near_hi = row_hi >= brick_y + wide_t'(BRICK_W);
+    row_lo = row_lo - wide_t'(desc_i.y_base);
+    row_hi = row_hi - wide_t'(desc_i.y_base);
+    if (row_lo < 0) row_lo = '0;
+    if (row_hi > wide_t'(SB_SPAN - 1)) row_hi = wide_t'(SB_SPAN - 1);
+
+    near_mask = '0;
+    for (int dz = -1; dz <= 1; dz++) begin
+      for (int dy = -1; dy <= 1; dy++) begin
+        logic z_in;
+        logic y_in;
+        int   dz_object;
+        z_in = dz == 0 || (dz < 0 && desc_i.layer_near[0]) || (dz > 0 && desc_i.layer_near[1]);
+        y_in = dy == 0 || (dy < 0 && row_near_lo) || (dy > 0 && row_near_hi);
+        dz_object = job_cfg_i.setup.dir_neg ? -dz : dz;
+        if (z_in && y_in) near_mask[3*(dz_object+1)+dy+1] = 1'b1;
+      end
+    end
+
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      wide_t ix_base;
+      ix_base = wide_t'(desc_i.ix0) + (wide_t'(g_now) <<< NpipeLog2) + wide_t'(lane) - 1;
+      col_lo[lane] = ix_base - 1 < 0 ? wide_t'(0) : (ix_base - 1 > nx - 1 ? nx - 1 : ix_base - 1);
+      col_hi[lane] = ix_base + 2 < 0 ? wide_t'(0) : (ix_base + 2 > nx - 1 ? nx - 1 : ix_base + 2);
+      col_lo[lane] = col_lo[lane] - wide_t'(desc_i.col_base);
+      col_hi[lane] = col_hi[lane] - wide_t'(desc_i.col_base);
+      // Guard lanes feed only gradients, so their footprint is kept inside the staging
+      if (col_lo[lane] < 0) col_lo[lane] = '0;
+      if (col_hi[lane] < 0) col_hi[lane] = '0;
+      if (col_lo[lane] > wide_t'(StagedCols - 1)) begin
+        col_lo[lane] = wide_t'(StagedCols - 1);
+      end
+      if (col_hi[lane] > wide_t'(StagedCols - 1)) begin
+        col_hi[lane] = wide_t'(StagedCols - 1);
+      end
+    end
+
+    if (desc_i.trigger_only) begin
+      row_lo    = '0;
+      row_hi    = '0;
+      near_mask = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        col_lo[lane] = '0;
+        col_hi[lane] = '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) slot_valid_o <= 1'b0;
     else slot_valid_o <= emit;
@@ -361,10 +435,17 @@ module mvr_sb_issue #(
       slot_row_b_o   <= 3'(row_b);
       slot_slice_a_o <= desc_i.slice_a;
       slot_slice_b_o <= desc_i.slice_b;
+      slot_row_lo_o <= 3'(row_lo);
+      slot_row_hi_o <= 3'(row_hi);
+      slot_slice_lo_o <= desc_i.trigger_only ? 3'd0 : desc_i.slice_lo;
+      slot_slice_hi_o <= desc_i.trigger_only ? 3'd0 : desc_i.slice_hi;
+      slot_near_o <= near_mask;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         slot_col_a_o[lane]  <= COL_W'(col_a[lane]);
         slot_col_b_o[lane]  <= COL_W'(col_b[lane]);
         slot_exists_o[lane] <= issue_group && exists[lane];
+        slot_col_lo_o[lane] <= COL_W'(col_lo[lane]);
+        slot_col_hi_o[lane] <= COL_W'(col_hi[lane]);
       end
     end
   end

@@ -78,6 +78,8 @@ module mvr_sb_plane #(
   wide_t                          v_high;
   wide_t                          slice_a;
   wide_t                          slice_b;
+  wide_t                          slice_lo;
+  wide_t                          slice_hi;
   wide_t                          u0;
   logic                           in_layer;
   logic                           trigger_plane;
@@ -183,6 +185,14 @@ module mvr_sb_plane #(
     slice_b = iz0 + 1 > nz_last_q ? nz_last_q : iz0 + 1;
     slice_a = slice_a - w_low;
     slice_b = slice_b - w_low;
+  end
+
+  // Find the footprint's slices, iz0 - 1 to iz0 + 2 after clamping
+  always_comb begin
+    slice_lo = iz0 - 1 < 0 ? wide_t'(0) : (iz0 - 1 > nz_last_q ? nz_last_q : iz0 - 1);
+    slice_hi = iz0 + 2 < 0 ? wide_t'(0) : (iz0 + 2 > nz_last_q ? nz_last_q : iz0 + 2);
+    slice_lo = slice_lo - w_low;
+    slice_hi = slice_hi - w_low;
   end
 
   // Append plane SS*Nz after the last plane of the last layer
@@ -293,6 +303,9 @@ module mvr_sb_plane #(
     plane.y_base       = COORD_W'(row_low_base(cmd_i.brow, forward));
     plane.slice_a      = 3'(slice_a);
     plane.slice_b      = 3'(slice_b);
+    plane.slice_lo     = slice_lo < 0 ? 3'd0 : 3'(slice_lo);
+    plane.slice_hi     = slice_hi > wide_t'(SB_SPAN - 1) ? 3'(SB_SPAN - 1) : 3'(slice_hi);
+    plane.layer_near   = {slice_hi > wide_t'(SB_SPAN - 1), slice_lo <= 0};
     plane.col_base     = COORD_W'(wide_t'(cmd_i.bx_first) <<< 2);
     plane.u_first      = cmd_i.u_first;
     plane.strip        = cmd_i.strip;

@@ -20,6 +20,14 @@ module mvr_sb_select #(
     input  logic                     [COL_W-1:0] slot_col_a_i   [LANES],
     input  logic                     [COL_W-1:0] slot_col_b_i   [LANES],
     input  logic                                 slot_exists_i  [LANES],
+    input  logic                     [      2:0] slot_row_lo_i,
+    input  logic                     [      2:0] slot_row_hi_i,
+    input  logic                     [      2:0] slot_slice_lo_i,
+    input  logic                     [      2:0] slot_slice_hi_i,
+    input  mvr_pkg::neighbours_t                 slot_near_i,
+    input  logic                     [COL_W-1:0] slot_col_lo_i  [LANES],
+    input  logic                     [COL_W-1:0] slot_col_hi_i  [LANES],
+    input  mvr_pkg::neighbours_t                 stage_near_i   [SLOTS],
     input  mvr_pkg::sb_slice_t                   stage_data_i   [SLOTS][mvr_pkg::SB_SPAN],
     input  logic                                 stage_poison_i [SLOTS][mvr_pkg::SB_SPAN],
     output logic                                 issue_valid_o,
@@ -40,6 +48,21 @@ module mvr_sb_select #(
   logic            [      2:0] slice_q         [    2];
   logic            [COL_W-1:0] col_q           [LANES] [2];
   logic                        exists_q        [LANES];
+  logic            [      2:0] row_lo_q;
+  logic            [      2:0] row_hi_q;
+  logic            [      2:0] slice_lo_q;
+  logic            [      2:0] slice_hi_q;
+  neighbours_t                 near_q;
+  logic            [COL_W-1:0] col_lo_q        [LANES];
+  logic            [COL_W-1:0] col_hi_q        [LANES];
+
+  // Footprint flags of every staged column
+  logic            [SLOTS-1:0] slot_skipped;
+  logic            [SLOTS-1:0] slot_poisoned;
+  logic            [SLOTS-1:0] slot_skipped_q;
+  logic            [SLOTS-1:0] slot_poisoned_q;
+  logic            [COL_W-1:0] lines_col_lo_q  [LANES];
+  logic            [COL_W-1:0] lines_col_hi_q  [LANES];
 
   // Cell lines of every staged column
   logic                        lines_valid_q;
@@ -64,10 +87,36 @@ module mvr_sb_select #(
       row_q[1]   <= slot_row_b_i;
       slice_q[0] <= slot_slice_a_i;
       slice_q[1] <= slot_slice_b_i;
+      row_lo_q   <= slot_row_lo_i;
+      row_hi_q   <= slot_row_hi_i;
+      slice_lo_q <= slot_slice_lo_i;
+      slice_hi_q <= slot_slice_hi_i;
+      near_q     <= slot_near_i;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         col_q[lane][0] <= slot_col_a_i[lane];
         col_q[lane][1] <= slot_col_b_i[lane];
         exists_q[lane] <= slot_exists_i[lane];
+        col_lo_q[lane] <= slot_col_lo_i[lane];
+        col_hi_q[lane] <= slot_col_hi_i[lane];
+      end
+    end
+  end
+
+  // Reduce each staged column's bricks over the footprint's rows and slices
+  // Skipping takes the bitmap bits of the column's brick and of the neighbouring bricks
+  // that the rows and slices reach. Poisoning takes the staged lines, since a brick's
+  // poison is known only once it has arrived.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_skipped[slot]  = |(stage_near_i[slot] & near_q);
+      slot_poisoned[slot] = 1'b0;
+      for (int unsigned slice = 0; slice < SB_SPAN; slice++) begin
+        for (int unsigned row = 0; row < SB_SPAN; row++) begin
+          if (3'(slice) >= slice_lo_q && 3'(slice) <= slice_hi_q && 3'(row) >= row_lo_q &&
+              3'(row) <= row_hi_q && stage_data_i[slot][slice][row].poisoned) begin
+            slot_poisoned[slot] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -86,6 +135,10 @@ module mvr_sb_select #(
       lines_weights_q <= weights_q;
       lines_col_q     <= col_q;
       lines_exists_q  <= exists_q;
+      lines_col_lo_q  <= col_lo_q;
+      lines_col_hi_q  <= col_hi_q;
+      slot_skipped_q  <= slot_skipped;
+      slot_poisoned_q <= slot_poisoned;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         for (int unsigned z = 0; z < 2; z++) begin
           for (int unsigned y = 0; y < 2; y++) begin
@@ -117,12 +170,22 @@ module mvr_sb_select #(
         column_lines = lines_q[slot];
         line = column_lines[index/4][(index/2)%2];
         lane_cell[lane].voxels[index] = line.voxels[column[1:0]];
-        lane_cell[lane].skipped |= line.skipped;
         lane_cell[lane].poisoned |= line.poisoned;
       end
+      lane_cell[lane].skipped = slot_skipped_q[footprint_slot(lines_col_lo_q[lane][COL_W-1:2])] ||
+          slot_skipped_q[footprint_slot(lines_col_hi_q[lane][COL_W-1:2])];
+      lane_cell[lane].poisoned |= slot_poisoned_q[footprint_slot(
+          lines_col_lo_q[lane][COL_W-1:2]
+      )] || slot_poisoned_q[footprint_slot(
+          lines_col_hi_q[lane][COL_W-1:2]
+      )];
       if (lines_meta_q.kind != TOK_GROUP || !lines_exists_q[lane]) lane_cell[lane] = '0;
     end
   end
+
+  function automatic logic [SLOT_W-1:0] footprint_slot(logic [COL_W-3:0] brick);
+    return 32'(brick) < SLOTS ? SLOT_W'(brick) : '0;
+  endfunction
 
   // Register the bundle
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -53,7 +53,7 @@ module mvr_slicebuf #(
   logic                         stage_we;
   logic                         stage_half;
   logic            [SLOT_W-1:0] stage_slot;
-  sb_slice_t                    stage_wdata        [SB_SPAN];
+  sb_slice_t                    stage_wdata        [         SB_SPAN];
 
   // Plane and issue side
   logic                         desc_push;
@@ -73,18 +73,27 @@ module mvr_slicebuf #(
   logic            [       2:0] slot_row_b;
   logic            [       2:0] slot_slice_a;
   logic            [       2:0] slot_slice_b;
-  logic            [ COL_W-1:0] slot_col_a         [  LANES];
-  logic            [ COL_W-1:0] slot_col_b         [  LANES];
-  logic                         slot_exists        [  LANES];
+  logic            [ COL_W-1:0] slot_col_a         [           LANES];
+  logic            [ COL_W-1:0] slot_col_b         [           LANES];
+  logic                         slot_exists        [           LANES];
+  logic            [       2:0] slot_row_lo;
+  logic            [       2:0] slot_row_hi;
+  logic            [       2:0] slot_slice_lo;
+  logic            [       2:0] slot_slice_hi;
+  neighbours_t                  slot_near;
+  logic            [ COL_W-1:0] slot_col_lo        [           LANES];
+  logic            [ COL_W-1:0] slot_col_hi        [           LANES];
+  neighbours_t                  stage_near         [               2] [  SLOTS];
+  neighbours_t                  near_read_q        [RAM_READ_LATENCY] [  SLOTS];
 
   // Staging banks
-  sb_slice_t                    stage_rdata        [  SLOTS] [SB_SPAN];
-  logic                         stage_poison       [  SLOTS] [SB_SPAN];
-  logic                         stage_corr         [  SLOTS] [SB_SPAN];
-  logic                         stage_uncorr       [  SLOTS] [SB_SPAN];
-  logic            [  SLOT_W:0] stage_count        [      2];
-  logic                         unused_rvalid      [  SLOTS] [SB_SPAN];
-  logic                         unused_ecc_addr    [  SLOTS] [SB_SPAN];
+  sb_slice_t                    stage_rdata        [           SLOTS] [SB_SPAN];
+  logic                         stage_poison       [           SLOTS] [SB_SPAN];
+  logic                         stage_corr         [           SLOTS] [SB_SPAN];
+  logic                         stage_uncorr       [           SLOTS] [SB_SPAN];
+  logic            [  SLOT_W:0] stage_count        [               2];
+  logic                         unused_rvalid      [           SLOTS] [SB_SPAN];
+  logic                         unused_ecc_addr    [           SLOTS] [SB_SPAN];
   logic            [       1:0] unused_cmd_count;
   logic            [       2:0] unused_plane_count;
 
@@ -112,6 +121,7 @@ module mvr_slicebuf #(
       .stage_half_o  (stage_half),
       .stage_slot_o  (stage_slot),
       .stage_data_o  (stage_wdata),
+      .stage_near_o  (stage_near),
       .slice_ecc_o   (slice_ecc_o),
       .beam_ecc_o    (beam_ecc_o)
   );
@@ -193,7 +203,14 @@ module mvr_slicebuf #(
       .slot_slice_b_o (slot_slice_b),
       .slot_col_a_o   (slot_col_a),
       .slot_col_b_o   (slot_col_b),
-      .slot_exists_o  (slot_exists)
+      .slot_exists_o  (slot_exists),
+      .slot_row_lo_o  (slot_row_lo),
+      .slot_row_hi_o  (slot_row_hi),
+      .slot_slice_lo_o(slot_slice_lo),
+      .slot_slice_hi_o(slot_slice_hi),
+      .slot_near_o    (slot_near),
+      .slot_col_lo_o  (slot_col_lo),
+      .slot_col_hi_o  (slot_col_hi)
   );
 
   // One bank per brick column and slice, so a brick lands in one cycle
@@ -221,6 +238,16 @@ module mvr_slicebuf #(
     end
   end
 
+  // Read the neighbour bits in step with the staging banks
+  // The last groups of a block are still in the read pipeline when its half is released
+  // and refilled, so the bits are taken at the read, as the banks take their words.
+  always_ff @(posedge clk_i) begin
+    near_read_q[0] <= stage_near[read_half];
+    for (int unsigned stage = 1; stage < RAM_READ_LATENCY; stage++) begin
+      near_read_q[stage] <= near_read_q[stage-1];
+    end
+  end
+
   mvr_sb_select #(
       .CFG(CFG)
   ) u_select (
@@ -237,6 +264,14 @@ module mvr_slicebuf #(
       .slot_col_a_i   (slot_col_a),
       .slot_col_b_i   (slot_col_b),
       .slot_exists_i  (slot_exists),
+      .slot_row_lo_i  (slot_row_lo),
+      .slot_row_hi_i  (slot_row_hi),
+      .slot_slice_lo_i(slot_slice_lo),
+      .slot_slice_hi_i(slot_slice_hi),
+      .slot_near_i    (slot_near),
+      .slot_col_lo_i  (slot_col_lo),
+      .slot_col_hi_i  (slot_col_hi),
+      .stage_near_i   (near_read_q[RAM_READ_LATENCY-1]),
       .stage_data_i   (stage_rdata),
       .stage_poison_i (stage_poison),
       .issue_valid_o  (issue_valid_o),

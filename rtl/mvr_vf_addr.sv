@@ -45,10 +45,29 @@ module mvr_vf_addr (
   logic [RowW-1:0] step_vox_q;
   logic [RowW-1:0] step_map_q;
 
+  // Rows of the block and its neighbours, walked in turn
+  logic [3:0] row_step_q;
+  logic [NEIGHBOUR_W-1:0] neighbour;
+  logic signed [2:0] neighbour_y;
+  logic signed [2:0] neighbour_z;
+  logic neighbour_valid;
+  logic [RowW-1:0] neighbour_offset;
+  logic row_done;
+  logic [RowW-1:0] line_vox_start_q;
+  logic [RowW-1:0] line_map_start_q;
+  brick_idx_t obj_x_start_q;
+  brick_idx_t obj_y_start_q;
+  brick_idx_t obj_z_start_q;
+  logic [RowW-1:0] stride_y_q;
+  logic [RowW-1:0] stride_z_q;
+  brick_idx_t grid_py;
+  brick_idx_t grid_pz;
+
   // Grid sizes in object axes
   brick_idx_t grid_x;
   brick_idx_t grid_y;
   brick_idx_t grid_x_pad;
+  brick_idx_t grid_z;
 
   brick_idx_t cmd_x;
   brick_idx_t cmd_y;
@@ -78,6 +97,7 @@ module mvr_vf_addr (
 
   assign grid_x = IdxW'((DIM_W'(job_cfg_i.desc.nx) + DIM_W'(3)) >> 2);
   assign grid_y = IdxW'((DIM_W'(job_cfg_i.desc.ny) + DIM_W'(3)) >> 2);
+  assign grid_z = IdxW'((DIM_W'(job_cfg_i.desc.nz) + DIM_W'(3)) >> 2);
   assign grid_x_pad = (grid_x + 7) & ~IdxW'(7);
 
   // Map the block's first brick to object axes
@@ -97,6 +117,24 @@ module mvr_vf_addr (
         cmd_x = cmd_i.bx_first;
         cmd_y = cmd_i.brow;
         cmd_z = cmd_i.bz;
+      end
+    endcase
+  end
+
+  // Find the permuted grid of rows and layers
+  always_comb begin
+    case (job_cfg_i.setup.major)
+      AXIS_X: begin
+        grid_py = grid_z;
+        grid_pz = grid_x;
+      end
+      AXIS_Y: begin
+        grid_py = grid_x;
+        grid_pz = grid_y;
+      end
+      default: begin
+        grid_py = grid_y;
+        grid_pz = grid_z;
       end
     endcase
   end
@@ -181,33 +219,66 @@ module mvr_vf_addr (
   assign skew = 3'(obj_x_q + obj_y_q + obj_z_q);
   assign slot = {obj_x_q[IdxW-1:3], skew};
   assign brick_index = line_vox_q + RowW'(slot);
-  assign load = state_q == StRun && (!req_valid_q || req_ready_i);
+  // Name the row being walked
+  // With skipping on, the eight neighbouring rows and layers are walked first for their
+  // bitmap bits alone, so that the block's own bricks arrive last.
+  always_comb begin
+    if (row_step_q < 4'd4) neighbour = NEIGHBOUR_W'(row_step_q);
+    else if (row_step_q < 4'd8) neighbour = NEIGHBOUR_W'(row_step_q + 1'b1);
+    else neighbour = NEIGHBOUR_SELF;
+    case (neighbour)
+      4'd0, 4'd3, 4'd6: neighbour_y = -3'sd1;
+      4'd2, 4'd5, 4'd8: neighbour_y = 3'sd1;
+      default: neighbour_y = 3'sd0;
+    endcase
+    case (neighbour)
+      4'd0, 4'd1, 4'd2: neighbour_z = -3'sd1;
+      4'd6, 4'd7, 4'd8: neighbour_z = 3'sd1;
+      default: neighbour_z = 3'sd0;
+    endcase
+    neighbour_valid = !(neighbour_y < 0 && py_q == '0) && !(neighbour_y > 0 && py_q + 1'b1 >= grid_py) &&
+        !(neighbour_z < 0 && pz_q == '0) && !(neighbour_z > 0 && pz_q + 1'b1 >= grid_pz);
+    neighbour_offset = '0;
+    if (neighbour_y < 0) neighbour_offset = neighbour_offset - stride_y_q;
+    if (neighbour_y > 0) neighbour_offset = neighbour_offset + stride_y_q;
+    if (neighbour_z < 0) neighbour_offset = neighbour_offset - stride_z_q;
+    if (neighbour_z > 0) neighbour_offset = neighbour_offset + stride_z_q;
+  end
+
+  assign load = state_q == StRun && neighbour_valid && (!req_valid_q || req_ready_i);
   assign last_brick = px_q == bx_last_q;
+  assign row_done = state_q == StRun && (!neighbour_valid || (load && last_brick));
 
   // Walk the block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StIdle;
+      state_q    <= StIdle;
+      row_step_q <= '0;
     end else begin
+      if (start) row_step_q <= job_cfg_i.desc.skip_en ? 4'd0 : 4'd8;
+      else if (row_done) row_step_q <= row_step_q + 1'b1;
       case (state_q)
         StIdle: if (start) state_q <= StRowMul;
         StRowMul: if (row_valid) state_q <= StLineMul;
         StLineMul: if (line_valid) state_q <= StRun;
-        default: if (flush_i || (load && last_brick)) state_q <= StIdle;
+        default: if (flush_i || (row_done && row_step_q == 4'd8)) state_q <= StIdle;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      px_q       <= cmd_i.bx_first;
-      py_q       <= cmd_i.brow;
-      pz_q       <= cmd_i.bz;
-      bx_first_q <= cmd_i.bx_first;
-      bx_last_q  <= cmd_i.bx_last;
-      obj_x_q    <= cmd_x;
-      obj_y_q    <= cmd_y;
-      obj_z_q    <= cmd_z;
+      px_q          <= cmd_i.bx_first;
+      py_q          <= cmd_i.brow;
+      pz_q          <= cmd_i.bz;
+      bx_first_q    <= cmd_i.bx_first;
+      bx_last_q     <= cmd_i.bx_last;
+      obj_x_q       <= cmd_x;
+      obj_y_q       <= cmd_y;
+      obj_z_q       <= cmd_z;
+      obj_x_start_q <= cmd_x;
+      obj_y_start_q <= cmd_y;
+      obj_z_start_q <= cmd_z;
     end
 
     // Step along x in object axes
@@ -226,15 +297,38 @@ module mvr_vf_addr (
           step_map_q <= '0;
         end
       endcase
+      case (job_cfg_i.setup.major)
+        AXIS_X: begin
+          stride_y_q <= RowW'(plane_map);
+          stride_z_q <= RowW'(1);
+        end
+        AXIS_Y: begin
+          stride_y_q <= RowW'(1);
+          stride_z_q <= RowW'(grid_x);
+        end
+        default: begin
+          stride_y_q <= RowW'(grid_x);
+          stride_z_q <= RowW'(plane_map);
+        end
+      endcase
     end
 
     if (line_valid) begin
       line_vox_q <= line_vox;
       line_map_q <= line_map;
+      line_vox_start_q <= RowW'(line_vox);
+      line_map_start_q <= RowW'(line_map);
     end
 
-    // Advance to the next brick
-    if (load) begin
+    // Return to the block's first brick for the next row
+    if (row_done) begin
+      px_q <= bx_first_q;
+      line_vox_q <= line_vox_start_q;
+      line_map_q <= line_map_start_q;
+      obj_x_q <= obj_x_start_q;
+      obj_y_q <= obj_y_start_q;
+      obj_z_q <= obj_z_start_q;
+    end else if (load) begin
       px_q <= px_q + 1'b1;
       line_vox_q <= line_vox_q + step_vox_q;
       line_map_q <= line_map_q + step_map_q;
@@ -265,9 +359,11 @@ module mvr_vf_addr (
       req_q.addr <= job_cfg_i.desc.vol_base +
           (AXI_ADDR_W'(brick_index) << (job_cfg_i.desc.format == FMT_U8 ? 6 : 7));
       req_q.port <= slot[0];
-      req_q.map_bit <= line_map_q + RowW'(obj_x_q);
+      req_q.map_bit <= line_map_q + RowW'(obj_x_q) + neighbour_offset;
       req_q.first <= px_q == bx_first_q;
       req_q.last <= last_brick;
+      req_q.peek <= neighbour != NEIGHBOUR_SELF;
+      req_q.neighbour <= neighbour;
     end
   end
 

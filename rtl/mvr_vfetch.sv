@@ -48,10 +48,12 @@ module mvr_vfetch #(
   } source_e;
 
   typedef struct packed {
-    brick_pos_t pos;
-    source_e    source;
-    logic       skipped;
-    logic       poisoned;
+    brick_pos_t             pos;
+    logic                   peek;
+    logic [NEIGHBOUR_W-1:0] neighbour;
+    source_e                source;
+    logic                   skipped;
+    logic                   poisoned;
   } order_t;
 
   typedef enum logic {
@@ -205,7 +207,7 @@ module mvr_vfetch #(
   );
 
   // Dispatch each brick to its port or straight to the order queue
-  assign no_fetch = map_empty || map_error;
+  assign no_fetch = map_empty || map_error || map_req.peek;
   assign alloc_len = job_cfg_i.desc.format == FMT_U8 ? BeatW'(3) : BeatW'(7);
   assign map_ready = order_push_ready && (no_fetch || alloc_ready[map_req.port]);
   assign order_push_valid = map_valid && (no_fetch || alloc_ready[map_req.port]);
@@ -213,6 +215,8 @@ module mvr_vfetch #(
   assign alloc_valid[1] = map_valid && !no_fetch && map_req.port && order_push_ready;
   assign order_in = '{
           pos: map_req.pos,
+          peek: map_req.peek,
+          neighbour: map_req.neighbour,
           source: no_fetch ? SrcNone : (map_req.port ? SrcPort1 : SrcPort0),
           skipped: map_empty,
           poisoned: map_error
@@ -328,6 +332,8 @@ module mvr_vfetch #(
   always_ff @(posedge clk_i) begin
     if (load) begin
       out_q.pos <= order_out.pos;
+      out_q.peek <= order_out.peek;
+      out_q.neighbour <= order_out.neighbour;
       out_q.skipped <= order_out.skipped;
       case (order_out.source)
         SrcPort0: begin

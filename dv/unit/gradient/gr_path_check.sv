@@ -145,6 +145,10 @@ module gr_path_check #(
   int current_strip;
   bit full_rate;
   int flagged_lanes;
+  int poison_ahead_lanes;
+  bit skip_on;
+  int window_first[int];
+  int window_last[int];
   int missing_neighbours;
   int issued_slots;
   int sample_slots;
@@ -229,6 +233,7 @@ module gr_path_check #(
                                output sample_cell_t lane_cell);
     longint ix, iy;
     int iw;
+    bit poison_ahead;
     lane_cell = '0;
     ix = floor_div(u * One + shear_x(m), One);
     iy = floor_div(v * One + shear_y(m), One);
@@ -242,11 +247,12 @@ module gr_path_check #(
       zp = dir_neg ? pz - 1 - cw : cw;
       to_object(cx, cy, zp, ox, oy, oz);
       b = brick_index(ox, oy, oz);
-      lane_cell.skipped |= brick_skip[b];
-      lane_cell.poisoned |= brick_poison[b];
       lane_cell.voxels[index] = (brick_skip[b] || brick_poison[b]) ? '0 :
           16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
     end
+    footprint(u < 0 ? 0 : int'(u / W), ix, iy, iw, lane_cell.skipped, lane_cell.poisoned,
+              poison_ahead);
+    if (poison_ahead && lane_cell.exists && !lane_cell.poisoned) poison_ahead_lanes++;
   endtask
 
   // Random job in permuted axes
@@ -368,8 +374,9 @@ module gr_path_check #(
     foreach (volume[i]) volume[i] = $urandom_range(16'hFFFF, 0);
     brick_skip   = new[obj_bx * obj_by * obj_bz];
     brick_poison = new[obj_bx * obj_by * obj_bz];
+    skip_on = $urandom_range(3, 0) != 0;
     foreach (brick_skip[i]) begin
-      brick_skip[i]   = $urandom_range(15, 0) == 0;
+      brick_skip[i]   = skip_on && $urandom_range(15, 0) == 0;
       brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
     end
   endtask
@@ -441,7 +448,7 @@ module gr_path_check #(
     sample.value = sample_t'(lerp(c0, c1, fz));
   endtask
 
-  // Gradient of one sample from its six neighbours; flags join over the samples used
+  // Gradient of one sample from its six neighbours; flags are the centre's
   task automatic expected_grad(input longint u, input longint v, input int m,
                                output lane_grad_t grad);
     gr_stencil_t stencil;
@@ -455,8 +462,6 @@ module gr_path_check #(
       if (sample_exists(u + offsets[index][0], v + offsets[index][1], m + offsets[index][2])) begin
         expected_sample(u + offsets[index][0], v + offsets[index][1], m + offsets[index][2],
                         near[index]);
-        stencil.centre.skipped |= near[index].skipped;
-        stencil.centre.poisoned |= near[index].poisoned;
       end else begin
         near[index] = '0;
         missing_neighbours++;
@@ -757,6 +762,7 @@ module gr_path_check #(
     ring_base = 0;
     strip_seq_next = 0;
     flagged_lanes = 0;
+    poison_ahead_lanes = 0;
     missing_neighbours = 0;
     layer_reads = 0;
     flipping = 1'b0;
@@ -867,6 +873,8 @@ module gr_path_check #(
     end
     $display("[%0t] config %0d: %0d flagged lanes, %0d missing neighbours", $time, ID,
              flagged_lanes, missing_neighbours);
+    $display("[%0t] config %0d: %0d lanes with a poisoned brick ahead of their cell", $time, ID,
+             poison_ahead_lanes);
     $display("[%0t] config %0d: %0d bits flipped, %0d corrected reads", $time, ID, flips,
              corrected_events);
     $display(

@@ -8,6 +8,7 @@
     result.pos.px = brick_idx_t'(bx);
     result.pos.py = brick_idx_t'(by);
     result.pos.pz = brick_idx_t'(bz);
+    result.neighbour = NEIGHBOUR_SELF;
     case (major)
       0: begin
         obx = bz;
@@ -40,6 +41,31 @@
     return result;
   endfunction
 
+  // Bitmap bits of the block's neighbouring rows and layers, sent ahead of its bricks
+  task automatic push_neighbours(block_cmd_t cmd);
+    int rows, layers;
+    rows = (py + 3) / 4;
+    layers = (pz + 3) / 4;
+    for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+      int row, layer;
+      if (neighbour == int'(NEIGHBOUR_SELF)) continue;
+      row = int'(cmd.brow) + neighbour % 3 - 1;
+      layer = int'(cmd.bz) + neighbour / 3 - 1;
+      if (row < 0 || row >= rows || layer < 0 || layer >= layers) continue;
+      for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++) begin
+        fetch_brick_t peek;
+        peek = make_brick(bx, row, layer);
+        peek.pos.py = cmd.brow;
+        peek.pos.pz = cmd.bz;
+        peek.peek = 1'b1;
+        peek.neighbour = NEIGHBOUR_W'(neighbour);
+        peek.poisoned = 1'b0;
+        peek.voxels = '0;
+        brick_queue.push_back(peek);
+      end
+    end
+  endtask
+
   // Block, plane and brick streams of the job
   task automatic make_streams();
     int strips, layers, brows, pad;
@@ -50,6 +76,8 @@
     samples_expected = ss * px * py * pz;
     strip_samples.delete();
     strip_expected.delete();
+    window_first.delete();
+    window_last.delete();
     for (int s = 0; s < strips; s++) begin
       int u_first, u_last;
       block_cmd_t cmd;
@@ -93,6 +121,8 @@
           cmd.empty = col_high < 0 || col_low > px - 1;
           cmd.bx_first = brick_idx_t'(clamp(col_low, px - 1) / 4);
           cmd.bx_last = brick_idx_t'(clamp(col_high, px - 1) / 4);
+          window_first[s*4096+layer] = cmd.empty ? 1 : int'(cmd.bx_first);
+          window_last[s*4096+layer] = cmd.empty ? 0 : int'(cmd.bx_last);
           cmd.m_first = plane_idx_t'(first_step * ss);
           cmd.m_last = plane_idx_t'((last_step + 1) * ss - 1);
           cmd.pm_first = plane_idx_t'(pm_first);
@@ -105,6 +135,7 @@
           // An empty layer sends its first row only, without planes
           if (cmd.empty) break;
           for (int m = pm_first; m <= pm_last; m++) plane_queue.push_back(make_plane(m, u_first));
+          if (skip_on) push_neighbours(cmd);
           for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++)
           brick_queue.push_back(make_brick(bx, brow, cmd.bz));
         end
@@ -135,3 +166,41 @@
     pc.fy_exact = pos_t'(fy_exact);
     return pc;
   endfunction
+
+  // Skip and poison flags of the footprint, x0 - 1 to x0 + 2 on every axis after clamping
+  // A poisoned brick has not arrived when the sample issues if it lies in the brick row or
+  // layer after the sample's cell, or in the layer before outside that layer's window. It
+  // cannot mark the sample and is reported in poison_ahead.
+  task automatic footprint(input int strip, input longint ix, input longint iy, input int iw,
+                           output logic skipped, output logic poisoned, output bit poison_ahead);
+    int row_low, row_high, layer_high, pad;
+    pad = dir_neg ? 4 * ((pz + 3) / 4) - pz : 0;
+    row_low = clamp(iy, py - 1) / 4;
+    row_high = clamp(iy + 1, py - 1) / 4;
+    layer_high = (clamp(iw + 1, pz - 1) + pad) / 4;
+    skipped = 1'b0;
+    poisoned = 1'b0;
+    poison_ahead = 1'b0;
+    for (int c = -1; c <= 2; c++)
+    for (int b = -1; b <= 2; b++)
+    for (int a = -1; a <= 2; a++) begin
+      int fx, fy, fw, zp, ox, oy, oz, index;
+      bit ahead;
+      fx = clamp(ix + a, px - 1);
+      fy = clamp(iy + b, py - 1);
+      fw = clamp(iw + c, pz - 1);
+      zp = dir_neg ? pz - 1 - fw : fw;
+      to_object(fx, fy, zp, ox, oy, oz);
+      index = brick_index(ox, oy, oz);
+      ahead = (fw + pad) / 4 > layer_high ||
+          (sy >= 0 ? fy / 4 > row_high : fy / 4 < row_low);
+      if ((fw + pad) / 4 < layer_high && (!window_first.exists(strip * 4096 + layer_high - 1) ||
+          fx / 4 < window_first[strip*4096+layer_high-1] ||
+          fx / 4 > window_last[strip*4096+layer_high-1])) begin
+        ahead = 1'b1;
+      end
+      skipped |= brick_skip[index];
+      if (!ahead) poisoned |= brick_poison[index];
+      else if (brick_poison[index]) poison_ahead = 1'b1;
+    end
+  endtask

@@ -149,6 +149,10 @@ module sb_harness #(
   longint cycle;
   int checked_groups;
   int checked_lanes;
+  int poison_ahead_lanes;
+  int window_first[int];
+  int window_last[int];
+  bit skip_on;
   int samples_seen;
   int samples_expected;
   int strip_samples[int];
@@ -261,7 +265,7 @@ module sb_harness #(
 
   // Expected lane_cell of a lane
   task automatic expected_cell(input longint u, input longint v, input int m,
-                               output sample_cell_t lane_cell);
+                               output sample_cell_t lane_cell, output bit poison_ahead);
     longint ix, iy;
     int iw;
     lane_cell = '0;
@@ -277,11 +281,11 @@ module sb_harness #(
       zp = dir_neg ? pz - 1 - cw : cw;
       to_object(cx, cy, zp, ox, oy, oz);
       b = brick_index(ox, oy, oz);
-      lane_cell.skipped |= brick_skip[b];
-      lane_cell.poisoned |= brick_poison[b];
       lane_cell.voxels[index] = (brick_skip[b] || brick_poison[b]) ? '0 :
           16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
     end
+    footprint(u < 0 ? 0 : int'(u / W), ix, iy, iw, lane_cell.skipped, lane_cell.poisoned,
+              poison_ahead);
   endtask
 
   // Random job in permuted axes
@@ -387,8 +391,11 @@ module sb_harness #(
     foreach (volume[i]) volume[i] = $urandom_range(16'hFFFF, 0);
     brick_skip   = new[obj_bx * obj_by * obj_bz];
     brick_poison = new[obj_bx * obj_by * obj_bz];
+    // Jobs that measure the issue rate run without skipping, as the fetch then sends no
+    // neighbouring bitmap bits
+    skip_on = !(job == 1 || job >= 16) && $urandom_range(3, 0) != 0;
     foreach (brick_skip[i]) begin
-      brick_skip[i]   = $urandom_range(15, 0) == 0;
+      brick_skip[i]   = skip_on && $urandom_range(15, 0) == 0;
       brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
     end
 
@@ -628,8 +635,16 @@ module sb_harness #(
     for (int lane = 0; lane < LANES; lane++) begin
       sample_cell_t expected;
       longint u;
+      bit poison_ahead;
       u = u0 - 1 + lane;
-      expected_cell(u, v, m, expected);
+      expected_cell(u, v, m, expected, poison_ahead);
+      // Guard lanes feed gradients only, so their flags are not defined
+      if (lane == 0 || lane == LANES - 1) begin
+        expected.skipped  = issue_lane[lane].skipped;
+        expected.poisoned = issue_lane[lane].poisoned;
+      end else if (poison_ahead && expected.exists && !expected.poisoned) begin
+        poison_ahead_lanes++;
+      end
       if (issue_lane[lane].exists != expected.exists) begin
         $error("m %0d v %0d u %0d: exists %0b, expected %0b", m, v, u, issue_lane[lane].exists,
                expected.exists);
@@ -785,6 +800,7 @@ module sb_harness #(
       job_groups = 0;
       starved_feed = 0;
       starved_fill = 0;
+      poison_ahead_lanes = 0;
       starved_plane = 0;
       starved_feed_pending = 0;
       starved_fill_pending = 0;
@@ -881,6 +897,8 @@ module sb_harness #(
       end
       $display("[%0t] config %0d job %0d done: %0d samples, %0d groups, %0d lanes checked", $time,
                ID, job, samples_seen, checked_groups, checked_lanes);
+      $display("[%0t] config %0d job %0d: %0d lanes with a poisoned brick ahead of their cell",
+               $time, ID, job, poison_ahead_lanes);
     end
     $display("[%0t] config %0d: %0d bits flipped, %0d corrected reads", $time, ID, flips,
              corrected_events);

@@ -11,6 +11,8 @@ module tb_vfetch;
 
   typedef struct {
     brick_pos_t                        pos;
+    logic                              peek;
+    logic [NEIGHBOUR_W-1:0]                 neighbour;
     logic                              skipped;
     logic                              poisoned;
     logic [BRICK_VOX-1:0][VOXEL_W-1:0] voxels;
@@ -254,6 +256,35 @@ module tb_vfetch;
           block.last_brow = row == grid[1] - 1;
           block.empty = $urandom_range(19, 0) == 0;
           cmd_queue.push_back(block);
+          // Expect the bitmap bits of the neighbouring rows and layers first
+          if (!block.empty && skip) begin
+            for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+              int ny_row;
+              int nz_layer;
+              if (neighbour == int'(NEIGHBOUR_SELF)) continue;
+              ny_row = int'(block.brow) + neighbour % 3 - 1;
+              nz_layer = int'(block.bz) + neighbour / 3 - 1;
+              if (ny_row < 0 || ny_row >= grid[1] || nz_layer < 0 || nz_layer >= grid[2]) continue;
+              for (int px = base_first; px <= base_last; px++) begin
+                int ox, oy, oz;
+                expect_brick_t e;
+                to_object(major, px, ny_row, nz_layer, ox, oy, oz);
+                e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
+                e.peek = 1'b1;
+                e.neighbour = NEIGHBOUR_W'(neighbour);
+                e.voxels = '0;
+                e.skipped =
+                    !map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8];
+                e.poisoned = 1'b0;
+                if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
+                  e.skipped  = 1'b0;
+                  e.poisoned = 1'b1;
+                  map_error_bricks++;
+                end
+                expect_queue.push_back(e);
+              end
+            end
+          end
           if (!block.empty) begin
             for (int px = base_first; px <= base_last; px++) begin
               int ox, oy, oz;
@@ -265,6 +296,8 @@ module tb_vfetch;
               occupied =
                   map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8];
               e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
+              e.peek = 1'b0;
+              e.neighbour = NEIGHBOUR_SELF;
               e.skipped = skip && !occupied;
               e.poisoned = 1'b0;
               e.voxels = '0;
@@ -351,12 +384,13 @@ module tb_vfetch;
         failures++;
       end else begin
         e = expect_queue.pop_front();
-        if (brick.pos != e.pos || brick.skipped != e.skipped || brick.poisoned != e.poisoned ||
+        if (brick.pos != e.pos || brick.peek != e.peek || brick.neighbour != e.neighbour ||
+            brick.skipped != e.skipped || brick.poisoned != e.poisoned ||
             brick.voxels != e.voxels) begin
           $error(
-              "brick %0d: got (%0d,%0d,%0d) skipped %0d poisoned %0d, expected (%0d,%0d,%0d) skipped %0d poisoned %0d%s",
-              bricks_seen, brick.pos.px, brick.pos.py, brick.pos.pz, brick.skipped, brick.poisoned,
-              e.pos.px, e.pos.py, e.pos.pz, e.skipped, e.poisoned,
+              "brick %0d: got (%0d,%0d,%0d) neighbour %0d skipped %0d poisoned %0d, expected (%0d,%0d,%0d) neighbour %0d skipped %0d poisoned %0d%s",
+              bricks_seen, brick.pos.px, brick.pos.py, brick.pos.pz, brick.neighbour, brick.skipped,
+              brick.poisoned, e.pos.px, e.pos.py, e.pos.pz, e.neighbour, e.skipped, e.poisoned,
               brick.voxels != e.voxels ? ", voxels differ" : "");
           failures++;
         end

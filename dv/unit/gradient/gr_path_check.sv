@@ -374,9 +374,10 @@ module gr_path_check #(
     foreach (volume[i]) volume[i] = $urandom_range(16'hFFFF, 0);
     brick_skip   = new[obj_bx * obj_by * obj_bz];
     brick_poison = new[obj_bx * obj_by * obj_bz];
-    skip_on = $urandom_range(3, 0) != 0;
+    // Send the neighbouring bitmap bits for every job, as the fetch does with skipping on
+    skip_on = 1'b1;
     foreach (brick_skip[i]) begin
-      brick_skip[i]   = skip_on && $urandom_range(15, 0) == 0;
+      brick_skip[i]   = $urandom_range(15, 0) == 0;
       brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
     end
   endtask

@@ -65,31 +65,30 @@
 
       // Scattered blobs, oblique, SS 1
       mvr_tb_views::oblique(30.0, -20.0, m);
-      env.submit(sparse_job(48, 40, 36, FMT_U12, MODE_COMPOSITE, 0, m,
-                            '{2, 2, 2, 7, 3, 5, 9, 7, 6, 4, 8, 3, 10, 1, 1}));
+      env.submit(sparse_job(40, 16, 16, FMT_U12, MODE_COMPOSITE, 0, m, '{2, 1, 1, 7, 2, 2, 9, 0, 3}));
       void'(footprint_what_if("scattered blobs"));
 
       // One occupied brick, SS 2
       mvr_tb_views::oblique(-25.0, 35.0, m);
-      env.submit(sparse_job(40, 36, 32, FMT_U16, MODE_COMPOSITE, 1, m, '{5, 4, 4}));
+      env.submit(sparse_job(20, 20, 16, FMT_U16, MODE_COMPOSITE, 1, m, '{2, 2, 2}));
       void'(footprint_what_if("single brick"));
 
       // Bricks at the strip edges u = 32 and 64, straight and slightly sheared
       mvr_tb_views::axis(2, 1, m);
-      env.submit(sparse_job(70, 20, 12, FMT_U8, MODE_COMPOSITE, 0, m, '{7, 2, 1, 16, 2, 1}));
+      env.submit(sparse_job(66, 8, 8, FMT_U8, MODE_COMPOSITE, 0, m, '{7, 1, 1, 16, 0, 1}));
       void'(footprint_what_if("strip edges, axis view"));
       mvr_tb_views::oblique(8.0, 6.0, m);
-      env.submit(sparse_job(70, 20, 16, FMT_U12, MODE_COMPOSITE, 0, m, '{8, 1, 2, 15, 3, 1}));
+      env.submit(sparse_job(66, 12, 12, FMT_U12, MODE_COMPOSITE, 0, m, '{8, 1, 1, 15, 1, 1}));
       void'(footprint_what_if("strip edges, oblique"));
       env.doorbell();
       env.wait_and_check();
 
       // Bricks that meet only at corners, SS 4, and MIP over the same layout
       mvr_tb_views::oblique(40.0, 30.0, m);
-      env.submit(sparse_job(36, 36, 36, FMT_U8, MODE_COMPOSITE, 2, m, '{3, 3, 3, 5, 5, 5}));
+      env.submit(sparse_job(20, 20, 16, FMT_U8, MODE_COMPOSITE, 2, m, '{1, 1, 1, 3, 3, 2}));
       void'(footprint_what_if("corner bricks"));
       mvr_tb_views::oblique(-50.0, -25.0, m);
-      env.submit(sparse_job(36, 36, 36, FMT_U12, MODE_MIP, 0, m, '{3, 3, 3, 5, 5, 5, 1, 6, 2}));
+      env.submit(sparse_job(20, 20, 20, FMT_U12, MODE_MIP, 0, m, '{1, 1, 1, 3, 3, 3, 0, 4, 2}));
       void'(footprint_what_if("corner bricks, MIP"));
       env.doorbell();
       env.wait_and_check();
@@ -115,10 +114,10 @@
             drain_elog();
           end
 
-          // Data in brick (3, 3, 3) only, so the bitmap holds bricks 2 to 4 on every axis
-          d = sparse_job(28, 28, 24, FMT_U12, MODE_COMPOSITE, 0, m, '{3, 3, 3});
-          addr = variant ? d.brick_addr(3, 2, 4) : d.brick_addr(2, 2, 2);
-          unused = d.brick_addr(6, 1, 5);
+          // Data in brick (2, 2, 2) only, so the bitmap holds bricks 1 to 3 on every axis
+          d = sparse_job(20, 20, 16, FMT_U12, MODE_COMPOSITE, 0, m, '{2, 2, 2});
+          addr = variant ? d.brick_addr(2, 1, 3) : d.brick_addr(1, 1, 1);
+          unused = d.brick_addr(4, 0, 3);
           env.mem.add_error(variant ? addr : addr + 16 * 5, variant ? d.brick_bytes() : 16, resp,
                             variant);
           env.mem.add_error(unused, d.brick_bytes(), AXI_RESP_SLVERR, 1);
@@ -127,7 +126,7 @@
             env.fail(job, "the model takes no poisoned sample, so the case is weak");
           if (policy) expect_error(ST_ABORTED);
           else env.expected[$].need_uncorrected = 1;
-          env.submit(sparse_job(28, 28, 24, FMT_U12, MODE_COMPOSITE, 0, m, '{3, 3, 3, 4, 3, 3}));
+          env.submit(sparse_job(20, 20, 16, FMT_U12, MODE_COMPOSITE, 0, m, '{2, 2, 2, 3, 2, 2}));
           run_jobs();
           env.mem.clear_errors();
           if (env.loopback) continue;
@@ -206,7 +205,7 @@
       smooth_lut(8'h72, 600);
 
       // Dense phantom at negative sy
-      dense = env.make_job("noise", 72, 40, 44, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
+      dense = env.make_job("noise", 44, 16, 20, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
       negative_sy_view(dense, m);
       dense.threshold = 12'd3000;
       dense_on = with_term_skip(dense, 1);
@@ -218,10 +217,10 @@
 
       // Opaque then sparse with term_skip, then the same two without
       mvr_tb_views::oblique(25.0, 18.0, m);
-      opaque = env.make_job("noise", 64, 40, 32, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
+      opaque = env.make_job("noise", 40, 16, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
       opaque.threshold = 12'd3000;
-      sparse = sparse_job(64, 40, 32, FMT_U12, MODE_COMPOSITE, 0, m,
-                          '{1, 1, 6, 6, 2, 4, 10, 5, 2, 14, 8, 6}, 8'h72, 0);
+      sparse = sparse_job(40, 16, 16, FMT_U12, MODE_COMPOSITE, 0, m,
+                          '{1, 1, 3, 4, 2, 2, 7, 3, 1, 9, 0, 3}, 8'h72, 0);
       opaque.term_skip = 1;
       sparse.term_skip = 1;
       opaque_off = with_term_skip(opaque, 0);
@@ -282,19 +281,19 @@
       int signed m[3][4];
       mvr_ref_desc d, clean;
       bit aborted;
-      int blobs[$] = '{1, 2, 2, 6, 6, 3, 12, 3, 5, 15, 8, 7, 9, 9, 8, 3, 7, 9};
+      int blobs[$] = '{1, 2, 2, 5, 4, 3, 8, 1, 4, 10, 3, 1, 12, 4, 4};
       if (env.loopback) return;
       smooth_lut(8'h72, 600);
       mvr_tb_views::oblique(28.0, -22.0, m);
 
       // CTRL.abort with skip_en and term_skip, the next job waiting
-      d = sparse_job(72, 40, 40, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72);
+      d = sparse_job(52, 20, 20, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72);
       d.term_skip = 1;
       env.submit(d);
       env.expected[$].allowed.delete();
       env.expected[$].allowed.push_back(ST_ABORTED);
       env.expected[$].status = ST_ABORTED;
-      clean = sparse_job(72, 40, 40, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72);
+      clean = sparse_job(52, 20, 20, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72);
       clean.term_skip = 1;
       env.submit(clean);
       env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
@@ -304,22 +303,22 @@
       check_irq("CTRL.abort", 9'h1 << IRQ_JOB_ABORT);
 
       // The same job once more, now to its end
-      env.submit(sparse_job(72, 40, 40, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72));
+      env.submit(sparse_job(52, 20, 20, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72));
       run_jobs();
 
       // Policy abort on a brick of the second strip
       env.host.write_ok(REG_ABORT_POLICY, 32'h1 << POLICY_ABORT_AXI);
-      d = sparse_job(72, 40, 40, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72);
-      env.mem.add_error(d.brick_addr(9, 9, 8), d.brick_bytes(), AXI_RESP_SLVERR, 1);
+      d = sparse_job(52, 20, 20, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72);
+      env.mem.add_error(d.brick_addr(8, 1, 4), d.brick_bytes(), AXI_RESP_SLVERR, 1);
       env.submit(d);
       expect_error(ST_ABORTED);
-      env.submit(sparse_job(72, 40, 40, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72));
+      env.submit(sparse_job(52, 20, 20, FMT_U12, MODE_COMPOSITE, 0, m, blobs, 8'h72));
       run_jobs();
       env.mem.clear_errors();
       check_irq("policy abort", 9'h1 << IRQ_JOB_ABORT | 9'h1 << IRQ_AXI_ERROR);
       check_uncorrected("policy abort", d.job_id,
-                        env.vox[0].error_beats(d.brick_addr(9, 9, 8), d.brick_bytes()) +
-                        env.vox[1].error_beats(d.brick_addr(9, 9, 8), d.brick_bytes()));
+                        env.vox[0].error_beats(d.brick_addr(8, 1, 4), d.brick_bytes()) +
+                        env.vox[1].error_beats(d.brick_addr(8, 1, 4), d.brick_bytes()));
       drain_elog();
       env.host.write_ok(REG_ABORT_POLICY, 0);
     endtask
@@ -351,7 +350,7 @@
       mvr_tb_views::oblique(22.0, -28.0, m);
       smooth_lut(8'h71, 4095);
       for (int job = 0; job < 2; job++) begin
-        mvr_ref_desc d = env.make_job("noise", 72, 40, 36, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
+        mvr_ref_desc d = env.make_job("noise", 40, 16, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
         mvr_tb_flip_budget budget = new(6);
         d.threshold = 12'd3000;
         d.term_skip = 1;

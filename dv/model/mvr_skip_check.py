@@ -5,10 +5,31 @@ import argparse
 import sys
 from pathlib import Path
 
-from mvr_render import load_case, render
+import numpy as np
+
+from mvr_render import View, load_case, render
 
 # Alpha in 12.4 units above which a pixel surely took a sample in either renderer
 CLEAR = 64
+
+# Distance from a half-voxel step below which a float ray position may round either way
+EDGE = 1e-6
+
+
+def near_edge(job):
+    """Pixels whose ray lies, on some plane, a rounding error away from a voxel or cell
+    boundary. The fixed-point position there is exact, and the float one can fall on either
+    side, so its existence and footprint are not compared."""
+    view = View(job)
+    u = np.arange(view.bw)
+    v = np.arange(view.bh)
+    near_u = np.zeros(view.bw, dtype=bool)
+    near_v = np.zeros(view.bh, dtype=bool)
+    for m in range(view.planes):
+        for near, pos in ((near_u, u + view.fx[m]), (near_v, v + view.fy[m])):
+            gap = np.abs(2 * pos - np.round(2 * pos)) / 2
+            near |= (gap > 0) & (gap < EDGE)
+    return near_v[:, None] | near_u[None, :]
 
 
 def check(path):
@@ -27,12 +48,13 @@ def check(path):
     # A pixel that one renderer left empty and the other filled shows a different skip
     fixed_alpha = fixed[..., 3]
     float_alpha = acc[..., 3]
-    wrong = ((fixed_alpha == 0) & (float_alpha > CLEAR)) | \
-        ((fixed_alpha > CLEAR) & (float_alpha == 0))
+    edge = near_edge(job)
+    wrong = (((fixed_alpha == 0) & (float_alpha > CLEAR)) |
+             ((fixed_alpha > CLEAR) & (float_alpha == 0))) & ~edge
     empty = int((fixed_alpha == 0).sum())
     ok = not wrong.any() and job.skip_en == 1
     text = f"{path.name}: skip_en {job.skip_en}, {empty} of {fixed_alpha.size} pixels empty, " \
-        f"{int(wrong.sum())} disagree"
+        f"{int(edge.sum())} on an edge and not compared, {int(wrong.sum())} disagree"
     if wrong.any():
         v, u = [int(i[0]) for i in wrong.nonzero()]
         text += f", first at (u {u}, v {v}): alpha {fixed_alpha[v, u]:.0f} against " \

@@ -196,7 +196,7 @@
     endfunction
 
     // Opacity skipping leaves the base plane and CRC alone: a dense phantom at negative sy
-    // with three strips, then an opaque job and a sparse job back to back over the same
+    // over two strips, then an opaque job and a sparse job back to back over the same
     // accumulator rows, each against the same job without term_skip
     task term_skip();
       int signed m[3][4];
@@ -380,8 +380,8 @@
       if (flips_read == 0) env.fail("opacity RAM", "no flipped word was read");
     endtask
 
-    // The throughput workload again with skip_en and term_skip on. The figure is printed
-    // next to the target run's and has no target of its own.
+    // The throughput workload again with skip_en and term_skip on. The figure is printed for
+    // comparison with top/throughput and has no target of its own.
     task throughput_skip();
       real views[3][2] = '{'{25.0, -30.0}, '{-35.0, 20.0}, '{3.0, 30.0}};
       int signed m[3][4];

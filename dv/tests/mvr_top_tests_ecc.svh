@@ -134,7 +134,7 @@
     // opaque early, so that opacity skipping reads its sequence numbers.
     task ecc_single();
       string shapes[5] = '{"sphere", "noise", "sphere", "ramp", "noise"};
-      int sizes[5][3] = '{'{64, 40, 28}, '{36, 48, 40}, '{40, 36, 40}, '{72, 512, 8}, '{36, 36, 36}};
+      int sizes[5][3] = '{'{64, 40, 28}, '{36, 48, 40}, '{40, 36, 48}, '{72, 512, 8}, '{44, 44, 44}};
       real views[5][2] = '{'{44.0, 25.0}, '{-40.0, 15.0}, '{10.0, -35.0}, '{0.0, 0.0}, '{-20.0, -30.0}};
       int signed m[3][4];
       int total_tiles = 0;

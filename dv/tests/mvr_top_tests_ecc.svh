@@ -128,10 +128,10 @@
 
     // Single-bit flips into every tile, over jobs in both LUT banks, several views and a wide
     // thin volume, until every tile had a flip that was read. The slice buffer holds the last
-    // slice of the previous layer, so only a volume of two layers or more with Ny near MAX_DIM
-    // reaches its upper words. Issue slot 10 takes the eleventh brick of a brick row, which only a volume wider
-    // than a strip at a shear near 1 needs. The low threshold of the last job makes rays
-    // opaque early, so that opacity skipping reads its sequence numbers.
+    // slice of the previous layer, so only a volume of two layers or more with Ny near
+    // MAX_DIM reaches its upper words. Issue slot 10 takes the eleventh brick of a brick row,
+    // which only a volume wider than a strip at a shear near 1 needs. The last job's low
+    // threshold turns its rays opaque early for opacity skipping.
     task ecc_single();
       string shapes[5] = '{"sphere", "noise", "sphere", "ramp", "noise"};
       int sizes[5][3] = '{'{64, 40, 28}, '{36, 48, 40}, '{40, 36, 48}, '{72, 512, 8}, '{44, 44, 44}};

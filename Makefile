@@ -15,7 +15,7 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all lint test elab clean versions synth synth-top pnr equiv mutants coverage formal
+.PHONY: all lint test elab perf clean versions synth synth-top pnr equiv mutants coverage formal
 
 all: lint test elab
 
@@ -31,6 +31,12 @@ lint:
 test:
 	@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
 	  --out $(BUILD)/test --filter '$(FILTER)'
+
+# Long top-level measurements, outside CI
+perf:
+	@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
+	  --out $(BUILD)/perf --manifest dv/tests/manifest_long.txt --timeout 14400 \
+	  --filter '^top/'
 
 # Port-only declarations of the SRAM macros for the elaboration check
 $(BUILD)/blackbox.sv: $(wildcard rtl/models/RM_*.sv)

@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import shutil
 import subprocess
 import sys
@@ -47,13 +48,12 @@ def unit_tests():
     return tests
 
 
-def manifest_tests():
+def manifest_tests(manifest):
     """Top-level tests: name, top, file list, seeds (comma list), plusargs, and after a
     bar an optional post-check (a Python script and its arguments)."""
     tests = []
-    manifest = ROOT / "dv" / "tests" / "manifest.txt"
     if not manifest.is_file():
-        return tests
+        raise SystemExit(f"manifest not found: {manifest}")
     for line in read_lines(manifest):
         fields = line.split(None, 4)
         if len(fields) < 4:
@@ -122,17 +122,19 @@ def run_one(test, template, outdir, timeout):
     log = outdir / (test["name"].replace("/", "__") + ".log")
     start = time.time()
     post_output = ""
+    # Start each run in a session of its own, so a time-out stops the simulator too
+    proc = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, errors="replace",
+                            start_new_session=True)
     try:
-        proc = subprocess.run(command, shell=True, cwd=ROOT,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=timeout, text=True, errors="replace")
-        output = proc.stdout
+        output, _ = proc.communicate(timeout=timeout)
         code = proc.returncode
         verdict = "PASS" if code == 0 and PASS_MARK in output else "FAIL"
         if code == 0 and PASS_MARK not in output:
             output += f"\n[runner] exit 0 without '{PASS_MARK}'\n"
-    except subprocess.TimeoutExpired as exc:
-        output = (exc.stdout or "") if isinstance(exc.stdout, str) else ""
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        output, _ = proc.communicate()
         output += f"\n[runner] wall-clock limit of {timeout} s reached\n"
         verdict = "FAIL"
 
@@ -152,11 +154,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--out", default="build/test")
+    parser.add_argument("--manifest", default="dv/tests/manifest.txt",
+                        help="top-level test list, relative to the repository")
     opts = parser.parse_args()
 
     outdir = ROOT / opts.out
     outdir.mkdir(parents=True, exist_ok=True)
-    tests = unit_tests() + manifest_tests()
+    tests = unit_tests() + manifest_tests(ROOT / opts.manifest)
     if opts.filter:
         tests = [t for t in tests if re.search(opts.filter, t["name"])]
     if not tests:

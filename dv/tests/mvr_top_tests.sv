@@ -24,7 +24,6 @@ package mvr_top_tests_pkg;
         "registers": registers();
         "random": random_jobs(12);
         "throughput": throughput();
-        "throughput_scrub": throughput_scrub();
         "frame_256": frame_256();
         "render_warp": render_warp();
         "errors": errors();
@@ -83,7 +82,16 @@ package mvr_top_tests_pkg;
       repeat (count) @(posedge env.host.vif.clk_i);
     endtask
 
+    // Run the target workload with scrubbing at SCRUB_IVAL's reset value
     task throughput();
+      bit [31:0] interval;
+      if (!env.loopback) begin
+        env.host.read_ok(REG_SCRUB_IVAL, interval);
+        $display("[%s] SCRUB_IVAL %0d", env.test_name, interval);
+        if (interval != 32'h400)
+          env.fail("throughput", $sformatf(
+                   "SCRUB_IVAL expected its reset value 1024, actual %0d", interval));
+      end
       throughput_views(1);
     endtask
 

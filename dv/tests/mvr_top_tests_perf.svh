@@ -6,19 +6,6 @@
       return 0;
     endfunction
 
-    // Workload of top/throughput with SCRUB_IVAL left at its reset value
-    task throughput_scrub();
-      bit [31:0] interval;
-      if (!env.loopback) begin
-        env.host.read_ok(REG_SCRUB_IVAL, interval);
-        $display("[%s] SCRUB_IVAL %0d", env.test_name, interval);
-        if (interval != 32'h400)
-          env.fail("throughput_scrub", $sformatf(
-                   "SCRUB_IVAL expected its reset value 1024, actual %0d", interval));
-      end
-      throughput_views(0);
-    endtask
-
     // One oblique view of a 256-cube 12-bit phantom against the 40-cycle full-ready memory
     // The image has the base plane's size, as in top/throughput.
     task frame_256();

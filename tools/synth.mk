@@ -78,11 +78,12 @@ done; \
 } > $(SYNTH_OUT)/summary.txt
 endef
 
-# Run every unit of the list and print the table
+# Run every unit of the list but the whole design, and print the table
 # The target fails when a unit does not build or misses the clock by the layout estimate.
 define synth_all
 mkdir -p $(SYNTH_OUT); \
-units=$$(sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | grep -E -- '$(if $(SYNTH_FILTER),$(SYNTH_FILTER),.)'); \
+units=$$(sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | awk -v unit=$(SYNTH_TOP) '$$1 != unit' | \
+  grep -E -- '$(if $(SYNTH_FILTER),$(SYNTH_FILTER),.)'); \
 test -n "$$units" || { echo "synth: no unit of $(SYNTH_UNITS) matches"; exit 1; }; \
 echo "$$units" | xargs -P $(SYNTH_JOBS) -L 1 sh -c '$(synth_one_sh)' synth; \
 $(synth_summary_sh); \

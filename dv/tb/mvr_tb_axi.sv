@@ -200,7 +200,7 @@ class mvr_tb_axi_sub;
     burst.len = aw.len + 1;
     burst.beat = 0;
     burst.issued_at = cycle;
-    burst.resp = mem.error_for(aw.addr, burst.len * 16);
+    burst.resp = mem.write_error_for(aw.addr, burst.len * 16);
     writes.push_back(burst);
     aw_log_addr.push_back(aw.addr);
   endfunction

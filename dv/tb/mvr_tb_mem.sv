@@ -4,11 +4,13 @@ class mvr_tb_mem;
   byte unsigned data[longint unsigned];
 
   // Error windows answer SLVERR or DECERR. A read errors on the beats that touch its
-  // window, or with err_burst set on every beat of a burst that touches it.
+  // window, or with err_burst set on every beat of a burst that touches it. A write
+  // burst that touches a window errors unless the window is for reads only.
   longint unsigned err_lo[$];
   longint unsigned err_hi[$];
   bit [1:0] err_resp[$];
   bit err_burst[$];
+  bit err_reads_only[$];
 
   // Bursts the bus model breaks without an error response (a wrong RLAST), which poison
   // their bricks all the same
@@ -59,11 +61,12 @@ class mvr_tb_mem;
   endfunction
 
   function void add_error(longint unsigned lo, longint unsigned bytes, bit [1:0] resp,
-                          bit whole_burst = 0);
+                          bit whole_burst = 0, bit reads_only = 0);
     err_lo.push_back(lo);
     err_hi.push_back(lo + bytes);
     err_resp.push_back(resp);
     err_burst.push_back(whole_burst);
+    err_reads_only.push_back(reads_only);
   endfunction
 
   function void clear_errors();
@@ -71,6 +74,7 @@ class mvr_tb_mem;
     err_hi.delete();
     err_resp.delete();
     err_burst.delete();
+    err_reads_only.delete();
     poison_lo.delete();
     poison_hi.delete();
   endfunction
@@ -90,6 +94,13 @@ class mvr_tb_mem;
   // Return the error response of any window touching [addr, addr + bytes), or OKAY
   function bit [1:0] error_for(longint unsigned addr, longint unsigned bytes);
     foreach (err_lo[i]) if (addr < err_hi[i] && err_lo[i] < addr + bytes) return err_resp[i];
+    return 2'b00;
+  endfunction
+
+  // Return the response of a write burst touching [addr, addr + bytes), or OKAY
+  function bit [1:0] write_error_for(longint unsigned addr, longint unsigned bytes);
+    foreach (err_lo[i])
+    if (!err_reads_only[i] && addr < err_hi[i] && err_lo[i] < addr + bytes) return err_resp[i];
     return 2'b00;
   endfunction
 

@@ -710,7 +710,8 @@
           view.compute(victim);
           addr = victim.bp_base + (view.bh - 1) * victim.bp_pitch + 16 * ((view.bw + 1) / 2 - 1);
         end
-        env.mem.add_error(addr, 16, AXI_RESP_SLVERR);
+        // Error only the read-back of the last beat, not the job's own base-plane write
+        env.mem.add_error(addr, 16, AXI_RESP_SLVERR, 0, s == 2);
         env.submit(victim);
         r = env.expected[$];
         if (s == 1) expect_status(ST_ERROR, 1, 1);

@@ -21,6 +21,8 @@ WAIVER_TITLE = "Waived survivors"
 COLUMNS = ["ID", "Unit", "File", "Line", "Class", "Operator", "Old text", "New text",
            "Test", "Seeds"]
 WAIVER_COLUMNS = ["ID", "Reason"]
+EQUIV_TITLE = "Proved equivalent"
+EQUIV_COLUMNS = ["ID", "Proof", "Reason"]
 
 # File to unit test, first match wins
 UNIT_MAP = [
@@ -662,7 +664,7 @@ def table_block(title, columns, rows):
     return out
 
 
-def write_table(path, rows, waivers, seeds_used):
+def write_table(path, rows, waivers, seeds_used, proofs=()):
     draws = ", ".join(seeds_used)
     text = [
         "Mutant table",
@@ -679,6 +681,18 @@ def write_table(path, rows, waivers, seeds_used):
         "",
     ]
     text += table_block(TABLE_TITLE, COLUMNS, rows)
+    if proofs:
+        text += [
+            "",
+            "Equivalent mutants",
+            "------------------",
+            "",
+            "A surviving mutant listed here is run against its proof, which compares the",
+            "product and the mutated copy as a miter from reset, and counts as equivalent",
+            "only when the proof passes.",
+            "",
+        ]
+        text += table_block(EQUIV_TITLE, EQUIV_COLUMNS, proofs)
     text += [
         "",
         "Waivers",
@@ -718,6 +732,7 @@ def main():
     table_path = Path(opts.table)
     existing = read_tables(table_path).get(TABLE_TITLE, []) if table_path.is_file() else []
     waivers = read_tables(table_path).get(WAIVER_TITLE, []) if table_path.is_file() else []
+    proofs = read_tables(table_path).get(EQUIV_TITLE, []) if table_path.is_file() else []
     if existing and not opts.add:
         print(f"{table_path} already holds {len(existing)} rows; later draws only add rows"
               " (use --add with a new seed)")
@@ -791,7 +806,7 @@ def main():
         print(f"draw: M{next_id:02d} {key} {fault[0]}")
         next_id += 1
 
-    write_table(table_path, rows, waivers, seeds_used + [opts.seed])
+    write_table(table_path, rows, waivers, seeds_used + [opts.seed], proofs)
     print(f"draw: wrote {len(rows)} rows to {table_path}")
     return 0
 

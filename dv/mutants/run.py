@@ -2,6 +2,7 @@
 """Mutant runs on copies of the RTL"""
 
 import argparse
+import re
 import shutil
 import subprocess
 import sys
@@ -113,6 +114,26 @@ def run_row(row, opts, folder):
     return verdict, note
 
 
+def prove_equivalent(row, proof, folder, timeout):
+    """Run the row's miter proof on the mutated copy; return True when it passes."""
+    module = Path(row["File"]).stem
+    work = folder / "equiv"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+
+    # Rename the mutated module, so the miter holds the product and the mutant side by side
+    text = (folder / row["File"]).read_text()
+    renamed = re.sub(rf"^module {module}\b", f"module {module}_mutant", text, count=1,
+                     flags=re.MULTILINE)
+    mutant = work / f"{module}_mutant.sv"
+    mutant.write_text(renamed)
+    config = (ROOT / proof).read_text().format(root=ROOT, mutant=mutant)
+    (work / "proof.sby").write_text(config)
+    code, output = run_command("sby -f proof.sby", work, folder / "equiv.log", timeout)
+    return code == 0 and "DONE (PASS" in output
+
+
 def baseline(unit, seeds, opts):
     """Run a unit test unchanged on its own copy, so a kill means the fault."""
     row = {"ID": f"baseline-{unit}", "File": "", "Test": f"unit/{unit}", "Seeds": seeds}
@@ -151,6 +172,7 @@ def main():
     tables = draw.read_tables(Path(opts.table))
     rows = tables.get(draw.TABLE_TITLE, [])
     waivers = {w["ID"]: w["Reason"] for w in tables.get(draw.WAIVER_TITLE, [])}
+    proofs = {p["ID"]: p["Proof"] for p in tables.get(draw.EQUIV_TITLE, [])}
     if len(waivers) > MAX_WAIVED or not all(waivers.values()):
         print(f"mutants: at most {MAX_WAIVED} waivers, each with a reason")
         return 1
@@ -182,6 +204,12 @@ def main():
             verdict, note = run_row(row, opts, OUT / row["ID"])
         else:
             verdict, note = "not-run", "the unit test fails without a fault"
+        if verdict == "survived" and row["ID"] in proofs:
+            print(f"{row['ID']}: survived, proving it equivalent", flush=True)
+            if prove_equivalent(row, proofs[row["ID"]], OUT / row["ID"], opts.timeout):
+                verdict, note = "equivalent", f"proved by {proofs[row['ID']]}"
+            else:
+                note += f", and {proofs[row['ID']]} did not pass"
         if verdict == "survived" and row["ID"] in waivers:
             verdict, note = "waived", waivers[row["ID"]]
         results.append((row["ID"], verdict, note))
@@ -197,11 +225,11 @@ def main():
     for ident, verdict, note in results:
         if verdict in ("no-build", "line-gone"):
             print(f"mutants: {ident} {verdict}: the row leaves the table")
-    failing = [i for i, v, _ in results if v not in ("killed", "waived")]
+    failing = [i for i, v, _ in results if v not in ("killed", "equivalent", "waived")]
     if failing:
         print(f"mutants: FAILED: {' '.join(failing)}")
         return 1
-    print("mutants: every mutant killed or waived")
+    print("mutants: every mutant killed, proved equivalent or waived")
     return 0
 
 

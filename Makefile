@@ -30,7 +30,7 @@ lint:
 
 test:
 	@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
-	  --out $(BUILD)/test --filter '$(FILTER)'
+	  --out $(BUILD)/test --timeout 1800 --filter '$(FILTER)'
 
 # Long top-level measurements, outside CI
 perf:

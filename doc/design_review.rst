@@ -23,12 +23,12 @@ Findings
      - A job that aborts (or is rejected) while the previous job is still warping held the render stage until that warp wrote its record, tens of thousands of cycles past the recovery bound.
      - Serious
      - Records are written by an in-order record queue separate from the stages. Rejected jobs leave their stage at once, aborted jobs once their outstanding reads have returned, and both then wait only in the queue.
-     - ``unit/frontend``: a rejected job between two good jobs, checking record order and that no LUT read issues for it, aborts of a LUT load by the policy, and a host abort of the rendering job while the previous job warps and later jobs wait in the load and check stages. Top level, abort during the previous job's warp with the recovery measured: planned.
+     - ``unit/frontend``: a rejected job between two good jobs, checking record order and that no LUT read issues for it, aborts of a LUT load by the policy, and a host abort of the rendering job while the previous job warps and later jobs wait in the load and check stages. ``top/abort_warp``: a host abort of the rendering job while the previous job warps, recovery 87 cycles with a job waiting and 90 with none, next job bit-exact.
    * - DR-2
      - The second of two jobs naming the same LUT set after reset swapped blindly to a bank that was never written, and a set with a double-bit error, a failed DMA or an in-place edit stayed marked as loaded.
      - Serious
      - Each bank has a tag and a valid bit, with fixed use, swap and load rules, a reload flag, and invalidation on uncorrectable errors, DMA errors and aborts during a load.
-     - ``unit/frontend``: set sequences A, A, B, A, B with and without reload, and an uncorrectable error dropping a set, with the lanes' LUT contents checked at each render start. Top-level double-bit flip in one LUT copy: planned.
+     - ``unit/frontend``: set sequences A, A, B, A, B with and without reload, and an uncorrectable error dropping a set, with the lanes' LUT contents checked at each render start. ``top/lut_double``: a double-bit flip in one LUT copy invalidates the set, and the next job naming it loads it again.
    * - DR-3
      - A 256-cubed job whose base plane outgrows its buffer at a sheared view was found only after its LUT DMA had begun, and parallel first matrix rows gave a shear of 0/0.
      - Serious
@@ -53,7 +53,7 @@ Findings
      - At 128-cubed with sx = 0.05 and sy = 0.58 the last strip has one group per beam, so a ray returns after 4 cycles against a compositor latency of 9 or more and throughput misses the target.
      - Serious
      - The compositor forwards its accumulators, so a ray may return after 4 cycles without a stall.
-     - ``unit/composite``: a ray returning after exactly four cycles is forwarded. ``top/throughput``: three 128-cubed jobs, one with a single group per beam in its last strip, bit-exact at 89.31%.
+     - ``unit/composite``: a ray returning after exactly four cycles is forwarded. ``top/throughput``: three 128-cubed jobs, one with a single group per beam in its last strip, bit-exact at 89.25%.
    * - DR-8
      - Single-port accumulator arrays had to take a read and a write per sample plus the drain and partial loads, and the reorder and slice buffers also read and write every cycle.
      - Serious
@@ -63,22 +63,22 @@ Findings
      - With one fresh flag per accumulator row, a group first touched ten planes after its neighbour (sx = 0.6) read a stale or unwritten word, and untouched groups drained old data.
      - Serious
      - Each row has a fresh bit per group, and a fresh group reads and drains as zero.
-     - ``unit/composite``: a reset in the middle of a job, so later jobs start on stale accumulator contents, bit-exact. Top level, first job after reset from random RAM contents: planned.
+     - ``unit/composite``: a reset in the middle of a job, so later jobs start on stale accumulator contents, bit-exact. ``top/reset_random``: the first job after reset, with every RAM word written with random data through the backdoor, bit-exact.
    * - DR-10
      - At 512-cubed with sy = -0.3 the fetch, running ahead into the next strip, read opaque flags still set by the current strip and skipped blocks whose rays were not opaque.
      - Serious
      - Opaque flags carry the strip number, and a flag of another strip reads as not opaque.
-     - dv/tests: term_skip on against term_skip off with a dense phantom at negative sy, bit-exact (planned).
+     - ``top/term_skip``: term_skip on against term_skip off with a dense phantom at sy = -0.61, bit-exact. The test fails, and is listed, because opacity-driven skipping is not built, so the brick reads do not drop.
    * - DR-11
      - For a 40x24x17 volume at sx = 0.6 (X0 = -10.25) the warp translation left out the base-plane origin and the front-slice term, shifting the image by about 10 pixels in both models alike.
      - Serious
      - The image position of a base-plane pixel is specified with both terms, and the setup engine computes them.
-     - ``unit/traverse``: the 40x24x17 case (X0 = -10.25 at SS 2) at front and back views, and base-plane corners mapped forward by the matrix and back by the inverse warp within 0.05 pixel. Top-level bright-voxel test: planned.
+     - ``unit/traverse``: the 40x24x17 case (X0 = -10.25 at SS 2) at front and back views, and base-plane corners mapped forward by the matrix and back by the inverse warp within 0.05 pixel. ``top/bright_voxel``: a bright single voxel lands within 0.1 pixel of its position by the matrix, at front and back views.
    * - DR-12
      - Rows drained as the last layer passed them, before the end-of-strip flush had finished their last one or two planes.
      - Minor
      - Rows drain after the flush, and the flush is budgeted per SS.
-     - dv/tests: bit-exact renders at SS 1, 2 and 4 with strips ending inside the volume (planned).
+     - ``top/strip_ends``: bit-exact renders at SS 1, 2 and 4 with strips ending inside the volume.
    * - DR-13
      - The lit colour can exceed 1.0 when ke + kd + ks is above 1 and would wrap in 12.4.
      - Minor
@@ -88,22 +88,22 @@ Findings
      - MAX_DIM + 4 rows exceed a 512-deep macro, and 64-bit words with SECDED need two 64-bit macros.
      - Minor
      - The RAM wrapper's mapping is sized for these arrays, and the extra macros are counted in the synthesis report.
-     - Synthesis run of the full design, macro count in its report (planned).
+     - ``make synth-top``: the full design's macro count in its summary (see the known issues).
    * - DR-15
      - Adjacent strips share 2 or 3 bricks per row at brick granularity, not the 3 voxel columns the plan stated.
      - Minor
      - The specification gives the rule per plane (3 columns) and per brick (a brick reaching both windows).
-     - ``unit/traverse``: brick fetches counted per strip, no brick twice in a strip, and a refetched brick meets both strips' windows. ``unit/vfetch``: fetch counts per strip.
+     - ``unit/traverse``: brick fetches counted per strip, no brick twice in a strip, and a refetched brick meets both strips' windows. ``unit/vfetch``: fetch counts per strip. Every top-level test: the testbench counts brick reads per strip at the memory and fails on a brick read twice within a strip or by a strip whose window does not reach it.
    * - DR-16
      - The throughput conditions as first written narrowed the target.
      - Minor
      - The figure counts every sample position of three back-to-back jobs from the first descriptor read.
-     - ``top/throughput``, as the interface specification defines the run: 89.31%.
+     - ``top/throughput``, as the interface specification defines the run: 89.25%.
    * - DR-17
      - A corrected LUT word needs a second bubble for its write-back.
      - Minor
      - Counted in the throughput budget.
-     - Throughput run with scrubbing at the reset interval (planned).
+     - ``top/throughput`` runs with ``SCRUB_IVAL`` at its reset value, so its figure (89.25%, with 830 scrub bubbles) includes the scrubbing.
    * - DR-18
      - Beams walked against the drift inside a block shorten a ray's return gap below four cycles.
      - Minor
@@ -118,7 +118,7 @@ Findings
      - Opaque flags left by one job made the next job skip visible blocks where its strips reused the same accumulator rows.
      - Serious
      - Flags carry a 16-bit strip sequence number that continues across jobs and subvolumes, and each flag is cleared when its row drains or the job aborts.
-     - dv/tests: two back-to-back term_skip jobs, the first opaque and the second sparse over the same rows, compared with term_skip off (planned).
+     - ``top/term_skip``: two back-to-back term_skip jobs, the first opaque and the second sparse over the same rows, bit-exact against term_skip off. The test is listed as failing until opacity-driven skipping is built (see DR-10).
    * - R2-3
      - A failed LUT reload left the old table valid under the same ID, and a successful one left two copies with the same tag.
      - Serious

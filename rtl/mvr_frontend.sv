@@ -188,6 +188,7 @@ module mvr_frontend #(
   logic render_loaded_q;
   logic render_error_q;
   logic render_poison_q;
+  logic render_poisoned;
   logic [31:0] render_corr_q;
   logic [31:0] render_uncorr_q;
   logic [31:0] render_stray_q;
@@ -437,6 +438,9 @@ module mvr_frontend #(
     else render_stray_q <= render_stray_q + 32'(render_stray_i[0]) + 32'(render_stray_i[1]);
   end
 
+  // Mark the record poisoned for a load that poisoned a stored entry or a render error
+  assign render_poisoned = render_poison_q || uncorr_count_i[StageRender] != render_stray_q;
+
   // Render stage
   always_comb begin
     render_event = 1'b0;
@@ -508,9 +512,7 @@ module mvr_frontend #(
       render_post_data_q.status  <= render_state_q == RENDER_ABORT ? render_abort_status_q :
                                                                      render_event_status;
       render_post_data_q.flags[REC_FLAG_LUT_LOADED] <= render_loaded_q;
-      // A load error marks the record only when it poisoned a stored entry
-      render_post_data_q.flags[REC_FLAG_POISONED] <=
-          render_poison_q || uncorr_count_i[StageRender] != render_stray_q;
+      render_post_data_q.flags[REC_FLAG_POISONED] <= render_poisoned;
       render_post_data_q.corrected <= render_corr_q + corr_count_i[StageRender];
       render_post_data_q.uncorrected <= render_uncorr_q + uncorr_count_i[StageRender];
     end
@@ -548,7 +550,7 @@ module mvr_frontend #(
       warp_img_end_q   <= render_img_end_q;
       warp_loaded_q    <= render_loaded_q;
       warp_error_q     <= render_error_q;
-      warp_poison_q    <= render_poison_q || uncorr_count_i[StageRender] != render_stray_q;
+      warp_poison_q    <= render_poisoned;
       warp_corr_q      <= render_corr_q + corr_count_i[StageRender];
       warp_uncorr_q    <= render_uncorr_q + uncorr_count_i[StageRender];
       warp_bp_width_q  <= 16'(render_cfg_q.setup.bp_width);

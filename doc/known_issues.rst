@@ -262,3 +262,10 @@ Weaknesses
   miter of the product and the mutated copy (``dv/mutants/equiv/``), not through eqy or
   mcy, which the requirement names. The miter starts both copies from the same contents
   of the registers that reset leaves alone.
+* The front end counts stray voxel beats of the render stage in a register, while the RAS
+  count it is compared with already includes the events of the current cycle. A stray
+  beat in the very cycle the job leaves the render stage therefore sets record flag bit 1.
+  No test reaches this case.
+* ``dv/run_tests.py`` and ``formal/run.py`` stop a timed-out run with its whole process
+  group, but the mutant runner (``dv/mutants/run.py``) stops only the shell, so a
+  timed-out mutant run can leave its simulator running.

@@ -147,6 +147,7 @@ module mvr_interp #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
+      out_lane_o[lane].owned    = 1'b1;
       out_lane_o[lane].exists   = z_side_out.flags[lane][2];
       out_lane_o[lane].skipped  = z_side_out.flags[lane][1];
       out_lane_o[lane].poisoned = z_side_out.flags[lane][0];

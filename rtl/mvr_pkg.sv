@@ -623,6 +623,11 @@ package mvr_pkg;
     plane_idx_t             pm_first;       // plane-constant stream of the block
     plane_idx_t             pm_last;
     subvol_t                subvol;
+    bp_coord_t              v_first;        // rows of the strip in this subvolume
+    bp_coord_t              v_last;
+    logic                   partial;        // load partial results first, store them after
+    logic                   first_of_subvol;
+    logic                   last_of_subvol;
     logic                   first_layer;    // layer 0 of the strip
     logic                   last_layer;
     logic                   first_brow;     // first row in drift order
@@ -680,8 +685,22 @@ package mvr_pkg;
     logic                   last_plane;   // m == SS*Nz - 1
   } lane_meta_t;
 
+  // Strip descriptor from the issue stage to the compositor, sent before the strip's
+  // first group. Rows v_first .. v_last use ring rows from acc_row_first on, in order.
+  typedef struct packed {
+    logic [STRIP_SEQ_W-1:0] strip_seq;
+    logic [STRIP_IDX_W-1:0] strip;
+    bp_coord_t              u_first;
+    bp_coord_t              u_last;
+    bp_coord_t              v_first;
+    bp_coord_t              v_last;
+    logic [ACC_ROW_W-1:0]   acc_row_first;
+    logic                   partial;        // supervolume strip: load, then store back
+  } strip_desc_t;
+
   // Per-lane sample state after interpolation
   typedef struct packed {
+    logic    owned;     // sample belongs to the current subvolume, always 1 without tiling
     logic    exists;    // sample position inside the volume
     logic    skipped;   // footprint meets an empty brick (skip_en)
     logic    poisoned;  // footprint meets a poisoned brick

@@ -443,6 +443,7 @@ module gr_path_check #(
     c11 = lerp(lane_cell.voxels[6], lane_cell.voxels[7], fx);
     c0 = lerp(c00, c10, fy);
     c1 = lerp(c01, c11, fy);
+    sample.owned = 1'b1;
     sample.exists = lane_cell.exists;
     sample.skipped = lane_cell.skipped;
     sample.poisoned = lane_cell.poisoned;

@@ -6,12 +6,13 @@ import concurrent.futures
 import os
 import re
 import shlex
-import signal
 import shutil
 import subprocess
 import sys
 import time
 from pathlib import Path
+
+from runproc import run_in_group
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
@@ -122,21 +123,14 @@ def run_one(test, template, outdir, timeout):
     log = outdir / (test["name"].replace("/", "__") + ".log")
     start = time.time()
     post_output = ""
-    # Start each run in a session of its own, so a time-out stops the simulator too
-    proc = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, errors="replace",
-                            start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=timeout)
-        code = proc.returncode
+    code, output = run_in_group(command, ROOT, timeout, shell=True)
+    if code is None:
+        output += f"\n[runner] wall-clock limit of {timeout} s reached\n"
+        verdict = "FAIL"
+    else:
         verdict = "PASS" if code == 0 and PASS_MARK in output else "FAIL"
         if code == 0 and PASS_MARK not in output:
             output += f"\n[runner] exit 0 without '{PASS_MARK}'\n"
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        output, _ = proc.communicate()
-        output += f"\n[runner] wall-clock limit of {timeout} s reached\n"
-        verdict = "FAIL"
 
     # Judge the simulation's outputs once it has passed
     if verdict == "PASS" and test["post"]:

@@ -5,14 +5,15 @@ import argparse
 import concurrent.futures
 import os
 import re
-import signal
-import subprocess
 import sys
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 FORMAL = ROOT / "formal"
+
+sys.path.insert(0, str(ROOT / "dv"))
+from runproc import run_in_group  # noqa: E402
 
 
 def log(message):
@@ -74,25 +75,18 @@ def run(task, outdir, timeout):
         command.append(task["task"])
     start = time.time()
     logfile = outdir / (workdir.name + ".log")
-    proc = subprocess.Popen(command, cwd=task["file"].parent, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, errors="replace",
-                            start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=timeout)
-        if proc.returncode == 0 and re.search(r"DONE \(PASS", output):
-            verdict = "PASS"
-        elif re.search(r"DONE \(FAIL", output):
-            verdict = "FAIL"
-        elif re.search(r"DONE \((UNKNOWN|TIMEOUT)", output):
-            verdict = "UNDECIDED"
-        else:
-            verdict = "ERROR"
-    except subprocess.TimeoutExpired:
-        # Stop the solvers too, which run in the task's own process group
-        os.killpg(proc.pid, signal.SIGKILL)
-        output, _ = proc.communicate()
+    code, output = run_in_group(command, task["file"].parent, timeout)
+    if code is None:
         output += f"\n[formal] wall-clock limit of {timeout} s reached\n"
         verdict = "UNDECIDED"
+    elif code == 0 and re.search(r"DONE \(PASS", output):
+        verdict = "PASS"
+    elif re.search(r"DONE \(FAIL", output):
+        verdict = "FAIL"
+    elif re.search(r"DONE \((UNKNOWN|TIMEOUT)", output):
+        verdict = "UNDECIDED"
+    else:
+        verdict = "ERROR"
     logfile.write_text("$ " + " ".join(command) + "\n" + output)
     return label, task, verdict, time.time() - start, logfile
 

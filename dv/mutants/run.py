@@ -4,13 +4,15 @@
 import argparse
 import re
 import shutil
-import subprocess
 import sys
 import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import draw  # noqa: E402
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from runproc import run_in_group  # noqa: E402
 
 ROOT = draw.ROOT
 OUT = ROOT / "build" / "mutants"
@@ -64,15 +66,9 @@ def fill(template, row, seed):
 
 def run_command(command, folder, log, timeout):
     """Return the exit code and output, or None for the code after a time-out."""
-    try:
-        proc = subprocess.run(command, shell=True, cwd=folder, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, errors="replace",
-                              timeout=timeout)
-        code, output = proc.returncode, proc.stdout
-    except subprocess.TimeoutExpired as exc:
-        output = exc.stdout if isinstance(exc.stdout, str) else ""
+    code, output = run_in_group(command, folder, timeout, shell=True)
+    if code is None:
         output += f"\n[mutants] wall-clock limit of {timeout} s reached\n"
-        code = None
     with log.open("a") as handle:
         handle.write(f"$ {command}\n{output}\n")
     return code, output

@@ -266,6 +266,3 @@ Weaknesses
   count it is compared with already includes the events of the current cycle. A stray
   beat in the very cycle the job leaves the render stage therefore sets record flag bit 1.
   No test reaches this case.
-* ``dv/run_tests.py`` and ``formal/run.py`` stop a timed-out run with its whole process
-  group, but the mutant runner (``dv/mutants/run.py``) stops only the shell, so a
-  timed-out mutant run can leave its simulator running.

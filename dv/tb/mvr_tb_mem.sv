@@ -1,7 +1,15 @@
 // Testbench memory image
 
+class mvr_tb_page;
+  bit [127:0] beats[256];
+endclass
+
 class mvr_tb_mem;
-  byte unsigned data[longint unsigned];
+  // Keep the image in 4 KB pages of 16-byte beats, created on their first write, so that
+  // a 256-cube volume fits. A page never written reads as zeros.
+  mvr_tb_page pages[longint unsigned];
+  mvr_tb_page last_page;
+  longint unsigned last_number;
 
   // Error windows answer SLVERR or DECERR. A read errors on the beats that touch its
   // window, or with err_burst set on every beat of a burst that touches it. A write
@@ -21,6 +29,7 @@ class mvr_tb_mem;
 
   function new(longint unsigned heap_base = 64'h0020_0000);
     alloc_next = heap_base;
+    last_page  = null;
   endfunction
 
   // Reserve an aligned region and leave a guard gap behind it
@@ -31,33 +40,80 @@ class mvr_tb_mem;
     return base;
   endfunction
 
+  // Look up a page, or null where nothing was written
+  function mvr_tb_page page_of(longint unsigned addr);
+    longint unsigned number = addr >> 12;
+    if (last_page != null && number == last_number) return last_page;
+    if (!pages.exists(number)) return null;
+    last_page   = pages[number];
+    last_number = number;
+    return last_page;
+  endfunction
+
+  function mvr_tb_page page_for_write(longint unsigned addr);
+    mvr_tb_page page = page_of(addr);
+    if (page != null) return page;
+    page = new();
+    pages[addr>>12] = page;
+    last_page = page;
+    last_number = addr >> 12;
+    return page;
+  endfunction
+
+  function longint unsigned bytes_held();
+    return 64'(pages.num()) * 4096;
+  endfunction
+
+  function bit [127:0] rd_beat(longint unsigned addr);
+    mvr_tb_page page = page_of(addr);
+    if (page == null) return '0;
+    return page.beats[addr[11:4]];
+  endfunction
+
+  function void wr_beat(longint unsigned addr, bit [127:0] beat, bit [15:0] strb);
+    mvr_tb_page page;
+    bit [127:0] mask;
+    if (strb == '0) return;
+    page = page_for_write(addr);
+    if (strb == '1) begin
+      page.beats[addr[11:4]] = beat;
+      return;
+    end
+    for (int i = 0; i < 16; i++) mask[8*i+:8] = {8{strb[i]}};
+    page.beats[addr[11:4]] = (page.beats[addr[11:4]] & ~mask) | (beat & mask);
+  endfunction
+
   function byte unsigned rd8(longint unsigned addr);
-    if (data.exists(addr)) return data[addr];
-    return 8'h00;
+    mvr_tb_page page = page_of(addr);
+    if (page == null) return 8'h00;
+    return page.beats[addr[11:4]][8*addr[3:0]+:8];
   endfunction
 
   function void wr8(longint unsigned addr, byte unsigned value);
-    data[addr] = value;
+    mvr_tb_page page = page_for_write(addr);
+    page.beats[addr[11:4]][8*addr[3:0]+:8] = value;
   endfunction
 
+  // Little-endian value of up to eight bytes
   function longint unsigned rd(longint unsigned addr, int bytes);
     longint unsigned value = 0;
+    if (int'(addr[3:0]) + bytes <= 16) begin
+      value = 64'(rd_beat(addr) >> (8 * addr[3:0]));
+      if (bytes < 8) value &= (64'h1 << (8 * bytes)) - 1;
+      return value;
+    end
     for (int i = bytes - 1; i >= 0; i--) value = (value << 8) | rd8(addr + i);
     return value;
   endfunction
 
   function void wr(longint unsigned addr, longint unsigned value, int bytes);
+    bit [15:0] strb;
+    if (int'(addr[3:0]) + bytes <= 16) begin
+      strb = 16'((32'h1 << bytes) - 1) << addr[3:0];
+      wr_beat(addr, 128'(value) << (8 * addr[3:0]), strb);
+      return;
+    end
     for (int i = 0; i < bytes; i++) wr8(addr + i, byte'(value >> (8 * i)));
-  endfunction
-
-  function bit [127:0] rd_beat(longint unsigned addr);
-    bit [127:0] beat;
-    for (int i = 0; i < 16; i++) beat[8*i+:8] = rd8((addr & ~64'hF) + i);
-    return beat;
-  endfunction
-
-  function void wr_beat(longint unsigned addr, bit [127:0] beat, bit [15:0] strb);
-    for (int i = 0; i < 16; i++) if (strb[i]) wr8((addr & ~64'hF) + i, beat[8*i+:8]);
   endfunction
 
   function void add_error(longint unsigned lo, longint unsigned bytes, bit [1:0] resp,
@@ -118,9 +174,19 @@ class mvr_tb_mem;
   // Fill a region with a pattern that must never be read as data
   function void fill_junk(longint unsigned addr, longint unsigned bytes, int unsigned seed);
     int unsigned state = seed | 1;
+    bit [127:0] beat = '0;
+    bit [15:0] strb = '0;
+
+    // Gather each beat before writing it
     for (longint unsigned i = 0; i < bytes; i++) begin
+      longint unsigned at = addr + i;
       state = state * 1103515245 + 12345;
-      wr8(addr + i, byte'(state >> 16));
+      beat[8*at[3:0]+:8] = byte'(state >> 16);
+      strb[at[3:0]] = 1'b1;
+      if (at[3:0] == 4'hF || i + 1 == bytes) begin
+        wr_beat(at, beat, strb);
+        strb = '0;
+      end
     end
   endfunction
 endclass

@@ -1,15 +1,11 @@
 // Testbench memory image
 
-class mvr_tb_page;
-  bit [127:0] beats[256];
-endclass
-
 class mvr_tb_mem;
   // Keep the image in 4 KB pages of 16-byte beats, created on their first write, so that
-  // a 256-cube volume fits. A page never written reads as zeros.
-  mvr_tb_page pages[longint unsigned];
-  mvr_tb_page last_page;
-  longint unsigned last_number;
+  // a 256-cube volume fits. A page never written reads as zeros. Pages are plain arrays
+  // rather than objects, because creating an object draws from the caller's random
+  // stream and would change every test's stimulus.
+  bit [127:0] pages[longint unsigned][256];
 
   // Error windows answer SLVERR or DECERR. A read errors on the beats that touch its
   // window, or with err_burst set on every beat of a burst that touches it. A write
@@ -29,7 +25,6 @@ class mvr_tb_mem;
 
   function new(longint unsigned heap_base = 64'h0020_0000);
     alloc_next = heap_base;
-    last_page  = null;
   endfunction
 
   // Reserve an aligned region and leave a guard gap behind it
@@ -40,58 +35,32 @@ class mvr_tb_mem;
     return base;
   endfunction
 
-  // Look up a page, or null where nothing was written
-  function mvr_tb_page page_of(longint unsigned addr);
-    longint unsigned number = addr >> 12;
-    if (last_page != null && number == last_number) return last_page;
-    if (!pages.exists(number)) return null;
-    last_page   = pages[number];
-    last_number = number;
-    return last_page;
-  endfunction
-
-  function mvr_tb_page page_for_write(longint unsigned addr);
-    mvr_tb_page page = page_of(addr);
-    if (page != null) return page;
-    page = new();
-    pages[addr>>12] = page;
-    last_page = page;
-    last_number = addr >> 12;
-    return page;
-  endfunction
-
   function longint unsigned bytes_held();
     return 64'(pages.num()) * 4096;
   endfunction
 
   function bit [127:0] rd_beat(longint unsigned addr);
-    mvr_tb_page page = page_of(addr);
-    if (page == null) return '0;
-    return page.beats[addr[11:4]];
+    if (!pages.exists(addr >> 12)) return '0;
+    return pages[addr>>12][addr[11:4]];
   endfunction
 
   function void wr_beat(longint unsigned addr, bit [127:0] beat, bit [15:0] strb);
-    mvr_tb_page page;
     bit [127:0] mask;
     if (strb == '0) return;
-    page = page_for_write(addr);
     if (strb == '1) begin
-      page.beats[addr[11:4]] = beat;
+      pages[addr>>12][addr[11:4]] = beat;
       return;
     end
     for (int i = 0; i < 16; i++) mask[8*i+:8] = {8{strb[i]}};
-    page.beats[addr[11:4]] = (page.beats[addr[11:4]] & ~mask) | (beat & mask);
+    pages[addr>>12][addr[11:4]] = (rd_beat(addr) & ~mask) | (beat & mask);
   endfunction
 
   function byte unsigned rd8(longint unsigned addr);
-    mvr_tb_page page = page_of(addr);
-    if (page == null) return 8'h00;
-    return page.beats[addr[11:4]][8*addr[3:0]+:8];
+    return 8'(rd_beat(addr) >> (8 * addr[3:0]));
   endfunction
 
   function void wr8(longint unsigned addr, byte unsigned value);
-    mvr_tb_page page = page_for_write(addr);
-    page.beats[addr[11:4]][8*addr[3:0]+:8] = value;
+    wr_beat(addr, 128'(value) << (8 * addr[3:0]), 16'h1 << addr[3:0]);
   endfunction
 
   // Little-endian value of up to eight bytes

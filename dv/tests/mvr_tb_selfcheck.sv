@@ -206,6 +206,67 @@ module mvr_tb_selfcheck (
     if (fetch_reads(mem, desc, view, 1) == 0) fail("fetch scoreboard took a brick read twice");
   endfunction
 
+  // Compare the paged memory image with a byte-wise copy, across beat and page edges
+  function automatic void memory_image();
+    mvr_tb_mem image = new();
+    byte unsigned shadow[longint unsigned];
+    longint unsigned base = 64'h0123_4FF0;
+    int unsigned state;
+    int mismatches = 0;
+
+    // Check unwritten bytes and the junk pattern
+    if (image.rd(base, 8) != 0 || image.rd_beat(base) != 0) fail("unwritten memory is not zero");
+    image.fill_junk(base + 5, 100, 3);
+    state = 3 | 1;
+    for (int i = 0; i < 100; i++) begin
+      state = state * 1103515245 + 12345;
+      shadow[base+5+i] = byte'(state >> 16);
+    end
+
+    // Write at random widths, offsets and strobes
+    for (int n = 0; n < 4000; n++) begin
+      longint unsigned addr = base + $urandom_range(8200, 0);
+      int bytes = $urandom_range(8, 1);
+      longint unsigned value = {$urandom, $urandom};
+      int kind = $urandom_range(2, 0);
+      case (kind)
+        0: begin
+          image.wr(addr, value, bytes);
+          for (int i = 0; i < bytes; i++) shadow[addr+i] = byte'(value >> (8 * i));
+        end
+        1: begin
+          bit [127:0] beat = {$urandom, $urandom, $urandom, $urandom};
+          bit [ 15:0] strb = 16'($urandom);
+          image.wr_beat(addr, beat, strb);
+          for (int i = 0; i < 16; i++) if (strb[i]) shadow[(addr&~64'hF)+i] = beat[8*i+:8];
+        end
+        default: begin
+          image.wr8(addr, byte'(value));
+          shadow[addr] = byte'(value);
+        end
+      endcase
+    end
+
+    // Read back every way
+    for (longint unsigned addr = base - 16; addr < base + 8240; addr++) begin
+      longint unsigned expected = 0;
+      int bytes = int'(addr % 8) + 1;
+      for (int i = bytes - 1; i >= 0; i--)
+      expected = (expected << 8) | (shadow.exists(addr + i) ? shadow[addr+i] : 8'h00);
+      if (image.rd(addr, bytes) != expected) mismatches++;
+      if (image.rd8(addr) != (shadow.exists(addr) ? shadow[addr] : 8'h00)) mismatches++;
+      if (addr % 16 == 0) begin
+        bit [127:0] beat = image.rd_beat(addr + 7);
+        for (int i = 0; i < 16; i++)
+        if (beat[8*i+:8] != (shadow.exists(addr + i) ? shadow[addr+i] : 8'h00)) mismatches++;
+      end
+    end
+    if (mismatches != 0)
+      fail($sformatf("memory image differs from its byte copy %0d times", mismatches));
+    else
+      $display("self-check: memory image matches its byte copy over %0d pages", image.pages.num());
+  endfunction
+
   initial begin
     mvr_tb_mem mem;
     mvr_tb_axi_sub sub;
@@ -294,6 +355,7 @@ module mvr_tb_selfcheck (
     end
     $display("self-check: stopped memory stays silent");
     fetch_scoreboard(mem);
+    memory_image();
     if (sub.errors != 0 || host.errors != 0)
       fail($sformatf("%0d AXI and %0d APB model errors", sub.errors, host.errors));
     failures_o = failures;

@@ -25,6 +25,7 @@
       d.threshold = 12'hFFF;
       $display("[%s] predicting the frame", env.test_name);
       env.submit(d);
+      $display("[%s] memory image holds %0d MB", env.test_name, env.mem.bytes_held() >> 20);
       r = env.expected[$];
       samples = longint'(1 << d.ss_log2) * d.n[0] * d.n[1] * d.n[2];
       env.doorbell();
@@ -50,6 +51,11 @@
                100.0 * samples / (8.0 * (render_end - start_cycle)), render_fps);
       $display("[%s] record written in %0d cycles: %0.1f frames per second at 96 MHz",
                env.test_name, record_end - start_cycle, frame_fps);
+
+      // Judge the render, since the next job renders while this one warps
+      if (render_fps < 38.0)
+        env.fail("frame_256", $sformatf(
+                 "%0.1f frames per second is below the 38 required", render_fps));
     endtask
 
     // Five 128-cube jobs back to back, each with a 256x256 image

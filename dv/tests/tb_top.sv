@@ -113,7 +113,7 @@ module tb_top;
     env.configure();
     tests.run(test_name);
     env.check_fetches();
-    if (test_name inside {"throughput", "throughput_skip"})
+    if (test_name inside {"throughput", "throughput_skip", "frame_256", "render_warp"})
       u_dut.u_slicebuf.u_issue.u_perf.report();
     env.report_coverage();
     $display("[%s] %0d jobs submitted, %0d checked, %0d cycles", test_name, env.jobs_submitted,

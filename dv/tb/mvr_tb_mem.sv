@@ -1,7 +1,11 @@
 // Testbench memory image
 
 class mvr_tb_mem;
-  byte unsigned data[longint unsigned];
+  // Keep the image in 4 KB pages of 16-byte beats, created on their first write, so that
+  // a 256-cube volume fits. A page never written reads as zeros. Pages are plain arrays
+  // rather than objects, because creating an object draws from the caller's random
+  // stream and would change every test's stimulus.
+  bit [127:0] pages[longint unsigned][256];
 
   // Error windows answer SLVERR or DECERR. A read errors on the beats that touch its
   // window, or with err_burst set on every beat of a burst that touches it. A write
@@ -31,33 +35,54 @@ class mvr_tb_mem;
     return base;
   endfunction
 
+  function longint unsigned bytes_held();
+    return 64'(pages.num()) * 4096;
+  endfunction
+
+  function bit [127:0] rd_beat(longint unsigned addr);
+    if (!pages.exists(addr >> 12)) return '0;
+    return pages[addr>>12][addr[11:4]];
+  endfunction
+
+  function void wr_beat(longint unsigned addr, bit [127:0] beat, bit [15:0] strb);
+    bit [127:0] mask;
+    if (strb == '0) return;
+    if (strb == '1) begin
+      pages[addr>>12][addr[11:4]] = beat;
+      return;
+    end
+    for (int i = 0; i < 16; i++) mask[8*i+:8] = {8{strb[i]}};
+    pages[addr>>12][addr[11:4]] = (rd_beat(addr) & ~mask) | (beat & mask);
+  endfunction
+
   function byte unsigned rd8(longint unsigned addr);
-    if (data.exists(addr)) return data[addr];
-    return 8'h00;
+    return 8'(rd_beat(addr) >> (8 * addr[3:0]));
   endfunction
 
   function void wr8(longint unsigned addr, byte unsigned value);
-    data[addr] = value;
+    wr_beat(addr, 128'(value) << (8 * addr[3:0]), 16'h1 << addr[3:0]);
   endfunction
 
+  // Little-endian value of up to eight bytes
   function longint unsigned rd(longint unsigned addr, int bytes);
     longint unsigned value = 0;
+    if (int'(addr[3:0]) + bytes <= 16) begin
+      value = 64'(rd_beat(addr) >> (8 * addr[3:0]));
+      if (bytes < 8) value &= (64'h1 << (8 * bytes)) - 1;
+      return value;
+    end
     for (int i = bytes - 1; i >= 0; i--) value = (value << 8) | rd8(addr + i);
     return value;
   endfunction
 
   function void wr(longint unsigned addr, longint unsigned value, int bytes);
+    bit [15:0] strb;
+    if (int'(addr[3:0]) + bytes <= 16) begin
+      strb = 16'((32'h1 << bytes) - 1) << addr[3:0];
+      wr_beat(addr, 128'(value) << (8 * addr[3:0]), strb);
+      return;
+    end
     for (int i = 0; i < bytes; i++) wr8(addr + i, byte'(value >> (8 * i)));
-  endfunction
-
-  function bit [127:0] rd_beat(longint unsigned addr);
-    bit [127:0] beat;
-    for (int i = 0; i < 16; i++) beat[8*i+:8] = rd8((addr & ~64'hF) + i);
-    return beat;
-  endfunction
-
-  function void wr_beat(longint unsigned addr, bit [127:0] beat, bit [15:0] strb);
-    for (int i = 0; i < 16; i++) if (strb[i]) wr8((addr & ~64'hF) + i, beat[8*i+:8]);
   endfunction
 
   function void add_error(longint unsigned lo, longint unsigned bytes, bit [1:0] resp,
@@ -118,9 +143,19 @@ class mvr_tb_mem;
   // Fill a region with a pattern that must never be read as data
   function void fill_junk(longint unsigned addr, longint unsigned bytes, int unsigned seed);
     int unsigned state = seed | 1;
+    bit [127:0] beat = '0;
+    bit [15:0] strb = '0;
+
+    // Gather each beat before writing it
     for (longint unsigned i = 0; i < bytes; i++) begin
+      longint unsigned at = addr + i;
       state = state * 1103515245 + 12345;
-      wr8(addr + i, byte'(state >> 16));
+      beat[8*at[3:0]+:8] = byte'(state >> 16);
+      strb[at[3:0]] = 1'b1;
+      if (at[3:0] == 4'hF || i + 1 == bytes) begin
+        wr_beat(at, beat, strb);
+        strb = '0;
+      end
     end
   endfunction
 endclass

@@ -68,6 +68,7 @@ module mvr_tr_seq
   brick_idx_t bz_q;
   dim_t w_lo_q;
   dim_t w_hi_q;
+  logic [1:0] w_span_q;
   pos_t fx_slice_q;
   pos_t fx_next_q;
   pos_t fx_first_q;
@@ -109,10 +110,10 @@ module mvr_tr_seq
 
   // Shift of Fx across the layer's slices, one sx per slice
   always_comb begin
-    unique case (w_hi_q - w_lo_q)
-      12'd0:   span_step = slice_step_q;
-      12'd1:   span_step = slice_step_q <<< 1;
-      12'd2:   span_step = slice_step3_q;
+    unique case (w_span_q)
+      2'd0:    span_step = slice_step_q;
+      2'd1:    span_step = slice_step_q <<< 1;
+      2'd2:    span_step = slice_step3_q;
       default: span_step = slice_step_q <<< 2;
     endcase
   end
@@ -248,12 +249,14 @@ module mvr_tr_seq
       bz_q <= dir_neg_q ? BRICK_IDX_W'((pz_q - 1'b1) >> 2) : '0;
       w_lo_q <= '0;
       w_hi_q <= dir_neg_q ? ((pz_q - 1'b1) & 12'd3) : ((pz_q > 12'd4) ? 12'd3 : pz_q - 1'b1);
+      w_span_q <= dir_neg_q ? 2'(pz_q - 1'b1) : ((pz_q > 12'd4) ? 2'd3 : 2'(pz_q - 1'b1));
       fx_slice_q <= fx_base_q;
     end
     if (state_q == S_BLOCK && handshake && layer_done && !last_layer) begin
       bz_q <= dir_neg_q ? bz_q - 1'b1 : bz_q + 1'b1;
       w_lo_q <= w_hi_q + 1'b1;
       w_hi_q <= (pz_q - w_hi_q > 12'd4) ? w_hi_q + 12'd4 : pz_q - 1'b1;
+      w_span_q <= (pz_q - w_hi_q > 12'd4) ? 2'd3 : 2'(pz_q - w_hi_q - 12'd2);
       fx_slice_q <= fx_next_q;
     end
   end
@@ -392,6 +395,11 @@ module mvr_tr_seq
 
   start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == S_IDLE);
+
+  layer_span_matches_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == S_LAYER_OFFSETS |->
+      w_span_q == ((w_hi_q - w_lo_q > 12'd3) ? 2'd3 : 2'(w_hi_q - w_lo_q)));
 `endif
 
 endmodule

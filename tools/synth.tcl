@@ -83,6 +83,16 @@ if {[info exists env(SYNTH_THREADS)]} {
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 
+# Aim inside the period
+# Synthesis trades any spare time for area, so a run aimed at the full period leaves every
+# path just inside it. The aim of 0.95 keeps about 0.5 ns of setup slack for the layout.
+if {[info exists env(SYNTH_AIM)]} {
+  set aim $env(SYNTH_AIM)
+} else {
+  set aim 0.95
+}
+set_layout_estimate -figures [list aim $aim]
+
 # Keep the modules of SYNTH_KEEP_MODULES, each built once with the ports of its text
 set kept {}
 if {[info exists env(SYNTH_KEEP_MODULES)]} {

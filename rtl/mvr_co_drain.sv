@@ -65,7 +65,13 @@ module mvr_co_drain #(
   logic w_last_q;
   logic aborting_q;
   logic [CRC32_LATENCY-1:0] sum_q;
+  logic sum_ready_q;
+  logic [31:0] sum_term_q;
   logic [31:0] signature_q;
+  axi_addr_t base_q;
+  logic [31:0] pitch_q;
+  bp_coord_t width_q;
+  axi_addr_t line_next_q;
   logic [31:0] crc;
   logic crc_init;
   logic crc_valid;
@@ -87,12 +93,23 @@ module mvr_co_drain #(
   assign aw_fire = aw_valid_q && bp_rsp_i.aw_ready;
   assign b_fire  = bp_rsp_i.b_valid;
 
+  // Hold the job's base-plane geometry and the next row's line
+  // The copies lag the ports by one cycle, which is safe because a job's first row arrives
+  // many cycles after its descriptor, and the next line is ready long before a row is
+  // taken again. This keeps the port and pitch adders off the row-address path.
+  always_ff @(posedge clk_i) begin
+    base_q      <= bp_base_i;
+    pitch_q     <= bp_pitch_i;
+    width_q     <= bp_width_i;
+    line_next_q <= line_q + AXI_ADDR_W'(pitch_q);
+  end
+
   // Clip the row to the base-plane width
   always_comb begin
-    cols_wide = {1'b0, bp_width_i} - {1'b0, row_u0_i};
+    cols_wide = {1'b0, width_q} - {1'b0, row_u0_i};
     if (cols_wide >= (BP_COORD_W + 1)'(StripW)) cols = PixW'(StripW);
     else cols = PixW'(cols_wide);
-    line = row_first_i ? bp_base_i : line_q + AXI_ADDR_W'(bp_pitch_i);
+    line = row_first_i ? base_q : line_next_q;
   end
 
   assign beats = pixels_q;
@@ -153,6 +170,7 @@ module mvr_co_drain #(
       pending_q   <= '0;
       aborting_q  <= 1'b0;
       sum_q       <= '0;
+      sum_ready_q <= 1'b0;
       signature_q <= '0;
       axi_error_o <= 1'b0;
       line_q      <= '0;
@@ -160,8 +178,12 @@ module mvr_co_drain #(
       axi_error_o <= b_fire && bp_rsp_i.b.resp[1];
       sum_q       <= {sum_q[CRC32_LATENCY-2:0], crc_valid && !crc_init};
 
+      // Add each beat's CRC a cycle after it leaves the CRC unit, since the CRC register
+      // also fans out to the whole update matrix and is too slow to feed the adder directly
+      sum_ready_q <= sum_q[CRC32_LATENCY-1] && !job_start_i;
+      sum_term_q  <= crc;
       if (job_start_i) signature_q <= '0;
-      else if (sum_q[CRC32_LATENCY-1]) signature_q <= signature_q + crc;
+      else if (sum_ready_q) signature_q <= signature_q + sum_term_q;
 
       if (abort_i) aborting_q <= 1'b1;
       else if (job_start_i) aborting_q <= 1'b0;
@@ -222,7 +244,7 @@ module mvr_co_drain #(
 
   assign row_ready_o = !full_q && !aborting_q;
   assign idle_o = !full_q && state_q == StIdle && !aw_valid_q && !w_valid_q && pending_q == '0 &&
-      sum_q == '0;
+      sum_q == '0 && !sum_ready_q;
   assign signature_o = signature_q;
 
   logic unused_rsp;
@@ -276,6 +298,14 @@ module mvr_co_drain #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> row_u0_i < bp_width_i)
   else $error("row starts past the base-plane width");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i |-> base_q == bp_base_i && pitch_q == bp_pitch_i && width_q == bp_width_i)
+  else $error("base-plane geometry changed within a cycle of a row");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && !row_first_i |-> line_next_q == line_q + AXI_ADDR_W'(bp_pitch_i))
+  else $error("next row line not ready when the row arrives");
 `endif
 
 endmodule

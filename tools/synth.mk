@@ -12,6 +12,7 @@ SYNTH_JOBS  ?= 2
 SYNTH_FILTER ?=
 SYNTH_STAGES ?= 0
 SYNTH_TOP   ?= top
+SYNTH_MARGIN ?= 0.5
 
 PNR_CONFIG ?= syn/config.mk
 PNR_OUT    ?= build/pnr
@@ -79,7 +80,8 @@ done; \
 endef
 
 # Run every unit of the list but the whole design, and print the table
-# The target fails when a unit does not build or misses the clock by the layout estimate.
+# The target fails when a unit does not build or keeps less than SYNTH_MARGIN ns of setup
+# slack by the layout estimate.
 define synth_all
 mkdir -p $(SYNTH_OUT); \
 units=$$(sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | awk -v unit=$(SYNTH_TOP) '$$1 != unit' | \
@@ -91,9 +93,16 @@ cat $(SYNTH_OUT)/summary.txt; \
 failed=$$(cat $$records /dev/null | grep -c '^status=failed'); \
 missed=$$(cat $$records /dev/null | grep -c '^estimate_slack=-'); \
 tight=$$(cat $$records /dev/null | grep -c '^slack=-'); \
+short=$$(awk -F= -v margin=$(SYNTH_MARGIN) ' \
+  function close_unit() { if (file != "" && !seen && !failed) printf "%s ", unit } \
+  FNR == 1 { close_unit(); file = FILENAME; seen = 0; failed = 0 } \
+  /^unit=/ { unit = $$2 } /^status=failed/ { failed = 1 } \
+  /^estimate_slack=/ { seen = 1; if ($$2 + 0 < margin + 0) printf "%s ", unit } \
+  END { close_unit() }' $$records /dev/null); \
+echo "synth: units under the $(SYNTH_MARGIN) ns margin or without a layout estimate: $${short:-none}"; \
 echo "synth: $$failed units failed, $$missed miss the clock by the layout estimate," \
   "$$tight have negative slack in the timing report"; \
-test $$failed -eq 0 && test $$missed -eq 0
+test $$failed -eq 0 && test $$missed -eq 0 && test -z "$$short"
 endef
 
 # Synthesize the whole design, the line SYNTH_TOP of the unit list, and summarize it

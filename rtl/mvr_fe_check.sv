@@ -160,6 +160,7 @@ module mvr_fe_check #(
   logic [OpIdxW-1:0] issue_q;
   logic [OpIdxW-1:0] return_q;
   extent_t product_q[MulOps];
+  end_t map_lines_q;
   end_t vol_end_q;
   end_t map_end_q;
   end_t lut_end_q;
@@ -387,6 +388,11 @@ module mvr_fe_check #(
       end
     end
     if (state_q == CHK_MUL && mul_out_valid) product_q[return_q] <= ExtentW'(mul_p);
+
+    // Round the bitmap extent to whole lines as its product arrives, so the range end
+    // takes one adder
+    if (state_q == CHK_MUL && mul_out_valid && 32'(return_q) == MulOps - 1)
+      map_lines_q <= (end_t'(ExtentW'(mul_p)) + end_t'(127)) >> 7;
     if (state_q == CHK_SETUP_WAIT && setup_done_i) setup_q <= setup_i;
   end
 
@@ -395,7 +401,7 @@ module mvr_fe_check #(
     if (state_q == CHK_SUM) begin
       vol_end_q <= end_t'(desc_q.vol_base) +
           (desc_q.format == FMT_U8 ? end_t'(product_q[3]) << 6 : end_t'(product_q[3]) << 7);
-      map_end_q <= end_t'(desc_q.map_base) + (((end_t'(product_q[4]) + end_t'(127)) >> 7) << 4);
+      map_end_q <= end_t'(desc_q.map_base) + (map_lines_q << 4);
       lut_end_q <= end_t'(desc_q.lut_base) + end_t'(LUT_IMAGE_BYTES);
       bp_end_q <= end_t'(desc_q.bp_base) + end_t'(bp_size_q);
       img_end_q <= end_t'(desc_q.img_base) + end_t'(product_q[2]);
@@ -496,6 +502,10 @@ module mvr_fe_check #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> done_o.status != ST_OK)
   else $error("finished job without a reject status");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == CHK_SUM |-> map_lines_q == (end_t'(product_q[MulOps-1]) + end_t'(127)) >> 7)
+  else $error("bitmap lines out of step with the extent product");
 `endif
 
 endmodule

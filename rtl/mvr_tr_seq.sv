@@ -71,6 +71,7 @@ module mvr_tr_seq
   logic [1:0] w_span_q;
   pos_t fx_slice_q;
   pos_t fx_next_q;
+  pos_t fx_end_offset_q;
   pos_t fx_first_q;
   pos_t fx_last_q;
   plane_idx_t m_first_q;
@@ -266,6 +267,7 @@ module mvr_tr_seq
     if (state_q == S_LAYER_OFFSETS) begin
       fx_first_q <= first_layer ? fx_slice_q : fx_slice_q - offset_first_q;
       fx_next_q <= fx_slice_q + span_step;
+      fx_end_offset_q <= last_layer ? -dax_q : offset_last_q;
       m_first_q <= plane_idx_t'(w_lo_q) << ss_log2_q;
       m_last_q <= ((plane_idx_t'(w_hi_q) + 1'b1) << ss_log2_q) - 1'b1;
       pm_first_q <= first_layer ? '0 : (plane_idx_t'(w_lo_q) << ss_log2_q) - lag_first_q;
@@ -273,7 +275,7 @@ module mvr_tr_seq
           (last_layer ? '0 : lag_last_q);
     end
     if (state_q == S_LAYER_END) begin
-      fx_last_q <= fx_next_q + (last_layer ? -dax_q : offset_last_q);
+      fx_last_q <= fx_next_q + fx_end_offset_q;
     end
     if (state_q == S_LAYER_WINDOW) begin
       col_lo_q <= WIN_W'(u_first_q) + ((floor_first < floor_last) ? floor_first : floor_last) - 1'b1;

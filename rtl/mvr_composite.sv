@@ -56,7 +56,9 @@ module mvr_composite #(
   // StEarly, colour read at StColor, merge into the row at StResult, row write at StWrite
   // The pass word waits one stage more when the read latency is odd, to keep StWrite odd.
   // A pass read and a row write in the same cycle then always fall in different banks.
-  localparam int unsigned StData = RAM_READ_LATENCY;
+  // Bank requests are registered once before the RAMs, so data returns a stage after the
+  // RAM latency.
+  localparam int unsigned StData = RAM_READ_LATENCY + 1;
   localparam int unsigned StWord = StData + 1;
   localparam int unsigned StBase = StWord + StData % 2;
   localparam int unsigned StEarly = StBase + 4;
@@ -348,6 +350,11 @@ module mvr_composite #(
       logic we;
       logic [BankAddrW-1:0] addr;
       word_t wdata;
+      logic req_q;
+      logic we_q;
+      logic [BankAddrW-1:0] addr_q;
+      word_t wdata_q;
+
       always_comb begin
         req = 1'b0;
         we = 1'b0;
@@ -371,6 +378,26 @@ module mvr_composite #(
         end
       end
 
+      // Register the request
+      // The choice between pass read, write, retire and drain fans out to every macro of
+      // the bank and missed the clock at the macro pins, so it ends in a register here.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          req_q <= 1'b0;
+          we_q  <= 1'b0;
+        end else begin
+          req_q <= req;
+          we_q  <= we;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (req) begin
+          addr_q  <= addr;
+          wdata_q <= wdata;
+        end
+      end
+
       logic [Parts-1:0] part_rvalid;
       logic [Parts-1:0] part_poison;
       logic [Parts-1:0] part_corr;
@@ -389,10 +416,10 @@ module mvr_composite #(
         ) u_bank (
             .clk_i       (clk_i),
             .rst_ni      (rst_ni),
-            .req_i       (req),
-            .we_i        (we),
-            .addr_i      (addr),
-            .wdata_i     (wdata[part*PartW+:PartW]),
+            .req_i       (req_q),
+            .we_i        (we_q),
+            .addr_i      (addr_q),
+            .wdata_i     (wdata_q[part*PartW+:PartW]),
             .rvalid_o    (part_rvalid[part]),
             .rdata_o     (part_rdata),
             .rpoison_o   (part_poison[part]),

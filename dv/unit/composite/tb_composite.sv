@@ -778,6 +778,7 @@ module tb_composite;
   int poison_addr;
   longint unsigned uncorrected_due[$];
   bit uncorrected_seen = 1'b0;
+  bit pass_read_seen = 1'b0;
 
   task automatic flip_accumulator(int lane, int bank, int part, int addr, int bitpos);
     if (lane == 0 && bank == 0 && part == 0)
@@ -834,10 +835,12 @@ module tb_composite;
       int   ring_row;
       bit   uncorrected;
 
-      // Follow the poisoned word
-      request = poison_bank == 0 ? dut.g_lane[0].g_bank[0].req : dut.g_lane[0].g_bank[1].req;
-      write = poison_bank == 0 ? dut.g_lane[0].g_bank[0].we : dut.g_lane[0].g_bank[1].we;
-      addr = int'(poison_bank == 0 ? dut.g_lane[0].g_bank[0].addr : dut.g_lane[0].g_bank[1].addr);
+      // Follow the poisoned word at the bank's registered request, which the RAM sees a
+      // cycle after the compositor chose it
+      request = poison_bank == 0 ? dut.g_lane[0].g_bank[0].req_q : dut.g_lane[0].g_bank[1].req_q;
+      write = poison_bank == 0 ? dut.g_lane[0].g_bank[0].we_q : dut.g_lane[0].g_bank[1].we_q;
+      addr = int'(poison_bank == 0 ? dut.g_lane[0].g_bank[0].addr_q :
+                  dut.g_lane[0].g_bank[1].addr_q);
       if (poison_armed && request && addr == poison_addr) begin
         if (write) begin
           poison_armed = 1'b0;
@@ -857,7 +860,7 @@ module tb_composite;
                                   row_v[ring_row])] = 1'b1;
           end
           poison_reads++;
-          if (dut.read_now) poison_pass_reads++;
+          if (pass_read_seen) poison_pass_reads++;
         end
       end
 
@@ -891,6 +894,7 @@ module tb_composite;
         errors++;
       end
       uncorrected_seen = uncorrected;
+      pass_read_seen = dut.read_now;
     end
   end
 

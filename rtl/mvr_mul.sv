@@ -33,8 +33,11 @@ module mvr_mul #(
 
   typedef logic [P_W-1:0] sum_t;
 
-  logic [A_W-1:0] a_q;
-  logic [B_W-1:0] b_q;
+  // Keep each instance's operand registers apart. Synthesis would otherwise join those of
+  // multipliers that share an operand, and the joined register's load missed the clock in
+  // the large units.
+  (* keep *) logic [A_W-1:0] a_q;
+  (* keep *) logic [B_W-1:0] b_q;
   logic [LATENCY-1:0] valid_q;
   logic [WideA-1:0] a_wide;
   logic [WideB-1:0] b_wide;

@@ -18,10 +18,12 @@ module mvr_composite #(
     output logic                 [  mvr_pkg::ACC_ROW_W-1:0] free_row_o,
     // Opaque flags
     input  logic                                            opq_query_valid_i,
-    input  logic                 [  mvr_pkg::ACC_ROW_W-1:0] opq_query_row_i,
+    input  mvr_pkg::bp_coord_t                              opq_query_v_i,
     input  logic                 [mvr_pkg::STRIP_SEQ_W-1:0] opq_query_seq_i,
     output logic                                            opq_rsp_valid_o,
-    output logic                                            opq_rsp_opaque_o,
+    output logic                 [             CFG.strip_w-1:0] opq_rsp_rays_o,
+    output logic                                            opq_strip_done_o,
+    output logic                 [mvr_pkg::STRIP_SEQ_W-1:0] opq_strip_done_seq_o,
     // Base-plane writes
     output axi_req_t                                        bp_req_o,
     input  axi_rsp_t                                        bp_rsp_i,
@@ -172,6 +174,7 @@ module mvr_composite #(
   logic row_freed;
   row_t freed_row;
   logic opaque_write;
+  bp_coord_t write_u_first;
 
   // Look up the fresh bits of an arriving row, with this cycle's updates
   // The lookup is registered beside the row so that no ring-wide select lies in front of
@@ -284,7 +287,8 @@ module mvr_composite #(
   groups_t merge_fresh;
   logic [StData:1] capture;
   word_t drain_word[Npipe];
-  logic [Npipe-1:0] lane_opaque;
+  groups_t lane_opaque[Npipe];
+  logic [StripW-1:0] rays_opaque;
   logic [Npipe-1:0] lane_poison;
   logic [Npipe-1:0] read_poison;
   groups_t drain_fresh_q[1:StData];
@@ -530,13 +534,15 @@ module mvr_composite #(
       if (is_group[StResult]) asm_q[lane] <= asm_next;
     end
 
-    // Row is opaque when every ray has reached the threshold
+    // Ray is opaque when it has reached the threshold or lies right of the base plane
     always_comb begin
       for (int unsigned group = 0; group < Groups; group++) begin
-        ray_opaque[group] = asm_q[lane][group*RayW+3*ACC_W+4+:CHAN_W] >= job_i.desc.threshold;
+        ray_opaque[group] = asm_q[lane][group*RayW+3*ACC_W+4+:CHAN_W] >= job_i.desc.threshold ||
+            {1'b0, write_u_first} + (BP_COORD_W + 1)'(group * Npipe + lane) >=
+            {1'b0, job_i.setup.bp_width};
       end
     end
-    assign lane_opaque[lane] = &ray_opaque;
+    assign lane_opaque[lane] = ray_opaque;
 
     // Drained word, fresh groups as zero
     always_comb begin
@@ -741,7 +747,62 @@ module mvr_composite #(
   // Opaque flags
   // ---------------------------------------------------------------------
 
-  assign opaque_write = write_valid && job_i.desc.mode == MODE_COMPOSITE && &lane_opaque;
+  logic query_valid_q;
+  logic query_known_q;
+  row_t query_row_q;
+  logic [STRIP_SEQ_W-1:0] query_seq_q;
+  logic in_known_q;
+  logic [STRIP_SEQ_W-1:0] in_seq_q;
+  row_t in_base_q;
+  row_t in_base;
+
+  // Number the row's rays across the strip
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned lane = 0; lane < Npipe; lane++) begin
+        rays_opaque[group*Npipe+lane] = lane_opaque[lane][group];
+      end
+    end
+  end
+
+  assign opaque_write = write_valid && job_i.desc.mode == MODE_COMPOSITE && rays_opaque != '0;
+  assign write_u_first = ctl_q[StWrite].u0 - bp_coord_t'(32'(ctl_q[StWrite].group) * Npipe);
+
+  // Note the ring row of beam 0 of the strip entering
+  // The fetch names a row by its strip and beam, and only the strip now arriving can be
+  // translated. A query for any other strip answers not opaque.
+  assign in_base = row_t'(in_meta_i.acc_row) - row_t'(in_meta_i.v);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_known_q <= 1'b0;
+      in_seq_q   <= '0;
+      in_base_q  <= '0;
+    end else if (flush) begin
+      in_known_q <= 1'b0;
+    end else if (in_valid_i && in_meta_i.kind == TOK_GROUP) begin
+      in_known_q <= 1'b1;
+      in_seq_q   <= in_meta_i.strip_seq;
+      in_base_q  <= in_base;
+    end
+  end
+
+  // Register the query with its ring row
+  // The ring holds a power of two rows, so the sum wraps by itself.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_valid_q <= 1'b0;
+      query_known_q <= 1'b0;
+    end else begin
+      query_valid_q <= opq_query_valid_i;
+      query_known_q <= in_known_q && !flush && opq_query_seq_i == in_seq_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    query_row_q <= in_base_q + row_t'(opq_query_v_i);
+    query_seq_q <= opq_query_seq_i;
+  end
 
   mvr_co_opaque #(
       .CFG(CFG)
@@ -749,21 +810,26 @@ module mvr_composite #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush),
+      .rows_i       (job_i.setup.bp_height),
       .set_i        (opaque_write),
       .set_row_i    (write_row),
       .set_seq_i    (ctl_q[StWrite].seq),
+      .set_rays_i   (rays_opaque),
       .clear_i      (row_freed),
       .clear_row_i  (freed_row),
-      .query_valid_i(opq_query_valid_i),
-      .query_row_i  (row_t'(opq_query_row_i)),
-      .query_seq_i  (opq_query_seq_i),
-      .rsp_valid_o  (opq_rsp_valid_o),
-      .rsp_opaque_o (opq_rsp_opaque_o),
-      .ecc_o        (ecc_opq_o)
+      .query_valid_i   (query_valid_q),
+      .query_known_i   (query_known_q),
+      .query_row_i     (query_row_q),
+      .query_seq_i     (query_seq_q),
+      .rsp_valid_o     (opq_rsp_valid_o),
+      .rsp_rays_o      (opq_rsp_rays_o),
+      .strip_done_o    (opq_strip_done_o),
+      .strip_done_seq_o(opq_strip_done_seq_o),
+      .ecc_o           (ecc_opq_o)
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{in_meta_i, opq_query_row_i, strip_count, job_i.ring_slot};
+  assign unused_inputs = ^{in_meta_i, opq_query_v_i, strip_count, job_i.ring_slot};
 
   // ---------------------------------------------------------------------
   // Checks

@@ -30,10 +30,12 @@ module tb_composite;
   lane_shade_t in_shade[Npipe];
   logic [ACC_ROW_W-1:0] free_row;
   logic query_valid = 1'b0;
-  logic [ACC_ROW_W-1:0] query_row = '0;
+  bp_coord_t query_beam = '0;
   logic [STRIP_SEQ_W-1:0] query_seq = '0;
   logic opq_rsp_valid;
-  logic opq_rsp_opaque;
+  logic [StripW-1:0] opq_rsp_rays;
+  logic strip_done;
+  logic [STRIP_SEQ_W-1:0] strip_done_seq;
   axi_req_t bp_req;
   axi_rsp_t bp_rsp;
   logic writes_done;
@@ -47,29 +49,31 @@ module tb_composite;
   mvr_composite #(
       .CFG(CFG)
   ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .job_i            (job),
-      .job_start_i      (job_start),
-      .abort_i          (abort),
-      .in_valid_i       (in_valid),
-      .in_meta_i        (in_meta),
-      .in_shade_i       (in_shade),
-      .free_row_o       (free_row),
-      .opq_query_valid_i(query_valid),
-      .opq_query_row_i  (query_row),
-      .opq_query_seq_i  (query_seq),
-      .opq_rsp_valid_o  (opq_rsp_valid),
-      .opq_rsp_opaque_o (opq_rsp_opaque),
-      .bp_req_o         (bp_req),
-      .bp_rsp_i         (bp_rsp),
-      .bp_writes_done_o (writes_done),
-      .bp_signature_o   (signature),
-      .bp_axi_error_o   (axi_error),
-      .abort_done_o     (abort_done),
-      .poison_used_o    (poison_used),
-      .ecc_acc_o        (ecc_acc),
-      .ecc_opq_o        (ecc_opq)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .job_i               (job),
+      .job_start_i         (job_start),
+      .abort_i             (abort),
+      .in_valid_i          (in_valid),
+      .in_meta_i           (in_meta),
+      .in_shade_i          (in_shade),
+      .free_row_o          (free_row),
+      .opq_query_valid_i   (query_valid),
+      .opq_query_v_i       (query_beam),
+      .opq_query_seq_i     (query_seq),
+      .opq_rsp_valid_o     (opq_rsp_valid),
+      .opq_rsp_rays_o      (opq_rsp_rays),
+      .opq_strip_done_o    (strip_done),
+      .opq_strip_done_seq_o(strip_done_seq),
+      .bp_req_o            (bp_req),
+      .bp_rsp_i            (bp_rsp),
+      .bp_writes_done_o    (writes_done),
+      .bp_signature_o      (signature),
+      .bp_axi_error_o      (axi_error),
+      .abort_done_o        (abort_done),
+      .poison_used_o       (poison_used),
+      .ecc_acc_o           (ecc_acc),
+      .ecc_opq_o           (ecc_opq)
   );
 
   int errors = 0;
@@ -361,6 +365,7 @@ module tb_composite;
     strip_base = base;
     strip_height = height;
     strip_seq_now = strip_seq;
+    strip_of_seq[strip_seq] = strip;
     strip_now = strip;
 
     for (int layer_start = 0; layer_start < planes; layer_start += layer_planes) begin
@@ -702,17 +707,17 @@ module tb_composite;
         int strip;
         v = query_v.pop_front();
         strip = query_strip.pop_front();
-        if (opq_rsp_opaque) begin
-          opaque_rows++;
-          for (int u = strip * StripW; u < (strip + 1) * StripW; u++) begin
-            ray_t ray;
-            if (poisoned_rays.exists(ray_key(u, v))) break;
-            ray = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
-            if (job.desc.mode != MODE_COMPOSITE || (ray.alpha >> 4) < job.desc.threshold) begin
-              $error("row of beam %0d reported opaque, ray %0d has alpha %h", v, u, ray.alpha);
-              errors++;
-              break;
-            end
+        if (opq_rsp_rays != '0) opaque_rows++;
+        for (int ray = 0; ray < StripW; ray++) begin
+          int   u;
+          ray_t state;
+          u = strip * StripW + ray;
+          if (!opq_rsp_rays[ray] || u >= check_width || poisoned_rays.exists(ray_key(u, v)))
+            continue;
+          state = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
+          if (job.desc.mode != MODE_COMPOSITE || (state.alpha >> 4) < job.desc.threshold) begin
+            $error("ray %0d of beam %0d reported opaque with alpha %h", u, v, state.alpha);
+            errors++;
           end
         end
       end
@@ -721,7 +726,7 @@ module tb_composite;
       if (query_valid) begin
         int v;
         v = $urandom_range(0, strip_height - 1);
-        query_row = ACC_ROW_W'((strip_base + v) % RingRows);
+        query_beam = BP_COORD_W'(v);
         query_seq = STRIP_SEQ_W'(strip_seq_now);
         query_v.push_back(v);
         query_strip.push_back(strip_now);
@@ -730,6 +735,35 @@ module tb_composite;
       query_v.delete();
       query_strip.delete();
       query_valid = 1'b0;
+    end
+  end
+
+  // A strip reported done must have every ray of the base plane at the threshold in the
+  // model, on every row of the strip
+  int strip_of_seq[int];
+  int strips_done = 0;
+  bit done_seen[int];
+
+  always @(posedge clk) begin
+    if (rst_n && strip_done && !done_seen.exists(int'(strip_done_seq))) begin
+      int strip;
+      bit wrong;
+      done_seen[int'(strip_done_seq)] = 1'b1;
+      strips_done++;
+      wrong = !strip_of_seq.exists(int'(strip_done_seq)) || job.desc.mode != MODE_COMPOSITE;
+      strip = wrong ? 0 : strip_of_seq[int'(strip_done_seq)];
+      for (int v = 0; v < check_height && !wrong; v++) begin
+        for (int u = strip * StripW; u < (strip + 1) * StripW && u < check_width; u++) begin
+          ray_t ray;
+          if (poisoned_rays.exists(ray_key(u, v))) continue;
+          ray = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
+          if ((ray.alpha >> 4) < job.desc.threshold) begin
+            $error("strip %0d reported done, ray (%0d, %0d) has alpha %h", strip, u, v, ray.alpha);
+            wrong = 1'b1;
+          end
+        end
+      end
+      if (wrong) errors++;
     end
   end
 
@@ -963,8 +997,8 @@ module tb_composite;
     $display("  at most %0d writes buffered at once,", buffer_peak);
     $display("  %0d alpha forwards (%0d after four cycles), %0d drain reads beside samples",
              early_forwards, four_cycle_returns, drain_overlaps);
-    $display("%0d opaque rows reported, %0d bits flipped, %0d corrected reads", opaque_rows, flips,
-             corrected_events);
+    $display("%0d opaque rows reported, %0d strips done, %0d bits flipped, %0d corrected reads",
+             opaque_rows, strips_done, flips, corrected_events);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

@@ -10,6 +10,7 @@ rtl/mvr_frontend.sv
 rtl/mvr_tr_setup.sv
 rtl/mvr_tr_seq.sv
 rtl/mvr_traverse.sv
+rtl/mvr_vf_opq.sv
 rtl/mvr_vf_addr.sv
 rtl/mvr_vf_bmp.sv
 rtl/mvr_vf_rob.sv

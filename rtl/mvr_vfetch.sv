@@ -5,31 +5,40 @@ module mvr_vfetch #(
     parameter type axi_req_t = mvr_pkg::axi_req_t,
     parameter type axi_rsp_t = mvr_pkg::axi_rsp_t
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  mvr_pkg::job_cfg_t            job_cfg_i,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  mvr_pkg::job_cfg_t                                job_cfg_i,
     // Block commands
-    input  logic                         cmd_valid_i,
-    output logic                         cmd_ready_o,
-    input  mvr_pkg::block_cmd_t          cmd_i,
+    input  logic                                             cmd_valid_i,
+    output logic                                             cmd_ready_o,
+    input  mvr_pkg::block_cmd_t                              cmd_i,
+    input  logic                                             sb_take_i,
+    // Opaque flags of the compositor
+    output logic                                             opq_query_valid_o,
+    output mvr_pkg::bp_coord_t                               opq_query_v_o,
+    output logic                  [mvr_pkg::STRIP_SEQ_W-1:0] opq_query_seq_o,
+    input  logic                                             opq_rsp_valid_i,
+    input  logic                  [         CFG.strip_w-1:0] opq_rsp_rays_i,
+    input  logic                                             opq_strip_done_i,
+    input  logic                  [mvr_pkg::STRIP_SEQ_W-1:0] opq_strip_done_seq_i,
     // Bricks to the slice buffer
-    output logic                         brick_valid_o,
-    input  logic                         brick_ready_i,
-    output mvr_pkg::fetch_brick_t        brick_o,
+    output logic                                             brick_valid_o,
+    input  logic                                             brick_ready_i,
+    output mvr_pkg::fetch_brick_t                            brick_o,
     // Voxel read managers
-    output axi_req_t                     vox0_req_o,
-    input  axi_rsp_t                     vox0_rsp_i,
-    output axi_req_t                     vox1_req_o,
-    input  axi_rsp_t                     vox1_rsp_i,
+    output axi_req_t                                         vox0_req_o,
+    input  axi_rsp_t                                         vox0_rsp_i,
+    output axi_req_t                                         vox1_req_o,
+    input  axi_rsp_t                                         vox1_rsp_i,
     // Control and status
-    input  logic                         abort_i,
-    output logic                         abort_done_o,
-    output logic                         idle_o,
-    input  logic                  [31:0] rsp_timeout_i,
-    output logic                  [ 1:0] fatal_o,
-    output mvr_pkg::ecc_event_t   [ 1:0] axi_err_o,
-    output logic                  [ 1:0] axi_stray_o,
-    output mvr_pkg::ecc_event_t   [ 1:0] rob_ecc_o
+    input  logic                                             abort_i,
+    output logic                                             abort_done_o,
+    output logic                                             idle_o,
+    input  logic                  [                    31:0] rsp_timeout_i,
+    output logic                  [                     1:0] fatal_o,
+    output mvr_pkg::ecc_event_t   [                     1:0] axi_err_o,
+    output logic                  [                     1:0] axi_stray_o,
+    output mvr_pkg::ecc_event_t   [                     1:0] rob_ecc_o
 );
 
   import mvr_pkg::*;
@@ -41,6 +50,7 @@ module mvr_vfetch #(
   localparam int unsigned OrderDepth = 2 * CFG.rob_depth;
   localparam int unsigned OutstandingW = $clog2(CFG.vox_outstanding + 1);
   localparam int unsigned CountW = TagW + 1;
+  localparam int unsigned Slots = (CFG.strip_w + 14) / 4;
 
   typedef enum logic [1:0] {
     SrcPort0,
@@ -57,6 +67,11 @@ module mvr_vfetch #(
     logic                   poisoned;
   } order_t;
 
+  typedef struct packed {
+    brick_idx_t       first;
+    logic [Slots-1:0] skip;
+  } skip_t;
+
   typedef enum logic {
     StRun,
     StAbort
@@ -65,6 +80,20 @@ module mvr_vfetch #(
   state_e state_q;
   logic flush;
   logic run_q;
+
+  // Opacity query
+  logic opq_ready;
+  logic opq_valid;
+  block_cmd_t opq_cmd;
+  logic [Slots-1:0] opq_skip;
+  logic opq_idle;
+  logic skip_push;
+  logic skip_push_ready;
+  logic skip_valid;
+  skip_t skip_head;
+  logic skip_pop;
+  logic opaque_skip;
+  logic [2:0] skip_count;
 
   // Address generation
   logic addr_ready_cmd;
@@ -157,22 +186,87 @@ module mvr_vfetch #(
   assign rsp[0] = vox0_rsp_i;
   assign rsp[1] = vox1_rsp_i;
 
+  // Count the blocks taken here that the slice buffer has not taken yet
+  // The traversal hands every block to the slice buffer after the fetch, so the count
+  // cannot go below zero except after an abort, which restarts it.
+  logic [3:0] ahead_q;
+  logic opq_take;
+
+  assign opq_take = cmd_valid_i && run_q && !flush && opq_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ahead_q <= '0;
+    else if (flush) ahead_q <= '0;
+    else if (opq_take && !sb_take_i) ahead_q <= ahead_q + 1'b1;
+    else if (!opq_take && sb_take_i && ahead_q != '0) ahead_q <= ahead_q - 1'b1;
+  end
+
+  // Ask the compositor whether the block's rays are all opaque
+  mvr_vf_opq #(
+      .CFG(CFG)
+  ) u_opq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .job_cfg_i       (job_cfg_i),
+      .cmd_valid_i     (cmd_valid_i && run_q && !flush),
+      .cmd_ready_o     (opq_ready),
+      .cmd_i           (cmd_i),
+      .hold_i          (ahead_q != '0),
+      .out_valid_o     (opq_valid),
+      .out_ready_i     (addr_ready_cmd && skip_push_ready),
+      .out_o           (opq_cmd),
+      .out_skip_o      (opq_skip),
+      .query_valid_o   (opq_query_valid_o),
+      .query_v_o       (opq_query_v_o),
+      .query_seq_o     (opq_query_seq_o),
+      .rsp_valid_i     (opq_rsp_valid_i),
+      .rsp_rays_i      (opq_rsp_rays_i),
+      .strip_done_i    (opq_strip_done_i),
+      .strip_done_seq_i(opq_strip_done_seq_i),
+      .idle_o          (opq_idle)
+  );
+
   // Accept and drop commands while aborting
   mvr_vf_addr u_addr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
       .job_cfg_i  (job_cfg_i),
-      .cmd_valid_i(cmd_valid_i && run_q && !flush),
+      .cmd_valid_i(opq_valid && skip_push_ready),
       .cmd_ready_o(addr_ready_cmd),
-      .cmd_i      (cmd_i),
+      .cmd_i      (opq_cmd),
       .req_valid_o(addr_valid),
       .req_ready_i(addr_ready),
       .req_o      (addr_req),
       .idle_o     (addr_idle)
   );
 
-  assign cmd_ready_o = run_q && (flush || addr_ready_cmd);
+  assign cmd_ready_o = run_q && (flush || opq_ready);
+
+  // Keep each walked block's skip decision until its own bricks leave the bitmap lookup
+  assign skip_push = opq_valid && skip_push_ready && addr_ready_cmd && !opq_cmd.flush &&
+      !opq_cmd.empty;
+  assign skip_pop = map_valid && map_ready && !map_req.peek && map_req.last;
+
+  mvr_fifo #(
+      .T    (skip_t),
+      .DEPTH(4)
+  ) u_skip (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(skip_push && !flush),
+      .push_ready_o(skip_push_ready),
+      .push_data_i ('{first: opq_cmd.bx_first, skip: opq_skip}),
+      .pop_valid_o (skip_valid),
+      .pop_ready_i (skip_pop || (flush && skip_valid)),
+      .pop_data_o  (skip_head),
+      .count_o     (skip_count)
+  );
+
+  assign opaque_skip = skip_valid && !map_req.peek && skip_head.skip[$clog2(
+      Slots
+  )'(map_req.pos.px-skip_head.first)];
 
   // Look up occupancy
   mvr_vf_bmp u_bmp (
@@ -209,7 +303,7 @@ module mvr_vfetch #(
   );
 
   // Dispatch each brick to its port or straight to the order queue
-  assign no_fetch = map_empty || map_error || map_req.peek;
+  assign no_fetch = map_empty || map_error || map_req.peek || opaque_skip;
   assign alloc_len = job_cfg_i.desc.format == FMT_U8 ? BeatW'(3) : BeatW'(7);
   assign map_ready = order_push_ready && (no_fetch || alloc_ready[map_req.port]);
   assign order_push_valid = map_valid && (no_fetch || alloc_ready[map_req.port]);
@@ -220,7 +314,7 @@ module mvr_vfetch #(
           peek: map_req.peek,
           neighbour: map_req.neighbour,
           source: no_fetch ? SrcNone : (map_req.port ? SrcPort1 : SrcPort0),
-          skipped: map_empty,
+          skipped: map_empty || opaque_skip,
           poisoned: map_error
       };
 
@@ -421,11 +515,12 @@ module mvr_vfetch #(
   end
 
   // Tags and block flags are for checks only
-  assign unused_fields = ^{beat_tag, map_req.map_bit, map_req.first, map_req.last, rob_busy[1],
-                          rob_next_id[1]};
+  assign unused_fields = ^{beat_tag, map_req.map_bit, map_req.first, rob_busy[1], rob_next_id[1],
+                          skip_count};
 
   // Abort and drain
-  assign drained = addr_idle && map_idle && (&rob_idle) && !order_valid && !(|packed_valid);
+  assign drained = opq_idle && addr_idle && map_idle && (&rob_idle) && !order_valid &&
+      !(|packed_valid) && !skip_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,6 +548,13 @@ module mvr_vfetch #(
   assign idle_o = state_q == StRun && drained && !out_valid_q && !cmd_valid_i;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q != '1)
+  else $error("fetch too far ahead of the slice buffer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) map_valid && !map_req.peek |->
+                   skip_valid)
+  else $error("brick without the skip decision of its block");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rob_axi_err[0] && map_axi_err))
   else $error("two error events on port 0 in one cycle");
 

@@ -1,4 +1,5 @@
 -f rtl/common.f
+rtl/mvr_vf_opq.sv
 rtl/mvr_vf_addr.sv
 rtl/mvr_vf_bmp.sv
 rtl/mvr_vf_rob.sv

@@ -61,30 +61,48 @@ module mvr_vfetch_abort_formal #(
     if (!started_q) assume (!rst_ni);
   end
 
+  // Answer opacity queries as the compositor does, with no group opaque
+  localparam int unsigned OpqLatency = 4;
+  logic opq_query_valid;
+  logic [OpqLatency-1:0] opq_answer_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) opq_answer_q <= '0;
+    else opq_answer_q <= {opq_answer_q[OpqLatency-2:0], opq_query_valid};
+  end
+
   mvr_vfetch #(
       .CFG(Cfg)
   ) dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_cfg_i    (job_cfg_i),
-      .cmd_valid_i  (cmd_valid_i),
-      .cmd_ready_o  (cmd_ready),
-      .cmd_i        (cmd_i),
-      .brick_valid_o(brick_valid),
-      .brick_ready_i(brick_ready_i),
-      .brick_o      (brick),
-      .vox0_req_o   (req[0]),
-      .vox0_rsp_i   (rsp[0]),
-      .vox1_req_o   (req[1]),
-      .vox1_rsp_i   (rsp[1]),
-      .abort_i      (abort_i),
-      .abort_done_o (abort_done),
-      .idle_o       (idle),
-      .rsp_timeout_i(32'd0),
-      .fatal_o      (),
-      .axi_err_o    (),
-      .axi_stray_o  (),
-      .rob_ecc_o    ()
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .job_cfg_i           (job_cfg_i),
+      .cmd_valid_i         (cmd_valid_i),
+      .cmd_ready_o         (cmd_ready),
+      .cmd_i               (cmd_i),
+      .sb_take_i           (1'b0),
+      .opq_query_valid_o   (opq_query_valid),
+      .opq_query_v_o       (),
+      .opq_query_seq_o     (),
+      .opq_rsp_valid_i     (opq_answer_q[OpqLatency-1]),
+      .opq_rsp_groups_i    ('0),
+      .opq_strip_done_i    (1'b0),
+      .opq_strip_done_seq_i('0),
+      .brick_valid_o       (brick_valid),
+      .brick_ready_i       (brick_ready_i),
+      .brick_o             (brick),
+      .vox0_req_o          (req[0]),
+      .vox0_rsp_i          (rsp[0]),
+      .vox1_req_o          (req[1]),
+      .vox1_rsp_i          (rsp[1]),
+      .abort_i             (abort_i),
+      .abort_done_o        (abort_done),
+      .idle_o              (idle),
+      .rsp_timeout_i       (32'd0),
+      .fatal_o             (),
+      .axi_err_o           (),
+      .axi_stray_o         (),
+      .rob_ecc_o           ()
   );
 
   // Memory: per port and ID, the burst in flight and its beats

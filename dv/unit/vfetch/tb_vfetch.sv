@@ -6,6 +6,7 @@ module tb_vfetch;
   import vf_tb_pkg::*;
 
   localparam int StripBricks = 3;
+  localparam int StripW = CFG_DEFAULT.strip_w;
   localparam int Watchdog = 400_000;
   localparam int AbortBound = 1500;
 
@@ -45,6 +46,14 @@ module tb_vfetch;
   logic         [ 1:0] fatal;
   ecc_event_t   [ 1:0] axi_err;
   ecc_event_t   [ 1:0] rob_ecc;
+  logic                opq_query_valid;
+  bp_coord_t           opq_query_v;
+  logic [STRIP_SEQ_W-1:0] opq_query_seq;
+  logic                opq_rsp_valid;
+  logic [StripW-1:0]   opq_rsp_rays;
+  logic                sb_take;
+  logic                opq_strip_done;
+  logic [STRIP_SEQ_W-1:0] opq_strip_done_seq;
 
   mvr_vfetch dut (
       .clk_i        (clk),
@@ -53,6 +62,14 @@ module tb_vfetch;
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
+      .sb_take_i    (sb_take),
+      .opq_query_valid_o(opq_query_valid),
+      .opq_query_v_o(opq_query_v),
+      .opq_query_seq_o(opq_query_seq),
+      .opq_rsp_valid_i(opq_rsp_valid),
+      .opq_rsp_rays_i(opq_rsp_rays),
+      .opq_strip_done_i(opq_strip_done),
+      .opq_strip_done_seq_i(opq_strip_done_seq),
       .brick_valid_o(brick_valid),
       .brick_ready_i(brick_ready),
       .brick_o      (brick),
@@ -170,9 +187,144 @@ module tb_vfetch;
     return word;
   endfunction
 
+  // Opaque flags: a random set of rows in every strip, and one strip with all rows opaque
+  int ss;
+  int opaque_seq_base = 0;
+  bit [StripW-1:0] opaque_rows[int][int];
+  bit opaque_strip_done;
+  int opaque_done_seq;
+  int opaque_height;
+  int opaque_blocks;
+  int opaque_queries;
+  bit block_opaque;
+  longint opaque_y;
+  longint opaque_step;
+  longint opaque_x;
+  longint opaque_x_step;
+
+  function automatic int plane_max(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic int plane_min(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  // Shear constants as the view setup forms them for a random sy, in Q.28
+  task automatic plan_opacity(int dims[3], int strips);
+    longint sx;
+    longint sy;
+    longint planes;
+    longint first_offset;
+    longint last_offset;
+    ss = 1 << $urandom_range(2, 0);
+    sy = longint'($urandom_range(2 ** 25, 0)) - 2 ** 24;
+    sx = longint'($urandom_range(2 ** 25, 0)) - 2 ** 24;
+    opaque_x_step = sx * 16 / ss;
+    opaque_x = -(longint'(1) <<< 27) - (longint'($urandom_range(8, 0)) <<< 28) +
+        longint'($urandom_range(2 ** 28 - 1, 0));
+    planes = ss * dims[2];
+    first_offset = sy * 8 * (1 - ss) / ss;
+    last_offset = sy * 8 * (2 * planes - 1 - ss) / ss;
+    opaque_step = sy * 16 / ss;
+    opaque_y = -(longint'(1) <<< 27) - (first_offset > last_offset ? first_offset : last_offset);
+    opaque_height = dims[1] + int'(((last_offset > first_offset ? last_offset - first_offset :
+                                                                   first_offset - last_offset) +
+                                    (longint'(1) <<< 28) - 1) >>> 28);
+    job_cfg.desc.term_skip = 1'b1;
+    job_cfg.desc.mode = MODE_COMPOSITE;
+    job_cfg.desc.ss_log2 = 2'($clog2(ss));
+    job_cfg.setup.y0 = pos_t'(opaque_y);
+    job_cfg.setup.ay0 = pos_t'(first_offset);
+    job_cfg.setup.day = pos_t'(opaque_step);
+    job_cfg.setup.x0 = pos_t'(opaque_x);
+    job_cfg.setup.ax0 = '0;
+    job_cfg.setup.dax = pos_t'(opaque_x_step);
+    job_cfg.setup.bp_height = bp_coord_t'(opaque_height);
+    opaque_y += first_offset;
+    opaque_seq_base += 100;
+    opaque_blocks  = 0;
+    opaque_queries = 0;
+    for (int strip = 0; strip < strips; strip++) begin
+      for (int v = 0; v < opaque_height; v++) begin
+        opaque_rows[opaque_seq_base+strip][v] = '1;
+        if ($urandom_range(3, 0) == 0)
+          opaque_rows[opaque_seq_base+strip][v][$urandom_range(StripW-1, 0)] = 1'b0;
+      end
+    end
+    opaque_done_seq   = opaque_seq_base + $urandom_range(strips - 1, 0);
+    opaque_strip_done = 1'b1;
+    $display("[%0t] opacity: SS %0d, sy %0d, %0d rows, strip %0d done", $time, ss, sy,
+             opaque_height, opaque_done_seq - opaque_seq_base);
+  endtask
+
+  // A brick is skipped when every ray that a sample reading it feeds is opaque: rows
+  // floor(v + Fy(m)) - 1 .. + 2 and the same columns around floor(u + Fx(m)) meet the brick
+  // for planes one step either side of the block's plane stream
+  function automatic bit brick_is_opaque(block_cmd_t block, int px);
+    longint iy[2];
+    longint ix[2];
+    int low;
+    int high;
+    int ray_low;
+    int ray_high;
+    if (opaque_strip_done && int'(block.strip_seq) == opaque_done_seq) return 1'b1;
+    iy[0] = (opaque_y + longint'(int'(block.pm_first) - ss) * opaque_step) >>> 28;
+    iy[1] = (opaque_y + longint'(int'(block.pm_last) + ss) * opaque_step) >>> 28;
+    ix[0] = (opaque_x + longint'(int'(block.pm_first) - ss) * opaque_x_step) >>> 28;
+    ix[1] = (opaque_x + longint'(int'(block.pm_last) + ss) * opaque_x_step) >>> 28;
+    low = 4 * int'(block.brow) - 2 - int'(iy[0] > iy[1] ? iy[0] : iy[1]);
+    high = 4 * int'(block.brow) + 4 - int'(iy[0] > iy[1] ? iy[1] : iy[0]);
+    ray_low = 4 * px - 2 - int'(ix[0] > ix[1] ? ix[0] : ix[1]) - int'(block.u_first);
+    ray_high = 4 * px + 4 - int'(ix[0] > ix[1] ? ix[1] : ix[0]) - int'(block.u_first);
+    if (low < 0) low = 0;
+    if (high > opaque_height - 1) high = opaque_height - 1;
+    if (ray_low < 0) ray_low = 0;
+    if (ray_high > int'(block.u_last - block.u_first))
+      ray_high = int'(block.u_last - block.u_first);
+    if (low > high || ray_low > ray_high) return 1'b0;
+    for (int v = low; v <= high; v++) begin
+      for (int ray = ray_low; ray <= ray_high; ray++) begin
+        if (!opaque_rows[int'(block.strip_seq)][v][ray]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Answer queries four cycles later, as the compositor does
+  logic [3:0] answer_valid_q;
+  logic [StripW-1:0] answer_rays_q[4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_valid_q <= '0;
+    end else begin
+      logic [StripW-1:0] opaque;
+      opaque = '0;
+      if (opq_query_valid) begin
+        opaque_queries++;
+        if (int'(opq_query_v) >= opaque_height) begin
+          $error("query of beam %0d outside the %0d rows", opq_query_v, opaque_height);
+          failures++;
+        end else if (opaque_rows.exists(int'(opq_query_seq))) begin
+          opaque = opaque_rows[int'(opq_query_seq)][int'(opq_query_v)];
+        end
+      end
+      answer_valid_q   <= {answer_valid_q[2:0], opq_query_valid};
+      answer_rays_q[0] <= opaque;
+      for (int stage = 1; stage < 4; stage++) answer_rays_q[stage] <= answer_rays_q[stage-1];
+    end
+  end
+
+  assign opq_rsp_valid = answer_valid_q[3];
+  assign opq_rsp_rays = answer_rays_q[3];
+  assign opq_strip_done = opaque_strip_done;
+  assign opq_strip_done_seq = STRIP_SEQ_W'(opaque_done_seq);
+
   // Set up one job: its bitmap, errors, block commands and expected bricks
   task automatic plan_job(vox_fmt_e format, axis_e major, int nx, int ny, int nz, bit skip,
-                          int error_permille, int occupancy_percent, bit map_errors = 1'b0);
+                        int error_permille, int occupancy_percent, bit map_errors = 1'b0,
+                        bit opacity = 1'b0);
     int dims[3];
     int grid[3];
     int strips;
@@ -190,6 +342,8 @@ module tb_vfetch;
         axi_addr_t'($urandom_range(255, 0) * 16);
     job_cfg.setup.major = major;
     map_base = job_cfg.desc.map_base;
+    opaque_rows.delete();
+    opaque_strip_done = 1'b0;
 
     // Occupancy bitmap
     bricks_total = ceil4(nx) * ceil4(ny) * ceil4(nz);
@@ -228,6 +382,7 @@ module tb_vfetch;
     foreach (grid[i]) grid[i] = ceil4(dims[i]);
     strips = (grid[0] - 2) / StripBricks + 1;
     if (strips < 1) strips = 1;
+    if (opacity) plan_opacity(dims, strips);
 
     for (int strip = 0; strip < strips; strip++) begin
       int base_first;
@@ -255,6 +410,11 @@ module tb_vfetch;
           block.first_brow = row == 0;
           block.last_brow = row == grid[1] - 1;
           block.empty = $urandom_range(19, 0) == 0;
+          block.strip_seq = STRIP_SEQ_W'(opaque_seq_base + strip);
+          block.pm_first = plane_idx_t'(plane_max(0, ss * (4 * layer - 1)));
+          block.pm_last = plane_idx_t'(plane_min(ss * dims[2] - 1, ss * (4 * layer + 4) - 1));
+          block.u_first = bp_coord_t'(4 * base_first);
+          block.u_last = bp_coord_t'(4 * base_first + $urandom_range(StripW - 1, 8));
           cmd_queue.push_back(block);
           // Expect the bitmap bits of the neighbouring rows and layers first
           if (!block.empty && skip) begin
@@ -298,10 +458,14 @@ module tb_vfetch;
               e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
               e.peek = 1'b0;
               e.neighbour = NEIGHBOUR_SELF;
-              e.skipped = skip && !occupied;
+              block_opaque = opacity && brick_is_opaque(block, px);
+              if (block_opaque) opaque_blocks++;
+              e.skipped = (skip && !occupied) || block_opaque;
               e.poisoned = 1'b0;
               e.voxels = '0;
-              if (skip && bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
+              if (block_opaque) begin
+                // Bricks of an opaque block are not fetched
+              end else if (skip && bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
                 e.skipped  = 1'b0;
                 e.poisoned = 1'b1;
                 map_error_bricks++;
@@ -370,6 +534,20 @@ module tb_vfetch;
         cmd_valid <= 1'b1;
         cmd <= cmd_queue[0];
       end
+    end
+  end
+
+  // Hand each taken block to the slice buffer a little later, as the traversal does
+  int blocks_taken = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      blocks_taken = 0;
+      sb_take <= 1'b0;
+    end else begin
+      if (sb_take) blocks_taken--;
+      if (cmd_valid && cmd_ready) blocks_taken++;
+      sb_take <= blocks_taken > 0 && $urandom_range(3, 0) == 0;
     end
   end
 
@@ -567,6 +745,20 @@ module tb_vfetch;
     finish_job("bitmap errors");
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
+
+    // Blocks whose beams are all opaque, and a strip with every row opaque
+    foreach (majors[m]) begin
+      plan_job(formats[m], majors[m], $urandom_range(40, 9), $urandom_range(40, 9), $urandom_range(
+               24, 9), 1'b0, 0, 100, 1'b0, 1'b1);
+      $display("[%0t] %0d bricks expected skipped as opaque", $time, opaque_blocks);
+      finish_job($sformatf("opacity %s", majors[m].name()));
+      $display("[%0t] %0d queries answered", $time, opaque_queries);
+      if (opaque_blocks == 0) begin
+        $error("no brick was opaque");
+        failures++;
+      end
+    end
+    job_cfg = '0;
 
     // Sustained rate against the fixed 40-cycle memory with full ready
     mem_mode = MEM_FIXED40;

@@ -1,5 +1,6 @@
 -f rtl/common.f
 -f rtl/models.f
+rtl/mvr_vf_opq.sv
 rtl/mvr_vf_addr.sv
 rtl/mvr_vf_bmp.sv
 rtl/mvr_vf_rob.sv

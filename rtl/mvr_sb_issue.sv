@@ -3,7 +3,8 @@
 module mvr_sb_issue #(
     parameter  mvr_pkg::cfg_t CFG   = mvr_pkg::CFG_DEFAULT,
     localparam int unsigned   LANES = CFG.npipe + 2,
-    localparam int unsigned   COL_W = $clog2(CFG.strip_w + 14)
+    localparam int unsigned   COL_W = $clog2(CFG.strip_w + 14),
+    localparam int unsigned   SEQ_W = mvr_pkg::STRIP_SEQ_W
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -14,6 +15,8 @@ module mvr_sb_issue #(
     input  mvr_pkg::sb_plane_t                              desc_i,
     input  logic                     [                 1:0] staged_i,
     input  logic                     [mvr_pkg::ACC_ROW_W:0] acc_rows_free_i,
+    input  logic                                            opaque_strip_i,
+    input  logic                     [           SEQ_W-1:0] opaque_seq_i,
     input  logic                     [                31:0] scrub_ival_i,
     input  logic                                            scrub_extra_i,
     output logic                                            release_o,
@@ -83,6 +86,8 @@ module mvr_sb_issue #(
   logic                          hazard;
   logic                          rows_free;
   logic                          can_issue;
+  logic                          stopped;
+  logic                          groups_left;
   logic                          issue_group;
   logic                          issue_token;
   tok_kind_e                     token_kind;
@@ -150,8 +155,12 @@ module mvr_sb_issue #(
   // and any corrected word is held for write-back before the next bubble reaches its table
   assign scrub_due = scrub_gap_q == 2'(ScrubGap - 1) &&
       (scrub_extra_q || (scrub_ival_i != '0 && scrub_count_q >= scrub_ival_i));
-  assign token_phase = desc_valid_i && (tokens_q || !desc_i.groups) && staged_i[desc_i.half];
-  assign can_issue = desc_valid_i && desc_i.groups && !tokens_q && staged_i[desc_i.half] &&
+  // Drop the remaining groups of a strip whose rays are all opaque, keeping its tokens
+  assign stopped = job_cfg_i.desc.term_skip && opaque_strip_i && opaque_seq_i == desc_i.strip_seq;
+  assign groups_left = desc_i.groups && !stopped;
+
+  assign token_phase = desc_valid_i && (tokens_q || !groups_left) && staged_i[desc_i.half];
+  assign can_issue = desc_valid_i && groups_left && !tokens_q && staged_i[desc_i.half] &&
       rows_free && !hazard && !parity_clash;
 
   // Start back-to-back row passes in rows of opposite parity, because the compositor's two
@@ -241,6 +250,9 @@ module mvr_sb_issue #(
         if (plane_done && desc_i.block_last && (desc_i.strip_end || desc_i.job_end))
           tokens_q <= 1'b1;
       end
+
+      // End the walk of a dropped plane
+      if (desc_pop_o) walking_q <= 1'b0;
 
       // Drop the walk on an abort
       if (abort_i) begin

@@ -2,7 +2,8 @@
 
 module mvr_slicebuf #(
     parameter  mvr_pkg::cfg_t CFG   = mvr_pkg::CFG_DEFAULT,
-    localparam int unsigned   LANES = CFG.npipe + 2
+    localparam int unsigned   LANES = CFG.npipe + 2,
+    localparam int unsigned   SEQ_W = mvr_pkg::STRIP_SEQ_W
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -18,6 +19,8 @@ module mvr_slicebuf #(
     output logic                                            brick_ready_o,
     input  mvr_pkg::fetch_brick_t                           brick_i,
     input  logic                     [mvr_pkg::ACC_ROW_W:0] acc_rows_free_i,
+    input  logic                                            opaque_strip_i,
+    input  logic                     [           SEQ_W-1:0] opaque_seq_i,
     input  logic                     [                31:0] scrub_ival_i,
     input  logic                                            scrub_extra_i,
     output logic                                            issue_valid_o,
@@ -188,6 +191,8 @@ module mvr_slicebuf #(
       .desc_i         (desc_head),
       .staged_i       (staged),
       .acc_rows_free_i(acc_rows_free_i),
+      .opaque_strip_i (opaque_strip_i),
+      .opaque_seq_i   (opaque_seq_i),
       .scrub_ival_i   (scrub_ival_i),
       .scrub_extra_i  (scrub_extra_i),
       .release_o      (release_half),

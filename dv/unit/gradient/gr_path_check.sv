@@ -70,6 +70,8 @@ module gr_path_check #(
       .brick_ready_o  (brick_ready),
       .brick_i        (brick),
       .acc_rows_free_i(acc_rows_free),
+      .opaque_strip_i (1'b0),
+      .opaque_seq_i   ('0),
       .scrub_ival_i   (scrub_ival),
       .scrub_extra_i  (scrub_extra),
       .issue_valid_o  (issue_valid),

@@ -361,6 +361,13 @@ module mvr_top #(
   ecc_event_t   [1:0] vf_rob_ecc;
   axi_req_t           vox0_req;
   axi_req_t           vox1_req;
+  logic               opq_query_valid;
+  bp_coord_t          opq_query_v;
+  logic [STRIP_SEQ_W-1:0] opq_query_seq;
+  logic               opq_rsp_valid;
+  logic [CFG.strip_w-1:0] opq_rsp_rays;
+  logic               opq_strip_done;
+  logic [STRIP_SEQ_W-1:0] opq_strip_done_seq;
 
   mvr_vfetch #(
       .CFG      (CFG),
@@ -373,6 +380,14 @@ module mvr_top #(
       .cmd_valid_i  (vf_blk_valid),
       .cmd_ready_o  (vf_blk_ready),
       .cmd_i        (vf_blk),
+      .sb_take_i    (sb_blk_valid && sb_blk_ready),
+      .opq_query_valid_o(opq_query_valid),
+      .opq_query_v_o(opq_query_v),
+      .opq_query_seq_o(opq_query_seq),
+      .opq_rsp_valid_i(opq_rsp_valid),
+      .opq_rsp_rays_i(opq_rsp_rays),
+      .opq_strip_done_i(opq_strip_done),
+      .opq_strip_done_seq_i(opq_strip_done_seq),
       .brick_valid_o(brick_valid),
       .brick_ready_i(brick_ready),
       .brick_o      (brick),
@@ -430,6 +445,8 @@ module mvr_top #(
       .brick_ready_o  (brick_ready),
       .brick_i        (brick),
       .acc_rows_free_i(acc_rows_free),
+      .opaque_strip_i (opq_strip_done),
+      .opaque_seq_i   (opq_strip_done_seq),
       .scrub_ival_i   ({16'd0, scrub_ival}),
       .scrub_extra_i  (scrub_request_q),
       .issue_valid_o  (issue_valid),
@@ -560,8 +577,6 @@ module mvr_top #(
   logic                       poison_used;
   ecc_event_t                 ecc_acc        [2*NPIPE];
   ecc_event_t                 ecc_opq;
-  logic                       opq_rsp_valid;
-  logic                       opq_rsp_opaque;
 
   mvr_composite #(
       .CFG      (CFG),
@@ -577,11 +592,13 @@ module mvr_top #(
       .in_meta_i        (il_meta),
       .in_shade_i       (il_lane),
       .free_row_o       (rows_freed),
-      .opq_query_valid_i(1'b0),
-      .opq_query_row_i  ('0),
-      .opq_query_seq_i  ('0),
+      .opq_query_valid_i(opq_query_valid),
+      .opq_query_v_i(opq_query_v),
+      .opq_query_seq_i  (opq_query_seq),
       .opq_rsp_valid_o  (opq_rsp_valid),
-      .opq_rsp_opaque_o (opq_rsp_opaque),
+      .opq_rsp_rays_o (opq_rsp_rays),
+      .opq_strip_done_o(opq_strip_done),
+      .opq_strip_done_seq_o(opq_strip_done_seq),
       .bp_req_o         (client_req[CL_BP]),
       .bp_rsp_i         (client_rsp[CL_BP]),
       .bp_writes_done_o (bp_writes_done),
@@ -633,9 +650,8 @@ module mvr_top #(
     bp_evt.index       = bp_error_index_q;
   end
 
-  // The opacity query is not wired to the fetch yet
-  logic unused_opq;
-  assign unused_opq = opq_rsp_valid ^ opq_rsp_opaque ^ poison_used;
+  logic unused_poison_used;
+  assign unused_poison_used = poison_used;
 
   // Accumulator rows the issue stage may use: the ring less the rows not yet drained
   logic [ACC_ROW_W-1:0] strip_base_q;

@@ -762,6 +762,35 @@ read does not occur. The opaque flags behind it carry a strip sequence number th
 continues across jobs and subvolumes, and they are cleared when their accumulator row
 drains or the job aborts, so a flag does not outlive its strip.
 
+Opacity skipping acts only in composite mode. The compositor keeps, for each accumulator
+row, one flag for each ray of the strip. A ray's flag is set when it has A[15:4] >=
+``threshold`` or lies at u >= BW. The flags of a row are stored with the strip sequence
+number in the opacity sequence RAM, which is counted and logged as ``ARR_ACCUM`` and is
+read only for a row that has been written in its current strip.
+
+The fetch decides for each brick of a block. Let m_a = pm_first - SS and m_b = pm_last +
+SS be the block's planes widened by one step on each side, because a sample's footprint
+reaches one step past its interpolation cell. A brick at brick row by and brick column bx
+can feed the beams and rays::
+
+    v = 4 * by - 2 - max(floor(Fy(m_a)), floor(Fy(m_b)))  ..  4 * by + 4 - min(floor(Fy(m_a)), floor(Fy(m_b)))
+    u = 4 * bx - 2 - max(floor(Fx(m_a)), floor(Fx(m_b)))  ..  4 * bx + 4 - min(floor(Fx(m_a)), floor(Fx(m_b)))
+
+with v limited to the strip's rows and u to the strip's rays. The brick is not read when
+both ranges are non-empty and every ray of the u range is opaque in every beam of the v
+range. It is delivered as a skipped brick, with its voxels at 0, so it cannot poison a
+sample. The fetch asks the compositor for one beam per cycle, and the compositor answers
+only for the strip whose samples are entering it. A question about any other strip
+answers that no ray is opaque. To ask as late as it can, the fetch waits until the slice
+buffer has taken the block before it asks, which can cost throughput in a job with
+``term_skip``.
+
+Once every ray of every row of a strip is opaque (BH rows), the strip stops early. The
+fetch reads no further brick of the strip, and the issue stage issues none of its
+remaining groups but still sends the strip's end token, and the job's end token after
+the last strip. The next strip then starts. A supervolume strip that holds only part of
+the rows does not stop early.
+
 Supervolumes
 ~~~~~~~~~~~~
 

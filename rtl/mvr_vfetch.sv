@@ -188,7 +188,9 @@ module mvr_vfetch #(
 
   // Count the blocks taken here that the slice buffer has not taken yet
   // The traversal hands every block to the slice buffer after the fetch, so the count
-  // cannot go below zero except after an abort, which restarts it.
+  // cannot go below zero except after an abort, which restarts it. With skip_en the query
+  // may start one block earlier, because the neighbouring bitmap bits of a block take the
+  // slice buffer's fill one cycle each and must be queued before it reaches the block.
   logic [3:0] ahead_q;
   logic opq_take;
 
@@ -212,7 +214,7 @@ module mvr_vfetch #(
       .cmd_valid_i     (cmd_valid_i && run_q && !flush),
       .cmd_ready_o     (opq_ready),
       .cmd_i           (cmd_i),
-      .hold_i          (ahead_q != '0),
+      .hold_i          (ahead_q > {3'd0, job_cfg_i.desc.skip_en}),
       .out_valid_o     (opq_valid),
       .out_ready_i     (addr_ready_cmd && skip_push_ready),
       .out_o           (opq_cmd),

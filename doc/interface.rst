@@ -782,8 +782,8 @@ range. It is delivered as a skipped brick, with its voxels at 0, so it cannot po
 sample. The fetch asks the compositor for one beam per cycle, and the compositor answers
 only for the strip whose samples are entering it. A question about any other strip
 answers that no ray is opaque. To ask as late as it can, the fetch waits until the slice
-buffer has taken the block before it asks, which can cost throughput in a job with
-``term_skip``.
+buffer has taken the block (with ``skip_en``, the block before it) before it asks, which
+can cost throughput in a job with ``term_skip``.
 
 Once every ray of every row of a strip is opaque (BH rows), the strip stops early. The
 fetch reads no further brick of the strip, and the issue stage issues none of its

@@ -44,6 +44,7 @@ package mvr_top_tests_pkg;
         "skip_footprint": skip_footprint();
         "skip_errors": skip_errors();
         "term_skip": term_skip();
+        "term_stop": term_stop();
         "skip_abort": skip_abort();
         "skip_ecc": skip_ecc();
         "throughput_skip": throughput_skip();

@@ -236,6 +236,25 @@
         env.fail("sparse job after an opaque one", "crc differs with term_skip");
     endtask
 
+    // Strips that stop early: a dense phantom seen along an axis, where every ray meets every
+    // slice and turns opaque within a few, each against the same job without term_skip
+    task term_stop();
+      int signed m[3][4];
+      mvr_ref_desc dense, dense_on, dense_off;
+      smooth_lut(8'h71, 4095);
+      for (int view = 0; view < 2; view++) begin
+        mvr_tb_views::oblique(view == 0 ? 0.0 : 180.0, 0.0, m);
+        dense = env.make_job("noise", 40, 20, 32, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
+        dense.threshold = 12'd1500;
+        dense_on = with_term_skip(dense, 1);
+        dense_off = with_term_skip(dense, 0);
+        env.submit(dense_on);
+        env.submit(dense_off);
+        run_jobs();
+        compare_term_skip($sformatf("axis view %0d", view), dense_on, dense_off);
+      end
+    endtask
+
     // Upper bound on a job's brick reads: every set brick once per strip that reaches it
     function int unsigned read_bound(mvr_tb_fetch_job tracker);
       int unsigned count = 0;

@@ -51,6 +51,7 @@ module mvr_vfetch #(
   localparam int unsigned OutstandingW = $clog2(CFG.vox_outstanding + 1);
   localparam int unsigned CountW = TagW + 1;
   localparam int unsigned Slots = (CFG.strip_w + 14) / 4;
+  localparam int unsigned SlotW = $clog2(Slots);
 
   typedef enum logic [1:0] {
     SrcPort0,
@@ -68,8 +69,8 @@ module mvr_vfetch #(
   } order_t;
 
   typedef struct packed {
-    brick_idx_t       first;
-    logic [Slots-1:0] skip;
+    brick_idx_t          first;
+    logic [2**SlotW-1:0] skip;
   } skip_t;
 
   typedef enum logic {
@@ -259,16 +260,17 @@ module mvr_vfetch #(
       .rst_ni      (rst_ni),
       .push_valid_i(skip_push && !flush),
       .push_ready_o(skip_push_ready),
-      .push_data_i ('{first: opq_cmd.bx_first, skip: opq_skip}),
+      .push_data_i ('{first: opq_cmd.bx_first, skip: (2 ** SlotW)'(opq_skip)}),
       .pop_valid_o (skip_valid),
       .pop_ready_i (skip_pop || (flush && skip_valid)),
       .pop_data_o  (skip_head),
       .count_o     (skip_count)
   );
 
-  assign opaque_skip = skip_valid && !map_req.peek && skip_head.skip[$clog2(
-      Slots
-  )'(map_req.pos.px-skip_head.first)];
+  // Read the brick's skip bit by its place in the window
+  // The bits are padded to a power of two, so that no place reads past them.
+  assign opaque_skip = skip_valid && !map_req.peek &&
+      skip_head.skip[SlotW'(map_req.pos.px - skip_head.first)];
 
   // Look up occupancy
   mvr_vf_bmp u_bmp (

@@ -85,7 +85,7 @@ module mvr_vfetch_abort_formal #(
       .opq_query_v_o       (),
       .opq_query_seq_o     (),
       .opq_rsp_valid_i     (opq_answer_q[OpqLatency-1]),
-      .opq_rsp_groups_i    ('0),
+      .opq_rsp_rays_i      ('0),
       .opq_strip_done_i    (1'b0),
       .opq_strip_done_seq_i('0),
       .brick_valid_o       (brick_valid),

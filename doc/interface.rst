@@ -344,10 +344,10 @@ Order  Status                  Rejected when
 =====  ======================  ==============================================================
 1      ``ST_REJ_DESC_ERR``     Any beat of the descriptor read returned SLVERR or DECERR
 2      ``ST_REJ_RESERVED``     Word 0 bits 31:30 or word 1 bits 31:24 are not 0
-3      ``ST_REJ_FORMAT``       ``format``, ``mode``, ``crop`` or ``cut`` is 3, or
-                               ``supervolume`` is set (supervolumes are not built yet)
+3      ``ST_REJ_FORMAT``       ``format``, ``mode``, ``crop`` or ``cut`` is 3
 4      ``ST_REJ_SS``           ``ss_log2`` is 3
-5      ``ST_REJ_DIMS``         ``nx``, ``ny`` or ``nz`` is 0 or above MAX_DIM
+5      ``ST_REJ_DIMS``         ``nx``, ``ny`` or ``nz`` is 0 or above MAX_DIM, or above
+                               2,048 with ``supervolume``
 6      ``ST_REJ_ALIGN``        The volume, LUT image, base-plane or image address, either
                                pitch, or with ``skip_en`` the bitmap address, is not aligned
                                as listed
@@ -357,8 +357,9 @@ Order  Status                  Rejected when
 8      ``ST_REJ_VIEW``         An entry of the 3x3 part of M has bits 31:23 not all equal
                                (magnitude 128 or more), the view direction is zero, or the
                                inverse warp does not fit its format (see `View setup`_)
-9      ``ST_REJ_FIT``          The base-plane pitch is below 16 * ceil(BW / 2), or pitch * BH
-                               exceeds the base-plane size
+9      ``ST_REJ_FIT``          The base-plane pitch is below 16 * ceil(BW / 2), pitch * BH
+                               exceeds the base-plane size, or a supervolume cannot be tiled
+                               (see `Supervolumes`_)
 10     ``ST_REJ_DIMS``         The image width or height is 0
 11     ``ST_REJ_FIT``          4 * width exceeds the image pitch
 12     ``ST_REJ_RANGE``        The image lies partly or wholly outside the window
@@ -765,15 +766,126 @@ drains or the job aborts, so a flag does not outlive its strip.
 Supervolumes
 ~~~~~~~~~~~~
 
-With ``supervolume`` set, NX, NY and NZ may each be up to 2,048. The base plane must
-equal, bit for bit, that of the same volume rendered whole by the rules above. The engine
-tiles the volume into subvolumes at multiples of MAX_DIM along each object axis and
-renders them one at a time. The job first writes 0 to every base-plane beat, and all
-these writes have their responses before the first partial-result read. Each subvolume
-strip then reads its rays' partial accumulators back from the base plane (ID 3), renders,
-and writes them back. A partial-result read is issued only after every earlier
-base-plane write of the job has its response. A subvolume strip whose blocks are all
-skipped neither reads nor writes the base plane.
+With ``supervolume`` set, NX, NY and NZ may each be up to 2,048. The volume and its
+bitmap are stored exactly as a plain volume of that size, and the base plane, the CRC
+and the record must equal, bit for bit, those of the same volume rendered whole by the
+rules above. The view setup, BW, BH and the plane constants are those of the whole
+volume. The engine cuts the volume into subvolumes of at most MAX_DIM voxels per axis
+and renders them one at a time.
+
+The job first writes 0 to every base-plane beat, and all these writes have their
+responses before the first partial-result read. Each subvolume strip then reads its
+rays' partial accumulators back from the base plane (ID 3), renders, and writes them
+back. A partial-result read is issued only after every earlier base-plane write of the
+job has its response. A subvolume strip whose blocks are all skipped neither reads nor
+writes the base plane.
+
+Tiles
+^^^^^
+
+Tiles are cut at multiples of MAX_DIM along each object axis and described in the
+permuted axes. Along x and y, tile t holds the cells t * MAX_DIM to
+min((t + 1) * MAX_DIM, N) - 1 of that axis. Along z, tiles are counted in steps from
+the front slice (step iw is object slice z_front + sgn * iw):
+
+=========  ==============================================  ============================
+``dz``     Steps of z tile t                               Walked first
+=========  ==============================================  ============================
+dz > 0     t * MAX_DIM to min((t + 1) * MAX_DIM, Nz) - 1    t = 0
+dz < 0     Nz - min((t + 1) * MAX_DIM, Nz) to               t = ceil(Nz / MAX_DIM) - 1
+           Nz - 1 - t * MAX_DIM
+=========  ==============================================  ============================
+
+Every tile boundary is therefore a brick boundary, and every layer and brick row lies in
+one tile. A subvolume is one x tile, one y tile and one z tile. Its extent in the block
+commands (``subvol``) is the tile's first cell and cell count per axis, with z in steps.
+
+Sample (u, v, m) belongs to the subvolume whose tiles hold its cell ix = x >> 28,
+iy = y >> 28 and iw = W(m) >> 28. A cell index of -1 (x or y below 0, or a plane in
+front of the front slice at SS 2 or 4) belongs to the tile that holds cell 0 of its axis.
+Every existing sample therefore belongs to exactly one subvolume, which alone composites
+it. The planes owned by a z tile with steps tw0 to tw1 - 1 are m = SS * tw0 + SS / 2 to
+SS * tw1 + SS / 2 - 1 (SS / 2 is 0 at SS 1), starting at m = 0 in the front tile and
+ending at m = P - 1 in the back tile.
+
+Walk order
+^^^^^^^^^^
+
+The z tiles are walked front to back. Within a z tile the y tiles are walked in the
+direction of increasing y when sy >= 0 and of decreasing y otherwise, and within a y
+tile the x tiles follow the sign of sx the same way. Rays drift with the walk, so every
+ray still meets its samples in plane order m = 0 to P - 1.
+
+Within a subvolume, the strips are the whole job's strips (strip s holds rays s * W to
+min(s * W + W, BW) - 1). A subvolume visits, left to right, the strips that can hold its
+samples, and every strip walks its layers front to back and its brick rows in the drift
+direction, as a plain job does. Let m_lo and m_hi be the subvolume's first and last
+owned plane, fx_min and fx_max the smaller and larger of Fx(m_lo) and Fx(m_hi), and
+fy_min and fy_max the same for Fy. The x tile spans [x_lo, x_hi), where x_lo is the
+tile's first cell, or -2\ :sup:`27` (-0.5 in Q.28) for the first tile, and x_hi is the
+next tile's first cell, or Nx * 2\ :sup:`28` - 2\ :sup:`27` for the last tile. The y
+tile spans [y_lo, y_hi) in the same way. All values are Q.28::
+
+    u_lo    = ceil((x_lo - fx_max) / 2^28)
+    u_hi    = ceil((x_hi - fx_min) / 2^28) - 1
+    v_first = ceil((y_lo - fy_max) / 2^28)
+    v_last  = ceil((y_hi - fy_min) / 2^28) - 1
+
+The subvolume visits strips floor(u_lo / W) to floor(u_hi / W), and each of its strips
+carries the base-plane rows v_first to v_last. These ranges hold every ray and row with
+a sample of the subvolume, and they always lie inside the base plane.
+
+Apron
+^^^^^
+
+A subvolume also computes, without compositing them, the samples that are gradient
+neighbours of its own samples (rays u +- 1, rows v +- 1, planes m +- 1). Their voxels
+are read from the neighbouring tiles' bricks, so a seam never sees a clamp. For this
+each subvolume strip walks:
+
+* the layers of its z tile and the one layer on each side of it that lies in the volume,
+* the brick rows of its y tile and the one brick row on each side that lies in the volume,
+* in each layer, the plain job's brick window limited to the bricks of its x tile and the
+  one brick on each side.
+
+The plane constants of each layer are those of a plain job, except that the strip's
+first layer starts at its own first plane and its last layer ends at its own last plane,
+because the slices beyond them are not loaded. Rows v_first - 1 and v_last + 1 are apron
+rows. They are computed, but they use no accumulator row and are never read from or
+written to the base plane.
+
+Block commands
+^^^^^^^^^^^^^^
+
+The traversal sends the fields below with every block. Brick indices (``bz``, ``brow``,
+``bx_first``, ``bx_last``) and ``layer`` are absolute in the whole volume.
+
+=====================  ============================  ======================================
+Field                  Plain job                     Supervolume job
+=====================  ============================  ======================================
+``subvol``             Origin 0, size (Nx, Ny, Nz)   The subvolume's tiles
+``v_first``            0                             As above
+``v_last``             BH - 1                        As above
+``partial``            0                             1
+``first_of_subvol``    First block of the job        First block of the subvolume
+``last_of_subvol``     Last block of the job         Last block of the subvolume
+``first_layer``        First layer of the strip      First layer of the subvolume strip
+``last_layer``         Last layer of the strip       Last layer of the subvolume strip
+=====================  ============================  ======================================
+
+The strip sequence number counts subvolume strips, so it steps once per strip of every
+subvolume.
+
+Jobs that cannot be tiled
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A subvolume strip keeps its rows v_first to v_last in the accumulator ring, which has
+2 * MAX_DIM rows. At SS 2 or 4 and a view close to 45 degrees in y, a subvolume can span
+one row more, so such jobs are rejected with ``ST_REJ_FIT`` in check 9. Let
+Ly = Ny when Ny <= MAX_DIM and MAX_DIM + 1/2 otherwise, and Lw = Nz - 1/SS when
+Nz <= MAX_DIM and MAX_DIM + 1/2 - 1/SS otherwise. A supervolume job is rejected when
+Ly + \|sy\| / 2\ :sup:`24` * Lw > 2 * MAX_DIM, computed exactly. The rule never rejects a
+plain job, and at SS 1 it never rejects a supervolume job.
 
 Warp
 ~~~~

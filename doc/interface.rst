@@ -845,8 +845,11 @@ each subvolume strip walks:
 
 * the layers of its z tile and the one layer on each side of it that lies in the volume,
 * the brick rows of its y tile and the one brick row on each side that lies in the volume,
-* in each layer, the plain job's brick window limited to the bricks of its x tile and the
-  one brick on each side.
+* in each layer, the plain job's voxel column window limited to the columns of its x tile
+  and one column on each side, widened to whole bricks.
+
+A layer whose limited window is empty sends only its first brick row, as an empty layer
+of a plain job does.
 
 The plane constants of each layer are those of a plain job, except that the strip's
 first layer starts at its own first plane and its last layer ends at its own last plane,
@@ -880,12 +883,12 @@ Jobs that cannot be tiled
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A subvolume strip keeps its rows v_first to v_last in the accumulator ring, which has
-2 * MAX_DIM rows. At SS 2 or 4 and a view close to 45 degrees in y, a subvolume can span
-one row more, so such jobs are rejected with ``ST_REJ_FIT`` in check 9. Let
-Ly = Ny when Ny <= MAX_DIM and MAX_DIM + 1/2 otherwise, and Lw = Nz - 1/SS when
-Nz <= MAX_DIM and MAX_DIM + 1/2 - 1/SS otherwise. A supervolume job is rejected when
-Ly + \|sy\| / 2\ :sup:`24` * Lw > 2 * MAX_DIM, computed exactly. The rule never rejects a
-plain job, and at SS 1 it never rejects a supervolume job.
+2 * MAX_DIM rows. Because the first y tile also owns cell -1 and the front z tile its
+planes in front of the front slice, a view within about a degree of 45 degrees in y can
+need one row more at SS 2 or 4. A supervolume job is rejected with ``ST_REJ_FIT`` in
+check 9 when v_last - v_first + 1 exceeds 2 * MAX_DIM for any pair of a y tile and a z
+tile, with v_first and v_last as defined above (whether or not the subvolume holds
+samples). At SS 1 this never happens, and the rule does not apply to plain jobs.
 
 Warp
 ~~~~

@@ -8,7 +8,7 @@ module mvr_tr_seq
     input  logic       clk_i,
     input  logic       rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // The walk reads the set-up geometry only.
+    // The walk reads the set-up geometry and the supervolume flag only.
     input  job_cfg_t   cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic       start_i,
@@ -21,12 +21,46 @@ module mvr_tr_seq
 
   localparam int unsigned WIN_W = 16;  // signed voxel columns of the window
   localparam int unsigned STRIP_W = CFG.strip_w;
+  localparam int unsigned STRIP_LOG2 = $clog2(CFG.strip_w);
+  localparam int unsigned TILE = CFG.max_dim;
+  localparam int unsigned TILE_LOG2 = $clog2(CFG.max_dim);
+  localparam int unsigned RAY_W = BP_COORD_W + 3;  // signed ray and row bounds
+  localparam int unsigned PLANE_OP_W = $bits(plane_idx_t) + 1;
+  localparam int unsigned PRODUCT_W = PLANE_OP_W + SHEAR_W;
+  localparam int unsigned PRODUCTS = 5;
+  localparam int unsigned PRODUCT_IDX_W = 3;
 
   typedef logic signed [WIN_W-1:0] win_t;
+  typedef logic signed [RAY_W-1:0] ray_t;
+  typedef logic [PRODUCT_IDX_W-1:0] product_idx_t;
+
+  // One subvolume as the walk needs it. Ends are exclusive.
+  typedef struct packed {
+    dim_t                   org_x;
+    dim_t                   end_x;
+    dim_t                   org_y;
+    dim_t                   end_y;
+    dim_t                   org_z;
+    dim_t                   end_z;
+    logic [STRIP_IDX_W-1:0] strip_last;
+    bp_coord_t              v_first;
+    bp_coord_t              v_last;
+    brick_idx_t             row_first;
+    brick_idx_t             row_last;
+    win_t                   col_first;
+    win_t                   col_last;
+    brick_idx_t             layer_first;
+    brick_idx_t             bz_first;
+    dim_t                   w_first;
+    dim_t                   w_first_end;
+    dim_t                   w_last;
+    pos_t                   fx_start;
+  } tile_t;
 
   typedef enum logic [3:0] {
     S_IDLE,
     S_PREP,
+    S_SUBVOL,
     S_STRIP,
     S_LAYER_OFFSETS,
     S_LAYER_END,
@@ -36,7 +70,26 @@ module mvr_tr_seq
     S_FLUSH
   } state_e;
 
+  typedef enum logic [2:0] {
+    T_IDLE,
+    T_BOUNDS,
+    T_PRODUCTS,
+    T_EXTREMES,
+    T_RANGES,
+    T_DECIDE,
+    T_FOUND,
+    T_NONE
+  } search_e;
+
+  // Products of the search, in issue order
+  localparam product_idx_t P_FX_LO = 3'd0;
+  localparam product_idx_t P_FX_HI = 3'd1;
+  localparam product_idx_t P_FY_LO = 3'd2;
+  localparam product_idx_t P_FY_HI = 3'd3;
+  localparam product_idx_t P_FX_START = 3'd4;
+
   state_e state_q;
+  search_e search_q;
 
   // Job constants
   dim_t px_q;
@@ -45,9 +98,19 @@ module mvr_tr_seq
   logic [1:0] ss_log2_q;
   logic dir_neg_q;
   logic rows_up_q;
+  logic cols_left_q;
+  logic super_q;
+  shear_t sx_q;
+  shear_t sy_q;
   bp_coord_t bw_q;
+  bp_coord_t bh_q;
   brick_idx_t brow_last_q;
+  brick_idx_t bz_last_q;
+  dim_t pad_q;
+  dim_t x_last_org_q;
+  dim_t y_last_org_q;
   pos_t fx_base_q;
+  pos_t fy_base_q;
   pos_t slice_step_q;
   pos_t slice_step3_q;
   pos_t dax_q;
@@ -55,6 +118,53 @@ module mvr_tr_seq
   pos_t offset_last_q;
   plane_idx_t lag_first_q;
   plane_idx_t lag_last_q;
+
+  // Subvolume search
+  dim_t cand_x_q;
+  dim_t cand_y_q;
+  dim_t cand_z0_q;
+  dim_t cand_z1_q;
+  dim_t end_x_q;
+  dim_t end_y_q;
+  pos_t x_lo_q;
+  pos_t x_hi_q;
+  pos_t y_lo_q;
+  pos_t y_hi_q;
+  plane_idx_t m_lo_q;
+  plane_idx_t m_hi_q;
+  plane_idx_t m_start_q;
+  dim_t walk_w0_q;
+  product_idx_t issue_q;
+  product_idx_t return_q;
+  pos_t plane_pos_q[PRODUCTS];
+  pos_t fx_min_q;
+  pos_t fx_max_q;
+  pos_t fy_min_q;
+  pos_t fy_max_q;
+  ray_t u_lo_q;
+  ray_t u_hi_q;
+  ray_t v_lo_q;
+  ray_t v_hi_q;
+  tile_t found_q;
+  logic [STRIP_IDX_W-1:0] found_strip_q;
+  dim_t walk_start;
+  logic x_wrap;
+  logic y_wrap;
+  logic z_wrap;
+  dim_t x_next;
+  dim_t y_next;
+  logic search_step;
+  logic search_done;
+  logic mul_valid;
+  logic signed [PLANE_OP_W-1:0] mul_a;
+  shear_t mul_b;
+  logic mul_out_valid;
+  logic signed [PRODUCT_W-1:0] mul_p;
+  pos_t mul_scaled;
+
+  // Subvolume being walked
+  tile_t tile_q;
+  logic first_block_q;
 
   // Strip
   logic [STRIP_IDX_W-1:0] strip_q;
@@ -90,22 +200,29 @@ module mvr_tr_seq
   logic last_brow;
   logic layer_done;
   logic handshake;
+  logic flush_ready;
 
   pos_t span_step;
   win_t floor_first;
   win_t floor_last;
   win_t col_max;
   win_t u_last_next;
+  win_t tile_lo;
+  win_t tile_hi;
 
-  assign first_layer = (layer_q == '0);
-  assign last_layer  = (w_hi_q == pz_q - 1'b1);
-  assign first_brow  = rows_up_q ? (brow_q == brow_last_q) : (brow_q == '0);
-  assign last_brow   = rows_up_q ? (brow_q == '0) : (brow_q == brow_last_q);
+  assign first_layer = (layer_q == tile_q.layer_first);
+  assign last_layer  = (w_hi_q == tile_q.w_last);
+  assign first_brow  = rows_up_q ? (brow_q == tile_q.row_last) : (brow_q == tile_q.row_first);
+  assign last_brow   = rows_up_q ? (brow_q == tile_q.row_first) : (brow_q == tile_q.row_last);
   assign handshake   = blk_valid_o && blk_ready_i;
 
   // An empty layer sends its first row only, which the slice buffer needs to track the
   // layer's window. Its other rows would fetch nothing and issue nothing.
   assign layer_done  = last_brow || empty_q;
+
+  // The last flush of a subvolume waits for the search, which tells whether it ends the job
+  assign search_done = (search_q == T_FOUND) || (search_q == T_NONE);
+  assign flush_ready = !last_strip_q || search_done;
 
   // Shift of Fx across the layer's slices, one sx per slice
   always_comb begin
@@ -122,7 +239,11 @@ module mvr_tr_seq
   assign col_max = WIN_W'(px_q) - 1'b1;
   assign u_last_next = WIN_W'(u_first_q) + WIN_W'(STRIP_W - 1);
 
-  // Walk strips, layers and brick rows
+  // Limit the window to the subvolume's columns and one apron column each side
+  assign tile_lo = (col_lo_q > tile_q.col_first) ? col_lo_q : tile_q.col_first;
+  assign tile_hi = (col_hi_q < tile_q.col_last) ? col_hi_q : tile_q.col_last;
+
+  // Walk subvolumes, strips, layers and brick rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= S_IDLE;
@@ -131,22 +252,31 @@ module mvr_tr_seq
       u_first_q <= '0;
       layer_q <= '0;
       brow_q <= '0;
+      first_block_q <= 1'b0;
     end else if (abort_i) begin
       state_q <= S_IDLE;
     end else begin
+      if (handshake) first_block_q <= 1'b0;
       unique case (state_q)
         S_IDLE: begin
-          if (start_i) begin
-            strip_q   <= '0;
-            u_first_q <= '0;
-            state_q   <= S_PREP;
+          if (start_i) state_q <= S_PREP;
+        end
+
+        S_PREP: state_q <= S_SUBVOL;
+
+        S_SUBVOL: begin
+          if (search_q == T_FOUND) begin
+            strip_q <= found_strip_q;
+            u_first_q <= BP_COORD_W'(found_strip_q) << STRIP_LOG2;
+            first_block_q <= 1'b1;
+            state_q <= S_STRIP;
+          end else if (search_q == T_NONE) begin
+            state_q <= S_IDLE;
           end
         end
 
-        S_PREP: state_q <= S_STRIP;
-
         S_STRIP: begin
-          layer_q <= '0;
+          layer_q <= tile_q.layer_first;
           state_q <= S_LAYER_OFFSETS;
         end
 
@@ -157,7 +287,7 @@ module mvr_tr_seq
         S_LAYER_WINDOW: state_q <= S_LAYER_CLAMP;
 
         S_LAYER_CLAMP: begin
-          brow_q  <= rows_up_q ? brow_last_q : '0;
+          brow_q  <= rows_up_q ? tile_q.row_last : tile_q.row_first;
           state_q <= S_BLOCK;
         end
 
@@ -177,12 +307,14 @@ module mvr_tr_seq
         S_FLUSH: begin
           if (handshake) begin
             strip_seq_q <= strip_seq_q + 1'b1;
-            if (last_strip_q) begin
-              state_q <= S_IDLE;
-            end else begin
+            if (!last_strip_q) begin
               strip_q   <= strip_q + 1'b1;
               u_first_q <= u_first_q + BP_COORD_W'(STRIP_W);
               state_q   <= S_STRIP;
+            end else if (search_q == T_NONE) begin
+              state_q <= S_IDLE;
+            end else begin
+              state_q <= S_SUBVOL;
             end
           end
         end
@@ -199,11 +331,21 @@ module mvr_tr_seq
       py_q <= cfg_i.setup.py;
       pz_q <= cfg_i.setup.pz;
       ss_log2_q <= cfg_i.desc.ss_log2;
+      super_q <= cfg_i.desc.supervolume;
       dir_neg_q <= cfg_i.setup.dir_neg;
       rows_up_q <= cfg_i.setup.sy[SHEAR_W-1];
+      cols_left_q <= cfg_i.setup.sx[SHEAR_W-1];
+      sx_q <= cfg_i.setup.sx;
+      sy_q <= cfg_i.setup.sy;
       bw_q <= cfg_i.setup.bp_width;
+      bh_q <= cfg_i.setup.bp_height;
       brow_last_q <= BRICK_IDX_W'((cfg_i.setup.py - 1'b1) >> 2);
+      bz_last_q <= BRICK_IDX_W'((cfg_i.setup.pz - 1'b1) >> 2);
+      pad_q <= cfg_i.setup.dir_neg ? DIM_W'(3) - ((cfg_i.setup.pz - 1'b1) & DIM_W'(3)) : '0;
+      x_last_org_q <= ((cfg_i.setup.px - 1'b1) >> TILE_LOG2) << TILE_LOG2;
+      y_last_org_q <= ((cfg_i.setup.py - 1'b1) >> TILE_LOG2) << TILE_LOG2;
       fx_base_q <= cfg_i.setup.x0 + cfg_i.setup.ax0;
+      fy_base_q <= cfg_i.setup.y0 + cfg_i.setup.ay0;
       slice_step_q <= POS_W'(cfg_i.setup.sx) <<< (POS_FRAC - SHEAR_FRAC);
       dax_q <= cfg_i.setup.dax;
     end
@@ -232,11 +374,231 @@ module mvr_tr_seq
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Subvolume search
+  // ---------------------------------------------------------------------
+
+  // The search runs one subvolume ahead of the walk, so the last strip of a subvolume knows
+  // whether another subvolume with samples follows. Subvolumes without samples are passed
+  // over here.
+
+  // Step x tiles, then y tiles, in the drift direction, then z tiles front to back
+  always_comb begin
+    if (cols_left_q) begin
+      x_wrap = (cand_x_q == '0);
+      x_next = x_wrap ? x_last_org_q : cand_x_q - DIM_W'(TILE);
+    end else begin
+      x_wrap = (cand_x_q + DIM_W'(TILE) >= px_q);
+      x_next = x_wrap ? '0 : cand_x_q + DIM_W'(TILE);
+    end
+    if (rows_up_q) begin
+      y_wrap = (cand_y_q == '0);
+      y_next = y_wrap ? y_last_org_q : cand_y_q - DIM_W'(TILE);
+    end else begin
+      y_wrap = (cand_y_q + DIM_W'(TILE) >= py_q);
+      y_next = y_wrap ? '0 : cand_y_q + DIM_W'(TILE);
+    end
+    z_wrap = (cand_z1_q == pz_q);
+  end
+
+  assign search_step = (search_q == T_FOUND && state_q == S_SUBVOL) ||
+      (search_q == T_DECIDE && (u_lo_q > u_hi_q || v_lo_q > v_hi_q) && super_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_q <= T_IDLE;
+      issue_q  <= '0;
+      return_q <= '0;
+    end else if (abort_i || state_q == S_IDLE) begin
+      search_q <= T_IDLE;
+    end else begin
+      unique case (search_q)
+        T_IDLE: if (state_q == S_PREP) search_q <= T_BOUNDS;
+        T_BOUNDS: begin
+          issue_q  <= '0;
+          return_q <= '0;
+          search_q <= T_PRODUCTS;
+        end
+        T_PRODUCTS: begin
+          if (mul_valid) issue_q <= issue_q + 1'b1;
+          if (mul_out_valid) return_q <= return_q + 1'b1;
+          if (mul_out_valid && return_q == product_idx_t'(PRODUCTS - 1)) search_q <= T_EXTREMES;
+        end
+        T_EXTREMES: search_q <= T_RANGES;
+        T_RANGES: search_q <= T_DECIDE;
+        T_DECIDE: begin
+          if (!search_step) search_q <= T_FOUND;
+          else if (x_wrap && y_wrap && z_wrap) search_q <= T_NONE;
+          else search_q <= T_BOUNDS;
+        end
+        T_FOUND: begin
+          if (search_step) search_q <= (x_wrap && y_wrap && z_wrap) ? T_NONE : T_BOUNDS;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Move to the next candidate
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_PREP) begin
+      cand_x_q  <= cols_left_q ? x_last_org_q : '0;
+      cand_y_q  <= rows_up_q ? y_last_org_q : '0;
+      cand_z0_q <= '0;
+      if (dir_neg_q) cand_z1_q <= ((pz_q - 1'b1) & DIM_W'(TILE - 1)) + 1'b1;
+      else cand_z1_q <= (pz_q > DIM_W'(TILE)) ? DIM_W'(TILE) : pz_q;
+    end else if (search_step) begin
+      cand_x_q <= x_next;
+      if (x_wrap) cand_y_q <= y_next;
+      if (x_wrap && y_wrap && !z_wrap) begin
+        cand_z0_q <= cand_z1_q;
+        cand_z1_q <= (pz_q - cand_z1_q > DIM_W'(TILE)) ? cand_z1_q + DIM_W'(TILE) : pz_q;
+      end
+    end
+  end
+
+  assign walk_start = (cand_z0_q >= DIM_W'(4)) ? cand_z0_q - DIM_W'(4) : '0;
+
+  // Bound the candidate's cells and planes
+  // A cell of -1 belongs to the first tile, and samples stop half a voxel short of the
+  // far face, so the outer edges of the volume are -1/2 and N - 1/2.
+  always_ff @(posedge clk_i) begin
+    if (search_q == T_BOUNDS) begin
+      end_x_q <= (px_q - cand_x_q > DIM_W'(TILE)) ? cand_x_q + DIM_W'(TILE) : px_q;
+      end_y_q <= (py_q - cand_y_q > DIM_W'(TILE)) ? cand_y_q + DIM_W'(TILE) : py_q;
+      x_lo_q <= (cand_x_q == '0) ? -(POS_W'(1) <<< (POS_FRAC - 1)) : POS_W'(cand_x_q) <<< POS_FRAC;
+      y_lo_q <= (cand_y_q == '0) ? -(POS_W'(1) <<< (POS_FRAC - 1)) : POS_W'(cand_y_q) <<< POS_FRAC;
+      x_hi_q <= (px_q - cand_x_q > DIM_W'(TILE)) ? POS_W'(cand_x_q + DIM_W'(TILE)) <<< POS_FRAC :
+          (POS_W'(px_q) <<< POS_FRAC) - (POS_W'(1) <<< (POS_FRAC - 1));
+      y_hi_q <= (py_q - cand_y_q > DIM_W'(TILE)) ? POS_W'(cand_y_q + DIM_W'(TILE)) <<< POS_FRAC :
+          (POS_W'(py_q) <<< POS_FRAC) - (POS_W'(1) <<< (POS_FRAC - 1));
+      m_lo_q <= (cand_z0_q == '0) ? '0 :
+          (plane_idx_t'(cand_z0_q) << ss_log2_q) + ((plane_idx_t'(1) << ss_log2_q) >> 1);
+      m_hi_q <= (cand_z1_q == pz_q) ? (plane_idx_t'(pz_q) << ss_log2_q) - 1'b1 :
+          (plane_idx_t'(cand_z1_q) << ss_log2_q) + ((plane_idx_t'(1) << ss_log2_q) >> 1) - 1'b1;
+      walk_w0_q <= walk_start;
+      m_start_q <= plane_idx_t'(walk_start) << ss_log2_q;
+    end
+  end
+
+  // Shift offsets of the bounding planes, m * sx and m * sy, one product a cycle
+  always_comb begin
+    mul_valid = (search_q == T_PRODUCTS) && (issue_q < product_idx_t'(PRODUCTS));
+    unique case (issue_q)
+      P_FX_LO: begin
+        mul_a = PLANE_OP_W'(m_lo_q);
+        mul_b = sx_q;
+      end
+      P_FX_HI: begin
+        mul_a = PLANE_OP_W'(m_hi_q);
+        mul_b = sx_q;
+      end
+      P_FY_LO: begin
+        mul_a = PLANE_OP_W'(m_lo_q);
+        mul_b = sy_q;
+      end
+      P_FY_HI: begin
+        mul_a = PLANE_OP_W'(m_hi_q);
+        mul_b = sy_q;
+      end
+      default: begin
+        mul_a = PLANE_OP_W'(m_start_q);
+        mul_b = sx_q;
+      end
+    endcase
+  end
+
+  mvr_mul #(
+      .A_W   (PLANE_OP_W),
+      .B_W   (SHEAR_W),
+      .SIGNED(1'b1)
+  ) u_mul (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(mul_valid),
+      .a_i    (mul_a),
+      .b_i    (mul_b),
+      .valid_o(mul_out_valid),
+      .p_o    (mul_p)
+  );
+
+  // m * 16 * s / SS is exact, because 16 / SS is a whole number
+  assign mul_scaled = POS_W'(mul_p) <<< (3'd4 - 3'(ss_log2_q));
+
+  always_ff @(posedge clk_i) begin
+    if (search_q == T_PRODUCTS && mul_out_valid) begin
+      plane_pos_q[return_q] <= ((return_q == P_FY_LO || return_q == P_FY_HI) ? fy_base_q : fx_base_q) +
+          mul_scaled;
+    end
+  end
+
+  // Find the rays and rows that can hold the candidate's samples
+  always_ff @(posedge clk_i) begin
+    if (search_q == T_EXTREMES) begin
+      fx_min_q <= (plane_pos_q[P_FX_LO] < plane_pos_q[P_FX_HI]) ? plane_pos_q[P_FX_LO] : plane_pos_q[P_FX_HI];
+      fx_max_q <= (plane_pos_q[P_FX_LO] < plane_pos_q[P_FX_HI]) ? plane_pos_q[P_FX_HI] : plane_pos_q[P_FX_LO];
+      fy_min_q <= (plane_pos_q[P_FY_LO] < plane_pos_q[P_FY_HI]) ? plane_pos_q[P_FY_LO] : plane_pos_q[P_FY_HI];
+      fy_max_q <= (plane_pos_q[P_FY_LO] < plane_pos_q[P_FY_HI]) ? plane_pos_q[P_FY_HI] : plane_pos_q[P_FY_LO];
+    end
+    if (search_q == T_RANGES) begin
+      u_lo_q <= -RAY_W'((fx_max_q - x_lo_q) >>> POS_FRAC);
+      u_hi_q <= -RAY_W'((fx_min_q - x_hi_q) >>> POS_FRAC) - 1'b1;
+      v_lo_q <= -RAY_W'((fy_max_q - y_lo_q) >>> POS_FRAC);
+      v_hi_q <= -RAY_W'((fy_min_q - y_hi_q) >>> POS_FRAC) - 1'b1;
+    end
+  end
+
+  // Record a subvolume with samples
+  // A plain job is one subvolume over the whole base plane, whatever the ranges say.
+  always_ff @(posedge clk_i) begin
+    if (search_q == T_DECIDE) begin
+      found_q.org_x <= cand_x_q;
+      found_q.end_x <= end_x_q;
+      found_q.org_y <= cand_y_q;
+      found_q.end_y <= end_y_q;
+      found_q.org_z <= cand_z0_q;
+      found_q.end_z <= cand_z1_q;
+      if (super_q) begin
+        found_strip_q <= STRIP_IDX_W'(u_lo_q >>> STRIP_LOG2);
+        found_q.strip_last <= STRIP_IDX_W'(u_hi_q >>> STRIP_LOG2);
+        found_q.v_first <= BP_COORD_W'(v_lo_q);
+        found_q.v_last <= BP_COORD_W'(v_hi_q);
+      end else begin
+        found_strip_q <= '0;
+        found_q.strip_last <= STRIP_IDX_W'((bw_q - 1'b1) >> STRIP_LOG2);
+        found_q.v_first <= '0;
+        found_q.v_last <= bh_q - 1'b1;
+      end
+      found_q.row_first <= (cand_y_q == '0) ? '0 : BRICK_IDX_W'(cand_y_q >> 2) - 1'b1;
+      found_q.row_last <= (BRICK_IDX_W'((end_y_q + 1'b1) >> 2) > brow_last_q) ? brow_last_q :
+          BRICK_IDX_W'((end_y_q + 1'b1) >> 2);
+      found_q.col_first <= WIN_W'(cand_x_q) - 1'b1;
+      found_q.col_last <= WIN_W'(end_x_q) + 1'b1;
+      found_q.layer_first <= BRICK_IDX_W'((walk_w0_q + pad_q) >> 2);
+      found_q.bz_first <= dir_neg_q ? bz_last_q - BRICK_IDX_W'((walk_w0_q + pad_q) >> 2) :
+          BRICK_IDX_W'((walk_w0_q + pad_q) >> 2);
+      found_q.w_first <= walk_w0_q;
+      found_q.w_first_end <= (((walk_w0_q + pad_q) | DIM_W'(3)) - pad_q > pz_q - 1'b1) ?
+          pz_q - 1'b1 : ((walk_w0_q + pad_q) | DIM_W'(3)) - pad_q;
+      found_q.w_last <= (pz_q - cand_z1_q > DIM_W'(3)) ? cand_z1_q + DIM_W'(3) : pz_q - 1'b1;
+      found_q.fx_start <= plane_pos_q[P_FX_START];
+    end
+  end
+
+  // Take the subvolume into the walk
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_SUBVOL && search_q == T_FOUND) tile_q <= found_q;
+  end
+
+  // ---------------------------------------------------------------------
+  // Strips, layers and windows
+  // ---------------------------------------------------------------------
+
   // Start a strip
   always_ff @(posedge clk_i) begin
     if (state_q == S_STRIP) begin
       u_last_q <= (u_last_next >= WIN_W'(bw_q)) ? bw_q - 1'b1 : BP_COORD_W'(u_last_next);
-      last_strip_q <= (u_last_next >= WIN_W'(bw_q) - 1'b1);
+      last_strip_q <= (strip_q == tile_q.strip_last);
     end
   end
 
@@ -245,10 +607,10 @@ module mvr_tr_seq
   // evaluation of X0 + Ax(m) at the layer's end planes.
   always_ff @(posedge clk_i) begin
     if (state_q == S_STRIP) begin
-      bz_q <= dir_neg_q ? BRICK_IDX_W'((pz_q - 1'b1) >> 2) : '0;
-      w_lo_q <= '0;
-      w_hi_q <= dir_neg_q ? ((pz_q - 1'b1) & 12'd3) : ((pz_q > 12'd4) ? 12'd3 : pz_q - 1'b1);
-      fx_slice_q <= fx_base_q;
+      bz_q <= tile_q.bz_first;
+      w_lo_q <= tile_q.w_first;
+      w_hi_q <= tile_q.w_first_end;
+      fx_slice_q <= tile_q.fx_start;
     end
     if (state_q == S_BLOCK && handshake && layer_done && !last_layer) begin
       bz_q <= dir_neg_q ? bz_q - 1'b1 : bz_q + 1'b1;
@@ -265,7 +627,7 @@ module mvr_tr_seq
       fx_next_q <= fx_slice_q + span_step;
       m_first_q <= plane_idx_t'(w_lo_q) << ss_log2_q;
       m_last_q <= ((plane_idx_t'(w_hi_q) + 1'b1) << ss_log2_q) - 1'b1;
-      pm_first_q <= first_layer ? '0 : (plane_idx_t'(w_lo_q) << ss_log2_q) - lag_first_q;
+      pm_first_q <= (plane_idx_t'(w_lo_q) << ss_log2_q) - (first_layer ? '0 : lag_first_q);
       pm_last_q <= ((plane_idx_t'(w_hi_q) + 1'b1) << ss_log2_q) - 1'b1 +
           (last_layer ? '0 : lag_last_q);
     end
@@ -277,19 +639,19 @@ module mvr_tr_seq
       col_hi_q <= WIN_W'(u_last_q) + ((floor_first > floor_last) ? floor_first : floor_last) + WIN_W'(2);
     end
     if (state_q == S_LAYER_CLAMP) begin
-      empty_q <= (col_hi_q < 0) || (col_lo_q > col_max);
-      if ((col_hi_q < 0) || (col_lo_q > col_max)) begin
+      empty_q <= (tile_hi < 0) || (tile_lo > col_max) || (tile_hi < tile_lo);
+      if ((tile_hi < 0) || (tile_lo > col_max) || (tile_hi < tile_lo)) begin
         bx_first_q <= '0;
         bx_last_q  <= '0;
       end else begin
-        bx_first_q <= (col_lo_q < 0) ? '0 : BRICK_IDX_W'(col_lo_q >>> 2);
-        bx_last_q <= (col_hi_q > col_max) ? BRICK_IDX_W'(col_max >>> 2) : BRICK_IDX_W'(col_hi_q >>> 2);
+        bx_first_q <= (tile_lo < 0) ? '0 : BRICK_IDX_W'(tile_lo >>> 2);
+        bx_last_q <= (tile_hi > col_max) ? BRICK_IDX_W'(col_max >>> 2) : BRICK_IDX_W'(tile_hi >>> 2);
       end
     end
   end
 
   // Present the block
-  assign blk_valid_o = (state_q == S_BLOCK) || (state_q == S_FLUSH);
+  assign blk_valid_o = (state_q == S_BLOCK) || (state_q == S_FLUSH && flush_ready);
   assign busy_o = (state_q != S_IDLE);
 
   always_comb begin
@@ -308,16 +670,24 @@ module mvr_tr_seq
     blk_o.m_last = m_last_q;
     blk_o.pm_first = pm_first_q;
     blk_o.pm_last = pm_last_q;
-    blk_o.subvol.size_x = px_q;
-    blk_o.subvol.size_y = py_q;
-    blk_o.subvol.size_z = pz_q;
+    blk_o.subvol.org_x = tile_q.org_x;
+    blk_o.subvol.org_y = tile_q.org_y;
+    blk_o.subvol.org_z = tile_q.org_z;
+    blk_o.subvol.size_x = tile_q.end_x - tile_q.org_x;
+    blk_o.subvol.size_y = tile_q.end_y - tile_q.org_y;
+    blk_o.subvol.size_z = tile_q.end_z - tile_q.org_z;
+    blk_o.v_first = tile_q.v_first;
+    blk_o.v_last = tile_q.v_last;
+    blk_o.partial = super_q;
+    blk_o.first_of_subvol = first_block_q;
+    blk_o.last_of_subvol = (state_q == S_FLUSH) && last_strip_q;
     blk_o.first_layer = first_layer;
     blk_o.last_layer = last_layer;
     blk_o.first_brow = first_brow;
     blk_o.last_brow = last_brow;
     blk_o.flush = (state_q == S_FLUSH);
     blk_o.last_of_strip = (state_q == S_FLUSH);
-    blk_o.last_of_job = (state_q == S_FLUSH) && last_strip_q;
+    blk_o.last_of_job = (state_q == S_FLUSH) && last_strip_q && (search_q == T_NONE);
   end
 
 `ifndef SYNTHESIS
@@ -353,7 +723,7 @@ module mvr_tr_seq
 
   job_starts_at_first_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    handshake && !prev_valid_q |-> blk_o.strip == '0 && blk_o.first_layer && blk_o.first_brow);
+    handshake && !prev_valid_q |-> blk_o.first_of_subvol && blk_o.first_layer && blk_o.first_brow);
 
   // Rows step in the drift direction and layers step by one, so no (layer, row) pair
   // and hence no brick repeats within a strip.
@@ -375,12 +745,15 @@ module mvr_tr_seq
     handshake && blk_o.flush |-> prev_valid_q && !prev_q.flush && prev_q.last_layer &&
       (prev_q.last_brow || prev_q.empty) && prev_q.strip == blk_o.strip);
 
+  // A strip is followed by the next strip of its subvolume, or by the next subvolume
   strip_follows_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     handshake && prev_valid_q && prev_q.flush |->
-      !prev_q.last_of_job && blk_o.strip == prev_q.strip + 1'b1 &&
-      blk_o.strip_seq == prev_q.strip_seq + 1'b1 && blk_o.first_layer && blk_o.first_brow &&
-      blk_o.u_first == prev_q.u_last + 1'b1);
+      !prev_q.last_of_job && blk_o.strip_seq == prev_q.strip_seq + 1'b1 &&
+      blk_o.first_layer && blk_o.first_brow &&
+      (prev_q.last_of_subvol ? blk_o.first_of_subvol :
+        !blk_o.first_of_subvol && blk_o.strip == prev_q.strip + 1'b1 &&
+        blk_o.u_first == prev_q.u_last + 1'b1));
 
   window_inside_volume :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -389,6 +762,17 @@ module mvr_tr_seq
       blk_o.bx_last <= BRICK_IDX_W'((px_q - 1'b1) >> 2) &&
       blk_o.brow <= brow_last_q && blk_o.pm_first <= blk_o.m_first &&
       blk_o.m_first <= blk_o.m_last && blk_o.m_last <= blk_o.pm_last);
+
+  // The ranges of a subvolume with samples lie inside the base plane
+  ranges_inside_plane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    search_q == T_DECIDE && super_q && !search_step |->
+      u_lo_q >= 0 && u_hi_q < RAY_W'(bw_q) && v_lo_q >= 0 && v_hi_q < RAY_W'(bh_q));
+
+  // Every job has a subvolume with samples
+  first_subvolume_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    state_q == S_SUBVOL && !first_block_q && !prev_valid_q |-> search_q != T_NONE);
 
   start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == S_IDLE);

@@ -2,13 +2,16 @@
 
 module mvr_tr_setup
   import mvr_pkg::*;
-(
+#(
+    parameter cfg_t CFG = CFG_DEFAULT
+) (
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                setup_valid_i,
     output logic                setup_ready_o,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the dimensions and the supersampling factor matter to the setup.
+    // Only the dimensions, the supersampling factor and the supervolume flag matter to
+    // the setup.
     input  job_desc_t           setup_desc_i,
     // verilator lint_on UNUSEDSIGNAL
     input  view_matrix_t        setup_matrix_i,
@@ -37,8 +40,10 @@ module mvr_tr_setup
   localparam int unsigned TERM_IDX_W = 5;
   localparam int unsigned WARP_W = 32;
   localparam int unsigned WARP_T_W = 48;
+  localparam int unsigned TILE = CFG.max_dim;
+  localparam int unsigned TILE_LOG2 = $clog2(CFG.max_dim);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_MAC_LOAD,
     S_MAC_RUN,
@@ -53,6 +58,10 @@ module mvr_tr_setup
     S_ORIGIN,
     S_EXTENT,
     S_FIT,
+    S_TILE_PLANES,
+    S_TILE_SPAN,
+    S_TILE_ROWS,
+    S_TILE_CHECK,
     S_DONE
   } state_e;
 
@@ -167,6 +176,7 @@ module mvr_tr_setup
   logic signed [31:0] trans_q[2];
   dim_t dim_q[3];
   logic [1:0] ss_log2_q;
+  logic super_q;
   logic [31:0] bp_w_max_q;
   logic [31:0] bp_h_max_q;
   logic range_ok;
@@ -216,6 +226,30 @@ module mvr_tr_setup
   bp_coord_t extent_y_q;
   bp_coord_t bw_q;
   bp_coord_t bh_q;
+  logic fit_bad;
+
+  // Rows of each z tile's subvolume strips, for the ring check of supervolumes
+  dim_t tile_lo_q;
+  dim_t tile_hi_q;
+  pos_t edge_lo_q;
+  pos_t edge_hi_q;
+  pos_t fy_base;
+  pos_t fy_end;
+  pos_t tile_step;
+  pos_t half_step;
+  dim_t y_last_org;
+  pos_t half_voxel;
+  pos_t y_end;
+  pos_t y_first_end;
+  pos_t fy_a_q;
+  pos_t fy_b_q;
+  pos_t fy_min_q;
+  pos_t fy_max_q;
+  logic signed [BP_COORD_W+2:0] rows_first_q;
+  logic signed [BP_COORD_W+2:0] rows_mid_q;
+  logic signed [BP_COORD_W+2:0] rows_last_q;
+  logic tile_last;
+  logic rows_bad;
 
   // Inverse warp
   logic signed [XSRC_W-1:0] c0_q;
@@ -569,12 +603,32 @@ module mvr_tr_setup
         S_EXTENT: state_q <= S_FIT;
 
         S_FIT: begin
-          if (32'(bw_q) > bp_w_max_q || 32'(bh_q) > bp_h_max_q) begin
+          if (fit_bad) begin
             status_q <= ST_REJ_FIT;
             state_q  <= S_DONE;
+          end else if (super_q) begin
+            state_q <= S_TILE_PLANES;
           end else begin
             term_q  <= TERM_C0;
             state_q <= S_MAC_LOAD;
+          end
+        end
+
+        S_TILE_PLANES: state_q <= S_TILE_SPAN;
+
+        S_TILE_SPAN: state_q <= S_TILE_ROWS;
+
+        S_TILE_ROWS: state_q <= S_TILE_CHECK;
+
+        S_TILE_CHECK: begin
+          if (rows_bad) begin
+            status_q <= ST_REJ_FIT;
+            state_q  <= S_DONE;
+          end else if (tile_last) begin
+            term_q  <= TERM_C0;
+            state_q <= S_MAC_LOAD;
+          end else begin
+            state_q <= S_TILE_PLANES;
           end
         end
 
@@ -597,6 +651,7 @@ module mvr_tr_setup
       dim_q[1]   <= setup_desc_i.ny;
       dim_q[2]   <= setup_desc_i.nz;
       ss_log2_q  <= setup_desc_i.ss_log2;
+      super_q    <= setup_desc_i.supervolume;
       bp_w_max_q <= setup_bp_w_max_i;
       bp_h_max_q <= setup_bp_h_max_i;
     end
@@ -764,6 +819,92 @@ module mvr_tr_setup
     end
   end
 
+  assign fit_bad = 32'(bw_q) > bp_w_max_q || 32'(bh_q) > bp_h_max_q;
+
+  // Walk the z tiles of a supervolume and bound the rows of their subvolume strips
+  // A subvolume strip keeps its rows in the accumulator ring, which has 2 * MAX_DIM rows.
+  // The first y tile also owns cell -1, so near 45 degrees at SS 2 or 4 a strip can need
+  // one row more, and such a job is rejected here.
+  assign fy_base = y0_q + ay0_q;
+  assign fy_end = fy_base + (POS_W'(syn_q) <<< (POS_FRAC - SHEAR_FRAC));
+  assign tile_step = POS_W'(sy_q) <<< (POS_FRAC - SHEAR_FRAC + TILE_LOG2);
+  assign half_step = (ss_log2_q == 2'd0) ? '0 : POS_W'(sy_q) <<< (POS_FRAC - SHEAR_FRAC - 1);
+  assign y_last_org = ((py_q - 1'b1) >> TILE_LOG2) << TILE_LOG2;
+  assign half_voxel = POS_W'(1) <<< (POS_FRAC - 1);
+  assign y_end = $signed(POS_W'(py_q) <<< POS_FRAC) - half_voxel;
+  assign y_first_end = (py_q > DIM_W'(TILE)) ? $signed(POS_W'(TILE) <<< POS_FRAC) : y_end;
+  assign tile_last = dir_neg_q ? (tile_lo_q == '0) : (tile_hi_q == pz_q);
+
+  // Tile edges G(w) = Fy(SS * w), from the front for dz > 0 and from the back for dz < 0
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_FIT) begin
+      if (dir_neg_q) begin
+        tile_hi_q <= pz_q;
+        edge_hi_q <= fy_end;
+        tile_lo_q <= (pz_q > DIM_W'(TILE)) ? pz_q - DIM_W'(TILE) : '0;
+        edge_lo_q <= (pz_q > DIM_W'(TILE)) ? fy_end - tile_step : fy_base;
+      end else begin
+        tile_lo_q <= '0;
+        edge_lo_q <= fy_base;
+        tile_hi_q <= (pz_q > DIM_W'(TILE)) ? DIM_W'(TILE) : pz_q;
+        edge_hi_q <= (pz_q > DIM_W'(TILE)) ? fy_base + tile_step : fy_end;
+      end
+    end else if (state_q == S_TILE_CHECK) begin
+      if (dir_neg_q) begin
+        tile_hi_q <= tile_lo_q;
+        edge_hi_q <= edge_lo_q;
+        tile_lo_q <= (tile_lo_q > DIM_W'(TILE)) ? tile_lo_q - DIM_W'(TILE) : '0;
+        edge_lo_q <= (tile_lo_q > DIM_W'(TILE)) ? edge_lo_q - tile_step : fy_base;
+      end else begin
+        tile_lo_q <= tile_hi_q;
+        edge_lo_q <= edge_hi_q;
+        tile_hi_q <= (pz_q - tile_hi_q > DIM_W'(TILE)) ? tile_hi_q + DIM_W'(TILE) : pz_q;
+        edge_hi_q <= (pz_q - tile_hi_q > DIM_W'(TILE)) ? edge_hi_q + tile_step : fy_end;
+      end
+    end
+  end
+
+  // Fy at the tile's first and last owned plane, then the rows of its y tiles
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_TILE_PLANES) begin
+      fy_a_q <= (tile_lo_q == '0) ? fy_base : edge_lo_q + half_step;
+      fy_b_q <= (tile_hi_q == pz_q) ? fy_end - day_q : edge_hi_q + half_step - day_q;
+    end
+    if (state_q == S_TILE_SPAN) begin
+      fy_min_q <= (fy_a_q < fy_b_q) ? fy_a_q : fy_b_q;
+      fy_max_q <= (fy_a_q < fy_b_q) ? fy_b_q : fy_a_q;
+    end
+    if (state_q == S_TILE_ROWS) begin
+      rows_first_q <= -$signed(
+          (BP_COORD_W + 3)'((fy_min_q - y_first_end) >>> POS_FRAC)
+      ) + $signed(
+          (BP_COORD_W + 3)'((fy_max_q + half_voxel) >>> POS_FRAC)
+      );
+      rows_mid_q <= $signed(
+          (BP_COORD_W + 3)'(TILE)
+      ) + $signed(
+          (BP_COORD_W + 3)'(fy_max_q >>> POS_FRAC)
+      ) - $signed(
+          (BP_COORD_W + 3)'(fy_min_q >>> POS_FRAC)
+      );
+      rows_last_q <= -$signed(
+          (BP_COORD_W + 3)'((fy_min_q - y_end) >>> POS_FRAC)
+      ) - $signed(
+          (BP_COORD_W + 3)'(y_last_org)
+      ) + $signed(
+          (BP_COORD_W + 3)'(fy_max_q >>> POS_FRAC)
+      );
+    end
+  end
+
+  assign rows_bad = rows_first_q > $signed(
+      (BP_COORD_W + 3)'(2 * TILE)
+  ) || (py_q > DIM_W'(TILE) && rows_last_q > $signed(
+      (BP_COORD_W + 3)'(2 * TILE)
+  )) || (py_q > DIM_W'(2 * TILE) && rows_mid_q > $signed(
+      (BP_COORD_W + 3)'(2 * TILE)
+  ));
+
   assign bw_q = BP_COORD_W'(px_q) + extent_x_q;
   assign bh_q = BP_COORD_W'(py_q) + extent_y_q;
 
@@ -798,7 +939,7 @@ module mvr_tr_setup
   end
 
 `ifndef SYNTHESIS
-  localparam int unsigned SETUP_MAX_CYCLES = 1000;
+  localparam int unsigned SETUP_MAX_CYCLES = 1200;
 
   setup_finishes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -78,13 +78,21 @@ module mvr_traverse
   pos_t cur_fx_q;
   pos_t cur_fy_q;
   pos_t cur_wz_q;
+  logic mark_valid_q;
+  plane_idx_t mark_m_q;
+  pos_t mark_fx_q;
+  pos_t mark_fy_q;
+  pos_t mark_wz_q;
+  logic use_mark;
   logic step;
   logic leap;
   logic leap_q;
   plane_idx_t start_m;
   logic has_planes;
 
-  mvr_tr_setup u_setup (
+  mvr_tr_setup #(
+      .CFG(CFG)
+  ) u_setup (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .setup_valid_i   (setup_valid_i),
@@ -181,7 +189,8 @@ module mvr_traverse
       (gen_state_q == G_PLANE && pc_ready_i && cur_m_q != blk_q.pm_last);
   assign leap = gen_state_q == G_SEEK && leap_q;
   assign has_planes = !blk_q.empty && !blk_q.flush;
-  assign start_m = fifo_blk.first_layer ? '0 : check_m_q;
+  assign use_mark = fifo_blk.first_layer && mark_valid_q && mark_m_q <= fifo_blk.pm_first;
+  assign start_m = !fifo_blk.first_layer ? check_m_q : use_mark ? mark_m_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,12 +207,39 @@ module mvr_traverse
     end
   end
 
-  // Restart each block at its layer's checkpoint, or at plane 0 for a new strip
+  // Keep the first plane of the last strip's first layer
+  // A subvolume strip can start deep in the volume, and its strips all start at the same
+  // plane, so a new strip seeks from there rather than from plane 0.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q <= 1'b0;
+    end else if (render_start_i || abort_i) begin
+      mark_valid_q <= 1'b0;
+    end else if (gen_state_q == G_SEEK && cur_m_q == blk_q.pm_first && blk_q.first_layer) begin
+      mark_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gen_state_q == G_SEEK && cur_m_q == blk_q.pm_first && blk_q.first_layer) begin
+      mark_m_q  <= cur_m_q;
+      mark_fx_q <= cur_fx_q;
+      mark_fy_q <= cur_fy_q;
+      mark_wz_q <= cur_wz_q;
+    end
+  end
+
+  // Restart each block at its layer's checkpoint, or for a new strip at the mark or plane 0
   always_ff @(posedge clk_i) begin
     if (gen_state_q == G_IDLE && fifo_valid && !aborting_q) begin
       blk_q  <= fifo_blk;
       leap_q <= fifo_blk.pm_first - start_m >= leap_m_q;
-      if (fifo_blk.first_layer) begin
+      if (fifo_blk.first_layer && use_mark) begin
+        cur_m_q  <= mark_m_q;
+        cur_fx_q <= mark_fx_q;
+        cur_fy_q <= mark_fy_q;
+        cur_wz_q <= mark_wz_q;
+      end else if (fifo_blk.first_layer) begin
         cur_m_q  <= '0;
         cur_fx_q <= plane0_fx_q;
         cur_fy_q <= plane0_fy_q;

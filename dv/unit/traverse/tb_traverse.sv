@@ -1,9 +1,11 @@
 // Traversal unit testbench
 
-module tb_traverse;
+module tb_traverse
   import mvr_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT
+);
 
-  localparam cfg_t CFG = CFG_DEFAULT;
   localparam int W = CFG.strip_w;
   localparam longint ONE28 = 64'sd1 <<< 28;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
@@ -162,10 +164,52 @@ module tb_traverse;
     return v < 0 ? -v : v;
   endfunction
 
+  // A supervolume can be tiled when no subvolume strip has more rows than the ring
+  function automatic bit tileable(job_setup_t s, int ss_log2);
+    int md = CFG.max_dim;
+    int ny = s.py;
+    int nz = s.pz;
+    int ntz = (nz + md - 1) / md;
+    int nty = (ny + md - 1) / md;
+    for (int zi = 0; zi < ntz; zi++) begin
+      int tw0, tw1;
+      z_tile(nz, s.dir_neg, zi, tw0, tw1);
+      for (int ty = 0; ty < nty; ty++) begin
+        int v_first, v_last;
+        rows_of(s, ss_log2, ty * md, min32(ty * md + md, ny), tw0, tw1, v_first, v_last);
+        if (v_last - v_first + 1 > 2 * md) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Owned planes of a z tile
+  function automatic void planes_of(int nz, int ss_log2, int tw0, int tw1, output int m_lo,
+                                    output int m_hi);
+    int ss = 1 << ss_log2;
+    m_lo = (tw0 == 0) ? 0 : ss * tw0 + ss / 2;
+    m_hi = (tw1 == nz) ? nz * ss - 1 : ss * tw1 + ss / 2 - 1;
+  endfunction
+
+  // Rows that can hold samples of a y tile and a z tile
+  function automatic void rows_of(job_setup_t s, int ss_log2, int ty0, int ty1, int tw0, int tw1,
+                                  output int v_first, output int v_last);
+    int m_lo, m_hi;
+    longint fy_min, fy_max, y_lo, y_hi;
+    planes_of(s.pz, ss_log2, tw0, tw1, m_lo, m_hi);
+    fy_min = min64(fy_at(s, m_lo, ss_log2), fy_at(s, m_hi, ss_log2));
+    fy_max = max64(fy_at(s, m_lo, ss_log2), fy_at(s, m_hi, ss_log2));
+    y_lo = (ty0 == 0) ? -(ONE28 / 2) : longint'(ty0) * ONE28;
+    y_hi = (ty1 == s.py) ? longint'(s.py) * ONE28 - ONE28 / 2 : longint'(ty1) * ONE28;
+    v_first = int'(-floor_div(fy_max - y_lo, ONE28));
+    v_last = int'(-floor_div(fy_min - y_hi, ONE28) - 1);
+  endfunction
+
   // Full view setup, straight from the rules
-  function automatic void model_setup(
-      input view_matrix_t mat, input int nx, input int ny, input int nz, input int ss_log2,
-      input longint w_max, input longint h_max, output job_setup_t s, output status_e status);
+  function automatic void model_setup(input view_matrix_t mat, input int nx, input int ny,
+                                      input int nz, input int ss_log2, input longint w_max,
+                                      input longint h_max, input bit tiled, output job_setup_t s,
+                                      output status_e status);
     big_t d[3];
     big_t dot;
     big_t ad[3];
@@ -218,7 +262,9 @@ module tb_traverse;
     sx = longint'((d[perm[0]] * (big_t'(1) <<< 24)) / ad[perm[2]]);
     sy = longint'((d[perm[1]] * (big_t'(1) <<< 24)) / ad[perm[2]]);
     plane_geometry(sx, sy, dims[perm[0]], dims[perm[1]], dims[perm[2]], ss_log2, s);
-    if (longint'(s.bp_width) > w_max || longint'(s.bp_height) > h_max) begin
+    if (longint'(s.bp_width) > w_max || longint'(s.bp_height) > h_max || (tiled && !tileable(
+            s, ss_log2
+        ))) begin
       status = ST_REJ_FIT;
       return;
     end
@@ -322,12 +368,13 @@ module tb_traverse;
   // Run one setup and compare it with the model
   task automatic run_setup(string name, view_matrix_t mat, int nx, int ny, int nz, int ss_log2,
                            longint w_max, longint h_max, output job_setup_t result,
-                           output status_e status);
+                           output status_e status, input bit tiled = 0);
     job_setup_t expected;
     status_e expected_status;
     int cycles;
-    model_setup(mat, nx, ny, nz, ss_log2, w_max, h_max, expected, expected_status);
+    model_setup(mat, nx, ny, nz, ss_log2, w_max, h_max, tiled, expected, expected_status);
     setup_desc = '0;
+    setup_desc.supervolume = tiled;
     setup_desc.nx = DIM_W'(nx);
     setup_desc.ny = DIM_W'(ny);
     setup_desc.nz = DIM_W'(nz);
@@ -507,9 +554,17 @@ module tb_traverse;
   // Sequencer model
   // ---------------------------------------------------------------------
 
+  typedef struct {
+    int tx0, tx1, ty0, ty1, tw0, tw1;
+    int u_lo, u_hi, v_first, v_last;
+    int strip_first, strip_last;
+  } subvol_rec_t;
+
   block_cmd_t expected_blocks[$];
-  int window_lo[int];  // voxel column window per strip and layer, key strip * 4096 + layer
+  subvol_rec_t visited[$];
+  int window_lo[int];  // voxel column window per walked strip and layer, key ordinal * 4096 + layer
   int window_hi[int];
+  int coverage_errors = 0;
 
   function automatic longint fx_at(job_setup_t s, longint m, int ss_log2);
     return longint'($signed(s.x0)) + shear_offset(longint'($signed(s.sx)), m, ss_log2);
@@ -524,83 +579,328 @@ module tb_traverse;
     return floor_div(2 * m + 1 - ss, 2 * ss);
   endfunction
 
-  // Build the expected block list of a job
-  function automatic void model_blocks(job_setup_t s, int ss_log2, int seq_first);
+  function automatic int min32(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic int max32(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // Tile of a cell index, with -1 in the first tile
+  function automatic int tile_of(longint index);
+    return index < 0 ? 0 : int'(index / CFG.max_dim);
+  endfunction
+
+  function automatic void coverage_fail(string msg);
+    coverage_errors++;
+    if (coverage_errors <= 5) begin
+      errors++;
+      $error("%s", msg);
+    end
+  endfunction
+
+  // Z tile t in steps from the front, walk index zi
+  function automatic void z_tile(int nz, bit dir_neg, int zi, output int tw0, output int tw1);
+    int md = CFG.max_dim;
+    int ntz = (nz + md - 1) / md;
+    int t;
+    if (!dir_neg) begin
+      tw0 = zi * md;
+      tw1 = min32(tw0 + md, nz);
+    end else begin
+      t   = ntz - 1 - zi;
+      tw0 = nz - min32((t + 1) * md, nz);
+      tw1 = nz - t * md;
+    end
+  endfunction
+
+  // Build the expected block list of a job, straight from the tiling rules
+  function automatic void model_blocks(job_setup_t s, int ss_log2, int seq_first, bit tiled,
+                                       string name);
+    int md = CFG.max_dim;
     int nx = s.px;
     int ny = s.py;
     int nz = s.pz;
     int bw = s.bp_width;
+    int bh = s.bp_height;
     int strips = (bw + W - 1) / W;
-    int layers = (nz + 3) / 4;
-    int brows = (ny + 3) / 4;
     int ss = 1 << ss_log2;
     int planes = nz * ss;
+    int nby = (ny + 3) / 4;
+    int nbz = (nz + 3) / 4;
+    int ntx = (nx + md - 1) / md;
+    int nty = (ny + md - 1) / md;
+    int ntz = (nz + md - 1) / md;
+    int pad = s.dir_neg ? 3 - ((nz - 1) & 3) : 0;
     bit rows_up = s.sy[SHEAR_W-1];
+    bit cols_left = s.sx[SHEAR_W-1];
+    int ordinal = 0;
     block_cmd_t b;
     expected_blocks.delete();
+    visited.delete();
     window_lo.delete();
     window_hi.delete();
-    for (int strip = 0; strip < strips; strip++) begin
-      int uf = strip * W;
-      int ul = (uf + W - 1 < bw - 1) ? uf + W - 1 : bw - 1;
-      for (int layer = 0; layer < layers; layer++) begin
-        int bz = s.dir_neg ? layers - 1 - layer : layer;
-        int zlo = 4 * bz;
-        int zhi = (4 * bz + 3 < nz - 1) ? 4 * bz + 3 : nz - 1;
-        int wlo = s.dir_neg ? nz - 1 - zhi : zlo;
-        int whi = s.dir_neg ? nz - 1 - zlo : zhi;
-        longint lo = 1 << 30;
-        longint hi = -(1 << 30);
-        int pm_first = -1;
-        int pm_last = -1;
-        // Union over every plane whose cell meets a slice of the layer
-        for (int m = 0; m < planes; m++) begin
-          longint iz = iz_at(m, ss_log2);
-          if (iz >= wlo - 1 && iz <= whi) begin
-            longint f = floor_div(fx_at(s, m, ss_log2), ONE28);
-            if (pm_first < 0) pm_first = m;
-            pm_last = m;
-            lo = min64(lo, uf + f - 1);
-            hi = max64(hi, ul + f + 2);
+    coverage_errors = 0;
+    for (int zi = 0; zi < ntz; zi++) begin
+      for (int yi = 0; yi < nty; yi++) begin
+        for (int xi = 0; xi < ntx; xi++) begin
+          subvol_rec_t r;
+          int tx = cols_left ? ntx - 1 - xi : xi;
+          int ty = rows_up ? nty - 1 - yi : yi;
+          int m_lo, m_hi, walk_w0, w_end, row_first, row_last;
+          longint fx_min, fx_max, x_lo, x_hi;
+          z_tile(nz, s.dir_neg, zi, r.tw0, r.tw1);
+          r.tx0 = tx * md;
+          r.tx1 = min32(r.tx0 + md, nx);
+          r.ty0 = ty * md;
+          r.ty1 = min32(r.ty0 + md, ny);
+          // Rays and rows that can hold the subvolume's samples
+          planes_of(nz, ss_log2, r.tw0, r.tw1, m_lo, m_hi);
+          fx_min = min64(fx_at(s, m_lo, ss_log2), fx_at(s, m_hi, ss_log2));
+          fx_max = max64(fx_at(s, m_lo, ss_log2), fx_at(s, m_hi, ss_log2));
+          x_lo   = (r.tx0 == 0) ? -(ONE28 / 2) : longint'(r.tx0) * ONE28;
+          x_hi   = (r.tx1 == nx) ? longint'(nx) * ONE28 - ONE28 / 2 : longint'(r.tx1) * ONE28;
+          if (tiled) begin
+            r.u_lo = int'(-floor_div(fx_max - x_lo, ONE28));
+            r.u_hi = int'(-floor_div(fx_min - x_hi, ONE28) - 1);
+            rows_of(s, ss_log2, r.ty0, r.ty1, r.tw0, r.tw1, r.v_first, r.v_last);
+            if (r.u_lo > r.u_hi || r.v_first > r.v_last) continue;
+            if (r.v_last - r.v_first + 1 > 2 * md) begin
+              coverage_fail($sformatf(
+                            "%s: subvolume rows %0d..%0d exceed the ring", name, r.v_first, r.v_last
+                            ));
+            end
+          end else begin
+            r.u_lo = 0;
+            r.u_hi = bw - 1;
+            r.v_first = 0;
+            r.v_last = bh - 1;
+          end
+          r.strip_first = r.u_lo / W;
+          r.strip_last  = r.u_hi / W;
+          visited.push_back(r);
+          walk_w0 = (r.tw0 >= 4) ? r.tw0 - 4 : 0;
+          w_end = min32(nz - 1, r.tw1 + 3);
+          row_first = (r.ty0 == 0) ? 0 : r.ty0 / 4 - 1;
+          row_last = min32(nby - 1, (r.ty1 + 1) / 4);
+          for (int strip = r.strip_first; strip <= r.strip_last; strip++) begin
+            int uf = strip * W;
+            int ul = min32(uf + W - 1, bw - 1);
+            int wlo = walk_w0;
+            b = '0;
+            b.strip = STRIP_IDX_W'(strip);
+            b.strip_seq = STRIP_SEQ_W'(seq_first + ordinal);
+            b.u_first = BP_COORD_W'(uf);
+            b.u_last = BP_COORD_W'(ul);
+            b.subvol.org_x = DIM_W'(r.tx0);
+            b.subvol.org_y = DIM_W'(r.ty0);
+            b.subvol.org_z = DIM_W'(r.tw0);
+            b.subvol.size_x = DIM_W'(r.tx1 - r.tx0);
+            b.subvol.size_y = DIM_W'(r.ty1 - r.ty0);
+            b.subvol.size_z = DIM_W'(r.tw1 - r.tw0);
+            b.v_first = BP_COORD_W'(r.v_first);
+            b.v_last = BP_COORD_W'(r.v_last);
+            b.partial = tiled;
+            b.first_of_subvol = (strip == r.strip_first);
+            while (1) begin
+              int layer = (wlo + pad) / 4;
+              int whi = min32(nz - 1, 4 * layer + 3 - pad);
+              int bz = s.dir_neg ? nbz - 1 - layer : layer;
+              bit first = (wlo == walk_w0);
+              bit last = (whi == w_end);
+              int pm_first = -1;
+              int pm_last = -1;
+              longint lo = 1 << 30;
+              longint hi = -(1 << 30);
+              longint c_lo, c_hi;
+              // Stream: planes whose cell meets a slice of the layer, cut at the walk's ends
+              for (
+                  int m = max32(0, ss * (wlo - 2)); m <= min32(planes - 1, ss * (whi + 2)); m++
+              ) begin
+                longint iz = iz_at(m, ss_log2);
+                bit in_stream = iz >= wlo - 1 && iz <= whi;
+                if (first && m < ss * wlo) in_stream = 0;
+                if (last && m > ss * whi + ss - 1) in_stream = 0;
+                if (in_stream) begin
+                  longint f = floor_div(fx_at(s, m, ss_log2), ONE28);
+                  if (pm_first < 0) pm_first = m;
+                  pm_last = m;
+                  lo = min64(lo, uf + f - 1);
+                  hi = max64(hi, ul + f + 2);
+                end
+              end
+              c_lo = max64(max64(lo, r.tx0 - 1), 0);
+              c_hi = min64(min64(hi, r.tx1 + 1), nx - 1);
+              b.layer = BRICK_IDX_W'(layer);
+              b.bz = BRICK_IDX_W'(bz);
+              b.empty = c_hi < c_lo;
+              b.bx_first = b.empty ? '0 : BRICK_IDX_W'(c_lo / 4);
+              b.bx_last = b.empty ? '0 : BRICK_IDX_W'(c_hi / 4);
+              window_lo[ordinal*4096+layer] = b.empty ? 1 : int'(c_lo);
+              window_hi[ordinal*4096+layer] = b.empty ? 0 : int'(c_hi);
+              b.m_first = plane_idx_t'(wlo * ss);
+              b.m_last = plane_idx_t'(whi * ss + ss - 1);
+              b.pm_first = plane_idx_t'(pm_first);
+              b.pm_last = plane_idx_t'(pm_last);
+              b.first_layer = first;
+              b.last_layer = last;
+              // An empty layer sends its first row only
+              for (int row = 0; row <= row_last - row_first; row++) begin
+                b.brow = BRICK_IDX_W'(rows_up ? row_last - row : row_first + row);
+                b.first_brow = (row == 0);
+                b.last_brow = (row == row_last - row_first);
+                expected_blocks.push_back(b);
+                b.first_of_subvol = 1'b0;
+                if (b.empty) break;
+              end
+              check_layer(s, ss_log2, r, uf, ul, wlo, whi, pm_first, pm_last, ordinal, layer, name);
+              if (last) break;
+              wlo = whi + 1;
+            end
+            b.flush = 1'b1;
+            b.empty = 1'b1;
+            b.last_of_strip = 1'b1;
+            b.last_of_subvol = (strip == r.strip_last);
+            expected_blocks.push_back(b);
+            ordinal++;
+          end
+          // Rows and slices that the subvolume and its apron read
+          if (4 * row_first > max32(
+                  0, r.ty0 - 1
+              ) || 4 * row_last + 3 < min32(
+                  ny - 1, r.ty1 + 1
+              )) begin
+            coverage_fail($sformatf(
+                          "%s: brick rows %0d..%0d miss the apron of rows %0d..%0d",
+                          name,
+                          row_first,
+                          row_last,
+                          r.ty0,
+                          r.ty1 - 1
+                          ));
+          end
+          if (walk_w0 > max32(0, r.tw0 - 1) || w_end < min32(nz - 1, r.tw1 + 1)) begin
+            coverage_fail($sformatf(
+                          "%s: slices %0d..%0d miss the apron of steps %0d..%0d",
+                          name,
+                          walk_w0,
+                          w_end,
+                          r.tw0,
+                          r.tw1 - 1
+                          ));
           end
         end
-        b = '0;
-        b.strip = STRIP_IDX_W'(strip);
-        b.strip_seq = STRIP_SEQ_W'(seq_first + strip);
-        b.u_first = BP_COORD_W'(uf);
-        b.u_last = BP_COORD_W'(ul);
-        b.layer = BRICK_IDX_W'(layer);
-        b.bz = BRICK_IDX_W'(bz);
-        b.empty = (hi < 0) || (lo > nx - 1);
-        if (!b.empty) begin
-          b.bx_first = BRICK_IDX_W'(max64(lo, 0) / 4);
-          b.bx_last  = BRICK_IDX_W'(min64(hi, nx - 1) / 4);
-        end
-        window_lo[strip*4096+layer] = b.empty ? 1 : int'(max64(lo, 0));
-        window_hi[strip*4096+layer] = b.empty ? 0 : int'(min64(hi, nx - 1));
-        b.m_first = plane_idx_t'(wlo * ss);
-        b.m_last = plane_idx_t'(whi * ss + ss - 1);
-        b.pm_first = plane_idx_t'(pm_first);
-        b.pm_last = plane_idx_t'(pm_last);
-        b.subvol.size_x = DIM_W'(nx);
-        b.subvol.size_y = DIM_W'(ny);
-        b.subvol.size_z = DIM_W'(nz);
-        b.first_layer = (layer == 0);
-        b.last_layer = (layer == layers - 1);
-        // An empty layer sends its first row only
-        for (int r = 0; r < brows; r++) begin
-          b.brow = BRICK_IDX_W'(rows_up ? brows - 1 - r : r);
-          b.first_brow = (r == 0);
-          b.last_brow = (r == brows - 1);
-          expected_blocks.push_back(b);
-          if (b.empty) break;
+      end
+    end
+    expected_blocks[expected_blocks.size()-1].last_of_job = 1'b1;
+    check_ownership(s, ss_log2, name);
+  endfunction
+
+  // Every footprint column of a sample the subvolume composites or reads as a neighbour
+  // lies in the layer's window
+  function automatic void check_layer(job_setup_t s, int ss_log2, subvol_rec_t r, int uf, int ul,
+                                      int wlo, int whi, int pm_first, int pm_last, int ordinal,
+                                      int layer, string name);
+    int nx = s.px;
+    int lo = window_lo[ordinal*4096+layer];
+    int hi = window_hi[ordinal*4096+layer];
+    if (pm_first < 0) return;
+    for (int m = pm_first; m <= pm_last; m++) begin
+      longint iz = iz_at(m, ss_log2);
+      if (iz < r.tw0 - 1 || iz > r.tw1) continue;
+      for (int u = uf; u <= ul; u++) begin
+        longint x = longint'(u) * ONE28 + fx_at(s, m, ss_log2);
+        longint ix = floor_div(x, ONE28);
+        longint c_lo, c_hi;
+        if (x < -(ONE28 / 2) || x >= longint'(nx) * ONE28 - ONE28 / 2) continue;
+        if (ix > r.tx1 || (r.tx0 > 0 && ix < r.tx0 - 1)) continue;
+        c_lo = max64(max64(min64(ix - 1, nx - 1), 0), r.tx0 - 1);
+        c_hi = min64(max64(min64(ix + 2, nx - 1), 0), r.tx1 + 1);
+        if (c_lo < lo || c_hi > hi) begin
+          coverage_fail($sformatf(
+                        "%s: strip at %0d layer %0d plane %0d ray %0d needs %0d..%0d, window %0d..%0d",
+                        name,
+                        uf,
+                        layer,
+                        m,
+                        u,
+                        c_lo,
+                        c_hi,
+                        lo,
+                        hi
+                        ));
+          return;
         end
       end
-      b.flush = 1'b1;
-      b.empty = 1'b1;
-      b.last_of_strip = 1'b1;
-      b.last_of_job = (strip == strips - 1);
-      expected_blocks.push_back(b);
+    end
+  endfunction
+
+  // Every existing sample lies in a ray, row and plane stream of the subvolume that owns it
+  function automatic void check_ownership(job_setup_t s, int ss_log2, string name);
+    int nx = s.px;
+    int ny = s.py;
+    int nz = s.pz;
+    int bw = s.bp_width;
+    int bh = s.bp_height;
+    int planes = nz << ss_log2;
+    for (int m = 0; m < planes; m++) begin
+      bit x_tiles[int];
+      bit y_tiles[int];
+      for (int u = 0; u < bw; u++) begin
+        longint x = longint'(u) * ONE28 + fx_at(s, m, ss_log2);
+        int tx;
+        if (x < -(ONE28 / 2) || x >= longint'(nx) * ONE28 - ONE28 / 2) continue;
+        tx = tile_of(floor_div(x, ONE28));
+        x_tiles[tx] = 1;
+        foreach (visited[i]) begin
+          if (visited[i].tx0 == tx * CFG.max_dim && z_owner(visited[i], iz_at(m, ss_log2))) begin
+            if (u < visited[i].strip_first * W || u > visited[i].strip_last * W + W - 1) begin
+              coverage_fail($sformatf(
+                            "%s: ray %0d of plane %0d outside its subvolume's strips", name, u, m));
+            end
+          end
+        end
+      end
+      for (int v = 0; v < bh; v++) begin
+        longint y = longint'(v) * ONE28 + fy_at(s, m, ss_log2);
+        int ty;
+        if (y < -(ONE28 / 2) || y >= longint'(ny) * ONE28 - ONE28 / 2) continue;
+        ty = tile_of(floor_div(y, ONE28));
+        y_tiles[ty] = 1;
+        foreach (visited[i]) begin
+          if (visited[i].ty0 == ty * CFG.max_dim && z_owner(
+                  visited[i], iz_at(m, ss_log2)
+              ) && (v < visited[i].v_first || v > visited[i].v_last)) begin
+            coverage_fail($sformatf(
+                          "%s: row %0d of plane %0d outside its subvolume's rows %0d..%0d",
+                          name,
+                          v,
+                          m,
+                          visited[i].v_first,
+                          visited[i].v_last
+                          ));
+          end
+        end
+      end
+      // Each pair of tiles that holds samples of the plane was visited
+      foreach (x_tiles[tx]) begin
+        foreach (y_tiles[ty]) begin
+          bit found = 0;
+          foreach (visited[i]) begin
+            if (visited[i].tx0 == tx * CFG.max_dim && visited[i].ty0 == ty * CFG.max_dim && z_owner(
+                    visited[i], iz_at(m, ss_log2)
+                )) begin
+              found = 1;
+            end
+          end
+          if (!found) begin
+            coverage_fail(
+                $sformatf(
+                "%s: plane %0d has samples in tiles (%0d, %0d), not visited", name, m, tx, ty));
+          end
+        end
+      end
     end
   endfunction
 
@@ -623,6 +923,11 @@ module tb_traverse;
     return p;
   endfunction
 
+  // The z tile of a subvolume holds step cell iz, with -1 in the front tile
+  function automatic bit z_owner(subvol_rec_t r, longint iz);
+    return (iz >= r.tw0 || r.tw0 == 0) && iz < r.tw1;
+  endfunction
+
   // ---------------------------------------------------------------------
   // Sequencer tests
   // ---------------------------------------------------------------------
@@ -632,66 +937,14 @@ module tb_traverse;
   int total_refetch = 0;
   int total_fetch = 0;
 
-  // Check that every existing sample's footprint columns lie in the fetched window
-  task automatic check_coverage(job_setup_t s, int ss_log2, string name);
-    int nx = s.px;
-    int nz = s.pz;
-    int bw = s.bp_width;
-    int ss = 1 << ss_log2;
-    int strips = (bw + W - 1) / W;
-    int layers = (nz + 3) / 4;
-    for (int strip = 0; strip < strips; strip++) begin
-      int uf = strip * W;
-      int ul = (uf + W - 1 < bw - 1) ? uf + W - 1 : bw - 1;
-      for (int layer = 0; layer < layers; layer++) begin
-        int bz = s.dir_neg ? layers - 1 - layer : layer;
-        int zlo = 4 * bz;
-        int zhi = (4 * bz + 3 < nz - 1) ? 4 * bz + 3 : nz - 1;
-        int wlo = s.dir_neg ? nz - 1 - zhi : zlo;
-        int whi = s.dir_neg ? nz - 1 - zlo : zhi;
-        int lo = window_lo[strip*4096+layer];
-        int hi = window_hi[strip*4096+layer];
-        for (int m = 0; m < nz * ss; m++) begin
-          longint iz = iz_at(m, ss_log2);
-          if (iz >= wlo - 1 && iz <= whi) begin
-            for (int u = uf; u <= ul; u++) begin
-              longint x = longint'(u) * ONE28 + fx_at(s, m, ss_log2);
-              if (x >= -(ONE28 / 2) && x < longint'(nx) * ONE28 - ONE28 / 2) begin
-                // Sample and x-gradient neighbours need ix-1 .. ix+2, clamped
-                longint ix = floor_div(x, ONE28);
-                longint c_lo = max64(min64(ix - 1, nx - 1), 0);
-                longint c_hi = max64(min64(ix + 2, nx - 1), 0);
-                if (c_lo < lo || c_hi > hi) begin
-                  fail($sformatf(
-                       "%s: strip %0d layer %0d plane %0d ray %0d needs %0d..%0d, window %0d..%0d",
-                       name,
-                       strip,
-                       layer,
-                       m,
-                       u,
-                       c_lo,
-                       c_hi,
-                       lo,
-                       hi
-                       ));
-                  return;
-                end
-              end
-            end
-          end
-        end
-      end
-    end
-  endtask
-
-  task automatic run_job(string name, job_setup_t s, int ss_log2, int abort_after);
+  task automatic run_job(string name, job_setup_t s, int ss_log2, int abort_after, bit tiled = 0);
     int vf_index = 0;
     int sb_index = 0;
     int pc_count = 0;
     int cycles = 0;
     bit fetched[int];
     bit fetched_prev[int];
-    int strip_cur = 0;
+    int ordinal = -1;
     int refetch = 0;
     int fetch = 0;
     int flushes = 0;
@@ -705,9 +958,10 @@ module tb_traverse;
     block_cmd_t cur_sb;
     int pc_m;
     bit in_block = 0;
-    model_blocks(s, ss_log2, strip_seq_next);
+    model_blocks(s, ss_log2, strip_seq_next, tiled, name);
     job_cfg = '0;
     job_cfg.desc.ss_log2 = 2'(ss_log2);
+    job_cfg.desc.supervolume = tiled;
     job_cfg.setup = s;
     @(negedge clk);
     render_start = 1'b1;
@@ -730,10 +984,12 @@ module tb_traverse;
                  "%s: block %0d differs\n  got      %p\n  expected %p", name, vf_index, vf_blk, e));
           end
         end
-        if (vf_blk.strip != STRIP_IDX_W'(strip_cur)) begin
-          fetched_prev = fetched;
+        // Bricks of the previous strip of the same subvolume may be fetched again
+        if (int'(vf_blk.strip_seq) - strip_seq_next != ordinal) begin
+          if (vf_blk.first_of_subvol) fetched_prev.delete();
+          else fetched_prev = fetched;
           fetched.delete();
-          strip_cur = vf_blk.strip;
+          ordinal = int'(vf_blk.strip_seq) - strip_seq_next;
         end
         if (vf_blk.flush) flushes++;
         if (!vf_blk.empty && !vf_blk.flush) begin
@@ -747,14 +1003,14 @@ module tb_traverse;
                    bx,
                    vf_blk.brow,
                    vf_blk.bz,
-                   strip_cur
+                   vf_blk.strip
                    ));
             end
             fetched[key] = 1;
             if (fetched_prev.exists(key)) begin
               // A refetched brick must meet both strips' windows
-              int key_prev = (strip_cur - 1) * 4096 + int'(vf_blk.layer);
-              int key_this = strip_cur * 4096 + int'(vf_blk.layer);
+              int key_prev = (ordinal - 1) * 4096 + int'(vf_blk.layer);
+              int key_this = ordinal * 4096 + int'(vf_blk.layer);
               refetch++;
               if (!(window_lo[key_prev] <= 4 * bx + 3 && window_hi[key_prev] >= 4 * bx &&
                     window_lo[key_this] <= 4 * bx + 3 && window_hi[key_this] >= 4 * bx)) begin
@@ -779,11 +1035,15 @@ module tb_traverse;
         if (after_empty && sb_blk.empty && !sb_blk.flush) begin
           if (cycles - last_sb_cycle > empty_gap) empty_gap = cycles - last_sb_cycle;
           if (full_rate && cycles - last_sb_cycle > 5) begin
-            fail($sformatf("%s: empty layer %0d sent %0d cycles after the previous one", name,
-                           sb_blk.layer, cycles - last_sb_cycle));
+            fail($sformatf(
+                 "%s: empty layer %0d sent %0d cycles after the previous one",
+                 name,
+                 sb_blk.layer,
+                 cycles - last_sb_cycle
+                 ));
           end
         end
-        after_empty = sb_blk.empty && !sb_blk.flush && !sb_blk.first_layer;
+        after_empty   = sb_blk.empty && !sb_blk.flush && !sb_blk.first_layer;
         last_sb_cycle = cycles;
         sb_index++;
       end
@@ -826,10 +1086,13 @@ module tb_traverse;
         "[%0t] job %s: %0dx%0dx%0d SS %0d sx %0d sy %0d BW %0d: %0d blocks (%0d empty), %0d planes, %0d bricks, %0d refetched, %0d cycles%s",
         $time, name, s.px, s.py, s.pz, 1 << ss_log2, $signed(s.sx), $signed(s.sy), s.bp_width,
         vf_index, empty_blocks, pc_count, fetch, refetch, cycles, aborted ? ", aborted" : "");
+    if (tiled) begin
+      $display("[%0t] job %s: %0d subvolumes with samples, %0d strips", $time, name,
+               visited.size(), flushes);
+    end
     if (empty_gap > 0) begin
       $display("[%0t] job %s: empty layers at most %0d cycles apart", $time, name, empty_gap);
     end
-    if (!aborted) check_coverage(s, ss_log2, name);
   endtask
 
   function automatic job_setup_t random_geometry(int max_dim, longint sx, longint sy, int ss_log2);
@@ -856,23 +1119,34 @@ module tb_traverse;
     endcase
   endfunction
 
+  // Plain jobs, or supervolume jobs where the build's MAX_DIM is too small for them
+  task automatic run_any(string name, job_setup_t s, int ss_log2, int abort_after);
+    bit tiled = s.px > CFG.max_dim || s.py > CFG.max_dim || s.pz > CFG.max_dim;
+    if (tiled && !tileable(s, ss_log2)) begin
+      $display("[%0t] job %s: not tileable, skipped", $time, name);
+      return;
+    end
+    run_job(name, s, ss_log2, abort_after, tiled);
+  endtask
+
   task automatic sequencer_tests(int random_count);
     job_setup_t s;
+    int plain_max;
     // Directed shapes
     s = '0;
     plane_geometry(0, 0, 40, 24, 17, 0, s);
-    run_job("axis", s, 0, 0);
+    run_any("axis", s, 0, 0);
     s = '0;
     s.dir_neg = 1'b1;
     plane_geometry(10066329, -5000000, 40, 24, 17, 1, s);
-    run_job("sx 0.6 reversed", s, 1, 0);
+    run_any("sx 0.6 reversed", s, 1, 0);
     s = '0;
     plane_geometry(-(1 << 24), (1 << 24), 1, 1, 1, 2, s);
-    run_job("one voxel", s, 2, 0);
+    run_any("one voxel", s, 2, 0);
     s = '0;
     s.dir_neg = 1'b1;
     plane_geometry((1 << 24), -(1 << 24), 70, 5, 90, 2, s);
-    run_job("wide shear", s, 2, 0);
+    run_any("wide shear", s, 2, 0);
     // Runs of empty layers with every output ready
     vf_ready_pct = 100;
     sb_ready_pct = 100;
@@ -881,23 +1155,134 @@ module tb_traverse;
       s = '0;
       s.dir_neg = ss_log2 == 1;
       plane_geometry((1 << 24), (1 << 24) / 3, 40, 16, 67, ss_log2, s);
-      run_job($sformatf("empty layers SS %0d", 1 << ss_log2), s, ss_log2, 0);
+      run_any($sformatf("empty layers SS %0d", 1 << ss_log2), s, ss_log2, 0);
     end
     vf_ready_pct = 70;
     sb_ready_pct = 70;
     pc_ready_pct = 70;
     s = '0;
     plane_geometry(3000000, 7000000, 64, 9, 3, 0, s);
-    run_job("aborted", s, 0, 150);
-    run_job("after abort", s, 0, 0);
+    run_any("aborted", s, 0, 150);
+    run_any("after abort", s, 0, 0);
     // Random shapes
+    plain_max = CFG.max_dim < 100 ? CFG.max_dim : 100;
     for (int i = 0; i < random_count; i++) begin
       int ss_log2 = $urandom_range(2);
-      s = random_geometry((i % 3 == 0) ? 100 : 40, random_shear(), random_shear(), ss_log2);
+      s = random_geometry((i % 3 == 0) ? plain_max : 40, random_shear(), random_shear(), ss_log2);
       vf_ready_pct = 20 + $urandom_range(80);
       sb_ready_pct = 20 + $urandom_range(80);
       pc_ready_pct = 20 + $urandom_range(80);
-      run_job($sformatf("random %0d", i), s, ss_log2, (i % 7 == 3) ? 20 + $urandom_range(400) : 0);
+      run_any($sformatf("random %0d", i), s, ss_log2, (i % 7 == 3) ? 20 + $urandom_range(400) : 0);
+    end
+  endtask
+
+  // Set a supervolume job up through the setup engine, then walk it
+  task automatic tiled_view(string name, view_matrix_t mat, int nx, int ny, int nz, int ss_log2);
+    job_setup_t s;
+    status_e st;
+    run_setup(name, mat, nx, ny, nz, ss_log2, 100000, 100000, s, st, 1'b1);
+    if (st == ST_OK) run_job(name, s, ss_log2, 0, 1'b1);
+  endtask
+
+  // Supervolume walks: every view axis in both directions, 45 degrees, and random shapes
+  task automatic tiled_tests(int random_count);
+    int md = CFG.max_dim;
+    real c45;
+    job_setup_t s;
+    c45 = $sqrt(0.5);
+    vf_ready_pct = 70;
+    sb_ready_pct = 70;
+    pc_ready_pct = 70;
+    tiled_view("tiled axis z", rows(1, 0, 0, 0, 1, 0, 0, 0, 1), 2 * md + 7, md + 3, 2 * md + 1, 0);
+    tiled_view("tiled axis z reversed", rows(-1, 0, 0, 0, 1, 0, 0, 0, -1), 2 * md + 7, md + 3,
+               2 * md + 1, 1);
+    tiled_view("tiled axis x", rows(0, 1, 0, 0, 0, 1, 1, 0, 0), md + 9, 2 * md + 2, md + 5, 2);
+    tiled_view("tiled axis x reversed", rows(0, 1, 0, 0, 0, 1, -1, 0, 0), md + 9, 2 * md + 2,
+               md + 5, 0);
+    tiled_view("tiled axis y", rows(0, 0, 1, 1, 0, 0, 0, 1, 0), 2 * md + 1, md + 1, md + 6, 1);
+    tiled_view("tiled axis y reversed", rows(0, 0, 1, 1, 0, 0, 0, -1, 0), 2 * md + 1, md + 1,
+               md + 6, 0);
+    tiled_view("tiled 45 deg x-z", rows(c45, 0, c45, 0, 1, 0, -c45, 0, c45), 2 * md + 5, md + 2,
+               2 * md + 3, 2);
+    tiled_view("tiled 45 deg x-z reversed", rows(-c45, 0, c45, 0, 1, 0, -c45, 0, -c45), 2 * md + 5,
+               md + 2, 2 * md + 3, 1);
+    tiled_view("tiled 45 deg y-z", rows(1, 0, 0, 0, c45, c45, 0, -c45, c45), md + 4, 2 * md + 5,
+               2 * md + 2, 0);
+    tiled_view("tiled 45 deg y-z SS 4", rows(1, 0, 0, 0, c45, c45, 0, -c45, c45), md + 4,
+               2 * md + 5, 2 * md + 2, 2);
+    tiled_view("tiled three tiles", rows(0.9, 0.2, 0.3, -0.2, 0.95, 0.1, -0.3, -0.1, 0.9),
+               3 * md - 1, 3 * md + 2, 3 * md, 1);
+    // Tile edges that hold one cell, and a job that fits one tile
+    s = '0;
+    plane_geometry(0, 0, md + 1, md + 1, md + 1, 0, s);
+    run_job("tiled one-cell edge", s, 0, 0, 1'b1);
+    s = '0;
+    s.dir_neg = 1'b1;
+    plane_geometry(-(1 << 23), (1 << 22), md - 3, md, md - 1, 1, s);
+    run_job("tiled single tile", s, 1, 0, 1'b1);
+    s = '0;
+    plane_geometry(5000000, -3000000, 2 * md + 3, md + 5, 2 * md + 1, 2, s);
+    run_job("tiled aborted", s, 2, 400, 1'b1);
+    // Random shapes up to three tiles per axis
+    for (int i = 0; i < random_count; i++) begin
+      int ss_log2 = $urandom_range(2);
+      s = '0;
+      s.dir_neg = $urandom_range(1);
+      plane_geometry(random_shear(), random_shear(), 1 + $urandom_range(3 * md - 1),
+                     1 + $urandom_range(3 * md - 1), 1 + $urandom_range(3 * md - 1), ss_log2, s);
+      vf_ready_pct = 20 + $urandom_range(80);
+      sb_ready_pct = 20 + $urandom_range(80);
+      pc_ready_pct = 20 + $urandom_range(80);
+      if (!tileable(s, ss_log2)) begin
+        $display("[%0t] job tiled random %0d: not tileable, skipped", $time, i);
+        continue;
+      end
+      run_job($sformatf("tiled random %0d", i), s, ss_log2, (i % 9 == 4) ? 50 + $urandom_range(2000
+              ) : 0, 1'b1);
+    end
+  endtask
+
+  // Supervolume setups up to 2,048 per axis, and the tiling rule
+  task automatic large_setup_tests(int random_count);
+    job_setup_t s;
+    status_e st;
+    real c45;
+    view_matrix_t m;
+    c45 = $sqrt(0.5);
+    run_setup("2048 cube axis z", rows(1, 0, 0, 0, 1, 0, 0, 0, 1), 2048, 2048, 2048, 2, 8192, 8192,
+              s, st, 1'b1);
+    run_setup("2048 cube 45 deg x-z", rows(c45, 0, c45, 0, 1, 0, -c45, 0, c45), 2048, 2048, 2048, 2,
+              8192, 8192, s, st, 1'b1);
+    if (st == ST_OK && s.bp_width != 13'd4096) fail($sformatf("2048 cube: BW %0d", s.bp_width));
+    check_warp("2048 cube 45 deg", rows(c45, 0, c45, 0, 1, 0, -c45, 0, c45), s);
+    m = rows(1, 0, 0, 0, c45, c45, 0, -c45, c45);
+    // Exactly 45 degrees in y: SS 1 always tiles, SS 2 and 4 may need one row too many
+    for (int ss_log2 = 0; ss_log2 < 3; ss_log2++) begin
+      run_setup($sformatf("45 deg y-z SS %0d", 1 << ss_log2), m, 100, 2048, 2048, ss_log2, 8192,
+                8192, s, st, 1'b1);
+      if (ss_log2 == 0 && st != ST_OK) fail("45 deg y-z SS 1: rejected");
+      for (int c = 0; c < 3; c++) m[2][c] = -m[2][c];
+      run_setup($sformatf("45 deg y-z reversed SS %0d", 1 << ss_log2), m, 100, 2048, 2048, ss_log2,
+                8192, 8192, s, st, 1'b1);
+      for (int c = 0; c < 3; c++) m[2][c] = -m[2][c];
+    end
+    run_setup("45 deg y-z SS 4 plain flag", m, 100, 2048, 2048, 2, 8192, 8192, s, st, 1'b0);
+    for (int i = 0; i < random_count; i++) begin
+      m = rotation(
+          $urandom_range(
+              62831
+          ) / 10000.0,
+          $urandom_range(
+              62831
+          ) / 10000.0,
+          $urandom_range(
+              62831
+          ) / 10000.0,
+          1.0
+      );
+      run_setup("random large", m, 1 + $urandom_range(2047), 1 + $urandom_range(2047),
+                1 + $urandom_range(2047), $urandom_range(2), 8192, 8192, s, st, 1'b1);
+      if (st == ST_OK) check_warp("random large", m, s);
     end
   endtask
 
@@ -918,12 +1303,17 @@ module tb_traverse;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    $display("[%0t] traversal test: strip width %0d", $time, W);
+    $display("[%0t] traversal test: strip width %0d, MAX_DIM %0d", $time, W, CFG.max_dim);
     // The setup engine runs beside the sequencer, as it does for the next job.
     fork
-      setup_tests(300);
-      sequencer_tests(60);
+      begin
+        setup_tests(CFG.max_dim < 512 ? 50 : 300);
+        large_setup_tests(CFG.max_dim < 512 ? 50 : 100);
+      end
+      sequencer_tests(CFG.max_dim < 512 ? 20 : 60);
     join
+    // Tiled views share the setup engine, so they run after the setup tests
+    if (CFG.max_dim < 512) tiled_tests(40);
     $display("[%0t] %0d setups (%0d rejected), %0d blocks, %0d brick fetches, %0d refetched",
              $time, setup_count, setup_reject_count, total_blocks, total_fetch, total_refetch);
     if (errors != 0) $fatal(1, "traversal test: %0d errors", errors);

@@ -1,0 +1,9 @@
+rtl/mvr_pkg.sv
+rtl/mvr_fifo.sv
+rtl/mvr_mul.sv
+rtl/mvr_div.sv
+rtl/mvr_tr_setup.sv
+rtl/mvr_tr_seq.sv
+rtl/mvr_traverse.sv
+dv/unit/traverse/tb_traverse.sv
+dv/unit/traverse_small/tb_traverse_small.sv

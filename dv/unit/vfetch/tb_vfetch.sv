@@ -148,14 +148,20 @@ module tb_vfetch;
     return (n + 3) / 4;
   endfunction
 
+  // Volumes of 512 bricks per axis reach 2^34 bytes, so the offset is formed in 64 bits
   function automatic axi_addr_t brick_addr(job_cfg_t c, int bx, int by, int bz);
-    int grid_x, grid_y, padded, slot, bytes;
+    longint grid_x, grid_y, padded, slot, bytes;
     grid_x = ceil4(int'(c.desc.nx));
     grid_y = ceil4(int'(c.desc.ny));
     padded = (grid_x + 7) / 8 * 8;
     slot   = (bx / 8) * 8 + (bx + by + bz) % 8;
     bytes  = c.desc.format == FMT_U8 ? 64 : 128;
-    return c.desc.vol_base + axi_addr_t'(((bz * grid_y + by) * padded + slot) * bytes);
+    return c.desc.vol_base + axi_addr_t'(((longint'(bz) * grid_y + by) * padded + slot) * bytes);
+  endfunction
+
+  // Sparse jobs walk only the first and last two rows and layers of the first and last strip
+  function automatic bit near_edge(int index, int count);
+    return index < 2 || index >= count - 2;
   endfunction
 
   function automatic int map_index(job_cfg_t c, int bx, int by, int bz);
@@ -172,7 +178,8 @@ module tb_vfetch;
 
   // Set up one job: its bitmap, errors, block commands and expected bricks
   task automatic plan_job(vox_fmt_e format, axis_e major, int nx, int ny, int nz, bit skip,
-                          int error_permille, int occupancy_percent, bit map_errors = 1'b0);
+                          int error_permille, int occupancy_percent, bit map_errors = 1'b0,
+                          bit sparse = 1'b0);
     int dims[3];
     int grid[3];
     int strips;
@@ -191,12 +198,12 @@ module tb_vfetch;
     job_cfg.setup.major = major;
     map_base = job_cfg.desc.map_base;
 
-    // Occupancy bitmap
+    // Occupancy bitmap, built only when the job reads it
     bricks_total = ceil4(nx) * ceil4(ny) * ceil4(nz);
-    map_bytes = (bricks_total + 7) / 8;
+    map_bytes = skip ? (bricks_total + 7) / 8 : 0;
     map_image.delete();
     for (int i = 0; i < map_bytes; i++) map_image[i] = 8'h00;
-    for (int i = 0; i < bricks_total; i++) begin
+    for (int i = 0; i < map_bytes * 8; i++) begin
       if ($urandom_range(99, 0) < occupancy_percent) map_image[i/8] |= 8'(1 << (i % 8));
     end
     error_beat.delete();
@@ -231,6 +238,7 @@ module tb_vfetch;
 
     for (int strip = 0; strip < strips; strip++) begin
       int base_first;
+      if (sparse && strip != 0 && strip != strips - 1) continue;
       int base_last;
       bit reverse_rows;
       bit reverse_layers;
@@ -241,8 +249,10 @@ module tb_vfetch;
       reverse_layers = $urandom_range(1, 0);
       strip_expected[strip] = 0;
       for (int layer = 0; layer < grid[2]; layer++) begin
+        if (sparse && !near_edge(layer, grid[2])) continue;
         for (int row = 0; row < grid[1]; row++) begin
           block_cmd_t block;
+          if (sparse && !near_edge(row, grid[1])) continue;
           block = '0;
           block.strip = STRIP_IDX_W'(strip);
           block.layer = brick_idx_t'(layer);
@@ -293,7 +303,7 @@ module tb_vfetch;
               bit occupied;
               to_object(major, px, int'(block.brow), int'(block.bz), ox, oy, oz);
               addr = brick_addr(job_cfg, ox, oy, oz);
-              occupied =
+              occupied = !skip ||
                   map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8];
               e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
               e.peek = 1'b0;
@@ -559,6 +569,17 @@ module tb_vfetch;
       plan_job(formats[2-m], majors[m], $urandom_range(32, 9), $urandom_range(32, 9),
                $urandom_range(20, 9), m == 1, 80, 80);
       finish_job($sformatf("poison %s", majors[m].name()));
+    end
+
+    // Volumes of 2,048 voxels per axis: addresses past 2^32 bytes and bitmap bits past 2^20
+    foreach (majors[m]) begin
+      plan_job(formats[m], majors[m], 2048 - 4 * m, 2048 - m, 2044 + m, 1'b0, 0, 100, 1'b0, 1'b1);
+      finish_job($sformatf("large %s %s", formats[m].name(), majors[m].name()));
+    end
+    foreach (majors[m]) begin
+      plan_job(formats[2-m], majors[m], m == 0 ? 2047 : 37, m == 1 ? 2045 : 29,
+               m == 2 ? 2048 : 41, 1'b1, 20, 70, 1'b0, 1'b1);
+      finish_job($sformatf("large skip %s", majors[m].name()));
     end
 
     // Bitmap lines that answer with an error poison their bricks

@@ -51,6 +51,7 @@ module mvr_fe_check #(
   localparam int unsigned OpIdxW = 3;
   localparam int unsigned Outputs = 2;
   localparam int unsigned Regions = 7;
+  localparam int unsigned SuperDimMax = 2048;
 
   typedef logic [ExtentW-1:0] extent_t;
   typedef logic [EndW-1:0] end_t;
@@ -132,8 +133,8 @@ module mvr_fe_check #(
     return DIM_W'((13'(n) + 13'd3) >> 2);
   endfunction
 
-  function automatic logic dim_bad(input dim_t n);
-    return n == '0 || 32'(n) > CFG.max_dim;
+  function automatic logic dim_bad(input dim_t n, input logic tiled);
+    return n == '0 || 32'(n) > (tiled ? SuperDimMax : CFG.max_dim);
   endfunction
 
   function automatic logic in_window(input axi_addr_t base, input end_t last, input axi_addr_t lo,
@@ -256,9 +257,15 @@ module mvr_fe_check #(
 
   // Field checks before the setup engine
   assign format_bad = desc_q.format > FMT_U16 || desc_q.mode > MODE_MINIP ||
-      desc_q.crop_mode > CROP_OUTSIDE || desc_q.cut_mode > CUT_OUTSIDE || desc_q.supervolume;
+      desc_q.crop_mode > CROP_OUTSIDE || desc_q.cut_mode > CUT_OUTSIDE;
   assign ss_bad = desc_q.ss_log2 == 2'd3;
-  assign dims_bad = dim_bad(desc_q.nx) || dim_bad(desc_q.ny) || dim_bad(desc_q.nz);
+  assign dims_bad = dim_bad(
+      desc_q.nx, desc_q.supervolume
+  ) || dim_bad(
+      desc_q.ny, desc_q.supervolume
+  ) || dim_bad(
+      desc_q.nz, desc_q.supervolume
+  );
   assign align_bad = (desc_q.format == FMT_U8 ? desc_q.vol_base[5:0] != '0 :
                                                 desc_q.vol_base[6:0] != '0) ||
       desc_q.map_base[3:0] != '0 || desc_q.lut_base[3:0] != '0 || desc_q.bp_base[3:0] != '0 ||
@@ -274,7 +281,7 @@ module mvr_fe_check #(
   );
 
   // Reject precedence, first failing check wins:
-  //   descriptor read error, reserved bits, format/mode/crop/cut/supervolume codes,
+  //   descriptor read error, reserved bits, format/mode/crop/cut codes,
   //   supersampling code, volume dimensions, alignment, address ranges (upper address bits,
   //   volume, bitmap when skipping, LUT image, base-plane buffer), matrix entries,
   //   then the setup engine's view and fit results,

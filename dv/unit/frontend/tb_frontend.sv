@@ -571,6 +571,7 @@ module tb_frontend;
     int unsigned nx;
     int unsigned ny;
     int unsigned nz;
+    int unsigned dim_max;
     int unsigned fmt;
     logic [63:0] img_w;
     logic [63:0] img_h;
@@ -579,11 +580,11 @@ module tb_frontend;
     nz  = w[DW_DIM_Z][11:0];
     fmt = w[DW_CTRL][17:16];
     if (w[DW_CTRL][31:30] != 0 || w[DW_LUT][31:24] != 0) return ST_REJ_RESERVED;
-    if (fmt == 3 || w[DW_CTRL][19:18] == 3 || w[DW_CTRL][26:25] == 3 || w[DW_CTRL][28:27] == 3 ||
-        w[DW_CTRL][29])
+    if (fmt == 3 || w[DW_CTRL][19:18] == 3 || w[DW_CTRL][26:25] == 3 || w[DW_CTRL][28:27] == 3)
       return ST_REJ_FORMAT;
     if (w[DW_CTRL][21:20] == 3) return ST_REJ_SS;
-    if (nx == 0 || ny == 0 || nz == 0 || nx > CFG.max_dim || ny > CFG.max_dim || nz > CFG.max_dim)
+    dim_max = w[DW_CTRL][D0_SUPER] ? 2048 : CFG.max_dim;
+    if (nx == 0 || ny == 0 || nz == 0 || nx > dim_max || ny > dim_max || nz > dim_max)
       return ST_REJ_DIMS;
     vol = addr_of(w, DW_VOL_LO);
     if ((fmt == 0 ? vol % 64 : vol % 128) != 0 || addr_of(
@@ -903,7 +904,8 @@ module tb_frontend;
         end
         2: begin
           w[DW_CTRL][D0_SUPER] = 1'b1;
-          intended.push_back(ST_REJ_FORMAT);
+          w[DW_DIM_Z] = 2049;
+          intended.push_back(ST_REJ_DIMS);
         end
         3: begin
           w[DW_CTRL][21:20] = 2'd3;
@@ -936,6 +938,8 @@ module tb_frontend;
         end
         10: begin
           put_addr(w, DW_MAP_LO, 40'h00_0000_1000);
+          w[DW_CTRL][D0_SUPER] = 1'b1;
+          w[DW_DIM_Z] = CFG.max_dim + 1;
           intended.push_back(ST_OK);
         end
         11: begin

@@ -1242,6 +1242,32 @@ module tb_traverse
     end
   endtask
 
+  // Supervolumes just past MAX_DIM along one axis at a time, both directions
+  task automatic wide_tiled_tests();
+    int md = CFG.max_dim;
+    job_setup_t s;
+    vf_ready_pct = 80;
+    sb_ready_pct = 80;
+    pc_ready_pct = 80;
+    s = '0;
+    plane_geometry(3000000, -2000000, md + 9, 6, 5, 1, s);
+    run_job("wide x tiles", s, 1, 0, 1'b1);
+    s = '0;
+    plane_geometry(-(1 << 24), 9000000, md + 9, 6, 5, 0, s);
+    run_job("wide x tiles, sx -1", s, 0, 0, 1'b1);
+    s = '0;
+    s.dir_neg = 1'b1;
+    plane_geometry(-4000000, 11000000, 9, md + 6, 5, 2, s);
+    run_job("wide y tiles", s, 2, 0, 1'b1);
+    s = '0;
+    plane_geometry(7000000, -(1 << 24), 10, 7, md + 3, 0, s);
+    run_job("deep z tiles", s, 0, 0, 1'b1);
+    s = '0;
+    s.dir_neg = 1'b1;
+    plane_geometry(-7000000, 5000000, 10, 7, md + 3, 1, s);
+    run_job("deep z tiles reversed", s, 1, 0, 1'b1);
+  endtask
+
   // Supervolume setups up to 2,048 per axis, and the tiling rule
   task automatic large_setup_tests(int random_count);
     job_setup_t s;
@@ -1314,6 +1340,7 @@ module tb_traverse
     join
     // Tiled views share the setup engine, so they run after the setup tests
     if (CFG.max_dim < 512) tiled_tests(40);
+    else wide_tiled_tests();
     $display("[%0t] %0d setups (%0d rejected), %0d blocks, %0d brick fetches, %0d refetched",
              $time, setup_count, setup_reject_count, total_blocks, total_fetch, total_refetch);
     if (errors != 0) $fatal(1, "traversal test: %0d errors", errors);

@@ -14,6 +14,10 @@ module mvr_composite #(
     input  logic                                            in_valid_i,
     input  mvr_pkg::lane_meta_t                             in_meta_i,
     input  mvr_pkg::lane_shade_t                            in_shade_i       [  CFG.npipe],
+    // Strip descriptors
+    input  logic                                            strip_desc_valid_i,
+    output logic                                            strip_desc_ready_o,
+    input  mvr_pkg::strip_desc_t                            strip_desc_i,
     // Accumulator ring
     output logic                 [  mvr_pkg::ACC_ROW_W-1:0] free_row_o,
     // Opaque flags
@@ -28,6 +32,10 @@ module mvr_composite #(
     output logic                                            bp_writes_done_o,
     output logic                 [                    31:0] bp_signature_o,
     output logic                                            bp_axi_error_o,
+    // Partial-result reads
+    output axi_req_t                                        part_req_o,
+    input  axi_rsp_t                                        part_rsp_i,
+    output mvr_pkg::ecc_event_t                             part_evt_o,
     output logic                                            abort_done_o,
     output logic                                            poison_used_o,
     // Error events, two banks per lane
@@ -83,6 +91,8 @@ module mvr_composite #(
   typedef struct packed {
     row_t      row;
     bp_coord_t u0;
+    bp_coord_t last;
+    logic      tracked;
   } strip_t;
 
   // ---------------------------------------------------------------------
@@ -172,6 +182,24 @@ module mvr_composite #(
   logic row_freed;
   row_t freed_row;
   logic opaque_write;
+  logic load_valid;
+  logic [ACC_ROW_W-1:0] load_position;
+  logic [StripW*64-1:0] load_pixels;
+  logic load_go;
+  row_t load_row;
+  word_t load_words[Npipe];
+  logic load_poison;
+
+  assign load_row = row_t'(load_position);
+
+  // Split a loaded row into the lanes' words
+  always_comb begin
+    for (int unsigned lane = 0; lane < Npipe; lane++) begin
+      for (int unsigned group = 0; group < Groups; group++) begin
+        load_words[lane][group*RayW+:RayW] = load_pixels[(group*Npipe+lane)*RayW+:RayW];
+      end
+    end
+  end
 
   // Look up the fresh bits of an arriving row, with this cycle's updates
   // The lookup is registered beside the row so that no ring-wide select lies in front of
@@ -231,6 +259,8 @@ module mvr_composite #(
     end
     if (retire) bank_busy[buf_row_q[retire_slot][0]] = 1'b1;
     drain_read = drain_wanted && !bank_busy[drain_row[0]] && buf_hit_drain == '0;
+    if (drain_read) bank_busy[drain_row[0]] = 1'b1;
+    load_go = load_valid && !bank_busy[load_row[0]];
     push_hit   = 1'b0;
     push_slot  = '0;
     for (int unsigned slot = 0; slot < BufDepth; slot++) begin
@@ -273,6 +303,7 @@ module mvr_composite #(
     end else begin
       if (write_valid) fresh_q[write_row] <= fresh_q[write_row] & ~asm_groups_q;
       if (row_freed) fresh_q[freed_row] <= '1;
+      if (load_go) fresh_q[load_row] <= '0;
     end
   end
 
@@ -368,6 +399,11 @@ module mvr_composite #(
         end else if (drain_read && drain_row[0] == bank[0] && !drain_unwritten) begin
           req  = 1'b1;
           addr = drain_row[RowW-1:1];
+        end else if (load_go && load_row[0] == bank[0]) begin
+          req   = 1'b1;
+          we    = 1'b1;
+          addr  = load_row[RowW-1:1];
+          wdata = load_words[lane];
         end
       end
 
@@ -568,7 +604,7 @@ module mvr_composite #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) poison_used_o <= 1'b0;
-    else poison_used_o <= |lane_poison || |read_poison;
+    else poison_used_o <= |lane_poison || |read_poison || load_poison;
   end
 
   // ---------------------------------------------------------------------
@@ -589,8 +625,41 @@ module mvr_composite #(
   logic [ACC_ROW_W-1:0] free_count_q;
   logic job_end_q;
   logic [31:0] signature;
+  logic strip_tracked;
+  strip_desc_t end_desc;
+  logic end_valid;
+  axi_addr_t head_line;
+  axi_addr_t drain_base_q[1:StData];
+  logic clear_valid;
+  logic clear_take;
+  logic clear_first;
+  bp_coord_t clear_u0;
+  logic clear_done;
+  logic load_hold;
+  logic load_idle;
+  logic [ACC_ROW_W-1:0] loaded;
+  logic [31:0] load_signature;
+  logic unloaded;
+  strip_t strip_in;
 
   assign strip_push = ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_STRIP_END && !flush;
+
+  // Pair the strip end with its descriptor, which gives a partial strip's rows
+  assign strip_tracked = end_valid && end_desc.strip_seq == ctl_q[StWrite].seq;
+
+  always_comb begin
+    strip_in = '{
+        row: ctl_q[StWrite].row,
+        u0: ctl_q[StWrite].u0,
+        last: job_i.setup.bp_height - 1'b1,
+        tracked: strip_tracked
+    };
+    if (strip_tracked && end_desc.partial) begin
+      strip_in.row  = row_t'(end_desc.acc_row_first);
+      strip_in.u0   = end_desc.u_first;
+      strip_in.last = end_desc.v_last - end_desc.v_first;
+    end
+  end
 
   mvr_fifo #(
       .T    (strip_t),
@@ -600,7 +669,7 @@ module mvr_composite #(
       .rst_ni      (rst_ni),
       .push_valid_i(strip_push),
       .push_ready_o(strip_ready),
-      .push_data_i ('{row: ctl_q[StWrite].row, u0: ctl_q[StWrite].u0}),
+      .push_data_i (strip_in),
       .pop_valid_o (strip_valid),
       .pop_ready_i (strip_pop || (flush && strip_valid)),
       .pop_data_o  (strip_head),
@@ -621,9 +690,12 @@ module mvr_composite #(
     drain_fresh <= fresh_q[strip_head.row+row_t'(drain_v_q)];
   end
 
+  // A partial strip's row drains only once it is loaded, and never past a waiting load
+  assign unloaded = job_i.desc.supervolume && free_count_q == loaded;
   assign drain_unwritten = drain_fresh == '1;
-  assign drain_wanted = strip_valid && strip_valid_q && !drain_busy_q && row_ready && !aborting_q;
-  assign strip_pop = drain_read && drain_v_q == job_i.setup.bp_height - 1'b1;
+  assign drain_wanted = strip_valid && strip_valid_q && !drain_busy_q && row_ready && !aborting_q &&
+      !load_hold && !unloaded;
+  assign strip_pop = drain_read && drain_v_q == strip_head.last;
 
   // Read one row at a time, then free it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -652,10 +724,12 @@ module mvr_composite #(
   always_ff @(posedge clk_i) begin
     drain_row_q[1] <= drain_row;
     drain_u0_q[1] <= strip_head.u0;
+    drain_base_q[1] <= strip_head.tracked ? head_line : job_i.desc.bp_base;
     drain_fresh_q[1] <= drain_fresh;
     for (int unsigned stage = 2; stage <= StData; stage++) begin
       drain_row_q[stage] <= drain_row_q[stage-1];
       drain_u0_q[stage] <= drain_u0_q[stage-1];
+      drain_base_q[stage] <= drain_base_q[stage-1];
       drain_fresh_q[stage] <= drain_fresh_q[stage-1];
     end
   end
@@ -680,7 +754,50 @@ module mvr_composite #(
     else if (row_freed) free_count_q <= free_count_q + 1'b1;
   end
 
-  assign free_row_o = free_count_q;
+  // Offer a supervolume job's rows as they are loaded rather than as they drain
+  assign free_row_o = job_i.desc.supervolume ? loaded - ACC_ROW_W'(RingRows) : free_count_q;
+
+  // Feed clear rows to the writer ahead of any drained row
+  assign clear_take = clear_valid && row_ready && !row_freed;
+
+  mvr_co_load #(
+      .CFG      (CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_load (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_i        (job_i),
+      .job_start_i  (job_start_i),
+      .abort_i      (abort_i),
+      .desc_valid_i (strip_desc_valid_i),
+      .desc_ready_o (strip_desc_ready_o),
+      .desc_i       (strip_desc_i),
+      .clear_valid_o(clear_valid),
+      .clear_take_i (clear_take),
+      .clear_first_o(clear_first),
+      .clear_u0_o   (clear_u0),
+      .clear_done_o (clear_done),
+      .writes_idle_i(drain_idle && !drain_busy_q),
+      .drained_i    (free_count_q),
+      .hold_drain_o (load_hold),
+      .end_valid_o  (end_valid),
+      .end_desc_o   (end_desc),
+      .end_take_i   (strip_push && strip_tracked),
+      .head_line_o  (head_line),
+      .close_i      (strip_pop && strip_head.tracked),
+      .row_valid_o  (load_valid),
+      .row_o        (load_position),
+      .row_pixels_o (load_pixels),
+      .row_ack_i    (load_go),
+      .loaded_o     (loaded),
+      .part_req_o   (part_req_o),
+      .part_rsp_i   (part_rsp_i),
+      .signature_o  (load_signature),
+      .evt_o        (part_evt_o),
+      .poison_o     (load_poison),
+      .idle_o       (load_idle)
+  );
 
   mvr_co_drain #(
       .CFG      (CFG),
@@ -689,16 +806,16 @@ module mvr_composite #(
   ) u_drain (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .bp_base_i   (job_i.desc.bp_base),
+      .bp_base_i   (row_freed ? drain_base_q[StData] : job_i.desc.bp_base),
       .bp_pitch_i  (job_i.desc.bp_pitch),
       .bp_width_i  (job_i.setup.bp_width),
       .job_start_i (job_start_i),
       .abort_i     (abort_i),
-      .row_valid_i (row_freed),
+      .row_valid_i (row_freed || clear_take),
       .row_ready_o (row_ready),
-      .row_first_i (drain_first_q[StData]),
-      .row_u0_i    (drain_u0_q[StData]),
-      .row_pixels_i(row_pixels),
+      .row_first_i (row_freed ? drain_first_q[StData] : clear_first),
+      .row_u0_i    (row_freed ? drain_u0_q[StData] : clear_u0),
+      .row_pixels_i(row_freed ? row_pixels : '0),
       .bp_req_o    (bp_req_o),
       .bp_rsp_i    (bp_rsp_i),
       .idle_o      (drain_idle),
@@ -721,7 +838,7 @@ module mvr_composite #(
         aborting_q <= 1'b1;
         job_end_q  <= 1'b0;
       end else if (aborting_q) begin
-        if (drain_idle && !drain_busy_q) begin
+        if (drain_idle && !drain_busy_q && load_idle) begin
           aborting_q   <= 1'b0;
           abort_done_o <= 1'b1;
         end
@@ -729,10 +846,11 @@ module mvr_composite #(
         job_end_q <= 1'b0;
       end else if (ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_JOB_END) begin
         job_end_q <= 1'b1;
-      end else if (job_end_q && !strip_valid && !drain_busy_q && drain_idle) begin
+      end else if (job_end_q && !strip_valid && !drain_busy_q && drain_idle && load_idle &&
+                   clear_done) begin
         job_end_q        <= 1'b0;
         bp_writes_done_o <= 1'b1;
-        bp_signature_o   <= signature;
+        bp_signature_o   <= signature - load_signature;
       end
     end
   end
@@ -763,7 +881,8 @@ module mvr_composite #(
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{in_meta_i, opq_query_row_i, strip_count, job_i.ring_slot};
+  assign unused_inputs = ^{in_meta_i, opq_query_row_i, strip_count, job_i.ring_slot,
+                           load_position[ACC_ROW_W-1:RowW], end_desc.strip, end_desc.u_last};
 
   // ---------------------------------------------------------------------
   // Checks
@@ -786,13 +905,19 @@ module mvr_composite #(
       bank_uses[bank] = 2'(read_now && read_row[0] == bank[0]) +
           2'(direct && write_row[0] == bank[0]) +
           2'(retire && buf_row_q[retire_slot][0] == bank[0]) +
-          2'(drain_read && drain_row[0] == bank[0] && !drain_unwritten);
+          2'(drain_read && drain_row[0] == bank[0] && !drain_unwritten) +
+          2'(load_go && load_row[0] == bank[0]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (write_valid) begin
       for (int unsigned lane = 0; lane < Npipe; lane++) shadow_q[write_row][lane] <= asm_q[lane];
+    end
+    if (load_go) begin
+      for (int unsigned lane = 0; lane < Npipe; lane++) begin
+        shadow_q[load_row][lane] <= load_words[lane];
+      end
     end
   end
 
@@ -938,6 +1063,15 @@ module mvr_composite #(
           end
         end
       end
+      if (load_go) begin
+        for (int unsigned group = 0; group < Groups; group++) begin
+          for (int unsigned lane = 0; lane < Npipe; lane++) begin
+            alpha_shadow_q[load_row][group][lane] <=
+                load_words[lane][group*RayW+3*ACC_W+:ACC_W];
+            color_shadow_q[load_row][group][lane] <= load_words[lane][group*RayW+:3*ACC_W];
+          end
+        end
+      end
     end
   end
 
@@ -993,6 +1127,17 @@ module mvr_composite #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) strip_push |-> strip_ready)
   else $error("more strips waiting to drain than the queue holds");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      strip_push && job_i.desc.supervolume |-> strip_tracked && end_desc.partial)
+  else $error("supervolume strip end without its partial strip descriptor");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_go |-> fresh_q[load_row] == '1)
+  else $error("partial result loaded into a row in use");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      is_group[0] && job_i.desc.supervolume |-> fresh_q[ctl_q[0].row] != '1 || flush)
+  else $error("sample for row %0d before its partial result was loaded", $sampled(ctl_q[0].row));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_freed |-> freed_row == row_t'(free_count_q))

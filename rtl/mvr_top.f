@@ -32,6 +32,7 @@ rtl/mvr_illum.sv
 rtl/mvr_co_blend.sv
 rtl/mvr_co_opaque.sv
 rtl/mvr_co_drain.sv
+rtl/mvr_co_load.sv
 rtl/mvr_composite.sv
 rtl/mvr_wp_walk.sv
 rtl/mvr_wp_fill.sv

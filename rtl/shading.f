@@ -6,4 +6,5 @@ rtl/mvr_illum.sv
 rtl/mvr_co_blend.sv
 rtl/mvr_co_opaque.sv
 rtl/mvr_co_drain.sv
+rtl/mvr_co_load.sv
 rtl/mvr_composite.sv

@@ -43,6 +43,12 @@ module tb_composite;
   logic poison_used;
   ecc_event_t ecc_acc[2*Npipe];
   ecc_event_t ecc_opq;
+  logic strip_desc_valid = 1'b0;
+  logic strip_desc_ready;
+  strip_desc_t strip_desc = '0;
+  axi_req_t part_req;
+  axi_rsp_t part_rsp;
+  ecc_event_t part_evt;
 
   mvr_composite #(
       .CFG(CFG)
@@ -55,6 +61,9 @@ module tb_composite;
       .in_valid_i       (in_valid),
       .in_meta_i        (in_meta),
       .in_shade_i       (in_shade),
+      .strip_desc_valid_i(strip_desc_valid),
+      .strip_desc_ready_o(strip_desc_ready),
+      .strip_desc_i     (strip_desc),
       .free_row_o       (free_row),
       .opq_query_valid_i(query_valid),
       .opq_query_row_i  (query_row),
@@ -66,6 +75,9 @@ module tb_composite;
       .bp_writes_done_o (writes_done),
       .bp_signature_o   (signature),
       .bp_axi_error_o   (axi_error),
+      .part_req_o       (part_req),
+      .part_rsp_i       (part_rsp),
+      .part_evt_o       (part_evt),
       .abort_done_o     (abort_done),
       .poison_used_o    (poison_used),
       .ecc_acc_o        (ecc_acc),
@@ -122,6 +134,26 @@ module tb_composite;
   int check_width;
   int check_height;
   int outstanding = 0;
+  int b_delay_max = 30;
+
+  // Written beats become visible in memory only with their burst's write response
+  typedef struct {
+    longint unsigned addr;
+    logic [127:0] data;
+  } write_beat_t;
+
+  write_beat_t written_beats[$];
+  int burst_beats[$];
+
+  function automatic void commit_burst();
+    int count;
+    write_beat_t beat;
+    count = burst_beats.pop_front();
+    repeat (count) begin
+      beat = written_beats.pop_front();
+      for (int index = 0; index < 16; index++) memory[beat.addr+index] = beat.data[8*index+:8];
+    end
+  endfunction
 
   function automatic void store_beat(longint unsigned addr, axi_w_t beat);
     byte unsigned message[$];
@@ -147,8 +179,8 @@ module tb_composite;
                beat.data[8*index+:8]);
         errors++;
       end
-      memory[addr+longint'(index)] = beat.data[8*index+:8];
     end
+    written_beats.push_back('{addr: addr, data: beat.data});
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -157,6 +189,8 @@ module tb_composite;
       aw_queue.delete();
       w_queue.delete();
       b_due.delete();
+      written_beats.delete();
+      burst_beats.delete();
       beat_index  = 0;
       outstanding = 0;
     end else begin
@@ -189,14 +223,16 @@ module tb_composite;
         end
         beat_index++;
         if (beat_index == aw_queue[0].beats) begin
-          void'(aw_queue.pop_front());
           beat_index = 0;
-          b_due.push_back(cycle + longint'($urandom_range(1, 30)));
+          burst_beats.push_back(aw_queue[0].beats);
+          void'(aw_queue.pop_front());
+          b_due.push_back(cycle + longint'($urandom_range(1, b_delay_max)));
         end
       end
       if (bp_rsp.b_valid && bp_req.b_ready) begin
         bp_rsp.b_valid <= 1'b0;
         outstanding--;
+        commit_burst();
       end else if (!bp_rsp.b_valid && b_due.size() > 0 && b_due[0] <= cycle) begin
         void'(b_due.pop_front());
         bp_rsp.b_valid <= 1'b1;
@@ -205,6 +241,118 @@ module tb_composite;
       end
       bp_rsp.aw_ready <= $urandom_range(0, 3) != 0;
       bp_rsp.w_ready  <= $urandom_range(0, 4) != 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Partial-result reads, in order, with random delays and error responses
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    longint unsigned due;
+  } read_t;
+
+  read_t ar_queue[$];
+  int read_beat = 0;
+  int read_error_rate = 0;
+  int read_errors = 0;
+  int read_bursts = 0;
+  int part_events = 0;
+  int overtakes = 0;
+  longint unsigned event_index_due[$];
+
+  function automatic logic [31:0] beat_hash(longint unsigned addr, logic [127:0] data);
+    byte unsigned message[$];
+    for (int index = 0; index < 5; index++) message.push_back(8'(addr >> (4 + 8 * index)));
+    for (int index = 0; index < 16; index++) message.push_back(data[8*index+:8]);
+    return crc32(message);
+  endfunction
+
+  function automatic logic [127:0] memory_beat(longint unsigned addr);
+    logic [127:0] data;
+    for (int index = 0; index < 16; index++) begin
+      data[8*index+:8] = memory.exists(addr + index) ? memory[addr+index] : 8'hA5;
+    end
+    return data;
+  endfunction
+
+  // Resume the two rays of an erroring beat from zero
+  function automatic void lose_beat(longint unsigned addr);
+    longint unsigned offset;
+    int u;
+    int v;
+    offset = addr - check_base;
+    v = int'(offset / check_pitch);
+    u = int'((offset % check_pitch) / 8);
+    for (int pixel = 0; pixel < 2; pixel++) rays.delete(ray_key(u + pixel, v));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_rsp <= '0;
+      ar_queue.delete();
+      read_beat = 0;
+    end else begin
+      if (part_req.aw_valid || part_req.w_valid) begin
+        $error("write request on the partial-result port");
+        errors++;
+      end
+      if (part_req.ar_valid && part_rsp.ar_ready) begin
+        if (part_req.ar.id != AXI_ID_W'(3) || part_req.ar.size != 3'd4 ||
+            part_req.ar.burst != AXI_BURST_INCR) begin
+          $error("bad read burst id %0d size %0d burst %0d", part_req.ar.id, part_req.ar.size,
+                 part_req.ar.burst);
+          errors++;
+        end
+        if ((part_req.ar.addr & 40'hFFF) + (longint'(part_req.ar.len) + 1) * 16 > 4096) begin
+          $error("read burst at 0x%0h crosses 4 KB", part_req.ar.addr);
+          errors++;
+        end
+        if (outstanding != 0 || aw_queue.size() != 0) begin
+          $error("partial read at 0x%0h overtakes %0d unanswered writes", part_req.ar.addr,
+                 outstanding);
+          errors++;
+          overtakes++;
+        end
+        ar_queue.push_back('{addr: part_req.ar.addr, beats: int'(part_req.ar.len) + 1,
+                             due: cycle + longint'($urandom_range(2, 40))});
+        read_bursts++;
+      end
+      if (part_rsp.r_valid && part_req.r_ready) begin
+        longint unsigned addr;
+        addr = ar_queue[0].addr + 16 * longint'(read_beat);
+        if (part_rsp.r.resp != AXI_RESP_OKAY) begin
+          read_errors++;
+          event_index_due.push_back(ar_queue[0].addr);
+          model_signature = model_signature - beat_hash(addr, '0);
+          lose_beat(addr);
+        end else begin
+          model_signature = model_signature - beat_hash(addr, part_rsp.r.data);
+        end
+        read_beat++;
+        if (read_beat == ar_queue[0].beats) begin
+          void'(ar_queue.pop_front());
+          read_beat = 0;
+        end
+      end
+      if (!(part_rsp.r_valid && !part_req.r_ready)) begin
+        part_rsp.r_valid <= 1'b0;
+        if (ar_queue.size() > 0 && ar_queue[0].due <= cycle && $urandom_range(0, 3) != 0) begin
+          int next;
+          next = read_beat;
+          if (next < ar_queue[0].beats) begin
+            part_rsp.r_valid <= 1'b1;
+            part_rsp.r.id <= AXI_ID_W'(3);
+            part_rsp.r.data <= memory_beat(ar_queue[0].addr + 16 * longint'(next));
+            part_rsp.r.last <= next == ar_queue[0].beats - 1;
+            part_rsp.r.resp <= $urandom_range(0, 999) < read_error_rate ? AXI_RESP_SLVERR :
+                AXI_RESP_OKAY;
+          end
+        end
+      end
+      part_rsp.ar_ready <= $urandom_range(0, 3) != 0;
     end
   end
 
@@ -328,7 +476,8 @@ module tb_composite;
 
   // Issue one strip in layer, block, plane, beam and group order
   task automatic run_strip(int strip, int planes, int width, int height, bit stop_early,
-                           output bit stopped);
+                           output bit stopped, input bit partial = 1'b0, input int v_first = 0,
+                           input int v_last = -1);
     int base;
     int layer_planes;
     int first_group;
@@ -337,20 +486,51 @@ module tb_composite;
     int row;
     bit pass_start;
     lane_meta_t meta;
+    int rows;
     stopped = 1'b0;
+    if (v_last < 0) v_last = height - 1;
+    rows = v_last - v_first + 1;
 
-    // Wait for ring rows and a drain slot
-    while (((alloc_count + height - free_row) & 11'h7FF) > RingRows || strip_ends.size() >= 4) begin
-      while (strip_ends.size() > 0 && ((free_row - strip_ends[0]) & 11'h400) == 0) begin
-        void'(strip_ends.pop_front());
+    if (partial) begin
+      // Announce the strip, then wait for its rows to load
+      while (strip_ends.size() >= 4) begin
+        while (strip_ends.size() > 0 && ((dut.free_count_q - strip_ends[0]) & 11'h400) == 0) begin
+          void'(strip_ends.pop_front());
+        end
+        send_idle();
       end
+      base = alloc_count % RingRows;
+      strip_desc = '0;
+      strip_desc.strip_seq = STRIP_SEQ_W'(strip_seq);
+      strip_desc.strip = STRIP_IDX_W'(strip);
+      strip_desc.u_first = BP_COORD_W'(strip * StripW);
+      strip_desc.u_last = BP_COORD_W'((strip + 1) * StripW < width ? (strip + 1) * StripW - 1 :
+                                      width - 1);
+      strip_desc.v_first = BP_COORD_W'(v_first);
+      strip_desc.v_last = BP_COORD_W'(v_last);
+      strip_desc.acc_row_first = ACC_ROW_W'(base);
+      strip_desc.partial = 1'b1;
+      strip_desc_valid = 1'b1;
+      while (!strip_desc_ready) send_idle();
       send_idle();
+      strip_desc_valid = 1'b0;
+      alloc_count += rows;
+      while (((free_row + RingRows) & 11'h7FF) != (alloc_count & 11'h7FF)) send_idle();
+    end else begin
+      // Wait for ring rows and a drain slot
+      while (((alloc_count + height - free_row) & 11'h7FF) > RingRows || strip_ends.size() >= 4)
+      begin
+        while (strip_ends.size() > 0 && ((free_row - strip_ends[0]) & 11'h400) == 0) begin
+          void'(strip_ends.pop_front());
+        end
+        send_idle();
+      end
+      base = alloc_count % RingRows;
+      alloc_count += height;
     end
-    base = alloc_count % RingRows;
-    alloc_count += height;
-    for (int v = 0; v < height; v++) begin
-      row_strip[(base+v)%RingRows] = strip;
-      row_v[(base+v)%RingRows] = v;
+    for (int v = v_first; v <= v_last; v++) begin
+      row_strip[(base+v-v_first)%RingRows] = strip;
+      row_v[(base+v-v_first)%RingRows] = v;
     end
     strip_ends.push_back(alloc_count);
     groups_in = 0;
@@ -359,14 +539,15 @@ module tb_composite;
     end
     layer_planes = narrow || hollow ? 1 : $urandom_range(1, 4);
     strip_base = base;
-    strip_height = height;
+    strip_height = rows;
+    strip_v0 = v_first;
     strip_seq_now = strip_seq;
     strip_now = strip;
 
     for (int layer_start = 0; layer_start < planes; layer_start += layer_planes) begin
-      for (int block = 0; block < height; block += 4) begin
+      for (int block = v_first; block <= v_last; block += 4) begin
         for (int m = layer_start; m < planes && m < layer_start + layer_planes; m++) begin
-          for (int v = block; v < height && v < block + 4; v++) begin
+          for (int v = block; v <= v_last && v < block + 4; v++) begin
             if (!dense && $urandom_range(0, 9) == 0) continue;
             first_group = dense || hollow ? 0 : $urandom_range(0, groups_in - 1);
             last_group = dense || hollow ? groups_in - 1 :
@@ -392,7 +573,7 @@ module tb_composite;
               // Keep the issue rule: a pass that starts right after another pass start
               // needs a row of the other parity, else one cycle stays empty. A group after
               // a gap starts a pass of its own.
-              row = (base + v) % RingRows;
+              row = (base + v - v_first) % RingRows;
               pass_start = !(slot == group_slot && row == group_row && m == group_plane);
               if (pass_start && slot == start_slot && start_row % 2 == row % 2) begin
                 send_idle();
@@ -403,7 +584,7 @@ module tb_composite;
               meta.v = BP_COORD_W'(v);
               meta.u0 = BP_COORD_W'(strip * StripW + group * Npipe);
               meta.group = GROUP_IDX_W'(group);
-              meta.acc_row = ACC_ROW_W'((base + v) % RingRows);
+              meta.acc_row = ACC_ROW_W'((base + v - v_first) % RingRows);
               meta.strip_seq = STRIP_SEQ_W'(strip_seq);
               meta.strip = STRIP_IDX_W'(strip);
               for (int lane = 0; lane < Npipe; lane++) begin
@@ -648,6 +829,220 @@ module tb_composite;
     strip_ends.delete();
   endtask
 
+  // ---------------------------------------------------------------------
+  // Supervolume jobs
+  // ---------------------------------------------------------------------
+
+  // Sum the beats of the base plane as the warp stage reads them back
+  function automatic logic [31:0] readback_sum(int width, int height);
+    logic [31:0] sum;
+    longint unsigned addr;
+    sum = '0;
+    for (int v = 0; v < height; v++) begin
+      for (int beat = 0; beat < (width + 1) / 2; beat++) begin
+        addr = job.desc.bp_base + longint'(v) * job.desc.bp_pitch + 16 * longint'(beat);
+        sum  = sum + beat_hash(addr, memory_beat(addr));
+      end
+    end
+    return sum;
+  endfunction
+
+  task automatic setup_super_job(int index, output int width, output int height);
+    width  = $urandom_range(1, 3 * StripW);
+    height = $urandom_range(1, RingRows);
+    job = '0;
+    job.desc.mode = render_mode_e'($urandom_range(0, 4) < 3 ? 0 : $urandom_range(1, 2));
+    job.desc.threshold = $urandom_range(0, 1) ? 12'hFFF : 12'($urandom_range(0, 4095));
+    job.desc.supervolume = 1'b1;
+    job.desc.bp_base = 40'h20_0000_0000 + 40'(index) * 40'h10_0000 +
+        40'($urandom_range(0, 300)) * 16;
+    job.desc.bp_pitch = 32'((width * 8 + 15) / 16 * 16 + 16 * $urandom_range(0, 3));
+    job.setup.bp_width = BP_COORD_W'(width);
+    job.setup.bp_height = BP_COORD_W'(height);
+    check_base = job.desc.bp_base;
+    check_pitch = job.desc.bp_pitch;
+    check_width = width;
+    check_height = height;
+    rays.delete();
+    poisoned_rays.delete();
+    model_signature = '0;
+    read_errors = 0;
+    part_events = 0;
+    @(posedge clk);
+    #1;
+    job_start = 1'b1;
+    @(posedge clk);
+    #1;
+    job_start = 1'b0;
+    job_started = cycle;
+  endtask
+
+  // Render each strip in several passes over random row ranges, as subvolumes do
+  task automatic run_super_job(int index, bit tamper, int error_rate);
+    int width;
+    int height;
+    int planes;
+    int passes;
+    int strips;
+    int v_first;
+    int v_last;
+    int reads_before;
+    bit stopped;
+    lane_meta_t meta;
+    longint unsigned start;
+    logic [31:0] readback;
+
+    start = cycle;
+    setup_super_job(index, width, height);
+    planes = $urandom_range(1, 6);
+    passes = $urandom_range(2, 3);
+    strips = (width + StripW - 1) / StripW;
+    read_error_rate = error_rate;
+    reads_before = read_bursts;
+    $display("job %0d: supervolume %s threshold %0d, %0d x %0d, %0d passes of %0d strips%s%s",
+             index, job.desc.mode.name(), job.desc.threshold, width, height, passes, strips,
+             tamper ? ", stored result changed" : "", error_rate > 0 ? ", read errors" : "");
+
+    for (int pass = 0; pass < passes; pass++) begin
+      for (int strip = 0; strip < strips; strip++) begin
+        v_first = 0;
+        v_last  = height - 1;
+        if (!tamper && $urandom_range(0, 2) != 0) begin
+          v_first = $urandom_range(0, height - 1);
+          v_last  = $urandom_range(v_first, height - 1);
+        end
+        run_strip(strip, planes, width, height, 1'b0, stopped, 1'b1, v_first, v_last);
+      end
+
+      // Change one stored byte before the next pass reloads it
+      if (tamper && pass == 0) begin
+        longint unsigned addr;
+        while (dut.free_count_q != alloc_count[ACC_ROW_W-1:0] || outstanding != 0 ||
+               burst_beats.size() != 0) begin
+          send_idle();
+        end
+        addr = job.desc.bp_base + longint'($urandom_range(0, height - 1)) * job.desc.bp_pitch +
+            8 * longint'($urandom_range(0, width - 1)) + longint'($urandom_range(0, 7));
+        memory[addr] = memory[addr] ^ 8'h10;
+      end
+    end
+    strip_now = -1;
+
+    meta = '0;
+    meta.kind = TOK_JOB_END;
+    send_token(meta);
+    @(posedge clk);
+    #1;
+    in_valid = 1'b0;
+    while (!writes_done) @(posedge clk);
+    #1;
+    read_error_rate = 0;
+    if (outstanding != 0 || ar_queue.size() != 0) begin
+      $error("writes done with %0d writes and %0d reads outstanding", outstanding,
+             ar_queue.size());
+      errors++;
+    end
+    if (signature !== model_signature) begin
+      $error("write signature %h, expected %h", signature, model_signature);
+      errors++;
+    end
+    // An erroring read enters the signature as zero data, so only a clean job must match
+    readback = readback_sum(width, height);
+    if (read_errors == 0 && (tamper ? signature == readback : signature != readback)) begin
+      $error("write signature %h against read-back sum %h%s", signature, readback,
+             tamper ? " after a stored result changed" : "");
+      errors++;
+    end
+    if (part_events != read_errors) begin
+      $error("%0d read error events for %0d erroring beats", part_events, read_errors);
+      errors++;
+    end
+    $display("  done after %0d cycles, %0d partial reads, %0d erroring beats, signature %h",
+             cycle - start, read_bursts - reads_before, read_errors, signature);
+    if (!tamper) check_image(width, height);
+    strip_ends.delete();
+  endtask
+
+  // Abort a supervolume job in its clear or in its first partial load
+  task automatic run_super_abort(int index, bit during_clear);
+    int width;
+    int height;
+    int waited;
+    int reads_before;
+    bit busy;
+
+    setup_super_job(index, width, height);
+    $display("job %0d: supervolume, %0d x %0d, aborted during the %s", index, width, height,
+             during_clear ? "clear" : "first load");
+    if (during_clear) begin
+      wait_cycles($urandom_range(2, 12));
+      busy = dut.u_load.clear_active_q || dut.u_load.clear_wait_q;
+    end else begin
+      while (!dut.clear_done) send_idle();
+      reads_before = read_bursts;
+      strip_desc = '0;
+      strip_desc.strip_seq = STRIP_SEQ_W'(strip_seq);
+      strip_desc.u_last = BP_COORD_W'(width < StripW ? width - 1 : StripW - 1);
+      strip_desc.v_last = BP_COORD_W'(height - 1);
+      strip_desc.acc_row_first = ACC_ROW_W'(alloc_count % RingRows);
+      strip_desc.partial = 1'b1;
+      strip_desc_valid = 1'b1;
+      while (!strip_desc_ready) send_idle();
+      send_idle();
+      strip_desc_valid = 1'b0;
+      strip_seq++;
+      waited = 0;
+      while (read_bursts == reads_before && waited < 5000) begin
+        send_idle();
+        waited++;
+      end
+      wait_cycles($urandom_range(0, 6));
+      busy = ar_queue.size() != 0 || dut.u_load.bursts_q != 0;
+    end
+    if (!busy) begin
+      $error("abort came after the %s had finished", during_clear ? "clear" : "load");
+      errors++;
+    end
+
+    abort = 1'b1;
+    @(posedge clk);
+    #1;
+    abort  = 1'b0;
+    waited = 1;
+    while (!abort_done) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      if (waited > 1500) $fatal(1, "abort not done after %0d cycles", waited);
+    end
+    if (outstanding != 0 || ar_queue.size() != 0) begin
+      $error("abort done with %0d writes and %0d reads outstanding", outstanding,
+             ar_queue.size());
+      errors++;
+    end
+    alloc_count = dut.free_count_q;
+    strip_ends.delete();
+    $display("  abort done after %0d cycles", waited);
+  endtask
+
+  // Count read error events and check their burst address
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (part_evt.uncorrected != 0) begin
+        part_events++;
+        if (event_index_due.size() == 0 || part_evt.array_id != ARR_AXI_SHARED ||
+            part_evt.index != 32'(event_index_due[0] >> 4)) begin
+          $error("read error event with index %h", part_evt.index);
+          errors++;
+        end
+        if (event_index_due.size() > 0) void'(event_index_due.pop_front());
+      end
+    end else begin
+      event_index_due.delete();
+    end
+  end
+
   // Count the hazard cases the test reached
   int pushes = 0;
   int captures = 0;
@@ -690,6 +1085,7 @@ module tb_composite;
   int strip_now = -1;
   int strip_base = 0;
   int strip_height = 0;
+  int strip_v0 = 0;
   int strip_seq_now = 0;
   int opaque_rows = 0;
   int query_v[$];
@@ -723,7 +1119,7 @@ module tb_composite;
         v = $urandom_range(0, strip_height - 1);
         query_row = ACC_ROW_W'((strip_base + v) % RingRows);
         query_seq = STRIP_SEQ_W'(strip_seq_now);
-        query_v.push_back(v);
+        query_v.push_back(strip_v0 + v);
         query_strip.push_back(strip_now);
       end
     end else begin
@@ -863,6 +1259,7 @@ module tb_composite;
 
       // Check each uncorrectable event against the reads of the poisoned word
       uncorrected = 1'b0;
+      if (part_evt.uncorrected != 0) uncorrected = 1'b1;
       foreach (ecc_acc[index]) begin
         if (ecc_acc[index].uncorrected) begin
           uncorrected = 1'b1;
@@ -957,7 +1354,23 @@ module tb_composite;
     drain_abort = 1'b0;
     run_job(Jobs + 9, 1'b0, 1'b0);
 
-    $display("%0d samples sent", samples);
+    // Supervolume jobs with slow write responses: clear, partial loads and stores
+    b_delay_max = 80;
+    run_super_job(Jobs + 10, 1'b0, 0);
+    run_super_job(Jobs + 11, 1'b0, 0);
+    run_super_job(Jobs + 12, 1'b0, 20);
+    run_job(Jobs + 13, 1'b0, 1'b0);
+    run_super_job(Jobs + 14, 1'b1, 0);
+    run_super_abort(Jobs + 15, 1'b1);
+    run_super_job(Jobs + 16, 1'b0, 0);
+    run_super_abort(Jobs + 17, 1'b0);
+    run_job(Jobs + 18, 1'b0, 1'b0);
+    run_super_abort(Jobs + 19, 1'b0);
+    run_super_job(Jobs + 20, 1'b0, 10);
+    b_delay_max = 30;
+
+    $display("%0d samples sent, %0d partial reads, %0d reads overtook a write", samples,
+             read_bursts, overtakes);
     $display("hazards: %0d buffered writes, %0d buffered rows read, %0d captured writes,", pushes,
              buffer_reads, captures);
     $display("  at most %0d writes buffered at once,", buffer_peak);

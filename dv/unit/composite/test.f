@@ -2,6 +2,7 @@
 -f rtl/models.f
 rtl/mvr_co_blend.sv
 rtl/mvr_co_drain.sv
+rtl/mvr_co_load.sv
 rtl/mvr_co_opaque.sv
 rtl/mvr_composite.sv
 dv/unit/composite/tb_composite.sv

@@ -1,0 +1,617 @@
+// Partial-result clear and load
+
+module mvr_co_load #(
+    parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
+    parameter type axi_req_t = mvr_pkg::axi_req_t,
+    parameter type axi_rsp_t = mvr_pkg::axi_rsp_t
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  mvr_pkg::job_cfg_t                            job_i,
+    input  logic                                         job_start_i,
+    input  logic                                         abort_i,
+    // Strip descriptors from the issue stage
+    input  logic                                         desc_valid_i,
+    output logic                                         desc_ready_o,
+    input  mvr_pkg::strip_desc_t                         desc_i,
+    // Clear rows for the base-plane writer
+    output logic                                         clear_valid_o,
+    input  logic                                         clear_take_i,
+    output logic                                         clear_first_o,
+    output mvr_pkg::bp_coord_t                           clear_u0_o,
+    output logic                                         clear_done_o,
+    // Writer and drain state
+    input  logic                                         writes_idle_i,
+    input  logic                 [mvr_pkg::ACC_ROW_W-1:0] drained_i,
+    output logic                                         hold_drain_o,
+    // Strip end pairing and close
+    output logic                                         end_valid_o,
+    output mvr_pkg::strip_desc_t                         end_desc_o,
+    input  logic                                         end_take_i,
+    output mvr_pkg::axi_addr_t                           head_line_o,
+    input  logic                                         close_i,
+    // Loaded rows into the accumulator ring
+    output logic                                         row_valid_o,
+    output logic                 [mvr_pkg::ACC_ROW_W-1:0] row_o,
+    output logic                 [     CFG.strip_w*64-1:0] row_pixels_o,
+    input  logic                                         row_ack_i,
+    output logic                 [mvr_pkg::ACC_ROW_W-1:0] loaded_o,
+    // Partial-result reads
+    output axi_req_t                                     part_req_o,
+    input  axi_rsp_t                                     part_rsp_i,
+    output logic                 [                  31:0] signature_o,
+    output mvr_pkg::ecc_event_t                          evt_o,
+    output logic                                         poison_o,
+    output logic                                         idle_o
+);
+
+  import mvr_pkg::*;
+
+  localparam int unsigned StripW = CFG.strip_w;
+  localparam int unsigned RingRows = 2 * CFG.max_dim;
+  localparam int unsigned RowW = $clog2(RingRows);
+  localparam int unsigned BeatsMax = StripW / 2;
+  localparam int unsigned BeatW = $clog2(BeatsMax + 1);
+  localparam int unsigned BeatIndexW = $clog2(BeatsMax);
+  localparam int unsigned PixW = $clog2(StripW + 1);
+  localparam int unsigned Open = 8;
+  localparam int unsigned OpenW = $clog2(Open);
+  localparam int unsigned RowsOut = 2;
+  localparam int unsigned Bursts = 2 * RowsOut;
+  localparam int unsigned BurstW = $clog2(Bursts);
+  localparam int unsigned PendW = 4;
+  localparam int unsigned PageBeats = 4096 / 16;
+  localparam int unsigned MulSteps = BP_COORD_W;
+  localparam logic [AXI_ID_W-1:0] ReadId = AXI_ID_W'(3);
+
+  typedef logic [ACC_ROW_W-1:0] count_t;
+
+  typedef struct packed {
+    strip_desc_t desc;
+    count_t      base;
+    axi_addr_t   line;
+  } open_t;
+
+  typedef struct packed {
+    count_t          position;
+    logic [BeatW-1:0] beats;
+    logic [PixW-1:0]  cols;
+  } row_info_t;
+
+  typedef enum logic [1:0] {
+    LdIdle,
+    LdMul,
+    LdRow,
+    LdAddr
+  } load_state_e;
+
+  logic flush;
+  logic aborting_q;
+
+  assign flush = abort_i || aborting_q;
+
+  // ---------------------------------------------------------------------
+  // Clear
+  // ---------------------------------------------------------------------
+
+  logic clear_active_q;
+  logic clear_wait_q;
+  logic clear_done_q;
+  bp_coord_t clear_v_q;
+  bp_coord_t clear_u0_q;
+  logic [BP_COORD_W:0] clear_next_u0;
+
+  assign clear_next_u0 = {1'b0, clear_u0_q} + (BP_COORD_W + 1)'(StripW);
+
+  // Walk strips, then rows, with zero rows through the writer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_active_q <= 1'b0;
+      clear_wait_q   <= 1'b0;
+      clear_done_q   <= 1'b0;
+      clear_v_q      <= '0;
+      clear_u0_q     <= '0;
+    end else if (flush) begin
+      clear_active_q <= 1'b0;
+      clear_wait_q   <= 1'b0;
+      clear_done_q   <= 1'b0;
+    end else if (job_start_i) begin
+      clear_active_q <= job_i.desc.supervolume;
+      clear_wait_q   <= 1'b0;
+      clear_done_q   <= !job_i.desc.supervolume;
+      clear_v_q      <= '0;
+      clear_u0_q     <= '0;
+    end else begin
+      if (clear_take_i) begin
+        if (clear_v_q == job_i.setup.bp_height - 1'b1) begin
+          clear_v_q  <= '0;
+          clear_u0_q <= BP_COORD_W'(clear_next_u0);
+          if (clear_next_u0 >= (BP_COORD_W + 1)'(job_i.setup.bp_width)) begin
+            clear_active_q <= 1'b0;
+            clear_wait_q   <= 1'b1;
+          end
+        end else begin
+          clear_v_q <= clear_v_q + 1'b1;
+        end
+      end
+      if (clear_wait_q && writes_idle_i) begin
+        clear_wait_q <= 1'b0;
+        clear_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign clear_valid_o = clear_active_q && !flush;
+  assign clear_first_o = clear_v_q == '0;
+  assign clear_u0_o    = clear_u0_q;
+  assign clear_done_o  = clear_done_q;
+
+  // ---------------------------------------------------------------------
+  // Open strips
+  // ---------------------------------------------------------------------
+
+  open_t open_q[Open];
+  logic [Open-1:0] open_valid_q;
+  logic [OpenW-1:0] head_q;
+  logic [OpenW-1:0] tail_q;
+  logic [OpenW-1:0] end_q;
+  logic [OpenW-1:0] load_q;
+  logic [OpenW:0] end_count_q;
+  logic [OpenW:0] load_count_q;
+  logic load_next;
+  count_t alloc_q;
+  logic desc_fire;
+  count_t desc_rows;
+  logic line_write;
+  axi_addr_t line_value;
+
+  assign desc_ready_o = !open_valid_q[tail_q] && !flush;
+  assign desc_fire    = desc_valid_i && desc_ready_o;
+  assign desc_rows    = count_t'(desc_i.v_last - desc_i.v_first) + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      end_q        <= '0;
+      end_count_q  <= '0;
+      load_count_q <= '0;
+      alloc_q      <= '0;
+    end else if (flush) begin
+      open_valid_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      end_q        <= '0;
+      end_count_q  <= '0;
+      load_count_q <= '0;
+      alloc_q      <= '0;
+    end else begin
+      if (job_start_i) alloc_q <= drained_i;
+
+      // Accept a descriptor at the ring position that follows the previous strip
+      if (desc_fire) begin
+        open_valid_q[tail_q] <= 1'b1;
+        open_q[tail_q].desc  <= desc_i;
+        open_q[tail_q].base  <= alloc_q;
+        open_q[tail_q].line  <= job_i.desc.bp_base;
+        tail_q               <= tail_q + 1'b1;
+        alloc_q              <= alloc_q + desc_rows;
+      end
+
+      if (line_write) open_q[load_q].line <= line_value;
+
+      if (end_take_i) end_q <= end_q + 1'b1;
+      end_count_q  <= end_count_q + (OpenW + 1)'(desc_fire) - (OpenW + 1)'(end_take_i);
+      load_count_q <= load_count_q + (OpenW + 1)'(desc_fire) - (OpenW + 1)'(load_next);
+
+      if (close_i) begin
+        open_valid_q[head_q] <= 1'b0;
+        head_q               <= head_q + 1'b1;
+      end
+    end
+  end
+
+  assign end_valid_o = end_count_q != '0;
+  assign end_desc_o  = open_q[end_q].desc;
+  assign head_line_o = open_q[head_q].line;
+
+  // ---------------------------------------------------------------------
+  // Load requests
+  // ---------------------------------------------------------------------
+
+  load_state_e state_q;
+  open_t current;
+  logic [$clog2(MulSteps+1)-1:0] mul_step_q;
+  axi_addr_t mul_q;
+  bp_coord_t v_q;
+  count_t position_q;
+  axi_addr_t line_q;
+  logic [BeatW-1:0] beat_q;
+  logic [BeatW-1:0] beats;
+  logic [PixW-1:0] cols;
+  logic [BP_COORD_W:0] cols_wide;
+  axi_addr_t row_addr;
+  axi_addr_t burst_addr;
+  logic [BeatW-1:0] burst_beats;
+  logic ar_valid_q;
+  axi_addr_t ar_addr_q;
+  logic [AXI_LEN_W-1:0] ar_len_q;
+  logic ar_fire;
+  logic order_blocked;
+  logic row_free;
+  logic info_room;
+  logic burst_room;
+  logic row_ready;
+  logic issue;
+  logic [PendW-1:0] bursts_q;
+  logic [$clog2(RowsOut+1)-1:0] rows_out_q;
+  logic row_done;
+
+  assign current = open_q[load_q];
+  assign load_next = !flush && (state_q == LdIdle && load_count_q != '0 && !current.desc.partial ||
+      row_done);
+
+  // Clip the row to the base-plane width
+  always_comb begin
+    cols_wide = {1'b0, job_i.setup.bp_width} - {1'b0, current.desc.u_first};
+    if (cols_wide >= (BP_COORD_W + 1)'(StripW)) cols = PixW'(StripW);
+    else cols = PixW'(cols_wide);
+    beats = BeatW'((32'(cols) + 1) >> 1);
+  end
+
+  assign row_addr   = line_q + AXI_ADDR_W'({current.desc.u_first, 3'b000});
+  assign burst_addr = row_addr + AXI_ADDR_W'({beat_q, 4'h0});
+
+  // Size the burst to the row and the 4 KB page
+  always_comb begin
+    burst_beats = BeatW'(PageBeats - 32'(burst_addr[11:4]));
+    if (PageBeats - 32'(burst_addr[11:4]) > 32'(beats - beat_q)) burst_beats = beats - beat_q;
+  end
+
+  // Hold a load behind any older open strip of the same index, whose store must land first
+  always_comb begin
+    order_blocked = 1'b0;
+    for (int unsigned slot = 0; slot < Open; slot++) begin
+      if (open_valid_q[slot] && OpenW'(slot - head_q) < OpenW'(load_q - head_q) &&
+          open_q[slot].desc.strip == current.desc.strip) begin
+        order_blocked = 1'b1;
+      end
+    end
+  end
+
+  assign row_free   = count_t'(position_q - drained_i) < count_t'(RingRows);
+  assign info_room  = beat_q != '0 || rows_out_q < ($clog2(RowsOut + 1))'(RowsOut);
+  assign burst_room = bursts_q < PendW'(Bursts);
+  assign row_ready  = state_q == LdRow && clear_done_q && !order_blocked && row_free &&
+      info_room && burst_room && !ar_valid_q && !flush;
+
+  // Every earlier base-plane write must have its response before the read goes out
+  assign issue = row_ready && writes_idle_i;
+  assign hold_drain_o = row_ready;
+
+  assign ar_fire = ar_valid_q && part_rsp_i.ar_ready;
+  assign row_done = issue && beat_q + burst_beats == beats && v_q == current.desc.v_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= LdIdle;
+      load_q     <= '0;
+      mul_step_q <= '0;
+      mul_q      <= '0;
+      v_q        <= '0;
+      position_q <= '0;
+      line_q     <= '0;
+      beat_q     <= '0;
+      ar_valid_q <= 1'b0;
+      ar_addr_q  <= '0;
+      ar_len_q   <= '0;
+    end else begin
+      if (ar_fire) ar_valid_q <= 1'b0;
+
+      if (flush) begin
+        state_q <= LdIdle;
+        load_q  <= '0;
+        beat_q  <= '0;
+      end else begin
+        case (state_q)
+          LdIdle: begin
+            if (load_count_q != '0) begin
+              if (current.desc.partial) begin
+                state_q    <= LdMul;
+                mul_step_q <= '0;
+                mul_q      <= '0;
+              end else begin
+                load_q <= load_q + 1'b1;
+              end
+            end
+          end
+
+          // Form v_first * pitch one bit a cycle, most significant bit first
+          LdMul: begin
+            mul_q <= (mul_q << 1) + (current.desc.v_first[MulSteps-1-32'(mul_step_q)] ?
+                AXI_ADDR_W'(job_i.desc.bp_pitch) : '0);
+            mul_step_q <= mul_step_q + 1'b1;
+            if (32'(mul_step_q) == MulSteps - 1) state_q <= LdAddr;
+          end
+
+          // Take the strip's first row address and ring position
+          LdAddr: begin
+            line_q     <= line_value;
+            v_q        <= current.desc.v_first;
+            position_q <= current.base;
+            beat_q     <= '0;
+            state_q    <= LdRow;
+          end
+
+          default: begin
+            if (issue) begin
+              ar_valid_q <= 1'b1;
+              ar_addr_q  <= burst_addr;
+              ar_len_q   <= AXI_LEN_W'(burst_beats - 1'b1);
+              if (beat_q + burst_beats == beats) begin
+                beat_q     <= '0;
+                v_q        <= v_q + 1'b1;
+                position_q <= position_q + 1'b1;
+                line_q     <= line_q + AXI_ADDR_W'(job_i.desc.bp_pitch);
+                if (row_done) begin
+                  state_q <= LdIdle;
+                  load_q  <= load_q + 1'b1;
+                end
+              end else begin
+                beat_q <= beat_q + burst_beats;
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign line_write = state_q == LdAddr && !flush;
+  assign line_value = job_i.desc.bp_base + mul_q;
+
+  // ---------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------
+
+  row_info_t info_q[RowsOut];
+  logic [$clog2(RowsOut)-1:0] info_head_q;
+  logic [$clog2(RowsOut)-1:0] info_tail_q;
+  axi_addr_t burst_q[Bursts];
+  logic [BurstW-1:0] burst_head_q;
+  logic [BurstW-1:0] burst_tail_q;
+  logic [BeatW-1:0] burst_beat_q;
+  logic r_fire;
+  logic r_error;
+  logic first_issue;
+
+  logic hold_valid_q;
+  logic hold_phase_q;
+  axi_data_t hold_data_q;
+  axi_addr_t hold_addr_q;
+  logic [BeatW-1:0] row_beat_q;
+  logic [StripW*64-1:0] row_q;
+  logic row_full_q;
+  logic data_step;
+  logic [CRC32_LATENCY-1:0] sum_q;
+  logic [31:0] signature_q;
+  logic [31:0] crc;
+  logic crc_init;
+  logic crc_valid;
+  logic [127:0] crc_data;
+  logic [4:0] crc_bytes;
+  count_t loaded_q;
+
+  assign first_issue = issue && beat_q == '0;
+  assign r_fire = part_rsp_i.r_valid && part_req_o.r_ready;
+  assign r_error = r_fire && part_rsp_i.r.resp[1];
+  assign data_step = hold_valid_q && hold_phase_q && !row_full_q && !aborting_q;
+
+  // Count rows and bursts in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bursts_q     <= '0;
+      burst_head_q <= '0;
+      burst_tail_q <= '0;
+      burst_beat_q <= '0;
+      rows_out_q   <= '0;
+      info_head_q  <= '0;
+      info_tail_q  <= '0;
+    end else begin
+      bursts_q <= bursts_q + PendW'(issue && !flush) - PendW'(r_fire && part_rsp_i.r.last);
+      if (issue && !flush) begin
+        burst_q[burst_tail_q] <= burst_addr;
+        burst_tail_q <= burst_tail_q + 1'b1;
+      end
+      if (r_fire) begin
+        burst_beat_q <= part_rsp_i.r.last ? '0 : burst_beat_q + 1'b1;
+        if (part_rsp_i.r.last) burst_head_q <= burst_head_q + 1'b1;
+      end
+      if (flush) begin
+        rows_out_q  <= '0;
+        info_head_q <= '0;
+        info_tail_q <= '0;
+      end else begin
+        rows_out_q <= rows_out_q + ($clog2(RowsOut + 1))'(first_issue) -
+            ($clog2(RowsOut + 1))'(row_ack_i);
+        if (first_issue) begin
+          info_q[info_tail_q] <= '{position: position_q, beats: beats, cols: cols};
+          info_tail_q <= info_tail_q + 1'b1;
+        end
+        if (row_ack_i) info_head_q <= info_head_q + 1'b1;
+      end
+    end
+  end
+
+  // Sign each beat with its address, then its data, as the writer does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_phase_q <= 1'b0;
+      row_beat_q   <= '0;
+      row_full_q   <= 1'b0;
+      loaded_q     <= '0;
+      sum_q        <= '0;
+      signature_q  <= '0;
+      poison_o     <= 1'b0;
+    end else begin
+      sum_q    <= {sum_q[CRC32_LATENCY-2:0], data_step};
+      poison_o <= r_error && !aborting_q;
+      if (job_start_i) signature_q <= '0;
+      else if (sum_q[CRC32_LATENCY-1]) signature_q <= signature_q + crc;
+
+      if (flush) begin
+        hold_valid_q <= 1'b0;
+        row_beat_q   <= '0;
+        row_full_q   <= 1'b0;
+        if (abort_i) loaded_q <= '0;
+      end else begin
+        if (job_start_i) loaded_q <= drained_i;
+        if (hold_valid_q && !hold_phase_q) hold_phase_q <= 1'b1;
+        if (data_step) begin
+          hold_valid_q <= 1'b0;
+          if (row_beat_q + 1'b1 == info_q[info_head_q].beats) begin
+            row_beat_q <= '0;
+            row_full_q <= 1'b1;
+          end else begin
+            row_beat_q <= row_beat_q + 1'b1;
+          end
+        end
+        if (r_fire) begin
+          hold_valid_q <= 1'b1;
+          hold_phase_q <= 1'b0;
+        end
+        if (row_ack_i) begin
+          row_full_q <= 1'b0;
+          loaded_q   <= loaded_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      hold_data_q  <= part_rsp_i.r.resp[1] ? '0 : part_rsp_i.r.data;
+      hold_addr_q  <= burst_q[burst_head_q] + AXI_ADDR_W'({burst_beat_q, 4'h0});
+    end
+    if (data_step) row_q[row_beat_q[BeatIndexW-1:0]*128+:128] <= hold_data_q;
+  end
+
+  always_comb begin
+    crc_init  = 1'b0;
+    crc_valid = 1'b0;
+    crc_data  = '0;
+    crc_bytes = 5'd16;
+    if (hold_valid_q && !hold_phase_q && !aborting_q) begin
+      crc_init  = 1'b1;
+      crc_valid = 1'b1;
+      crc_data  = 128'(hold_addr_q[AXI_ADDR_W-1:4]);
+      crc_bytes = 5'd5;
+    end else if (data_step) begin
+      crc_valid = 1'b1;
+      crc_data  = hold_data_q;
+    end
+  end
+
+  mvr_crc32 u_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (crc_init),
+      .valid_i(crc_valid),
+      .data_i (crc_data),
+      .bytes_i(crc_bytes),
+      .crc_o  (crc)
+  );
+
+  // Offer the assembled row, pixels past the base-plane edge as zero
+  always_comb begin
+    row_pixels_o = row_q;
+    for (int unsigned pixel = 0; pixel < StripW; pixel++) begin
+      if (pixel >= 32'(info_q[info_head_q].cols)) row_pixels_o[pixel*64+:64] = '0;
+    end
+  end
+
+  assign row_valid_o = row_full_q && !flush;
+  assign row_o       = info_q[info_head_q].position;
+  assign loaded_o    = loaded_q;
+
+  // Count each erroring beat, dropped or not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_o <= '0;
+    end else begin
+      evt_o             <= '0;
+      evt_o.uncorrected <= ecc_count_t'(r_error);
+      evt_o.array_id    <= ARR_AXI_SHARED;
+      evt_o.index       <= burst_q[burst_head_q][35:4];
+    end
+  end
+
+  // Drop outstanding bursts after an abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) aborting_q <= 1'b0;
+    else if (abort_i) aborting_q <= 1'b1;
+    else if (aborting_q && idle_o) aborting_q <= 1'b0;
+  end
+
+  assign idle_o = !ar_valid_q && bursts_q == '0 && sum_q == '0;
+
+  always_comb begin
+    part_req_o          = '0;
+    part_req_o.ar_valid = ar_valid_q;
+    part_req_o.ar.id    = ReadId;
+    part_req_o.ar.addr  = ar_addr_q;
+    part_req_o.ar.len   = ar_len_q;
+    part_req_o.ar.size  = 3'd4;
+    part_req_o.ar.burst = AXI_BURST_INCR;
+    part_req_o.r_ready  = aborting_q || !hold_valid_q || data_step;
+  end
+
+  assign signature_o = signature_q;
+
+  logic unused_rsp;
+  assign unused_rsp = ^{part_rsp_i.aw_ready, part_rsp_i.w_ready, part_rsp_i.b, part_rsp_i.b_valid,
+                        part_rsp_i.r.id, part_rsp_i.r.resp[0], current.line,
+                        hold_addr_q[3:0], job_i.ring_slot};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q && !part_rsp_i.ar_ready |=>
+      ar_valid_q && $stable(
+      ar_addr_q
+  ) && $stable(
+      ar_len_q
+  ))
+  else $error("partial read address changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_q |-> 32'(ar_addr_q[11:4]) + 32'(ar_len_q) < PageBeats)
+  else $error("partial read crosses a 4 KB page");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> clear_done_q && writes_idle_i)
+  else $error("partial read before the base-plane writes were answered");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> bursts_q != '0)
+  else $error("partial read data without a burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_rsp_i.r_valid |-> part_rsp_i.r.id == ReadId)
+  else $error("partial read data with a foreign ID");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_fire |-> RowW'(desc_i.acc_row_first) == RowW'(alloc_q))
+  else $error("strip descriptor does not start at the next ring row");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_fire |-> desc_i.v_first <= desc_i.v_last && desc_i.v_last < job_i.setup.bp_height)
+  else $error("strip descriptor rows out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_ack_i |-> row_full_q && info_q[info_head_q].position == loaded_q)
+  else $error("loaded row out of ring order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_i |-> open_valid_q[head_q])
+  else $error("strip closed with no open descriptor");
+`endif
+
+endmodule

@@ -775,6 +775,21 @@ and writes them back. A partial-result read is issued only after every earlier
 base-plane write of the job has its response. A subvolume strip whose blocks are all
 skipped neither reads nor writes the base plane.
 
+The clear is written strip by strip in the beats and bursts that a plain job uses for
+its base plane: for each strip, rows 0 to BH-1, with ceil(c / 2) beats per row, where c
+is the number of the strip's columns that lie inside the base plane. It starts when the
+job enters the render stage.
+
+A subvolume strip reads only the rows it owns (v_first to v_last) and, in each of them,
+only the beats that hold its columns, in one burst per row or two where the row crosses a
+4 KiB page. It writes the same beats back after its last sample. Before reading, a strip
+also waits until every earlier strip of the job with the same strip index has been
+written back and answered, because the two strips share those beats.
+
+A partial-result beat that returns SLVERR or DECERR is counted and logged as a read error
+with the first address of its burst. Its two rays resume from 0 and are poisoned, and the
+beat enters the write signature as zero data.
+
 Warp
 ~~~~
 

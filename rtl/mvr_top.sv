@@ -26,7 +26,7 @@ module mvr_top #(
   localparam int unsigned LANES = CFG.npipe + 2;
   localparam int unsigned RING_ROWS = 2 * CFG.max_dim;
   localparam int unsigned N_SHARED = 8;
-  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 4;
+  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 5;
   localparam int unsigned N_WARP_EVT = 1 + WP_EVT_N;
   localparam int unsigned N_LOG_EVT = 2;
   localparam int unsigned BP_RESPONSES = 8;
@@ -562,6 +562,14 @@ module mvr_top #(
   ecc_event_t                 ecc_opq;
   logic                       opq_rsp_valid;
   logic                       opq_rsp_opaque;
+  logic                       strip_desc_valid;
+  logic                       strip_desc_ready;
+  strip_desc_t                strip_desc;
+  ecc_event_t                 part_evt;
+
+  // The slice buffer does not send strip descriptors yet
+  assign strip_desc_valid = 1'b0;
+  assign strip_desc       = '0;
 
   mvr_composite #(
       .CFG      (CFG),
@@ -576,6 +584,9 @@ module mvr_top #(
       .in_valid_i       (il_valid),
       .in_meta_i        (il_meta),
       .in_shade_i       (il_lane),
+      .strip_desc_valid_i(strip_desc_valid),
+      .strip_desc_ready_o(strip_desc_ready),
+      .strip_desc_i     (strip_desc),
       .free_row_o       (rows_freed),
       .opq_query_valid_i(1'b0),
       .opq_query_row_i  ('0),
@@ -587,6 +598,9 @@ module mvr_top #(
       .bp_writes_done_o (bp_writes_done),
       .bp_signature_o   (bp_signature),
       .bp_axi_error_o   (bp_axi_error),
+      .part_req_o       (client_req[CL_PARTIAL]),
+      .part_rsp_i       (client_rsp[CL_PARTIAL]),
+      .part_evt_o       (part_evt),
       .abort_done_o     (co_abort_done),
       .poison_used_o    (poison_used),
       .ecc_acc_o        (ecc_acc),
@@ -638,16 +652,40 @@ module mvr_top #(
   assign unused_opq = opq_rsp_valid ^ opq_rsp_opaque ^ poison_used;
 
   // Accumulator rows the issue stage may use: the ring less the rows not yet drained
+  // A partial strip takes only its own rows, which its descriptor gives ahead of its end.
   logic [ACC_ROW_W-1:0] strip_base_q;
   logic [ACC_ROW_W-1:0] rows_usable;
+  logic                 strip_rows_valid;
+  logic [ACC_ROW_W-1:0] strip_rows;
+  logic                 strip_rows_ready;
+  logic                 strip_end_issued;
+  logic [          3:0] strip_rows_count;
+
+  assign strip_end_issued = issue_valid && issue_meta.kind == TOK_STRIP_END;
+
+  mvr_fifo #(
+      .T    (logic [ACC_ROW_W-1:0]),
+      .DEPTH(8)
+  ) u_strip_rows (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(strip_desc_valid && strip_desc_ready && strip_desc.partial),
+      .push_ready_o(strip_rows_ready),
+      .push_data_i (ACC_ROW_W'(strip_desc.v_last - strip_desc.v_first) + 1'b1),
+      .pop_valid_o (strip_rows_valid),
+      .pop_ready_i (strip_end_issued || (abort_hold_q && strip_rows_valid)),
+      .pop_data_o  (strip_rows),
+      .count_o     (strip_rows_count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strip_base_q <= '0;
     end else if (abort_hold_q) begin
       strip_base_q <= '0;
-    end else if (issue_valid && issue_meta.kind == TOK_STRIP_END) begin
-      strip_base_q <= strip_base_q + ACC_ROW_W'(render_cfg.setup.bp_height);
+    end else if (strip_end_issued) begin
+      strip_base_q <= strip_base_q + (strip_rows_valid ? strip_rows :
+          ACC_ROW_W'(render_cfg.setup.bp_height));
     end
   end
 
@@ -741,11 +779,8 @@ module mvr_top #(
       .busy_o          (warp_busy)
   );
 
-  // Partial-result reads belong to supervolumes, which are not built yet
-  assign client_req[CL_PARTIAL] = '0;
-
   logic unused_partial;
-  assign unused_partial = ^client_rsp[CL_PARTIAL] ^ warp_busy ^ vf_idle;
+  assign unused_partial = warp_busy ^ vf_idle ^ strip_rows_ready ^ ^strip_rows_count;
 
   // ---------------------------------------------------------------------
   // Shared manager
@@ -807,6 +842,7 @@ module mvr_top #(
     render_evts[8+8*NPIPE] = gr_block_ecc;
     render_evts[9+8*NPIPE] = gr_layer_ecc;
     render_evts[10+8*NPIPE] = bp_evt;
+    render_evts[11+8*NPIPE] = part_evt;
     warp_evts[0] = warp_evt;
     for (int k = 0; k < WP_EVT_N; k++) begin
       warp_evts[1+k] = wp_evt[k];
@@ -944,6 +980,11 @@ module mvr_top #(
   // An abort completes before the next job renders
   a_abort_before_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) render_start |-> !abort_hold_q);
+
+  a_strip_rows_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      strip_desc_valid && strip_desc_ready && strip_desc.partial |-> strip_rows_ready)
+  else $error("more partial strips announced than the row-count queue holds");
 `endif
 
 endmodule

@@ -780,9 +780,9 @@ its base plane: for each strip, rows 0 to BH-1, with ceil(c / 2) beats per row, 
 is the number of the strip's columns that lie inside the base plane. It starts when the
 job enters the render stage.
 
-A subvolume strip reads only the rows it owns (v_first to v_last) and, in each of them,
-only the beats that hold its columns, in one burst per row or two where the row crosses a
-4 KiB page. It writes the same beats back after its last sample. Before reading, a strip
+A subvolume strip reads only the rows that its subvolume can reach (a range that may
+include a few rows without samples) and, in each of them, only the beats that hold its
+columns, in one burst per row or two where the row crosses a 4 KiB page. It writes the same beats back after its last sample. Before reading, a strip
 also waits until every earlier strip of the job with the same strip index has been
 written back and answered, because the two strips share those beats.
 

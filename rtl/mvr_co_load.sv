@@ -5,44 +5,44 @@ module mvr_co_load #(
     parameter type axi_req_t = mvr_pkg::axi_req_t,
     parameter type axi_rsp_t = mvr_pkg::axi_rsp_t
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  mvr_pkg::job_cfg_t                            job_i,
-    input  logic                                         job_start_i,
-    input  logic                                         abort_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  mvr_pkg::job_cfg_t                             job_i,
+    input  logic                                          job_start_i,
+    input  logic                                          abort_i,
     // Strip descriptors from the issue stage
-    input  logic                                         desc_valid_i,
-    output logic                                         desc_ready_o,
-    input  mvr_pkg::strip_desc_t                         desc_i,
+    input  logic                                          desc_valid_i,
+    output logic                                          desc_ready_o,
+    input  mvr_pkg::strip_desc_t                          desc_i,
     // Clear rows for the base-plane writer
-    output logic                                         clear_valid_o,
-    input  logic                                         clear_take_i,
-    output logic                                         clear_first_o,
-    output mvr_pkg::bp_coord_t                           clear_u0_o,
-    output logic                                         clear_done_o,
+    output logic                                          clear_valid_o,
+    input  logic                                          clear_take_i,
+    output logic                                          clear_first_o,
+    output mvr_pkg::bp_coord_t                            clear_u0_o,
+    output logic                                          clear_done_o,
     // Writer and drain state
-    input  logic                                         writes_idle_i,
+    input  logic                                          writes_idle_i,
     input  logic                 [mvr_pkg::ACC_ROW_W-1:0] drained_i,
-    output logic                                         hold_drain_o,
+    output logic                                          hold_drain_o,
     // Strip end pairing and close
-    output logic                                         end_valid_o,
-    output mvr_pkg::strip_desc_t                         end_desc_o,
-    input  logic                                         end_take_i,
-    output mvr_pkg::axi_addr_t                           head_line_o,
-    input  logic                                         close_i,
+    output logic                                          end_valid_o,
+    output mvr_pkg::strip_desc_t                          end_desc_o,
+    input  logic                                          end_take_i,
+    output mvr_pkg::axi_addr_t                            head_line_o,
+    input  logic                                          close_i,
     // Loaded rows into the accumulator ring
-    output logic                                         row_valid_o,
+    output logic                                          row_valid_o,
     output logic                 [mvr_pkg::ACC_ROW_W-1:0] row_o,
-    output logic                 [     CFG.strip_w*64-1:0] row_pixels_o,
-    input  logic                                         row_ack_i,
+    output logic                 [    CFG.strip_w*64-1:0] row_pixels_o,
+    input  logic                                          row_ack_i,
     output logic                 [mvr_pkg::ACC_ROW_W-1:0] loaded_o,
     // Partial-result reads
-    output axi_req_t                                     part_req_o,
-    input  axi_rsp_t                                     part_rsp_i,
+    output axi_req_t                                      part_req_o,
+    input  axi_rsp_t                                      part_rsp_i,
     output logic                 [                  31:0] signature_o,
-    output mvr_pkg::ecc_event_t                          evt_o,
-    output logic                                         poison_o,
-    output logic                                         idle_o
+    output mvr_pkg::ecc_event_t                           evt_o,
+    output logic                                          poison_o,
+    output logic                                          idle_o
 );
 
   import mvr_pkg::*;
@@ -73,7 +73,7 @@ module mvr_co_load #(
   } open_t;
 
   typedef struct packed {
-    count_t          position;
+    count_t           position;
     logic [BeatW-1:0] beats;
     logic [PixW-1:0]  cols;
   } row_info_t;
@@ -224,6 +224,7 @@ module mvr_co_load #(
   open_t current;
   logic [$clog2(MulSteps+1)-1:0] mul_step_q;
   axi_addr_t mul_q;
+  bp_coord_t mul_v_q;
   bp_coord_t v_q;
   count_t position_q;
   axi_addr_t line_q;
@@ -245,6 +246,7 @@ module mvr_co_load #(
   logic row_ready;
   logic issue;
   logic [PendW-1:0] bursts_q;
+  logic [PendW-1:0] unstarted_q;
   logic [$clog2(RowsOut+1)-1:0] rows_out_q;
   logic row_done;
 
@@ -280,15 +282,19 @@ module mvr_co_load #(
     end
   end
 
-  assign row_free   = count_t'(position_q - drained_i) < count_t'(RingRows);
-  assign info_room  = beat_q != '0 || rows_out_q < ($clog2(RowsOut + 1))'(RowsOut);
+  assign row_free = count_t'(position_q - drained_i) < count_t'(RingRows);
+  assign info_room = beat_q != '0 || rows_out_q < ($clog2(RowsOut + 1))'(RowsOut);
   assign burst_room = bursts_q < PendW'(Bursts);
   assign row_ready  = state_q == LdRow && clear_done_q && !order_blocked && row_free &&
       info_room && burst_room && !ar_valid_q && !flush;
 
   // Every earlier base-plane write must have its response before the read goes out
   assign issue = row_ready && writes_idle_i;
-  assign hold_drain_o = row_ready;
+
+  // Keep the writer quiet until the read has reached memory, shown by its first beat
+  // The shared manager queues the read, so a write started after it could otherwise reach
+  // memory first.
+  assign hold_drain_o = row_ready || unstarted_q != '0;
 
   assign ar_fire = ar_valid_q && part_rsp_i.ar_ready;
   assign row_done = issue && beat_q + burst_beats == beats && v_q == current.desc.v_last;
@@ -299,6 +305,7 @@ module mvr_co_load #(
       load_q     <= '0;
       mul_step_q <= '0;
       mul_q      <= '0;
+      mul_v_q    <= '0;
       v_q        <= '0;
       position_q <= '0;
       line_q     <= '0;
@@ -321,6 +328,7 @@ module mvr_co_load #(
                 state_q    <= LdMul;
                 mul_step_q <= '0;
                 mul_q      <= '0;
+                mul_v_q    <= current.desc.v_first;
               end else begin
                 load_q <= load_q + 1'b1;
               end
@@ -329,8 +337,8 @@ module mvr_co_load #(
 
           // Form v_first * pitch one bit a cycle, most significant bit first
           LdMul: begin
-            mul_q <= (mul_q << 1) + (current.desc.v_first[MulSteps-1-32'(mul_step_q)] ?
-                AXI_ADDR_W'(job_i.desc.bp_pitch) : '0);
+            mul_q <= (mul_q << 1) + (mul_v_q[BP_COORD_W-1] ? AXI_ADDR_W'(job_i.desc.bp_pitch) : '0);
+            mul_v_q <= mul_v_q << 1;
             mul_step_q <= mul_step_q + 1'b1;
             if (32'(mul_step_q) == MulSteps - 1) state_q <= LdAddr;
           end
@@ -412,6 +420,7 @@ module mvr_co_load #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bursts_q     <= '0;
+      unstarted_q  <= '0;
       burst_head_q <= '0;
       burst_tail_q <= '0;
       burst_beat_q <= '0;
@@ -420,6 +429,7 @@ module mvr_co_load #(
       info_tail_q  <= '0;
     end else begin
       bursts_q <= bursts_q + PendW'(issue && !flush) - PendW'(r_fire && part_rsp_i.r.last);
+      unstarted_q <= unstarted_q + PendW'(issue && !flush) - PendW'(r_fire && burst_beat_q == '0);
       if (issue && !flush) begin
         burst_q[burst_tail_q] <= burst_addr;
         burst_tail_q <= burst_tail_q + 1'b1;
@@ -433,8 +443,11 @@ module mvr_co_load #(
         info_head_q <= '0;
         info_tail_q <= '0;
       end else begin
-        rows_out_q <= rows_out_q + ($clog2(RowsOut + 1))'(first_issue) -
-            ($clog2(RowsOut + 1))'(row_ack_i);
+        rows_out_q <= rows_out_q + ($clog2(
+            RowsOut + 1
+        ))'(first_issue) - ($clog2(
+            RowsOut + 1
+        ))'(row_ack_i);
         if (first_issue) begin
           info_q[info_tail_q] <= '{position: position_q, beats: beats, cols: cols};
           info_tail_q <= info_tail_q + 1'b1;
@@ -492,8 +505,8 @@ module mvr_co_load #(
 
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
-      hold_data_q  <= part_rsp_i.r.resp[1] ? '0 : part_rsp_i.r.data;
-      hold_addr_q  <= burst_q[burst_head_q] + AXI_ADDR_W'({burst_beat_q, 4'h0});
+      hold_data_q <= part_rsp_i.r.resp[1] ? '0 : part_rsp_i.r.data;
+      hold_addr_q <= burst_q[burst_head_q] + AXI_ADDR_W'({burst_beat_q, 4'h0});
     end
     if (data_step) row_q[row_beat_q[BeatIndexW-1:0]*128+:128] <= hold_data_q;
   end

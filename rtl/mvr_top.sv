@@ -402,6 +402,9 @@ module mvr_top #(
   ecc_event_t                    slice_ecc;
   ecc_event_t                    beam_ecc;
   logic            [ACC_ROW_W:0] acc_rows_free;
+  logic                          strip_desc_valid;
+  logic                          strip_desc_ready;
+  strip_desc_t                   strip_desc;
   logic                          abort_hold_q;
   logic                          classify_scrub_request;
   logic                          illum_scrub_request;
@@ -562,9 +565,6 @@ module mvr_top #(
   ecc_event_t                 ecc_opq;
   logic                       opq_rsp_valid;
   logic                       opq_rsp_opaque;
-  logic                       strip_desc_valid;
-  logic                       strip_desc_ready;
-  strip_desc_t                strip_desc;
   ecc_event_t                 part_evt;
 
   // The slice buffer does not send strip descriptors yet

@@ -261,6 +261,8 @@ module tb_composite;
   int read_bursts = 0;
   int part_events = 0;
   int overtakes = 0;
+  int order_waits = 0;
+  int drain_holds = 0;
   longint unsigned event_index_due[$];
 
   function automatic logic [31:0] beat_hash(longint unsigned addr, logic [127:0] data);
@@ -474,6 +476,26 @@ module tb_composite;
     return shade;
   endfunction
 
+  bit plain_desc = 1'b0;
+
+  // Offer a strip descriptor and wait for it to be taken
+  task automatic send_desc(int strip, int width, int v_first, int v_last, int base, bit partial);
+    strip_desc = '0;
+    strip_desc.strip_seq = STRIP_SEQ_W'(strip_seq);
+    strip_desc.strip = STRIP_IDX_W'(strip);
+    strip_desc.u_first = BP_COORD_W'(strip * StripW);
+    strip_desc.u_last = BP_COORD_W'((strip + 1) * StripW < width ? (strip + 1) * StripW - 1 :
+                                    width - 1);
+    strip_desc.v_first = BP_COORD_W'(v_first);
+    strip_desc.v_last = BP_COORD_W'(v_last);
+    strip_desc.acc_row_first = ACC_ROW_W'(base);
+    strip_desc.partial = partial;
+    strip_desc_valid = 1'b1;
+    while (!strip_desc_ready) send_idle();
+    send_idle();
+    strip_desc_valid = 1'b0;
+  endtask
+
   // Issue one strip in layer, block, plane, beam and group order
   task automatic run_strip(int strip, int planes, int width, int height, bit stop_early,
                            output bit stopped, input bit partial = 1'b0, input int v_first = 0,
@@ -500,23 +522,13 @@ module tb_composite;
         send_idle();
       end
       base = alloc_count % RingRows;
-      strip_desc = '0;
-      strip_desc.strip_seq = STRIP_SEQ_W'(strip_seq);
-      strip_desc.strip = STRIP_IDX_W'(strip);
-      strip_desc.u_first = BP_COORD_W'(strip * StripW);
-      strip_desc.u_last = BP_COORD_W'((strip + 1) * StripW < width ? (strip + 1) * StripW - 1 :
-                                      width - 1);
-      strip_desc.v_first = BP_COORD_W'(v_first);
-      strip_desc.v_last = BP_COORD_W'(v_last);
-      strip_desc.acc_row_first = ACC_ROW_W'(base);
-      strip_desc.partial = 1'b1;
-      strip_desc_valid = 1'b1;
-      while (!strip_desc_ready) send_idle();
-      send_idle();
-      strip_desc_valid = 1'b0;
+      send_desc(strip, width, v_first, v_last, base, 1'b1);
       alloc_count += rows;
       while (((free_row + RingRows) & 11'h7FF) != (alloc_count & 11'h7FF)) send_idle();
     end else begin
+      // Announce a plain strip as the issue stage does, in some jobs
+      if (plain_desc) send_desc(strip, width, 0, height - 1, alloc_count % RingRows, 1'b0);
+
       // Wait for ring rows and a drain slot
       while (((alloc_count + height - free_row) & 11'h7FF) > RingRows || strip_ends.size() >= 4)
       begin
@@ -713,9 +725,10 @@ module tb_composite;
     else if (hollow) kind = ", leading groups left out";
     else if (poison) kind = ", double-bit error";
     else if (drain_abort) kind = ", abort at a drained row";
-    $display("job %0d: %s threshold %0d, %0d x %0d, %0d planes, %0d strips%s%s%s", index,
+    $display("job %0d: %s threshold %0d, %0d x %0d, %0d planes, %0d strips%s%s%s%s", index,
              job.desc.mode.name(), job.desc.threshold, width, height, planes, strips,
-             do_abort ? ", aborted" : "", do_reset ? ", reset" : "", kind);
+             do_abort ? ", aborted" : "", do_reset ? ", reset" : "", kind,
+             plain_desc ? ", strip descriptors" : "");
 
     @(posedge clk);
     #1;
@@ -1072,6 +1085,8 @@ module tb_composite;
         end
       end
       if (dut.drain_read && dut.is_group[0]) drain_overlaps++;
+      if (dut.u_load.state_q == dut.u_load.LdRow && dut.u_load.order_blocked) order_waits++;
+      if (dut.load_hold && !dut.u_load.issue) drain_holds++;
       if ($countones(dut.buf_valid_q) > buffer_peak) buffer_peak = $countones(dut.buf_valid_q);
       if (dut.push && !dut.push_hit && dut.buf_valid_q == '1 && !dut.retire) begin
         $error("accumulator write buffer full, a row write is lost");
@@ -1359,18 +1374,26 @@ module tb_composite;
     run_super_job(Jobs + 10, 1'b0, 0);
     run_super_job(Jobs + 11, 1'b0, 0);
     run_super_job(Jobs + 12, 1'b0, 20);
+    plain_desc = 1'b1;
     run_job(Jobs + 13, 1'b0, 1'b0);
+    plain_desc = 1'b0;
     run_super_job(Jobs + 14, 1'b1, 0);
     run_super_abort(Jobs + 15, 1'b1);
     run_super_job(Jobs + 16, 1'b0, 0);
     run_super_abort(Jobs + 17, 1'b0);
+    plain_desc = 1'b1;
     run_job(Jobs + 18, 1'b0, 1'b0);
     run_super_abort(Jobs + 19, 1'b0);
     run_super_job(Jobs + 20, 1'b0, 10);
+    run_job(Jobs + 21, 1'b1, 1'b0);
+    run_job(Jobs + 22, 1'b0, 1'b0);
+    plain_desc = 1'b0;
     b_delay_max = 30;
 
     $display("%0d samples sent, %0d partial reads, %0d reads overtook a write", samples,
              read_bursts, overtakes);
+    $display("  %0d cycles a load waited for an earlier strip, %0d cycles it held the drain",
+             order_waits, drain_holds);
     $display("hazards: %0d buffered writes, %0d buffered rows read, %0d captured writes,", pushes,
              buffer_reads, captures);
     $display("  at most %0d writes buffered at once,", buffer_peak);

@@ -78,11 +78,12 @@ module mvr_co_load #(
     logic [PixW-1:0]  cols;
   } row_info_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LdIdle,
     LdMul,
-    LdRow,
-    LdAddr
+    LdAddr,
+    LdLine,
+    LdRow
   } load_state_e;
 
   logic flush;
@@ -94,6 +95,7 @@ module mvr_co_load #(
   // Clear
   // ---------------------------------------------------------------------
 
+  logic clear_start_q;
   logic clear_active_q;
   logic clear_wait_q;
   logic clear_done_q;
@@ -106,27 +108,34 @@ module mvr_co_load #(
   // Walk strips, then rows, with zero rows through the writer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      clear_start_q  <= 1'b0;
       clear_active_q <= 1'b0;
       clear_wait_q   <= 1'b0;
       clear_done_q   <= 1'b0;
       clear_v_q      <= '0;
       clear_u0_q     <= '0;
     end else if (flush) begin
+      clear_start_q  <= 1'b0;
       clear_active_q <= 1'b0;
       clear_wait_q   <= 1'b0;
       clear_done_q   <= 1'b0;
     end else if (job_start_i) begin
-      clear_active_q <= job_i.desc.supervolume;
+      clear_start_q  <= job_i.desc.supervolume;
+      clear_active_q <= 1'b0;
       clear_wait_q   <= 1'b0;
       clear_done_q   <= !job_i.desc.supervolume;
       clear_v_q      <= '0;
       clear_u0_q     <= '0;
     end else begin
+      // Start a cycle late so that the writer holds the job's base before the first row
+      clear_start_q <= 1'b0;
+      if (clear_start_q) clear_active_q <= 1'b1;
+
       if (clear_take_i) begin
-        if (clear_v_q == job_i.setup.bp_height - 1'b1) begin
+        if (clear_v_q == height_q - 1'b1) begin
           clear_v_q  <= '0;
           clear_u0_q <= BP_COORD_W'(clear_next_u0);
-          if (clear_next_u0 >= (BP_COORD_W + 1)'(job_i.setup.bp_width)) begin
+          if (clear_next_u0 >= (BP_COORD_W + 1)'(width_q)) begin
             clear_active_q <= 1'b0;
             clear_wait_q   <= 1'b1;
           end
@@ -226,20 +235,26 @@ module mvr_co_load #(
   axi_addr_t mul_q;
   bp_coord_t mul_v_q;
   bp_coord_t v_q;
+  bp_coord_t v_last_q;
+  logic [STRIP_IDX_W-1:0] strip_q;
   count_t position_q;
   axi_addr_t line_q;
+  axi_addr_t column_q;
+  axi_addr_t burst_addr_q;
   logic [BeatW-1:0] beat_q;
   logic [BeatW-1:0] beats;
+  logic [BeatW-1:0] beats_q;
   logic [PixW-1:0] cols;
+  logic [PixW-1:0] cols_q;
   logic [BP_COORD_W:0] cols_wide;
-  axi_addr_t row_addr;
-  axi_addr_t burst_addr;
   logic [BeatW-1:0] burst_beats;
+  logic burst_ends_row;
   logic ar_valid_q;
   axi_addr_t ar_addr_q;
   logic [AXI_LEN_W-1:0] ar_len_q;
   logic ar_fire;
   logic order_blocked;
+  logic order_blocked_q;
   logic row_free;
   logic info_room;
   logic burst_room;
@@ -247,72 +262,104 @@ module mvr_co_load #(
   logic issue;
   logic [PendW-1:0] bursts_q;
   logic [PendW-1:0] unstarted_q;
+  logic hold_q;
   logic [$clog2(RowsOut+1)-1:0] rows_out_q;
   logic row_done;
+  axi_addr_t base_q;
+  logic [31:0] pitch_q;
+  bp_coord_t width_q;
+  bp_coord_t height_q;
+
+  // Hold the job's base-plane geometry
+  // The copies lag the job by a cycle, which the clear's late start and the load's
+  // multiply both cover.
+  always_ff @(posedge clk_i) begin
+    base_q   <= job_i.desc.bp_base;
+    pitch_q  <= job_i.desc.bp_pitch;
+    width_q  <= job_i.setup.bp_width;
+    height_q <= job_i.setup.bp_height;
+  end
 
   assign current = open_q[load_q];
   assign load_next = !flush && (state_q == LdIdle && load_count_q != '0 && !current.desc.partial ||
       row_done);
 
-  // Clip the row to the base-plane width
+  // Clip the strip to the base-plane width
   always_comb begin
-    cols_wide = {1'b0, job_i.setup.bp_width} - {1'b0, current.desc.u_first};
+    cols_wide = {1'b0, width_q} - {1'b0, current.desc.u_first};
     if (cols_wide >= (BP_COORD_W + 1)'(StripW)) cols = PixW'(StripW);
     else cols = PixW'(cols_wide);
     beats = BeatW'((32'(cols) + 1) >> 1);
   end
 
-  assign row_addr   = line_q + AXI_ADDR_W'({current.desc.u_first, 3'b000});
-  assign burst_addr = row_addr + AXI_ADDR_W'({beat_q, 4'h0});
-
   // Size the burst to the row and the 4 KB page
   always_comb begin
-    burst_beats = BeatW'(PageBeats - 32'(burst_addr[11:4]));
-    if (PageBeats - 32'(burst_addr[11:4]) > 32'(beats - beat_q)) burst_beats = beats - beat_q;
+    burst_beats = BeatW'(PageBeats - 32'(burst_addr_q[11:4]));
+    if (PageBeats - 32'(burst_addr_q[11:4]) > 32'(beats_q - beat_q)) burst_beats = beats_q - beat_q;
   end
 
+  assign burst_ends_row = beat_q + burst_beats == beats_q;
+
   // Hold a load behind any older open strip of the same index, whose store must land first
+  // The flag is registered. It can only fall late, which delays a read by a cycle.
   always_comb begin
     order_blocked = 1'b0;
     for (int unsigned slot = 0; slot < Open; slot++) begin
       if (open_valid_q[slot] && OpenW'(slot - head_q) < OpenW'(load_q - head_q) &&
-          open_q[slot].desc.strip == current.desc.strip) begin
+          open_q[slot].desc.strip == strip_q) begin
         order_blocked = 1'b1;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) order_blocked_q <= 1'b1;
+    else order_blocked_q <= order_blocked || state_q != LdRow;
+  end
+
   assign row_free = count_t'(position_q - drained_i) < count_t'(RingRows);
   assign info_room = beat_q != '0 || rows_out_q < ($clog2(RowsOut + 1))'(RowsOut);
   assign burst_room = bursts_q < PendW'(Bursts);
-  assign row_ready  = state_q == LdRow && clear_done_q && !order_blocked && row_free &&
-      info_room && burst_room && !ar_valid_q && !flush;
+  assign row_ready  = state_q == LdRow && clear_done_q && !order_blocked_q && row_free &&
+      info_room && burst_room && !ar_valid_q && !aborting_q;
 
-  // Every earlier base-plane write must have its response before the read goes out
-  assign issue = row_ready && writes_idle_i;
+  // Every earlier base-plane write must have its response before the read goes out, and
+  // the writer must already be held so that it takes no row in the same cycle
+  assign issue = row_ready && hold_q && writes_idle_i && !abort_i;
 
   // Keep the writer quiet until the read has reached memory, shown by its first beat
   // The shared manager queues the read, so a write started after it could otherwise reach
-  // memory first.
-  assign hold_drain_o = row_ready || unstarted_q != '0;
+  // memory first. The hold is registered to keep the load state off the bank controls.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= 1'b0;
+    else hold_q <= !flush && (row_ready || unstarted_q != '0);
+  end
+
+  assign hold_drain_o = hold_q;
 
   assign ar_fire = ar_valid_q && part_rsp_i.ar_ready;
-  assign row_done = issue && beat_q + burst_beats == beats && v_q == current.desc.v_last;
+  assign row_done = issue && burst_ends_row && v_q == v_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= LdIdle;
-      load_q     <= '0;
-      mul_step_q <= '0;
-      mul_q      <= '0;
-      mul_v_q    <= '0;
-      v_q        <= '0;
-      position_q <= '0;
-      line_q     <= '0;
-      beat_q     <= '0;
-      ar_valid_q <= 1'b0;
-      ar_addr_q  <= '0;
-      ar_len_q   <= '0;
+      state_q      <= LdIdle;
+      load_q       <= '0;
+      mul_step_q   <= '0;
+      mul_q        <= '0;
+      mul_v_q      <= '0;
+      v_q          <= '0;
+      v_last_q     <= '0;
+      strip_q      <= '0;
+      position_q   <= '0;
+      line_q       <= '0;
+      column_q     <= '0;
+      burst_addr_q <= '0;
+      beat_q       <= '0;
+      beats_q      <= '0;
+      cols_q       <= '0;
+      ar_valid_q   <= 1'b0;
+      ar_addr_q    <= '0;
+      ar_len_q     <= '0;
     end else begin
       if (ar_fire) ar_valid_q <= 1'b0;
 
@@ -329,6 +376,13 @@ module mvr_co_load #(
                 mul_step_q <= '0;
                 mul_q      <= '0;
                 mul_v_q    <= current.desc.v_first;
+                v_q        <= current.desc.v_first;
+                v_last_q   <= current.desc.v_last;
+                strip_q    <= current.desc.strip;
+                position_q <= current.base;
+                column_q   <= AXI_ADDR_W'({current.desc.u_first, 3'b000});
+                cols_q     <= cols;
+                beats_q    <= beats;
               end else begin
                 load_q <= load_q + 1'b1;
               end
@@ -337,37 +391,42 @@ module mvr_co_load #(
 
           // Form v_first * pitch one bit a cycle, most significant bit first
           LdMul: begin
-            mul_q <= (mul_q << 1) + (mul_v_q[BP_COORD_W-1] ? AXI_ADDR_W'(job_i.desc.bp_pitch) : '0);
+            mul_q <= (mul_q << 1) + (mul_v_q[BP_COORD_W-1] ? AXI_ADDR_W'(pitch_q) : '0);
             mul_v_q <= mul_v_q << 1;
             mul_step_q <= mul_step_q + 1'b1;
             if (32'(mul_step_q) == MulSteps - 1) state_q <= LdAddr;
           end
 
-          // Take the strip's first row address and ring position
+          // Take the strip's first line
           LdAddr: begin
-            line_q     <= line_value;
-            v_q        <= current.desc.v_first;
-            position_q <= current.base;
-            beat_q     <= '0;
-            state_q    <= LdRow;
+            line_q  <= line_value;
+            state_q <= LdLine;
+          end
+
+          // Start the row at the strip's first column
+          LdLine: begin
+            burst_addr_q <= line_q + column_q;
+            beat_q       <= '0;
+            state_q      <= LdRow;
           end
 
           default: begin
             if (issue) begin
               ar_valid_q <= 1'b1;
-              ar_addr_q  <= burst_addr;
+              ar_addr_q  <= burst_addr_q;
               ar_len_q   <= AXI_LEN_W'(burst_beats - 1'b1);
-              if (beat_q + burst_beats == beats) begin
-                beat_q     <= '0;
+              if (burst_ends_row) begin
                 v_q        <= v_q + 1'b1;
                 position_q <= position_q + 1'b1;
-                line_q     <= line_q + AXI_ADDR_W'(job_i.desc.bp_pitch);
+                line_q     <= line_q + AXI_ADDR_W'(pitch_q);
+                state_q    <= LdLine;
                 if (row_done) begin
                   state_q <= LdIdle;
                   load_q  <= load_q + 1'b1;
                 end
               end else begin
-                beat_q <= beat_q + burst_beats;
+                beat_q       <= beat_q + burst_beats;
+                burst_addr_q <= burst_addr_q + AXI_ADDR_W'({burst_beats, 4'h0});
               end
             end
           end
@@ -377,7 +436,7 @@ module mvr_co_load #(
   end
 
   assign line_write = state_q == LdAddr && !flush;
-  assign line_value = job_i.desc.bp_base + mul_q;
+  assign line_value = base_q + mul_q;
 
   // ---------------------------------------------------------------------
   // Read data
@@ -397,7 +456,10 @@ module mvr_co_load #(
   logic hold_valid_q;
   logic hold_phase_q;
   axi_data_t hold_data_q;
-  axi_addr_t hold_addr_q;
+  axi_addr_t hold_burst_q;
+  logic [BeatW-1:0] hold_beat_q;
+  logic sum_ready_q;
+  logic [31:0] sum_term_q;
   logic [BeatW-1:0] row_beat_q;
   logic [StripW*64-1:0] row_q;
   logic row_full_q;
@@ -431,7 +493,7 @@ module mvr_co_load #(
       bursts_q <= bursts_q + PendW'(issue && !flush) - PendW'(r_fire && part_rsp_i.r.last);
       unstarted_q <= unstarted_q + PendW'(issue && !flush) - PendW'(r_fire && burst_beat_q == '0);
       if (issue && !flush) begin
-        burst_q[burst_tail_q] <= burst_addr;
+        burst_q[burst_tail_q] <= burst_addr_q;
         burst_tail_q <= burst_tail_q + 1'b1;
       end
       if (r_fire) begin
@@ -449,7 +511,7 @@ module mvr_co_load #(
             RowsOut + 1
         ))'(row_ack_i);
         if (first_issue) begin
-          info_q[info_tail_q] <= '{position: position_q, beats: beats, cols: cols};
+          info_q[info_tail_q] <= '{position: position_q, beats: beats_q, cols: cols_q};
           info_tail_q <= info_tail_q + 1'b1;
         end
         if (row_ack_i) info_head_q <= info_head_q + 1'b1;
@@ -466,13 +528,20 @@ module mvr_co_load #(
       row_full_q   <= 1'b0;
       loaded_q     <= '0;
       sum_q        <= '0;
+      sum_ready_q  <= 1'b0;
+      sum_term_q   <= '0;
       signature_q  <= '0;
       poison_o     <= 1'b0;
     end else begin
       sum_q    <= {sum_q[CRC32_LATENCY-2:0], data_step};
       poison_o <= r_error && !aborting_q;
+
+      // Add each beat's CRC a cycle after it leaves the CRC unit, to keep the adder apart
+      // from the CRC's update logic
+      sum_ready_q <= sum_q[CRC32_LATENCY-1] && !job_start_i;
+      sum_term_q  <= crc;
       if (job_start_i) signature_q <= '0;
-      else if (sum_q[CRC32_LATENCY-1]) signature_q <= signature_q + crc;
+      else if (sum_ready_q) signature_q <= signature_q + sum_term_q;
 
       if (flush) begin
         hold_valid_q <= 1'b0;
@@ -506,7 +575,8 @@ module mvr_co_load #(
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
       hold_data_q <= part_rsp_i.r.resp[1] ? '0 : part_rsp_i.r.data;
-      hold_addr_q <= burst_q[burst_head_q] + AXI_ADDR_W'({burst_beat_q, 4'h0});
+      hold_burst_q <= burst_q[burst_head_q];
+      hold_beat_q  <= burst_beat_q;
     end
     if (data_step) row_q[row_beat_q[BeatIndexW-1:0]*128+:128] <= hold_data_q;
   end
@@ -519,7 +589,7 @@ module mvr_co_load #(
     if (hold_valid_q && !hold_phase_q && !aborting_q) begin
       crc_init  = 1'b1;
       crc_valid = 1'b1;
-      crc_data  = 128'(hold_addr_q[AXI_ADDR_W-1:4]);
+      crc_data  = 128'(hold_burst_q[AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(hold_beat_q));
       crc_bytes = 5'd5;
     end else if (data_step) begin
       crc_valid = 1'b1;
@@ -545,7 +615,8 @@ module mvr_co_load #(
     end
   end
 
-  assign row_valid_o = row_full_q && !flush;
+  // Leave the abort input off the bank controls; a write in its cycle is undone by the flush
+  assign row_valid_o = row_full_q && !aborting_q;
   assign row_o       = info_q[info_head_q].position;
   assign loaded_o    = loaded_q;
 
@@ -568,7 +639,7 @@ module mvr_co_load #(
     else if (aborting_q && idle_o) aborting_q <= 1'b0;
   end
 
-  assign idle_o = !ar_valid_q && bursts_q == '0 && sum_q == '0;
+  assign idle_o = !ar_valid_q && bursts_q == '0 && sum_q == '0 && !sum_ready_q;
 
   always_comb begin
     part_req_o          = '0;
@@ -586,7 +657,7 @@ module mvr_co_load #(
   logic unused_rsp;
   assign unused_rsp = ^{part_rsp_i.aw_ready, part_rsp_i.w_ready, part_rsp_i.b, part_rsp_i.b_valid,
                         part_rsp_i.r.id, part_rsp_i.r.resp[0], current.line,
-                        hold_addr_q[3:0], job_i.ring_slot};
+                        hold_burst_q[3:0], job_i.ring_slot};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q && !part_rsp_i.ar_ready |=>

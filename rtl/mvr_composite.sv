@@ -629,7 +629,7 @@ module mvr_composite #(
   strip_desc_t end_desc;
   logic end_valid;
   axi_addr_t head_line;
-  axi_addr_t drain_base_q[1:StData];
+  axi_addr_t writer_base_q;
   logic clear_valid;
   logic clear_take;
   logic clear_first;
@@ -697,6 +697,16 @@ module mvr_composite #(
       !load_hold && !unloaded;
   assign strip_pop = drain_read && drain_v_q == strip_head.last;
 
+  // Give the writer the first line of the strip being drained, or the base for the clear
+  // The value is set well ahead of the strip's first row and held until the next strip, so
+  // the writer may register it.
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) writer_base_q <= job_i.desc.bp_base;
+    else if (drain_read && drain_v_q == '0) begin
+      writer_base_q <= strip_head.tracked ? head_line : job_i.desc.bp_base;
+    end
+  end
+
   // Read one row at a time, then free it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -724,12 +734,10 @@ module mvr_composite #(
   always_ff @(posedge clk_i) begin
     drain_row_q[1] <= drain_row;
     drain_u0_q[1] <= strip_head.u0;
-    drain_base_q[1] <= strip_head.tracked ? head_line : job_i.desc.bp_base;
     drain_fresh_q[1] <= drain_fresh;
     for (int unsigned stage = 2; stage <= StData; stage++) begin
       drain_row_q[stage] <= drain_row_q[stage-1];
       drain_u0_q[stage] <= drain_u0_q[stage-1];
-      drain_base_q[stage] <= drain_base_q[stage-1];
       drain_fresh_q[stage] <= drain_fresh_q[stage-1];
     end
   end
@@ -806,7 +814,7 @@ module mvr_composite #(
   ) u_drain (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .bp_base_i   (row_freed ? drain_base_q[StData] : job_i.desc.bp_base),
+      .bp_base_i   (writer_base_q),
       .bp_pitch_i  (job_i.desc.bp_pitch),
       .bp_width_i  (job_i.setup.bp_width),
       .job_start_i (job_start_i),

@@ -88,6 +88,10 @@ module mvr_co_load #(
 
   logic flush;
   logic aborting_q;
+  axi_addr_t base_q;
+  logic [31:0] pitch_q;
+  bp_coord_t width_q;
+  bp_coord_t height_q;
 
   assign flush = abort_i || aborting_q;
 
@@ -265,10 +269,6 @@ module mvr_co_load #(
   logic hold_q;
   logic [$clog2(RowsOut+1)-1:0] rows_out_q;
   logic row_done;
-  axi_addr_t base_q;
-  logic [31:0] pitch_q;
-  bp_coord_t width_q;
-  bp_coord_t height_q;
 
   // Hold the job's base-plane geometry
   // The copies lag the job by a cycle, which the clear's late start and the load's

@@ -53,7 +53,7 @@ module mvr_classify #(
   endfunction
 
   typedef struct packed {
-    logic exists;
+    logic owned;     // exists and belongs to the subvolume
     logic skipped;
     logic poisoned;
     logic [2:0] face;
@@ -255,7 +255,7 @@ module mvr_classify #(
 
     always_ff @(posedge clk_i) begin
       carry_q[0] <= '{
-          exists: in_grad_i[lane].s.exists,
+          owned: in_grad_i[lane].s.exists && in_grad_i[lane].s.owned,
           skipped: in_grad_i[lane].s.skipped,
           poisoned: in_grad_i[lane].s.poisoned,
           face: in_grad_i[lane].face,
@@ -497,7 +497,7 @@ module mvr_classify #(
     // Assemble the output
     always_ff @(posedge clk_i) begin
       out_class_o[lane] <= '{
-          take: carry_q[StOut-1].exists && !carry_q[StOut-1].skipped && !remove_q[StOut-1],
+          take: carry_q[StOut-1].owned && !carry_q[StOut-1].skipped && !remove_q[StOut-1],
           poisoned: carry_q[StOut-1].poisoned || gm_poison_q[StOut-1] || color_poison_q[StOut-1],
           index: index_q[StOut-1],
           alpha: chan_t'((opacity_product + Half) >> 12),

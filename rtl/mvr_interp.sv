@@ -21,18 +21,18 @@ module mvr_interp #(
     lane_meta_t            meta;
     weight_t               fy;
     weight_t               fz;
-    logic [LANES-1:0][2:0] flags;
+    logic [LANES-1:0][3:0] flags;
   } x_side_t;
 
   typedef struct packed {
     lane_meta_t            meta;
     weight_t               fz;
-    logic [LANES-1:0][2:0] flags;
+    logic [LANES-1:0][3:0] flags;
   } y_side_t;
 
   typedef struct packed {
     lane_meta_t            meta;
-    logic [LANES-1:0][2:0] flags;
+    logic [LANES-1:0][3:0] flags;
   } z_side_t;
 
   logic [4*LANES-1:0][15:0] x_a;
@@ -61,7 +61,10 @@ module mvr_interp #(
     x_side_in.fz   = in_weights_i.fz;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       x_side_in.flags[lane] = {
-        in_lane_i[lane].exists, in_lane_i[lane].skipped, in_lane_i[lane].poisoned
+        in_lane_i[lane].owned,
+        in_lane_i[lane].exists,
+        in_lane_i[lane].skipped,
+        in_lane_i[lane].poisoned
       };
       for (int unsigned pair = 0; pair < 4; pair++) begin
         x_a[4*lane+pair] = in_lane_i[lane].voxels[2*pair];
@@ -147,7 +150,7 @@ module mvr_interp #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      out_lane_o[lane].owned    = 1'b1;
+      out_lane_o[lane].owned    = z_side_out.flags[lane][3];
       out_lane_o[lane].exists   = z_side_out.flags[lane][2];
       out_lane_o[lane].skipped  = z_side_out.flags[lane][1];
       out_lane_o[lane].poisoned = z_side_out.flags[lane][0];

@@ -908,6 +908,7 @@ package mvr_pkg;
   // NPIPE + 2 of these: lane 0 is the ray u0-1, lanes 1..NPIPE the group's rays and
   // lane NPIPE+1 the ray u0+NPIPE.
   typedef struct packed {
+    logic                             owned;     // the subvolume's own sample
     logic                             exists;
     logic                             skipped;   // a cell voxel lies in a skipped brick
     logic                             poisoned;  // a cell voxel lies in a poisoned brick
@@ -956,6 +957,11 @@ package mvr_pkg;
     logic [2:0]                slice_hi;
     logic [1:0]                layer_near;    // footprint meets the layer before, after
     logic signed [COORD_W-1:0] col_base;      // x of staged column 0
+    logic                      own_plane;     // plane's step cell lies in the subvolume
+    logic signed [COORD_W+2:0] own_u_first;   // rays whose cells lie in the subvolume
+    logic signed [COORD_W+2:0] own_u_last;
+    logic signed [COORD_W+2:0] own_v_first;
+    logic signed [COORD_W+2:0] own_v_last;
     bp_coord_t                 u_first;
     logic [STRIP_IDX_W-1:0]    strip;
     logic [STRIP_SEQ_W-1:0]    strip_seq;

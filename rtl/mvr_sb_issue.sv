@@ -30,6 +30,7 @@ module mvr_sb_issue #(
     output logic                     [           COL_W-1:0] slot_col_a_o   [LANES],
     output logic                     [           COL_W-1:0] slot_col_b_o   [LANES],
     output logic                                            slot_exists_o  [LANES],
+    output logic                                            slot_owned_o   [LANES],
     output logic                     [                 2:0] slot_row_lo_o,
     output logic                     [                 2:0] slot_row_hi_o,
     output logic                     [                 2:0] slot_slice_lo_o,
@@ -113,6 +114,8 @@ module mvr_sb_issue #(
   wide_t                         col_a         [  LANES];
   wide_t                         col_b         [  LANES];
   logic                          exists        [  LANES];
+  logic                          beam_owned;
+  logic                          owned         [  LANES];
 
   // Footprint of each lane
   wide_t                         row_lo;
@@ -336,6 +339,9 @@ module mvr_sb_issue #(
   assign beam_exists = !desc_i.trigger_only && wide_t'(v_now) + wide_t'(desc_i.y_round) >= 0 &&
       wide_t'(v_now) + wide_t'(desc_i.y_round) <= ny - 1;
 
+  assign beam_owned = desc_i.own_plane && wide_t'(v_now) >= wide_t'(desc_i.own_v_first) &&
+      wide_t'(v_now) <= wide_t'(desc_i.own_v_last);
+
   always_comb begin
     iy = wide_t'(desc_i.iy0) + wide_t'(v_now);
     row_a = iy < 0 ? wide_t'(0) : (iy > ny - 1 ? ny - 1 : iy);
@@ -351,6 +357,8 @@ module mvr_sb_issue #(
       col_b[lane] = col_b[lane] - wide_t'(desc_i.col_base);
       exists[lane] = beam_exists && u_lane + wide_t'(desc_i.x_round) >= 0 &&
           u_lane + wide_t'(desc_i.x_round) <= nx - 1;
+      owned[lane] = exists[lane] && beam_owned && u_lane >= wide_t'(desc_i.own_u_first) &&
+          u_lane <= wide_t'(desc_i.own_u_last);
       if (desc_i.trigger_only) begin
         col_a[lane] = '0;
         col_b[lane] = '0;
@@ -444,6 +452,7 @@ module mvr_sb_issue #(
         slot_col_a_o[lane]  <= COL_W'(col_a[lane]);
         slot_col_b_o[lane]  <= COL_W'(col_b[lane]);
         slot_exists_o[lane] <= issue_group && exists[lane];
+        slot_owned_o[lane]  <= issue_group && owned[lane];
         slot_col_lo_o[lane] <= COL_W'(col_lo[lane]);
         slot_col_hi_o[lane] <= COL_W'(col_hi[lane]);
       end

@@ -86,6 +86,19 @@ module mvr_sb_plane #(
   logic                           forward;
   logic         [     GROUPS-1:0] group_any;
 
+  // Subvolume ownership
+  wide_t                          own_x_low;
+  wide_t                          own_x_high;
+  wide_t                          own_y_low;
+  wide_t                          own_y_high;
+  wide_t                          own_z_low;
+  wide_t                          own_z_high;
+  wide_t                          own_u_first;
+  wide_t                          own_u_last;
+  wide_t                          own_v_first;
+  wide_t                          own_v_last;
+  logic                           own_plane;
+
   // Job fields
   wide_t                          nx_last_q;
   wide_t                          ny_last_q;
@@ -277,6 +290,23 @@ module mvr_sb_plane #(
   assign own_any  = group_any != '0;
   assign prev_any = group_prev != '0;
 
+  // Bound the cells the subvolume owns
+  // A cell index of -1 belongs to the first tile of its axis, so a tile at the origin owns
+  // the half voxel before cell 0. Without tiling the bounds take in every existing sample.
+  always_comb begin
+    own_x_low   = cmd_i.subvol.org_x == '0 ? wide_t'(-1) : wide_t'(cmd_i.subvol.org_x);
+    own_y_low   = cmd_i.subvol.org_y == '0 ? wide_t'(-1) : wide_t'(cmd_i.subvol.org_y);
+    own_z_low   = cmd_i.subvol.org_z == '0 ? wide_t'(-1) : wide_t'(cmd_i.subvol.org_z);
+    own_x_high  = wide_t'(cmd_i.subvol.org_x) + wide_t'(cmd_i.subvol.size_x) - wide_t'(1);
+    own_y_high  = wide_t'(cmd_i.subvol.org_y) + wide_t'(cmd_i.subvol.size_y) - wide_t'(1);
+    own_z_high  = wide_t'(cmd_i.subvol.org_z) + wide_t'(cmd_i.subvol.size_z) - wide_t'(1);
+    own_plane   = iz0 >= own_z_low && iz0 <= own_z_high;
+    own_u_first = wide_t'(cmd_i.u_first) + own_x_low - wide_t'(source.ix0);
+    own_u_last  = wide_t'(cmd_i.u_first) + own_x_high - wide_t'(source.ix0);
+    own_v_first = own_y_low - iy0;
+    own_v_last  = own_y_high - iy0;
+  end
+
   // Describe the plane
   always_comb begin
     plane              = '0;
@@ -307,6 +337,11 @@ module mvr_sb_plane #(
     plane.slice_hi     = slice_hi > wide_t'(SB_SPAN - 1) ? 3'(SB_SPAN - 1) : 3'(slice_hi);
     plane.layer_near   = {slice_hi > wide_t'(SB_SPAN - 1), slice_lo <= 0};
     plane.col_base     = COORD_W'(wide_t'(cmd_i.bx_first) <<< 2);
+    plane.own_plane    = own_plane;
+    plane.own_u_first  = (COORD_W + 3)'(own_u_first);
+    plane.own_u_last   = (COORD_W + 3)'(own_u_last);
+    plane.own_v_first  = (COORD_W + 3)'(own_v_first);
+    plane.own_v_last   = (COORD_W + 3)'(own_v_last);
     plane.u_first      = cmd_i.u_first;
     plane.strip        = cmd_i.strip;
     plane.strip_seq    = cmd_i.strip_seq;

@@ -20,6 +20,7 @@ module mvr_sb_select #(
     input  logic                     [COL_W-1:0] slot_col_a_i   [LANES],
     input  logic                     [COL_W-1:0] slot_col_b_i   [LANES],
     input  logic                                 slot_exists_i  [LANES],
+    input  logic                                 slot_owned_i   [LANES],
     input  logic                     [      2:0] slot_row_lo_i,
     input  logic                     [      2:0] slot_row_hi_i,
     input  logic                     [      2:0] slot_slice_lo_i,
@@ -50,6 +51,7 @@ module mvr_sb_select #(
     logic [1:0][2:0]                  slice;
     logic [LANES-1:0][1:0][COL_W-1:0] col;
     logic [LANES-1:0]                 exists;
+    logic [LANES-1:0]                 owned;
     logic [2:0]                       row_lo;
     logic [2:0]                       row_hi;
     logic [2:0]                       slice_lo;
@@ -70,6 +72,7 @@ module mvr_sb_select #(
   logic            [      2:0] slice_q         [    2];
   logic            [COL_W-1:0] col_q           [LANES] [2];
   logic                        exists_q        [LANES];
+  logic                        owned_q         [LANES];
   logic            [      2:0] row_lo_q;
   logic            [      2:0] row_hi_q;
   logic            [      2:0] slice_lo_q;
@@ -92,6 +95,7 @@ module mvr_sb_select #(
   sample_weights_t             lines_weights_q;
   logic            [COL_W-1:0] lines_col_q     [LANES] [2];
   logic                        lines_exists_q  [LANES];
+  logic                        lines_owned_q   [LANES];
   cell_lines_t                 lines_q         [SLOTS];
   sample_cell_t                lane_cell       [LANES];
 
@@ -112,6 +116,7 @@ module mvr_sb_select #(
       slot_in.col[lane][0] = slot_col_a_i[lane];
       slot_in.col[lane][1] = slot_col_b_i[lane];
       slot_in.exists[lane] = slot_exists_i[lane];
+      slot_in.owned[lane]  = slot_owned_i[lane];
       slot_in.col_lo[lane] = slot_col_lo_i[lane];
       slot_in.col_hi[lane] = slot_col_hi_i[lane];
     end
@@ -153,6 +158,7 @@ module mvr_sb_select #(
       col_q[lane][0] = slot_q[Wait-1].col[lane][0];
       col_q[lane][1] = slot_q[Wait-1].col[lane][1];
       exists_q[lane] = slot_q[Wait-1].exists[lane];
+      owned_q[lane]  = slot_q[Wait-1].owned[lane];
       col_lo_q[lane] = slot_q[Wait-1].col_lo[lane];
       col_hi_q[lane] = slot_q[Wait-1].col_hi[lane];
     end
@@ -191,6 +197,7 @@ module mvr_sb_select #(
       lines_weights_q <= weights_q;
       lines_col_q     <= col_q;
       lines_exists_q  <= exists_q;
+      lines_owned_q   <= owned_q;
       lines_col_lo_q  <= col_lo_q;
       lines_col_hi_q  <= col_hi_q;
       slot_skipped_q  <= slot_skipped;
@@ -216,6 +223,7 @@ module mvr_sb_select #(
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_cell[lane] = '0;
       lane_cell[lane].exists = lines_exists_q[lane];
+      lane_cell[lane].owned  = lines_owned_q[lane];
       for (int unsigned index = 0; index < CELL_VOX; index++) begin
         logic [COL_W-1:0] column;
         logic [SLOT_W-1:0] slot;

@@ -76,6 +76,7 @@ module mvr_slicebuf #(
   logic            [ COL_W-1:0] slot_col_a         [           LANES];
   logic            [ COL_W-1:0] slot_col_b         [           LANES];
   logic                         slot_exists        [           LANES];
+  logic                         slot_owned         [           LANES];
   logic            [       2:0] slot_row_lo;
   logic            [       2:0] slot_row_hi;
   logic            [       2:0] slot_slice_lo;
@@ -204,6 +205,7 @@ module mvr_slicebuf #(
       .slot_col_a_o   (slot_col_a),
       .slot_col_b_o   (slot_col_b),
       .slot_exists_o  (slot_exists),
+      .slot_owned_o   (slot_owned),
       .slot_row_lo_o  (slot_row_lo),
       .slot_row_hi_o  (slot_row_hi),
       .slot_slice_lo_o(slot_slice_lo),
@@ -264,6 +266,7 @@ module mvr_slicebuf #(
       .slot_col_a_i   (slot_col_a),
       .slot_col_b_i   (slot_col_b),
       .slot_exists_i  (slot_exists),
+      .slot_owned_i   (slot_owned),
       .slot_row_lo_i  (slot_row_lo),
       .slot_row_hi_i  (slot_row_hi),
       .slot_slice_lo_i(slot_slice_lo),

@@ -92,6 +92,7 @@ module tb_classify;
   int kept_count = 0;
   int clamped_count = 0;
   int windowed_count = 0;
+  int foreign_count = 0;
 
   function automatic int unsigned widen(logic [7:0] value);
     return (int'(value) << 4) | (int'(value) >> 4);
@@ -159,7 +160,8 @@ module tb_classify;
     else windowed_count++;
     color = color_lut[active_bank][index];
     gm = gm_lut[active_bank][grad.gm_index];
-    result.take = grad.s.exists && !grad.s.skipped && !removed(meta, lane);
+    result.take = grad.s.exists && grad.s.owned && !grad.s.skipped && !removed(meta, lane);
+    if (grad.s.exists && !grad.s.owned) foreign_count++;
     result.poisoned = grad.s.poisoned;
     result.index = 12'(index);
     result.alpha = 12'((int'(color[35:24]) * int'(gm[35:24]) + 2048) >> 12);
@@ -315,6 +317,7 @@ module tb_classify;
       for (int lane = 0; lane < Npipe; lane++) begin
         next_grad[lane] = '0;
         next_grad[lane].s.exists = $urandom_range(0, 9) != 0;
+        next_grad[lane].s.owned = $urandom_range(0, 7) != 0;
         next_grad[lane].s.skipped = $urandom_range(0, 9) == 0;
         next_grad[lane].s.poisoned = $urandom_range(0, 19) == 0;
         next_grad[lane].s.value = $urandom_range(0, 3) == 0 ?
@@ -343,6 +346,7 @@ module tb_classify;
     for (int lane = 0; lane < Npipe; lane++) begin
       next_grad[lane] = '0;
       next_grad[lane].s.exists = 1'b1;
+      next_grad[lane].s.owned = 1'b1;
     end
     next_grad[0].s.value = 16'd0;
     next_grad[1].s.value = 16'd1000;
@@ -370,6 +374,7 @@ module tb_classify;
     for (int lane = 0; lane < Npipe; lane++) begin
       next_grad[lane] = '0;
       next_grad[lane].s.exists = 1'b1;
+      next_grad[lane].s.owned = 1'b1;
     end
     for (int mode = 0; mode < 4; mode++) begin
       job.desc.crop_mode = mode < 2 ? crop_mode_e'(mode + 1) : CROP_OFF;
@@ -501,6 +506,7 @@ module tb_classify;
     for (int lane = 0; lane < Npipe; lane++) begin
       next_grad[lane] = '0;
       next_grad[lane].s.exists = 1'b1;
+      next_grad[lane].s.owned = 1'b1;
       next_grad[lane].s.value = 16'(color_entry);
       next_grad[lane].gm_index = 8'(gm_entry);
     end
@@ -521,6 +527,7 @@ module tb_classify;
     for (int lane = 0; lane < Npipe; lane++) begin
       next_grad[lane] = '0;
       next_grad[lane].s.exists = 1'b1;
+      next_grad[lane].s.owned = 1'b1;
       next_grad[lane].s.value = 16'd100;
     end
     ignore_next = 1'b1;
@@ -576,6 +583,11 @@ module tb_classify;
              corrected_events, uncorrected_events);
     $display("crop and cut: %0d samples removed, %0d kept; window: %0d clamped, %0d inside",
              removed_count, kept_count, clamped_count, windowed_count);
+    $display("%0d existing samples outside the subvolume", foreign_count);
+    if (foreign_count == 0) begin
+      $error("no sample outside the subvolume was checked");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

@@ -117,6 +117,9 @@ module gr_path_check #(
   longint sx, sy, x0, y0;
   int bw, bh;
   int obj_nx, obj_ny, obj_nz, obj_bx, obj_by, obj_bz;
+  int sub_org[3];
+  int sub_size[3];
+  int box_seed = ID;
   int unsigned volume[];
   bit brick_skip[];
   bit brick_poison[];
@@ -239,6 +242,7 @@ module gr_path_check #(
     iy = floor_div(v * One + shear_y(m), One);
     iw = step_floor(m);
     lane_cell.exists = sample_exists(u, v, m);
+    lane_cell.owned = lane_cell.exists && cell_owned(ix, iy, iw);
     for (int index = 0; index < 8; index++) begin
       int cx, cy, cw, zp, ox, oy, oz, b;
       cx = clamp(ix + index % 2, px - 1);
@@ -366,6 +370,7 @@ module gr_path_check #(
     job_cfg.setup.bp_height = bp_coord_t'(bh);
     job_cfg.setup.dax       = pos_t'(sx * 16 / ss);
     job_cfg.setup.day       = pos_t'(sy * 16 / ss);
+    whole_subvolume();
   endtask
 
   // Random voxels and brick flags for the job's geometry
@@ -443,7 +448,7 @@ module gr_path_check #(
     c11 = lerp(lane_cell.voxels[6], lane_cell.voxels[7], fx);
     c0 = lerp(c00, c10, fy);
     c1 = lerp(c01, c11, fy);
-    sample.owned = 1'b1;
+    sample.owned = lane_cell.owned;
     sample.exists = lane_cell.exists;
     sample.skipped = lane_cell.skipped;
     sample.poisoned = lane_cell.poisoned;

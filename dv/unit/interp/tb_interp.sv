@@ -91,6 +91,7 @@ module tb_interp;
         c[index] = corner_value();
         in_lane[lane].voxels[index] = 16'(c[index]);
       end
+      in_lane[lane].owned    = $urandom_range(1, 0);
       in_lane[lane].exists   = $urandom_range(1, 0);
       in_lane[lane].skipped  = $urandom_range(1, 0);
       in_lane[lane].poisoned = $urandom_range(1, 0);
@@ -98,7 +99,7 @@ module tb_interp;
       cy[pair] = lerp(c[2*pair], c[2*pair+1], int'(in_weights.fx));
       for (int z = 0; z < 2; z++) cz[z] = lerp(cy[2*z], cy[2*z+1], int'(in_weights.fy));
       item.lanes[lane].value    = sample_t'(lerp(cz[0], cz[1], int'(in_weights.fz)));
-      item.lanes[lane].owned    = 1'b1;
+      item.lanes[lane].owned    = in_lane[lane].owned;
       item.lanes[lane].exists   = in_lane[lane].exists;
       item.lanes[lane].skipped  = in_lane[lane].skipped;
       item.lanes[lane].poisoned = in_lane[lane].poisoned;

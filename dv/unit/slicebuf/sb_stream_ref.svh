@@ -1,5 +1,33 @@
 // Reference bricks and plane constants for the slice-buffer streams
 
+  // Subvolume of the block commands, whole volume unless a job draws a box
+  task automatic whole_subvolume();
+    sub_org  = '{0, 0, 0};
+    sub_size = '{px, py, pz};
+  endtask
+
+  // Random box of cells at least one cell wide on every axis
+  // The box draws from its own seed, so the job's other random values stay as they were.
+  task automatic random_subvolume();
+    int dims[3];
+    dims = '{px, py, pz};
+    for (int axis = 0; axis < 3; axis++) begin
+      sub_org[axis]  = $dist_uniform(box_seed, 0, dims[axis] - 1);
+      sub_size[axis] = $dist_uniform(box_seed, 1, dims[axis] - sub_org[axis]);
+    end
+  endtask
+
+  // A cell index of -1 counts in the box that starts at 0
+  function automatic bit cell_owned(longint ix, longint iy, int iw);
+    longint position[3];
+    position = '{ix, iy, iw};
+    for (int axis = 0; axis < 3; axis++) begin
+      if (position[axis] < (sub_org[axis] == 0 ? -1 : sub_org[axis])) return 1'b0;
+      if (position[axis] > sub_org[axis] + sub_size[axis] - 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Brick of the permuted brick grid as the fetch delivers it
   function automatic fetch_brick_t make_brick(int bx, int by, int bz);
     fetch_brick_t result;
@@ -127,6 +155,12 @@
           cmd.m_last = plane_idx_t'((last_step + 1) * ss - 1);
           cmd.pm_first = plane_idx_t'(pm_first);
           cmd.pm_last = plane_idx_t'(pm_last);
+          cmd.subvol.org_x = dim_t'(sub_org[0]);
+          cmd.subvol.org_y = dim_t'(sub_org[1]);
+          cmd.subvol.org_z = dim_t'(sub_org[2]);
+          cmd.subvol.size_x = dim_t'(sub_size[0]);
+          cmd.subvol.size_y = dim_t'(sub_size[1]);
+          cmd.subvol.size_z = dim_t'(sub_size[2]);
           cmd.first_layer = layer == 0;
           cmd.last_layer = layer == layers - 1;
           cmd.first_brow = row == 0;

@@ -136,6 +136,9 @@ module sb_harness #(
   longint sx, sy, x0, y0;
   int bw, bh;
   int obj_nx, obj_ny, obj_nz, obj_bx, obj_by, obj_bz;
+  int sub_org[3];
+  int sub_size[3];
+  int box_seed = ID;
   int unsigned volume[];
   bit brick_skip[];
   bit brick_poison[];
@@ -149,6 +152,7 @@ module sb_harness #(
   longint cycle;
   int checked_groups;
   int checked_lanes;
+  int foreign_lanes;
   int poison_ahead_lanes;
   int window_first[int];
   int window_last[int];
@@ -273,6 +277,7 @@ module sb_harness #(
     iy = floor_div(v * One + shear_y(m), One);
     iw = step_floor(m);
     lane_cell.exists = sample_exists(u, v, m);
+    lane_cell.owned = lane_cell.exists && cell_owned(ix, iy, iw);
     for (int index = 0; index < 8; index++) begin
       int cx, cy, cw, zp, ox, oy, oz, b;
       cx = clamp(ix + index % 2, px - 1);
@@ -414,6 +419,8 @@ module sb_harness #(
     job_cfg.setup.bp_height = bp_coord_t'(bh);
     job_cfg.setup.dax       = pos_t'(sx * 16 / ss);
     job_cfg.setup.day       = pos_t'(sy * 16 / ss);
+    whole_subvolume();
+    if (job % 4 == 2) random_subvolume();
   endtask
 
   `include "sb_stream_ref.svh"
@@ -653,6 +660,7 @@ module sb_harness #(
         errors++;
       end else if (expected.exists) begin
         checked_lanes++;
+        if (!expected.owned) foreign_lanes++;
         if (issue_lane[lane] != expected) begin
           $error("m %0d v %0d u %0d lane %0d: lane_cell %h, expected %h", m, v, u, lane,
                  issue_lane[lane], expected);
@@ -822,6 +830,8 @@ module sb_harness #(
           "[%0t] config %0d job %0d: %0dx%0dx%0d major %0d dir_neg %0d SS %0d sx %0d sy %0d, %0d blocks, %0d bricks",
           $time, ID, job, px, py, pz, major, dir_neg, ss, sx, sy, block_queue.size(),
           brick_queue.size());
+      $display("[%0t] config %0d job %0d: subvolume at %0d,%0d,%0d of size %0d,%0d,%0d", $time, ID,
+               job, sub_org[0], sub_org[1], sub_org[2], sub_size[0], sub_size[1], sub_size[2]);
       if (job == 3) begin
         // Flip single bits in the buffers while the job runs; each word at most once
         flipping = 1'b1;
@@ -908,6 +918,12 @@ module sb_harness #(
              $time, ID, late_starts);
     if (corrected_events == 0) begin
       $error("no flipped bit was read back");
+      errors++;
+    end
+    $display("[%0t] config %0d: %0d existing lanes outside their subvolume", $time, ID,
+             foreign_lanes);
+    if (foreign_lanes == 0) begin
+      $error("no lane outside its subvolume was checked");
       errors++;
     end
     $display("[%0t] configuration %0d (NPIPE %0d, W %0d) finished with %0d errors", $time, ID,

@@ -303,6 +303,11 @@ module mvr_gradient #(
       for (int unsigned index = 0; index < Reads; index++) read_acc[index].real_pos = 1'b0;
       write_acc.real_pos = 1'b0;
     end
+
+    // Drop a slot whose centre the subvolume does not own, but keep its samples
+    if (!meta2_q.owns_centre) begin
+      for (int unsigned index = 0; index < Reads; index++) read_acc[index].real_pos = 1'b0;
+    end
   end
 
   assign emit2 = valid2_q && read_acc[RD_CENTRE].real_pos;

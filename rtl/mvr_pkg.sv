@@ -683,6 +683,7 @@ package mvr_pkg;
     pos_t                   fy_exact;     // Y0 + Ay(m)
     logic                   first_plane;  // m == 0
     logic                   last_plane;   // m == SS*Nz - 1
+    logic                   owns_centre; // a cell of the slot's gradient centre is owned
   } lane_meta_t;
 
   // Strip descriptor from the issue stage to the compositor, sent before the strip's
@@ -962,7 +963,16 @@ package mvr_pkg;
     logic signed [COORD_W+2:0] own_u_last;
     logic signed [COORD_W+2:0] own_v_first;
     logic signed [COORD_W+2:0] own_v_last;
+    logic                      prev_own;  // the same for plane m - 1
+    logic signed [COORD_W+2:0] prev_u_first;
+    logic signed [COORD_W+2:0] prev_u_last;
+    logic signed [COORD_W+2:0] prev_v_first;
+    logic signed [COORD_W+2:0] prev_v_last;
     bp_coord_t                 u_first;
+    bp_coord_t                 u_last;
+    bp_coord_t                 rows_first; // accumulator rows of the strip
+    bp_coord_t                 rows_last;
+    logic                      partial;
     logic [STRIP_IDX_W-1:0]    strip;
     logic [STRIP_SEQ_W-1:0]    strip_seq;
   } sb_plane_t;

@@ -16,6 +16,9 @@ module mvr_sb_issue #(
     input  logic                     [mvr_pkg::ACC_ROW_W:0] acc_rows_free_i,
     input  logic                     [                31:0] scrub_ival_i,
     input  logic                                            scrub_extra_i,
+    output logic                                            strip_valid_o,
+    input  logic                                            strip_ready_i,
+    output mvr_pkg::strip_desc_t                            strip_o,
     output logic                                            release_o,
     output logic                                            release_half_o,
     output logic                                            read_o,
@@ -69,6 +72,7 @@ module mvr_sb_issue #(
   logic        [            1:0] scrub_gap_q;
   pass_t                         history_q     [History];
   logic        [  ACC_ROW_W-1:0] strip_base_q;
+  logic                          strip_told_q;
   plane_idx_t                    prev_m_q;
   logic                          prev_parity_q;
   logic                          parity_clash;
@@ -96,14 +100,16 @@ module mvr_sb_issue #(
   logic        [  ACC_ROW_W-1:0] acc_row;
   logic        [    ACC_ROW_W:0] acc_sum;
   wide_t                         acc_wide;
+  logic        [    ACC_ROW_W:0] strip_rows;
+  logic                          row_in_strip;
   pos_t                          fx_centre;
   wide_t                         x_centre;
   logic                          left_now;
+  logic                          owns_centre;
 
   // Lane geometry
   wide_t                         nx;
   wide_t                         ny;
-  wide_t                         bh;
   wide_t                         v_centre;
   logic                          beam_exists;
   wide_t                         iy;
@@ -129,7 +135,6 @@ module mvr_sb_issue #(
 
   assign nx = wide_t'(job_cfg_i.setup.px);
   assign ny = wide_t'(job_cfg_i.setup.py);
-  assign bh = wide_t'(job_cfg_i.setup.bp_height);
 
   // Pick the group in walking order
   assign v_now = walking_q ? v_q : desc_i.v_first;
@@ -146,16 +151,36 @@ module mvr_sb_issue #(
   end
 
   // Check the row of the ray whose gradient the slot carries, one beam back
+  // The free count starts at the strip's first accumulator row, row 0 without tiling.
   assign v_centre = desc_i.reverse ? wide_t'(v_now) + wide_t'(1) : wide_t'(v_now) - wide_t'(1);
-  assign rows_free = v_centre < 0 || v_centre >= bh || v_centre < wide_t'({1'b0, acc_rows_free_i});
+  assign row_in_strip = v_centre >= wide_t'(desc_i.rows_first) &&
+      v_centre <= wide_t'(desc_i.rows_last);
+  assign rows_free = !row_in_strip ||
+      v_centre - wide_t'(desc_i.rows_first) < wide_t'({1'b0, acc_rows_free_i});
+
+  // Tell the compositor about each strip before its first group or token
+  assign strip_valid_o = desc_valid_i && !strip_told_q && !abort_i;
+
+  always_comb begin
+    strip_o               = '0;
+    strip_o.strip_seq     = desc_i.strip_seq;
+    strip_o.strip         = desc_i.strip;
+    strip_o.u_first       = desc_i.u_first;
+    strip_o.u_last        = desc_i.u_last;
+    strip_o.v_first       = desc_i.rows_first;
+    strip_o.v_last        = desc_i.rows_last;
+    strip_o.acc_row_first = strip_base_q;
+    strip_o.partial       = desc_i.partial;
+  end
 
   // Space scrub bubbles at least four cycles apart, so that every scrub read has returned
   // and any corrected word is held for write-back before the next bubble reaches its table
   assign scrub_due = scrub_gap_q == 2'(ScrubGap - 1) &&
       (scrub_extra_q || (scrub_ival_i != '0 && scrub_count_q >= scrub_ival_i));
-  assign token_phase = desc_valid_i && (tokens_q || !desc_i.groups) && staged_i[desc_i.half];
-  assign can_issue = desc_valid_i && desc_i.groups && !tokens_q && staged_i[desc_i.half] &&
-      rows_free && !hazard && !parity_clash;
+  assign token_phase = desc_valid_i && strip_told_q && (tokens_q || !desc_i.groups) &&
+      staged_i[desc_i.half];
+  assign can_issue = desc_valid_i && strip_told_q && desc_i.groups && !tokens_q &&
+      staged_i[desc_i.half] && rows_free && !hazard && !parity_clash;
 
   // Start back-to-back row passes in rows of opposite parity, because the compositor's two
   // row-parity banks can take only one read and one write a cycle
@@ -225,6 +250,7 @@ module mvr_sb_issue #(
       scrub_extra_q <= 1'b0;
       scrub_gap_q   <= 2'(ScrubGap - 1);
       strip_base_q  <= '0;
+      strip_told_q  <= 1'b0;
       prev_m_q      <= '0;
       prev_parity_q <= 1'b0;
       prev_start_q  <= 1'b0;
@@ -262,6 +288,10 @@ module mvr_sb_issue #(
         job_sent_q   <= 1'b0;
       end
 
+      // Send one strip descriptor per strip
+      if (abort_i || (desc_pop_o && desc_i.strip_end)) strip_told_q <= 1'b0;
+      else if (strip_valid_o && strip_ready_i) strip_told_q <= 1'b1;
+
       // Move the accumulator ring on at each strip end, and restart it after an abort
       if (abort_i) begin
         strip_base_q <= '0;
@@ -284,7 +314,7 @@ module mvr_sb_issue #(
       // Remember recent passes
       prev_m_q           <= desc_i.m;
       prev_parity_q      <= acc_row[0];
-      prev_left_q        <= issue_group && left_now;
+      prev_left_q        <= issue_group && (left_now || !owns_centre);
       prev_start_q       <= issue_group && (pass_start || prev_left_q);
       history_q[0].valid <= issue_group;
       history_q[0].v     <= v_now;
@@ -293,17 +323,26 @@ module mvr_sb_issue #(
     end
   end
 
+  // Find whether a cell of the slot's gradient centre lies in the subvolume
+  // The gradient unit drops a tiled strip's slot without one, so its neighbours need not
+  // have been issued.
+  assign owns_centre = !desc_i.partial || (desc_i.prev_own &&
+      v_centre >= wide_t'(desc_i.prev_v_first) && v_centre <= wide_t'(desc_i.prev_v_last) &&
+      wide_t'(u0_now) + wide_t'(CFG.npipe - 1) >= wide_t'(desc_i.prev_u_first) &&
+      wide_t'(u0_now) <= wide_t'(desc_i.prev_u_last));
+
   // Find a group wholly left of the volume on the previous plane, as the gradient unit rounds
   assign fx_centre = desc_i.fx_exact - job_cfg_i.setup.dax;
-  assign x_centre  = wide_t'(pos_round(fx_centre));
-  assign left_now  = wide_t'(u0_now) + wide_t'(CFG.npipe - 1) + x_centre < 0;
+  assign x_centre = wide_t'(pos_round(fx_centre));
+  assign left_now = wide_t'(u0_now) + wide_t'(CFG.npipe - 1) + x_centre < 0;
 
   // Address the accumulator ring
-  assign acc_sum   = {1'b0, strip_base_q} + (ACC_ROW_W + 1)'(job_cfg_i.setup.bp_height);
+  assign strip_rows = (ACC_ROW_W + 1)'(desc_i.rows_last - desc_i.rows_first) + 1'b1;
+  assign acc_sum = {1'b0, strip_base_q} + strip_rows;
 
   // Trigger beams may lie a few rows before the strip's first row, so the sum is signed.
   always_comb begin
-    acc_wide = wide_t'({1'b0, strip_base_q}) + wide_t'(v_now);
+    acc_wide = wide_t'({1'b0, strip_base_q}) + wide_t'(v_now) - wide_t'(desc_i.rows_first);
     if (acc_wide < 0) acc_wide = acc_wide + wide_t'(RingRows);
     else if (acc_wide >= wide_t'(RingRows)) acc_wide = acc_wide - wide_t'(RingRows);
     acc_row = ACC_ROW_W'(acc_wide);
@@ -325,6 +364,7 @@ module mvr_sb_issue #(
       meta.fy_exact    = desc_i.fy_exact;
       meta.first_plane = desc_i.first_plane;
       meta.last_plane  = desc_i.last_plane;
+      meta.owns_centre = owns_centre;
     end
 
     // A strip end names the strip's first ring row and first column for its drain
@@ -355,6 +395,16 @@ module mvr_sb_issue #(
       col_b[lane] = ix_lane + 1 < 0 ? wide_t'(0) : (ix_lane + 1 > nx - 1 ? nx - 1 : ix_lane + 1);
       col_a[lane] = col_a[lane] - wide_t'(desc_i.col_base);
       col_b[lane] = col_b[lane] - wide_t'(desc_i.col_base);
+
+      // Clamp a tiled strip's lanes to the staged columns
+      // Its window ends one brick past its tile, so the lanes beyond sample stale columns.
+      // They are never owned, and no owned sample takes them as gradient neighbours.
+      if (desc_i.partial) begin
+        if (col_a[lane] < 0) col_a[lane] = '0;
+        if (col_b[lane] < 0) col_b[lane] = '0;
+        if (col_a[lane] > wide_t'(StagedCols - 1)) col_a[lane] = wide_t'(StagedCols - 1);
+        if (col_b[lane] > wide_t'(StagedCols - 1)) col_b[lane] = wide_t'(StagedCols - 1);
+      end
       exists[lane] = beam_exists && u_lane + wide_t'(desc_i.x_round) >= 0 &&
           u_lane + wide_t'(desc_i.x_round) <= nx - 1;
       owned[lane] = exists[lane] && beam_owned && u_lane >= wide_t'(desc_i.own_u_first) &&
@@ -467,6 +517,16 @@ module mvr_sb_issue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |-> staged_i[desc_i.half])
   else $error("group issued before its voxels were staged");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && meta.kind != TOK_SCRUB |->
+                   strip_told_q)
+  else $error("group or strip token before the strip descriptor");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+                   strip_valid_o && !strip_ready_i |=> strip_valid_o && $stable(
+      strip_o
+  ))
+  else $error("strip descriptor changed while waiting");
+
   // Check that a requested write-back bubble follows within the bubble spacing
   int unsigned extra_wait_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -486,7 +546,7 @@ module mvr_sb_issue #(
                    row_a >= 0 && row_b <= wide_t'(SB_SPAN - 1))
   else $error("beam cell outside the staged rows");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group && !desc_i.partial |->
                    col_a[0] >= 0 && col_b[LANES-1] < wide_t'(4 * ((CFG.strip_w + 14) / 4)))
   else $error("lane cell outside the staged columns");
 

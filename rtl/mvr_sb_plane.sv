@@ -45,6 +45,7 @@ module mvr_sb_plane #(
   sb_plane_t                      pending_q;
   logic                           take_plane;
   logic                           finish_block;
+  logic                           extra_fits;
   sb_plane_t                      plane;
   sb_plane_t                      last_desc;
 
@@ -82,6 +83,7 @@ module mvr_sb_plane #(
   wide_t                          slice_hi;
   wide_t                          u0;
   logic                           in_layer;
+  wide_t                          lag_skip;
   logic                           trigger_plane;
   logic                           forward;
   logic         [     GROUPS-1:0] group_any;
@@ -98,6 +100,12 @@ module mvr_sb_plane #(
   wide_t                          own_v_first;
   wide_t                          own_v_last;
   logic                           own_plane;
+  wide_t                          prev_iz0;
+  wide_t                          prev_x_floor;
+  wide_t                          prev_y_floor;
+  logic                           prev_own;
+  bp_coord_t                      rows_first;
+  bp_coord_t                      rows_last;
 
   // Job fields
   wide_t                          nx_last_q;
@@ -123,6 +131,10 @@ module mvr_sb_plane #(
   wide_t                          in_y_next_q;
   pos_t                           in_fx_next_q;
   pos_t                           in_fy_next_q;
+  wide_t                          in_x_back_q;
+  wide_t                          in_y_back_q;
+  wide_t                          last_x_floor_q;
+  wide_t                          last_y_floor_q;
   wide_t                          last_x_round_q;
   wide_t                          last_y_round_q;
   wide_t                          extra_x_round_q;
@@ -183,6 +195,8 @@ module mvr_sb_plane #(
       in_y_next_q  <= wide_t'((plane_i.fy_exact + half_plus_day_q) >>> POS_FRAC);
       in_fx_next_q <= plane_i.fx_exact + dax_q;
       in_fy_next_q <= plane_i.fy_exact + day_q;
+      in_x_back_q  <= wide_t'((plane_i.fx_exact - dax_q) >>> POS_FRAC);
+      in_y_back_q  <= wide_t'((plane_i.fy_exact - day_q) >>> POS_FRAC);
     end
   end
 
@@ -190,8 +204,12 @@ module mvr_sb_plane #(
   assign w_low = (wide_t'(cmd_i.layer) <<< 2) - pad_q - wide_t'(1);
   assign iz0 = wide_t'(source.iz0);
   assign trigger_plane = extra_q && remaining_q == '0;
-  assign in_layer = !cmd_i.flush && !cmd_i.empty && iz0 >= w_low &&
-      (iz0 <= w_low + wide_t'(3) || cmd_i.last_layer);
+  assign in_layer = !cmd_i.flush && !cmd_i.empty && iz0 >= w_low + lag_skip &&
+      (iz0 <= w_low + wide_t'(3) || (cmd_i.last_layer && (!cmd_i.partial || iz0 >= nz_last_q)));
+
+  // Skip the lag slice of a tiled strip's first layer when a layer lies before it
+  // That layer is the apron of the tile in front, and its slice before it was never staged.
+  assign lag_skip = cmd_i.partial && cmd_i.first_layer && w_low >= 0 ? wide_t'(1) : wide_t'(0);
 
   always_comb begin
     slice_a = iz0 < 0 ? wide_t'(0) : (iz0 > nz_last_q ? nz_last_q : iz0);
@@ -252,7 +270,10 @@ module mvr_sb_plane #(
   end
 
   // Clip beams to the block rows
-  // The last row walk also takes the beams past the volume, up to two rows out.
+  // The last row walk also takes the beams past the volume, up to two rows out. A tiled
+  // strip keeps the cells up to two rows past its subvolume, because a slot carries the
+  // gradient of the previous plane one beam back, and the shear can move that beam one
+  // more row.
   always_comb begin
     if (forward) begin
       row_low  = (wide_t'(cmd_i.brow) <<< 2) - wide_t'(1);
@@ -261,6 +282,8 @@ module mvr_sb_plane #(
       row_low  = (wide_t'(cmd_i.brow) <<< 2) - (cmd_i.last_brow ? wide_t'(3) : '0);
       row_high = (wide_t'(cmd_i.brow) <<< 2) + wide_t'(3);
     end
+    if (cmd_i.partial && row_low < own_y_low - wide_t'(2)) row_low = own_y_low - wide_t'(2);
+    if (cmd_i.partial && row_high > own_y_high + wide_t'(2)) row_high = own_y_high + wide_t'(2);
     v_low  = row_low - iy0;
     v_high = row_high - iy0;
     if (v_low < hull_low) v_low = hull_low;
@@ -287,8 +310,12 @@ module mvr_sb_plane #(
     end
   end
 
-  assign own_any  = group_any != '0;
+  assign own_any = group_any != '0;
   assign prev_any = group_prev != '0;
+
+  // Take the strip's accumulator rows, every base-plane row without tiling
+  assign rows_first = cmd_i.partial ? cmd_i.v_first : '0;
+  assign rows_last = cmd_i.partial ? cmd_i.v_last : job_cfg_i.setup.bp_height - 1'b1;
 
   // Bound the cells the subvolume owns
   // A cell index of -1 belongs to the first tile of its axis, so a tile at the origin owns
@@ -306,6 +333,13 @@ module mvr_sb_plane #(
     own_v_first = own_y_low - iy0;
     own_v_last  = own_y_high - iy0;
   end
+
+  // Bound the owned cells of the previous plane, whose gradients this plane's slots carry
+  assign prev_iz0 = ((wide_t'(source.m) <<< 1) - wide_t'(1) - (wide_t'(1) <<< ss_log2_q)) >>>
+      (ss_log2_q + 1'b1);
+  assign prev_x_floor = trigger_plane ? last_x_floor_q : in_x_back_q;
+  assign prev_y_floor = trigger_plane ? last_y_floor_q : in_y_back_q;
+  assign prev_own = prev_iz0 >= own_z_low && prev_iz0 <= own_z_high;
 
   // Describe the plane
   always_comb begin
@@ -342,7 +376,16 @@ module mvr_sb_plane #(
     plane.own_u_last   = (COORD_W + 3)'(own_u_last);
     plane.own_v_first  = (COORD_W + 3)'(own_v_first);
     plane.own_v_last   = (COORD_W + 3)'(own_v_last);
+    plane.prev_own     = prev_own;
+    plane.prev_u_first = own_x_low - prev_x_floor;
+    plane.prev_u_last  = own_x_high - prev_x_floor;
+    plane.prev_v_first = own_y_low - prev_y_floor;
+    plane.prev_v_last  = own_y_high - prev_y_floor;
     plane.u_first      = cmd_i.u_first;
+    plane.u_last       = cmd_i.u_last;
+    plane.rows_first   = rows_first;
+    plane.rows_last    = rows_last;
+    plane.partial      = cmd_i.partial;
     plane.strip        = cmd_i.strip;
     plane.strip_seq    = cmd_i.strip_seq;
   end
@@ -363,7 +406,14 @@ module mvr_sb_plane #(
     last_desc.strip      = cmd_i.strip;
     last_desc.strip_seq  = cmd_i.strip_seq;
     last_desc.u_first    = cmd_i.u_first;
+    last_desc.u_last     = cmd_i.u_last;
+    last_desc.rows_first = rows_first;
+    last_desc.rows_last  = rows_last;
+    last_desc.partial    = cmd_i.partial;
   end
+
+  // Append plane SS*Nz only behind the volume's last plane, never at a tile seam
+  assign extra_fits = !cmd_i.partial || cmd_i.pm_last == plane_count - 1'b1;
 
   // Step through the block's planes
   // An empty or flush block comes without planes and closes in the cycle after it starts.
@@ -392,7 +442,7 @@ module mvr_sb_plane #(
       end else if (cmd_valid_i && !started_q) begin
         started_q   <= 1'b1;
         remaining_q <= has_planes ? CountW'(cmd_i.pm_last) - CountW'(cmd_i.pm_first) + 1'b1 : '0;
-        extra_q     <= cmd_i.last_layer && has_planes;
+        extra_q     <= cmd_i.last_layer && has_planes && extra_fits;
       end
       if (take_plane) remaining_q <= remaining_q - 1'b1;
       if (take_extra) extra_q <= 1'b0;
@@ -414,6 +464,8 @@ module mvr_sb_plane #(
       extra_fy_q      <= in_fy_next_q;
       extra_x_round_q <= in_x_next_q;
       extra_y_round_q <= in_y_next_q;
+      last_x_floor_q  <= wide_t'(in_q.fx_exact >>> POS_FRAC);
+      last_y_floor_q  <= wide_t'(in_q.fy_exact >>> POS_FRAC);
     end
   end
 

@@ -223,7 +223,7 @@ module mvr_sb_select #(
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_cell[lane] = '0;
       lane_cell[lane].exists = lines_exists_q[lane];
-      lane_cell[lane].owned  = lines_owned_q[lane];
+      lane_cell[lane].owned = lines_owned_q[lane];
       for (int unsigned index = 0; index < CELL_VOX; index++) begin
         logic [COL_W-1:0] column;
         logic [SLOT_W-1:0] slot;

@@ -92,7 +92,7 @@ module tb_classify;
   int kept_count = 0;
   int clamped_count = 0;
   int windowed_count = 0;
-  int foreign_count = 0;
+  int foreign_count;
 
   function automatic int unsigned widen(logic [7:0] value);
     return (int'(value) << 4) | (int'(value) >> 4);
@@ -542,6 +542,7 @@ module tb_classify;
 
   initial begin
     for (int lane = 0; lane < Npipe; lane++) next_grad[lane] = '0;
+    foreign_count = 0;
     job = '0;
     repeat (5) @(posedge clk);
     #1;

@@ -52,6 +52,8 @@ module gr_path_check #(
   lane_grad_t out_lane[NPIPE];
   ecc_event_t block_ecc;
   ecc_event_t layer_ecc;
+  logic strip_valid;
+  strip_desc_t strip_desc;
 
   mvr_slicebuf #(
       .CFG(CFG)
@@ -72,6 +74,9 @@ module gr_path_check #(
       .acc_rows_free_i(acc_rows_free),
       .scrub_ival_i   (scrub_ival),
       .scrub_extra_i  (scrub_extra),
+      .strip_valid_o  (strip_valid),
+      .strip_ready_i  (1'b1),
+      .strip_o        (strip_desc),
       .issue_valid_o  (issue_valid),
       .issue_meta_o   (issue_meta),
       .issue_weights_o(issue_weights),
@@ -119,7 +124,10 @@ module gr_path_check #(
   int obj_nx, obj_ny, obj_nz, obj_bx, obj_by, obj_bz;
   int sub_org[3];
   int sub_size[3];
-  int box_seed = ID;
+  int box_seed;
+  bit partial_on;
+  int strip_v_first[int];
+  int strip_v_last[int];
   int unsigned volume[];
   bit brick_skip[];
   bit brick_poison[];
@@ -203,6 +211,22 @@ module gr_path_check #(
     y = v * One + shear_y(m);
     return m >= 0 && m < ss * pz && x >= -HalfVoxel && x < px * One - HalfVoxel &&
         y >= -HalfVoxel && y < py * One - HalfVoxel;
+  endfunction
+
+  // Gradients the path delivers, in a tiled strip only those of groups with an owned cell
+  function automatic bit sample_counted(longint u, longint v, int m);
+    int u0;
+    bit owns;
+    if (!sample_exists(u, v, m)) return 1'b0;
+    if (!partial_on) return 1'b1;
+    u0 = int'(u / W) * W + int'(u % W) / NPIPE * NPIPE;
+    owns = 1'b0;
+    for (int lane = 0; lane < NPIPE; lane++) begin
+      if (cell_owned(floor_div((u0 + lane) * One + shear_x(m), One),
+                     floor_div(v * One + shear_y(m), One), step_floor(m)))
+        owns = 1'b1;
+    end
+    return owns;
   endfunction
 
   // Map permuted voxel coordinates to object ones
@@ -370,7 +394,10 @@ module gr_path_check #(
     job_cfg.setup.bp_height = bp_coord_t'(bh);
     job_cfg.setup.dax       = pos_t'(sx * 16 / ss);
     job_cfg.setup.day       = pos_t'(sy * 16 / ss);
+    box_seed = (ID * 1000 + job) * 7919 + 12345;
     whole_subvolume();
+    partial_on = job >= 10 && job % 2 == 0;
+    if (partial_on) random_subvolume();
   endtask
 
   // Random voxels and brick flags for the job's geometry
@@ -498,8 +525,8 @@ module gr_path_check #(
     // Take the ring base after an abort from the first group the slice buffer issues
     if (rst_n && issue_valid && issue_meta.kind == TOK_GROUP && resync_base) begin
       int base;
-      base = (int'(issue_meta.acc_row) - int'($signed(issue_meta.v)) + 2 * CFG.max_dim) %
-          (2 * CFG.max_dim);
+      base = (int'(issue_meta.acc_row) - int'($signed(issue_meta.v)) +
+              strip_v_first[int'(issue_meta.strip)] + 2 * CFG.max_dim) % (2 * CFG.max_dim);
       $display("[%0t] config %0d ring base %0d after the abort, %0d before", $time, ID, base,
                ring_base);
       ring_base   = base;
@@ -529,7 +556,8 @@ module gr_path_check #(
           end
           $display("[%0t] config %0d strip %0d done, %0d gradients", $time, ID, current_strip,
                    strip_samples[current_strip]);
-          ring_base = (ring_base + bh) % (2 * CFG.max_dim);
+          ring_base = (ring_base + strip_v_last[current_strip] - strip_v_first[current_strip] + 1) %
+              (2 * CFG.max_dim);
           current_strip++;
         end
         TOK_JOB_END: job_ended = 1'b1;
@@ -577,7 +605,8 @@ module gr_path_check #(
       $error("gradient group of strip %0d u0 %0d out of place", out_meta.strip, u0);
       errors++;
     end
-    if (int'(out_meta.acc_row) != (ring_base + v) % (2 * CFG.max_dim)) begin
+    if (int'(out_meta.acc_row) != (ring_base + v - strip_v_first[current_strip] +
+        2 * CFG.max_dim) % (2 * CFG.max_dim)) begin
       $error("beam %0d on accumulator row %0d", v, out_meta.acc_row);
       errors++;
     end
@@ -608,7 +637,7 @@ module gr_path_check #(
       lane_grad_t expected;
       longint u, sample_key;
       u = u0 + lane;
-      if (!sample_exists(u, v, m)) begin
+      if (!sample_counted(u, v, m)) begin
         if (out_lane[lane].s.exists !== 1'b0 && !(poison_read && out_lane[lane].s.poisoned)) begin
           $error("m %0d v %0d u %0d: gradient of a missing sample", m, v, u);
           errors++;
@@ -801,6 +830,10 @@ module gr_path_check #(
       $display(
           "[%0t] config %0d job %0d: %0dx%0dx%0d major %0d dir_neg %0d SS %0d sx %0d sy %0d, %0d blocks",
           $time, ID, job, px, py, pz, major, dir_neg, ss, sx, sy, block_queue.size());
+      if (partial_on)
+        $display("[%0t] config %0d job %0d: partial strips, subvolume at %0d,%0d,%0d of size %0d,%0d,%0d",
+                 $time, ID, job, sub_org[0], sub_org[1], sub_org[2], sub_size[0], sub_size[1],
+                 sub_size[2]);
       if (job == 6) begin
         flipping = 1'b1;
         fork

@@ -6,14 +6,15 @@
     sub_size = '{px, py, pz};
   endtask
 
-  // Random box of cells at least one cell wide on every axis
+  // Random box of at least half the cells from its origin on every axis
   // The box draws from its own seed, so the job's other random values stay as they were.
   task automatic random_subvolume();
     int dims[3];
     dims = '{px, py, pz};
     for (int axis = 0; axis < 3; axis++) begin
-      sub_org[axis]  = $dist_uniform(box_seed, 0, dims[axis] - 1);
-      sub_size[axis] = $dist_uniform(box_seed, 1, dims[axis] - sub_org[axis]);
+      sub_org[axis]  = $dist_uniform(box_seed, 0, dims[axis] / 2);
+      sub_size[axis] = $dist_uniform(box_seed, (dims[axis] - sub_org[axis] + 1) / 2,
+                                     dims[axis] - sub_org[axis]);
     end
   endtask
 
@@ -26,6 +27,14 @@
       if (position[axis] > sub_org[axis] + sub_size[axis] - 1) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // A tiled strip issues the cells up to two rows past its subvolume
+  function automatic bit row_issued(longint v, int m);
+    longint iy;
+    if (!partial_on) return 1'b1;
+    iy = floor_div(v * One + shear_y(m), One);
+    return iy >= (sub_org[1] == 0 ? -1 : sub_org[1]) - 2 && iy <= sub_org[1] + sub_size[1] + 1;
   endfunction
 
   // Brick of the permuted brick grid as the fetch delivers it
@@ -101,9 +110,11 @@
     layers = (pz + 3) / 4;
     brows = (py + 3) / 4;
     pad = dir_neg ? 4 * layers - pz : 0;
-    samples_expected = ss * px * py * pz;
+    samples_expected = 0;
     strip_samples.delete();
     strip_expected.delete();
+    strip_v_first.delete();
+    strip_v_last.delete();
     window_first.delete();
     window_last.delete();
     for (int s = 0; s < strips; s++) begin
@@ -112,9 +123,13 @@
       u_first = s * W;
       u_last = (s + 1) * W - 1 < bw - 1 ? (s + 1) * W - 1 : bw - 1;
       strip_expected[s] = 0;
+      strip_v_first[s] = partial_on ? $dist_uniform(box_seed, 0, bh - 1) : 0;
+      strip_v_last[s] = partial_on ? $dist_uniform(box_seed, strip_v_first[s], bh - 1) : bh - 1;
       for (int m = 0; m < ss * pz; m++)
       for (int v = 0; v < bh; v++)
-      for (int u = u_first; u <= u_last; u++) if (sample_exists(u, v, m)) strip_expected[s]++;
+      for (int u = u_first; u <= u_last; u++)
+      if (sample_counted(u, v, m)) strip_expected[s]++;
+      samples_expected += strip_expected[s];
       for (int layer = 0; layer < layers; layer++) begin
         int first_step, last_step, pm_first, pm_last;
         longint col_low, col_high;
@@ -155,6 +170,9 @@
           cmd.m_last = plane_idx_t'((last_step + 1) * ss - 1);
           cmd.pm_first = plane_idx_t'(pm_first);
           cmd.pm_last = plane_idx_t'(pm_last);
+          cmd.v_first = bp_coord_t'(strip_v_first[s]);
+          cmd.v_last = bp_coord_t'(strip_v_last[s]);
+          cmd.partial = partial_on;
           cmd.subvol.org_x = dim_t'(sub_org[0]);
           cmd.subvol.org_y = dim_t'(sub_org[1]);
           cmd.subvol.org_z = dim_t'(sub_org[2]);

@@ -95,6 +95,10 @@ module sb_harness #(
   logic [ACC_ROW_W:0] acc_rows_free;
   logic [31:0] scrub_ival;
   logic scrub_extra;
+  logic strip_valid;
+  logic strip_ready;
+  strip_desc_t strip_desc;
+  int ready_seed;
   logic issue_valid;
   lane_meta_t issue_meta;
   sample_weights_t issue_weights;
@@ -122,6 +126,9 @@ module sb_harness #(
       .acc_rows_free_i(acc_rows_free),
       .scrub_ival_i   (scrub_ival),
       .scrub_extra_i  (scrub_extra),
+      .strip_valid_o  (strip_valid),
+      .strip_ready_i  (strip_ready),
+      .strip_o        (strip_desc),
       .issue_valid_o  (issue_valid),
       .issue_meta_o   (issue_meta),
       .issue_weights_o(issue_weights),
@@ -138,7 +145,7 @@ module sb_harness #(
   int obj_nx, obj_ny, obj_nz, obj_bx, obj_by, obj_bz;
   int sub_org[3];
   int sub_size[3];
-  int box_seed = ID;
+  int box_seed;
   int unsigned volume[];
   bit brick_skip[];
   bit brick_poison[];
@@ -162,6 +169,12 @@ module sb_harness #(
   int strip_samples[int];
   int strip_expected[int];
   int strips_ended;
+  int strips_told;
+  bit partial_on;
+  int strip_v_first[int];
+  int strip_v_last[int];
+  int strip_seq_first;
+  int told_base;
   bit job_ended;
   bit seen[longint];
   longint last_pass_cycle[longint];
@@ -239,6 +252,11 @@ module sb_harness #(
     y = v * One + shear_y(m);
     return m >= 0 && m < ss * pz && x >= -HalfVoxel && x < px * One - HalfVoxel &&
         y >= -HalfVoxel && y < py * One - HalfVoxel;
+  endfunction
+
+  // Samples the slice buffer issues
+  function automatic bit sample_counted(longint u, longint v, int m);
+    return sample_exists(u, v, m) && row_issued(v, m);
   endfunction
 
   // Map permuted voxel coordinates to object ones
@@ -419,8 +437,10 @@ module sb_harness #(
     job_cfg.setup.bp_height = bp_coord_t'(bh);
     job_cfg.setup.dax       = pos_t'(sx * 16 / ss);
     job_cfg.setup.day       = pos_t'(sy * 16 / ss);
+    box_seed = (ID * 1000 + job) * 7919 + 12345;
     whole_subvolume();
     if (job % 4 == 2) random_subvolume();
+    partial_on = job % 4 == 2 && job >= 6;
   endtask
 
   `include "sb_stream_ref.svh"
@@ -494,6 +514,7 @@ module sb_harness #(
           3, 0
       ) != 0);
       scrub_extra <= !full_rate && $urandom_range(499, 0) == 0;
+      strip_ready <= full_rate || $dist_uniform(ready_seed, 0, 3) != 0;
       if (full_rate) acc_rows_free <= (ACC_ROW_W + 1)'(2 * CFG.max_dim);
       else if ($urandom_range(63, 0) == 0) begin
         if ($urandom_range(1, 0) != 0) acc_rows_free <= (ACC_ROW_W + 1)'(2 * CFG.max_dim);
@@ -534,6 +555,34 @@ module sb_harness #(
     end
   end
 
+  // Check each strip descriptor against the strip's blocks
+  always @(posedge clk) begin
+    if (rst_n && !aborted && strip_valid && strip_ready) check_strip();
+  end
+
+  task automatic check_strip();
+    strip_desc_t expected;
+    int s;
+    s = strips_told;
+    expected = '0;
+    expected.strip_seq = STRIP_SEQ_W'(strip_seq_first + s);
+    expected.strip = STRIP_IDX_W'(s);
+    expected.u_first = bp_coord_t'(s * W);
+    expected.u_last = bp_coord_t'((s + 1) * W - 1 < bw - 1 ? (s + 1) * W - 1 : bw - 1);
+    expected.v_first = bp_coord_t'(strip_v_first[s]);
+    expected.v_last = bp_coord_t'(strip_v_last[s]);
+    expected.acc_row_first = ACC_ROW_W'(told_base);
+    expected.partial = partial_on;
+    // The output may still hold earlier strips' last slots, but never one of this strip
+    if (strip_desc != expected || strips_ended > s) begin
+      $error("strip descriptor %h after %0d strip ends, expected %h", strip_desc, strips_ended,
+             expected);
+      errors++;
+    end
+    told_base = (told_base + strip_v_last[s] - strip_v_first[s] + 1) % (2 * CFG.max_dim);
+    strips_told++;
+  endtask
+
   // Check the issue bundle against the model
   // The issue stage decides RAM_READ_LATENCY + 2 cycles before its bundle leaves, so the
   // free row count is compared with the largest of the last few.
@@ -551,6 +600,10 @@ module sb_harness #(
         TOK_GROUP: check_group();
         TOK_SCRUB: groups_since_scrub = 0;
         TOK_STRIP_END: begin
+          if (strips_told < current_strip + 1) begin
+            $error("strip %0d ended before its descriptor", current_strip);
+            errors++;
+          end
           if (strip_samples[current_strip] != strip_expected[current_strip]) begin
             $error("strip %0d ended after %0d of %0d samples", current_strip,
                    strip_samples[current_strip], strip_expected[current_strip]);
@@ -558,7 +611,8 @@ module sb_harness #(
           end
           $display("[%0t] config %0d strip %0d done, %0d samples", $time, ID, current_strip,
                    strip_samples[current_strip]);
-          ring_base = (ring_base + bh) % (2 * CFG.max_dim);
+          ring_base = (ring_base + strip_v_last[current_strip] - strip_v_first[current_strip] + 1) %
+              (2 * CFG.max_dim);
           strips_ended++;
           current_strip++;
         end
@@ -602,9 +656,16 @@ module sb_harness #(
       errors++;
     end
     // The slot carries the gradient of the ray one beam back against the drift
+    // Free rows count from the strip's first accumulator row.
     v_centre = sy >= 0 ? v - 1 : v + 1;
-    if (int'(issue_meta.acc_row) != (ring_base + v + 2 * CFG.max_dim) % (2 * CFG.max_dim) ||
-        (v_centre >= 0 && v_centre < bh && v_centre >= rows_free_recent)) begin
+    if (strips_told < current_strip + 1) begin
+      $error("group of strip %0d before its descriptor", current_strip);
+      errors++;
+    end
+    if (int'(issue_meta.acc_row) != (ring_base + v - strip_v_first[current_strip] +
+        2 * CFG.max_dim) % (2 * CFG.max_dim) ||
+        (v_centre >= strip_v_first[current_strip] && v_centre <= strip_v_last[current_strip] &&
+         v_centre - strip_v_first[current_strip] >= rows_free_recent)) begin
       $error("beam %0d on accumulator row %0d", v, issue_meta.acc_row);
       errors++;
     end
@@ -683,15 +744,22 @@ module sb_harness #(
   endtask
 
   // A slot reaches the compositor when a ray of its group exists one beam back on the
-  // previous plane, and a pass starts there at its first such slot
+  // previous plane, and a pass starts there at its first such slot. A tiled strip also
+  // needs a cell of that beam's group inside the subvolume.
   task automatic check_arrival(int m, int v, int v_centre, int u0);
     bit carries;
     bit start;
     bit behind_dropped;
+    bit owns;
     carries = 1'b0;
+    owns = !partial_on;
     for (int lane = 0; lane < NPIPE; lane++) begin
       if (sample_exists(u0 + lane, v_centre, m - 1)) carries = 1'b1;
+      if (cell_owned(floor_div((u0 + lane) * One + shear_x(m - 1), One),
+                     floor_div(v_centre * One + shear_y(m - 1), One), step_floor(m - 1)))
+        owns = 1'b1;
     end
+    carries &= owns;
     behind_dropped = group_cycle == cycle - 1 && group_v == v && group_m == m;
     group_cycle = cycle;
     group_v = v;
@@ -797,6 +865,9 @@ module sb_harness #(
     acc_rows_free = (ACC_ROW_W + 1)'(2 * CFG.max_dim);
     ring_base = 0;
     strip_seq_next = 0;
+    strip_ready = 1'b1;
+    ready_seed = ID + 100;
+    told_base = 0;
     group_cycle = -2;
     carry_cycle = -2;
     late_starts = 0;
@@ -821,6 +892,8 @@ module sb_harness #(
       last_pass_plane.delete();
       samples_seen = 0;
       strips_ended = 0;
+      strips_told = 0;
+      strip_seq_first = strip_seq_next;
       current_strip = 0;
       job_ended = 1'b0;
       groups_since_scrub = 0;
@@ -830,8 +903,9 @@ module sb_harness #(
           "[%0t] config %0d job %0d: %0dx%0dx%0d major %0d dir_neg %0d SS %0d sx %0d sy %0d, %0d blocks, %0d bricks",
           $time, ID, job, px, py, pz, major, dir_neg, ss, sx, sy, block_queue.size(),
           brick_queue.size());
-      $display("[%0t] config %0d job %0d: subvolume at %0d,%0d,%0d of size %0d,%0d,%0d", $time, ID,
-               job, sub_org[0], sub_org[1], sub_org[2], sub_size[0], sub_size[1], sub_size[2]);
+      $display("[%0t] config %0d job %0d: subvolume at %0d,%0d,%0d of size %0d,%0d,%0d%s", $time,
+               ID, job, sub_org[0], sub_org[1], sub_org[2], sub_size[0], sub_size[1], sub_size[2],
+               partial_on ? ", partial strips" : "");
       if (job == 3) begin
         // Flip single bits in the buffers while the job runs; each word at most once
         flipping = 1'b1;
@@ -867,7 +941,9 @@ module sb_harness #(
                    samples_seen);
           aborted <= 1'b0;
           current_strip = 0;
+          strips_told = 0;
           ring_base = 0;
+          told_base = 0;
           continue;
         end
       end

@@ -402,6 +402,9 @@ module mvr_top #(
   ecc_event_t                    slice_ecc;
   ecc_event_t                    beam_ecc;
   logic            [ACC_ROW_W:0] acc_rows_free;
+  logic                          sb_strip_valid;
+  logic                          sb_strip_ready;
+  strip_desc_t                   sb_strip;
   logic                          abort_hold_q;
   logic                          classify_scrub_request;
   logic                          illum_scrub_request;
@@ -412,6 +415,12 @@ module mvr_top #(
     if (!rst_ni) scrub_request_q <= 1'b0;
     else scrub_request_q <= classify_scrub_request || illum_scrub_request;
   end
+
+  // Accept strip descriptors at once while the compositor keeps its own strip state
+  assign sb_strip_ready = 1'b1;
+
+  logic unused_sb_strip;
+  assign unused_sb_strip = ^{sb_strip_valid, sb_strip};
 
   mvr_slicebuf #(
       .CFG(CFG)
@@ -432,6 +441,9 @@ module mvr_top #(
       .acc_rows_free_i(acc_rows_free),
       .scrub_ival_i   ({16'd0, scrub_ival}),
       .scrub_extra_i  (scrub_request_q),
+      .strip_valid_o  (sb_strip_valid),
+      .strip_ready_i  (sb_strip_ready),
+      .strip_o        (sb_strip),
       .issue_valid_o  (issue_valid),
       .issue_meta_o   (issue_meta),
       .issue_weights_o(issue_weights),

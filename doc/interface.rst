@@ -886,6 +886,49 @@ the next entry. A bubble that writes back does not read, so the scrub address do
 advance in it. A corrected word that is still held when the active bank changes is
 dropped without a write-back.
 
+Subvolume strips
+~~~~~~~~~~~~~~~~
+
+A strip of a tiled job renders the samples that its subvolume owns (see
+`Supervolumes`_), and only these are composited. The issue stage marks each lane's
+sample as owned from the ``subvol`` field of the block command. The strip also computes
+the apron samples from the neighbouring tiles' voxels, so the gradient of an owned
+sample at a seam uses the same neighbours as in the untiled volume. On every plane it
+walks the cell rows from two rows before the subvolume to two rows after it, because a
+slot carries the gradient of the previous plane one beam back and the shear can move
+that beam by one more row. It walks every plane that the block commands carry, except a
+plane whose cell needs a slice before the strip's first layer or after its last layer.
+Lanes outside the staged brick window sample a clamped column. They are never owned and
+never feed an owned gradient.
+
+A slot whose gradient centre has no owned cell is dropped after its samples are stored,
+so it never reaches the compositor. Apron rows therefore never read or write the
+accumulators.
+
+Before the first group or end token of each strip, the issue stage sends the compositor
+a strip descriptor:
+
+=================  =====================================================================
+Field              Meaning
+=================  =====================================================================
+``strip_seq``      Strip sequence number, as in the block commands
+``strip``          Strip index within the job
+``u_first``        First and last ray of the strip
+``u_last``
+``v_first``        First and last base-plane row of the strip in this subvolume
+``v_last``
+``acc_row_first``  Accumulator ring row of ``v_first``
+``partial``        The strip loads its partial results first and stores them after
+=================  =====================================================================
+
+Rows ``v_first`` to ``v_last`` take consecutive ring rows from ``acc_row_first``,
+wrapping at 2 * MAX_DIM, and the next strip starts v_last - v_first + 1 rows further on.
+The free-row count that the compositor returns to the issue stage counts ring rows from
+``acc_row_first``, and a slot waits for it only when its gradient centre lies in
+``v_first`` to ``v_last``. Every row with an owned sample must lie in that range. A plain
+job sends ``v_first`` = 0, ``v_last`` = BH - 1 and ``partial`` = 0, so its ring use does
+not change.
+
 Frame CRC and integrity check
 -----------------------------
 

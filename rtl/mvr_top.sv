@@ -452,6 +452,9 @@ module mvr_top #(
       .opaque_seq_i   (opq_strip_done_seq),
       .scrub_ival_i   ({16'd0, scrub_ival}),
       .scrub_extra_i  (scrub_request_q),
+      .strip_valid_o  (strip_desc_valid),
+      .strip_ready_i  (strip_desc_ready),
+      .strip_o        (strip_desc),
       .issue_valid_o  (issue_valid),
       .issue_meta_o   (issue_meta),
       .issue_weights_o(issue_weights),
@@ -581,10 +584,6 @@ module mvr_top #(
   ecc_event_t                 ecc_acc        [2*NPIPE];
   ecc_event_t                 ecc_opq;
   ecc_event_t                 part_evt;
-
-  // The slice buffer does not send strip descriptors yet
-  assign strip_desc_valid = 1'b0;
-  assign strip_desc       = '0;
 
   mvr_composite #(
       .CFG      (CFG),

@@ -899,7 +899,9 @@ slot carries the gradient of the previous plane one beam back and the shear can 
 that beam by one more row. It walks every plane that the block commands carry, except a
 plane whose cell needs a slice before the strip's first layer or after its last layer.
 Lanes outside the staged brick window sample a clamped column. They are never owned and
-never feed an owned gradient.
+never feed an owned gradient. The slice buffer numbers a tiled strip's brick rows from
+the apron row before its tile and holds MAX_DIM / 4 + 2 brick rows, so the tile and both
+apron rows fit.
 
 A slot whose gradient centre has no owned cell is dropped after its samples are stored,
 so it never reaches the compositor. Apron rows therefore never read or write the

@@ -33,7 +33,8 @@ module mvr_sb_fill #(
 
   import mvr_pkg::*;
 
-  localparam int unsigned RowsB = (CFG.max_dim + BRICK_W - 1) / BRICK_W;
+  // A tiled strip also keeps the apron brick row on each side of its tile
+  localparam int unsigned RowsB = (CFG.max_dim + BRICK_W - 1) / BRICK_W + 2;
   localparam int unsigned SliceBanks = 2;  // by brick row parity
   localparam int unsigned SliceParts = 2;  // by pairs of rows
   localparam int unsigned PartRows = BRICK_W / SliceParts;
@@ -65,6 +66,8 @@ module mvr_sb_fill #(
 
   // Block being filled
   brick_idx_t                    brow_q;
+  brick_idx_t                    row_index;
+  logic                          row_parity_q;
   brick_idx_t                    bz_q;
   brick_idx_t                    bx_first_q;
   logic         [    CountW-1:0] count_q;
@@ -129,6 +132,10 @@ module mvr_sb_fill #(
   logic                          beam_rvalid;
   sb_line_t     [   SB_SPAN-1:0] beam_lines;
   sb_line_t     [   BRICK_W-1:0] slice_lines;
+
+  // Count a tiled strip's brick rows from its tile's apron row, so every tile fits
+  assign row_index = !block_i.partial ? block_i.brow : block_i.brow -
+      brick_idx_t'(block_i.subvol.org_y >> 2) + brick_idx_t'(block_i.subvol.org_y != '0);
 
   // Accept block commands
   assign block_has_bricks = !block_i.empty && !block_i.flush;
@@ -216,6 +223,7 @@ module mvr_sb_fill #(
   always_ff @(posedge clk_i) begin
     if (accept_block) begin
       brow_q <= block_i.brow;
+      row_parity_q <= row_index[0];
       bz_q <= block_i.bz;
       bx_first_q <= block_i.bx_first;
       count_q <= CountW'(block_i.bx_last - block_i.bx_first + 1'b1);
@@ -258,7 +266,7 @@ module mvr_sb_fill #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(accept_block && block_has_bricks),
-      .a_i    (block_i.brow >> 1),
+      .a_i    (row_index >> 1),
       .b_i    (CountW'(SLOTS)),
       .valid_o(base_valid),
       .p_o    (base_product)
@@ -361,7 +369,7 @@ module mvr_sb_fill #(
 
   // Split the buffer by brick row and by row pairs
   // A block stays in one bank, and its reads return before the next block is taken.
-  assign read_bank   = brow_q[0];
+  assign read_bank   = row_parity_q;
 
   for (genvar bank = 0; bank < SliceBanks; bank++) begin : g_slice_bank
     for (genvar part = 0; part < SliceParts; part++) begin : g_part
@@ -493,6 +501,10 @@ module mvr_sb_fill #(
   assign unused_inputs = ^{job_cfg_i, block_i, base_product};
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_block && block_has_bricks |->
+                   32'(row_index) < RowsB)
+  else $error("brick row %0d outside the slice buffer", $sampled(row_index));
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_brick |->
                    brick_i.pos.px == brick_x && brick_i.pos.py == brow_q &&
                    brick_i.pos.pz == bz_q)

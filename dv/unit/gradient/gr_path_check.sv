@@ -397,7 +397,12 @@ module gr_path_check #(
     box_seed = (ID * 1000 + job) * 7919 + 12345;
     whole_subvolume();
     partial_on = job >= 10 && job % 2 == 0;
-    if (partial_on) random_subvolume();
+    // Tiles start on a brick row
+    if (partial_on) begin
+      random_subvolume();
+      sub_size[1] += sub_org[1] % 4;
+      sub_org[1] -= sub_org[1] % 4;
+    end
   endtask
 
   // Random voxels and brick flags for the job's geometry

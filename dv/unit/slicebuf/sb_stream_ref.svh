@@ -105,11 +105,19 @@
 
   // Block, plane and brick streams of the job
   task automatic make_streams();
-    int strips, layers, brows, pad;
+    int strips, layers, brows, pad, row_first, row_last;
     strips = (bw + W - 1) / W;
     layers = (pz + 3) / 4;
     brows = (py + 3) / 4;
     pad = dir_neg ? 4 * layers - pz : 0;
+    // A tiled strip sends its tile's brick rows and one more on each side
+    row_first = 0;
+    row_last = brows - 1;
+    if (partial_on) begin
+      row_first = sub_org[1] / 4 > 0 ? sub_org[1] / 4 - 1 : 0;
+      row_last = (sub_org[1] + sub_size[1] - 1) / 4 + 1 < brows ?
+          (sub_org[1] + sub_size[1] - 1) / 4 + 1 : brows - 1;
+    end
     samples_expected = 0;
     strip_samples.delete();
     strip_expected.delete();
@@ -150,9 +158,9 @@
             if (high > col_high) col_high = high;
           end
         end
-        for (int row = 0; row < brows; row++) begin
+        for (int row = row_first; row <= row_last; row++) begin
           int brow;
-          brow = sy >= 0 ? row : brows - 1 - row;
+          brow = sy >= 0 ? row : row_first + row_last - row;
           cmd = '0;
           cmd.strip = STRIP_IDX_W'(s);
           cmd.strip_seq = STRIP_SEQ_W'(strip_seq_next);
@@ -181,8 +189,8 @@
           cmd.subvol.size_z = dim_t'(sub_size[2]);
           cmd.first_layer = layer == 0;
           cmd.last_layer = layer == layers - 1;
-          cmd.first_brow = row == 0;
-          cmd.last_brow = row == brows - 1;
+          cmd.first_brow = row == row_first;
+          cmd.last_brow = row == row_last;
           block_queue.push_back(cmd);
           // An empty layer sends its first row only, without planes
           if (cmd.empty) break;

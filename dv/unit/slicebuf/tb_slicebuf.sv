@@ -441,6 +441,11 @@ module sb_harness #(
     whole_subvolume();
     if (job % 4 == 2) random_subvolume();
     partial_on = job % 4 == 2 && job >= 6;
+    // Tiles start on a brick row
+    if (partial_on) begin
+      sub_size[1] += sub_org[1] % 4;
+      sub_org[1] -= sub_org[1] % 4;
+    end
   endtask
 
   `include "sb_stream_ref.svh"

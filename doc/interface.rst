@@ -908,6 +908,25 @@ Field                  Plain job                     Supervolume job
 The strip sequence number counts subvolume strips, so it steps once per strip of every
 subvolume.
 
+Clear and partial results
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The clear is written strip by strip in the beats and bursts that a plain job uses for
+its base plane: for each strip, rows 0 to BH-1, with ceil(c / 2) beats per row, where c
+is the number of the strip's columns that lie inside the base plane. It starts when the
+job enters the render stage.
+
+A subvolume strip reads only the rows that its subvolume can reach (v_first to v_last
+above) and, in each of them, only the beats that hold its columns, in one burst per row
+or two where the row crosses a 4 KiB page. It writes the same beats back after its last
+sample. Before reading, a strip also waits until every earlier strip of the job with the
+same strip index has been written back and answered, because the two strips share those
+beats.
+
+A partial-result beat that returns SLVERR or DECERR is counted and logged as a read error
+with the first address of its burst. Its two rays resume from 0 and are poisoned, and the
+beat enters the write signature as zero data.
+
 Jobs that cannot be tiled
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -918,21 +937,6 @@ need one row more at SS 2 or 4. A supervolume job is rejected with ``ST_REJ_FIT`
 check 9 when v_last - v_first + 1 exceeds 2 * MAX_DIM for any pair of a y tile and a z
 tile, with v_first and v_last as defined above (whether or not the subvolume holds
 samples). At SS 1 this never happens, and the rule does not apply to plain jobs.
-
-The clear is written strip by strip in the beats and bursts that a plain job uses for
-its base plane: for each strip, rows 0 to BH-1, with ceil(c / 2) beats per row, where c
-is the number of the strip's columns that lie inside the base plane. It starts when the
-job enters the render stage.
-
-A subvolume strip reads only the rows that its subvolume can reach (a range that may
-include a few rows without samples) and, in each of them, only the beats that hold its
-columns, in one burst per row or two where the row crosses a 4 KiB page. It writes the same beats back after its last sample. Before reading, a strip
-also waits until every earlier strip of the job with the same strip index has been
-written back and answered, because the two strips share those beats.
-
-A partial-result beat that returns SLVERR or DECERR is counted and logged as a read error
-with the first address of its burst. Its two rays resume from 0 and are poisoned, and the
-beat enters the write signature as zero data.
 
 Warp
 ~~~~

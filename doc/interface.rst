@@ -908,6 +908,25 @@ Field                  Plain job                     Supervolume job
 The strip sequence number counts subvolume strips, so it steps once per strip of every
 subvolume.
 
+Clear and partial results
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The clear is written strip by strip in the beats and bursts that a plain job uses for
+its base plane: for each strip, rows 0 to BH-1, with ceil(c / 2) beats per row, where c
+is the number of the strip's columns that lie inside the base plane. It starts when the
+job enters the render stage.
+
+A subvolume strip reads only the rows that its subvolume can reach (v_first to v_last
+above) and, in each of them, only the beats that hold its columns, in one burst per row
+or two where the row crosses a 4 KiB page. It writes the same beats back after its last
+sample. Before reading, a strip also waits until every earlier strip of the job with the
+same strip index has been written back and answered, because the two strips share those
+beats.
+
+A partial-result beat that returns SLVERR or DECERR is counted and logged as a read error
+with the first address of its burst. Its two rays resume from 0 and are poisoned, and the
+beat enters the write signature as zero data.
+
 Jobs that cannot be tiled
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1029,6 +1048,51 @@ bubble, but it can be a bubble already on its way, in which case the extra bubbl
 the next entry. A bubble that writes back does not read, so the scrub address does not
 advance in it. A corrected word that is still held when the active bank changes is
 dropped without a write-back.
+
+Subvolume strips
+~~~~~~~~~~~~~~~~
+
+A strip of a tiled job renders the samples that its subvolume owns (see
+`Supervolumes`_), and only these are composited. The issue stage marks each lane's
+sample as owned from the ``subvol`` field of the block command. The strip also computes
+the apron samples from the neighbouring tiles' voxels, so the gradient of an owned
+sample at a seam uses the same neighbours as in the untiled volume. On every plane it
+walks the cell rows from two rows before the subvolume to two rows after it, because a
+slot carries the gradient of the previous plane one beam back and the shear can move
+that beam by one more row. It walks every plane that the block commands carry, except a
+plane whose cell needs a slice before the strip's first layer or after its last layer.
+Lanes outside the staged brick window sample a clamped column. They are never owned and
+never feed an owned gradient. The slice buffer numbers a tiled strip's brick rows from
+the apron row before its tile and holds MAX_DIM / 4 + 2 brick rows, so the tile and both
+apron rows fit.
+
+A slot whose gradient centre has no owned cell is dropped after its samples are stored,
+so it never reaches the compositor. Apron rows therefore never read or write the
+accumulators.
+
+Before the first group or end token of each strip, the issue stage sends the compositor
+a strip descriptor:
+
+=================  =====================================================================
+Field              Meaning
+=================  =====================================================================
+``strip_seq``      Strip sequence number, as in the block commands
+``strip``          Strip index within the job
+``u_first``        First and last ray of the strip
+``u_last``
+``v_first``        First and last base-plane row of the strip in this subvolume
+``v_last``
+``acc_row_first``  Accumulator ring row of ``v_first``
+``partial``        The strip loads its partial results first and stores them after
+=================  =====================================================================
+
+Rows ``v_first`` to ``v_last`` take consecutive ring rows from ``acc_row_first``,
+wrapping at 2 * MAX_DIM, and the next strip starts v_last - v_first + 1 rows further on.
+The free-row count that the compositor returns to the issue stage counts ring rows from
+``acc_row_first``, and a slot waits for it only when its gradient centre lies in
+``v_first`` to ``v_last``. Every row with an owned sample must lie in that range. A plain
+job sends ``v_first`` = 0, ``v_last`` = BH - 1 and ``partial`` = 0, so its ring use does
+not change.
 
 Frame CRC and integrity check
 -----------------------------

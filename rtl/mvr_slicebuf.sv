@@ -23,6 +23,9 @@ module mvr_slicebuf #(
     input  logic                     [           SEQ_W-1:0] opaque_seq_i,
     input  logic                     [                31:0] scrub_ival_i,
     input  logic                                            scrub_extra_i,
+    output logic                                            strip_valid_o,
+    input  logic                                            strip_ready_i,
+    output mvr_pkg::strip_desc_t                            strip_o,
     output logic                                            issue_valid_o,
     output mvr_pkg::lane_meta_t                             issue_meta_o,
     output mvr_pkg::sample_weights_t                        issue_weights_o,
@@ -79,6 +82,7 @@ module mvr_slicebuf #(
   logic            [ COL_W-1:0] slot_col_a         [           LANES];
   logic            [ COL_W-1:0] slot_col_b         [           LANES];
   logic                         slot_exists        [           LANES];
+  logic                         slot_owned         [           LANES];
   logic            [       2:0] slot_row_lo;
   logic            [       2:0] slot_row_hi;
   logic            [       2:0] slot_slice_lo;
@@ -195,6 +199,9 @@ module mvr_slicebuf #(
       .opaque_seq_i   (opaque_seq_i),
       .scrub_ival_i   (scrub_ival_i),
       .scrub_extra_i  (scrub_extra_i),
+      .strip_valid_o  (strip_valid_o),
+      .strip_ready_i  (strip_ready_i),
+      .strip_o        (strip_o),
       .release_o      (release_half),
       .release_half_o (release_which),
       .read_o         (read),
@@ -209,6 +216,7 @@ module mvr_slicebuf #(
       .slot_col_a_o   (slot_col_a),
       .slot_col_b_o   (slot_col_b),
       .slot_exists_o  (slot_exists),
+      .slot_owned_o   (slot_owned),
       .slot_row_lo_o  (slot_row_lo),
       .slot_row_hi_o  (slot_row_hi),
       .slot_slice_lo_o(slot_slice_lo),
@@ -269,6 +277,7 @@ module mvr_slicebuf #(
       .slot_col_a_i   (slot_col_a),
       .slot_col_b_i   (slot_col_b),
       .slot_exists_i  (slot_exists),
+      .slot_owned_i   (slot_owned),
       .slot_row_lo_i  (slot_row_lo),
       .slot_row_hi_i  (slot_row_hi),
       .slot_slice_lo_i(slot_slice_lo),

@@ -90,6 +90,16 @@ class mvr_ref_model;
     return 0;
   endfunction
 
+  // A supervolume strip must keep its rows in the 2 * MAX_DIM rows of the accumulator ring:
+  // Ly + |sy| * Lw <= 2 * MAX_DIM, here scaled by 2 * SS * 2^24 to stay in integers
+  function bit tileable(mvr_ref_view v);
+    longint signed ly2, lw2, sy_abs;
+    ly2 = (v.p[1] <= max_dim) ? 2 * v.ss * v.p[1] : v.ss * (2 * max_dim + 1);
+    lw2 = (v.p[2] <= max_dim) ? 2 * v.ss * v.p[2] - 2 : v.ss * (2 * max_dim + 1) - 2;
+    sy_abs = (v.sy < 0) ? -v.sy : v.sy;
+    return (ly2 <<< SHEAR_FRAC) + sy_abs * lw2 <= (longint'(4 * v.ss * max_dim) <<< SHEAR_FRAC);
+  endfunction
+
   static function void note(ref status_e list[$], input status_e value);
     foreach (list[i]) if (list[i] == value) return;
     list.push_back(value);
@@ -145,6 +155,7 @@ class mvr_ref_model;
       if (!in_range(d.bp_base, bp_used, win_base, win_limit)) note(definite, ST_REJ_RANGE);
       if (d.bp_pitch < 8 * v.bw || bp_used > d.bp_size) note(definite, ST_REJ_FIT);
       if (d.bp_pitch * v.bh > d.bp_size) note(possible, ST_REJ_FIT);
+      if (d.supervolume && !tileable(v)) note(definite, ST_REJ_FIT);
     end
     if (d.img_pitch < 4 * d.img_width) note(possible, ST_REJ_FIT);
 

@@ -33,6 +33,15 @@ class mvr_tb_axi_sub;
   int max_outstanding = 32;
   int bank_busy = 4;
 
+  // Extra random wait, up to this many cycles, before each write response
+  int b_delay_max = 0;
+
+  // A read with ID order_read_id must not be accepted while a write with ID order_write_id
+  // waits for its response; -1 turns the check off
+  int order_read_id = -1;
+  int order_write_id = -1;
+  int order_violations;
+
   // A read burst starting at hold_addr is kept back while hold is set
   bit hold = 0;
   longint unsigned hold_addr;
@@ -74,6 +83,9 @@ class mvr_tb_axi_sub;
   longint unsigned ar_log_cycle[$];
   bit [AXI_ID_W-1:0] ar_log_id[$];
   longint unsigned aw_log_addr[$];
+  longint unsigned aw_log_bytes[$];
+  longint unsigned aw_log_cycle[$];
+  bit [AXI_ID_W-1:0] aw_log_id[$];
 
   // Read addresses for the fetch scoreboard, which empties it; clear_logs leaves it alone
   longint unsigned fetch_log[$];
@@ -82,6 +94,7 @@ class mvr_tb_axi_sub;
   longint unsigned b_log_addr[$];
   longint unsigned b_log_cycle[$];
   bit [AXI_ID_W-1:0] b_log_id[$];
+  longint unsigned b_error_cycle[$];
   longint unsigned r_error_cycle[$];
   longint unsigned r_error_addr[$];
   int beats_read;
@@ -112,6 +125,31 @@ class mvr_tb_axi_sub;
 
   function bit chance(int pct);
     return ($urandom_range(99, 0) < pct);
+  endfunction
+
+  function int b_delay();
+    return (b_delay_max > 0) ? $urandom_range(b_delay_max, 0) : 0;
+  endfunction
+
+  // Writes of an ID accepted before this cycle that still wait for their response
+  function int writes_open(int id);
+    int count = 0;
+    foreach (writes[i]) if (writes[i].id == id && writes[i].issued_at < cycle) count++;
+    foreach (write_rsp[i]) if (write_rsp[i].id == id) count++;
+    if (b_active != null && b_active.id == id) count++;
+    return count;
+  endfunction
+
+  function void check_order(mvr_pkg::axi_ax_t ar);
+    int open;
+    if (order_read_id < 0 || ar.id != order_read_id) return;
+    open = writes_open(order_write_id);
+    if (open == 0) return;
+    order_violations++;
+    if (order_violations <= 4)
+      protocol_error($sformatf(
+                     "read ID %0d at %h accepted while %0d writes of ID %0d wait for their response",
+                     ar.id, ar.addr, open, order_write_id));
   endfunction
 
   function int latency();
@@ -203,6 +241,9 @@ class mvr_tb_axi_sub;
     burst.resp = mem.write_error_for(aw.addr, burst.len * 16);
     writes.push_back(burst);
     aw_log_addr.push_back(aw.addr);
+    aw_log_bytes.push_back(burst.len * 16);
+    aw_log_cycle.push_back(cycle);
+    aw_log_id.push_back(aw.id);
   endfunction
 
   function void accept_beat(mvr_pkg::axi_w_t w);
@@ -221,7 +262,7 @@ class mvr_tb_axi_sub;
                      ));
     if (burst.beat == burst.len) begin
       void'(writes.pop_front());
-      burst.ready_at = cycle + latency();
+      burst.ready_at = cycle + latency() + b_delay();
       write_rsp.push_back(burst);
     end
   endfunction
@@ -334,8 +375,10 @@ class mvr_tb_axi_sub;
         b_log_addr.push_back(b_active.addr);
         b_log_cycle.push_back(cycle);
         b_log_id.push_back(b_active.id);
+        if (b_active.resp != 2'b00) b_error_cycle.push_back(cycle);
         b_active = null;
       end
+      if (req.ar_valid && rsp.ar_ready) check_order(req.ar);
 
       // Next outputs
       rsp.ar_ready = !stop && outstanding() < max_outstanding && chance(ready_pct);
@@ -373,9 +416,13 @@ class mvr_tb_axi_sub;
     ar_log_cycle.delete();
     ar_log_id.delete();
     aw_log_addr.delete();
+    aw_log_bytes.delete();
+    aw_log_cycle.delete();
+    aw_log_id.delete();
     b_log_addr.delete();
     b_log_cycle.delete();
     b_log_id.delete();
+    b_error_cycle.delete();
     r_error_cycle.delete();
     r_error_addr.delete();
     r_last_addr.delete();

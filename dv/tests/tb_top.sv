@@ -94,6 +94,7 @@ module tb_top;
     env = new(test_name, seed, CFG, vox0, vox1, shr, apb, ctrl);
     if ($test$plusargs("throughput")) env.set_throughput();
     if ($test$plusargs("loopback")) env.loopback = 1;
+    void'($value$plusargs("bresp_delay=%d", env.shr.b_delay_max));
     env.flipper = u_backdoor.handle();
     void'($value$plusargs("dump_dir=%s", env.dump_dir));
     env.start();

@@ -47,6 +47,10 @@ package mvr_top_tests_pkg;
         "skip_abort": skip_abort();
         "skip_ecc": skip_ecc();
         "throughput_skip": throughput_skip();
+        "super_axes", "super_axes_back", "super_diagonal", "super_oblique", "super_modes",
+            "super_crop_cut", "super_bdelay", "super_empty", "super_integrity", "super_abort",
+            "super_errors", "super_long", "super_cycles", "super_cycles_plain":
+          super_tests(name);
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -839,5 +843,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_perf.svh"
 `include "mvr_top_tests_errcases.svh"
 `include "mvr_top_tests_skip.svh"
+`include "mvr_top_tests_super.svh"
   endclass
 endpackage

@@ -370,6 +370,15 @@
       super_checked.delete();
     endtask
 
+    // First address of the partial-result read that covered a beat, or 0
+    function longint unsigned load_burst(longint unsigned addr);
+      foreach (env.shr.ar_log_addr[i])
+        if (env.shr.ar_log_id[i] == 3 && env.shr.ar_log_addr[i] <= addr &&
+            addr < env.shr.ar_log_addr[i] + env.shr.ar_log_bytes[i])
+          return env.shr.ar_log_addr[i];
+      return 0;
+    endfunction
+
     // Aborts and errors aimed at the clear and at a partial load, each followed by a clean job
     task super_abort(int first_kind);
       env.set_throughput();
@@ -401,6 +410,8 @@
       if (kind == 1 || kind == 5) env.mem.add_error(target, 16, AXI_RESP_SLVERR, 0, 1);
       writes_before = env.shr.aw_log_addr.size();
       errors_before = (kind == 0) ? env.shr.b_error_cycle.size() : env.shr.r_error_cycle.size();
+      drain_elog();
+      env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
       super_submit(d);
       expect_status(aborts ? ST_ABORTED : ST_ERROR, kind != 2 && kind != 3, 0);
       super_checked.delete();
@@ -466,6 +477,12 @@
       if (kind == 5 && !env.last_record.flags[1])
         env.fail(label, $sformatf("record flags expected bit 1 for the poisoned rays, actual %02h",
                                   env.last_record.flags));
+
+      // Check the interrupts, and that a partial-load error is logged at its burst
+      check_irq(label, ((kind != 2 && kind != 3) ? 9'h1 << IRQ_AXI_ERROR : 9'h0) |
+                (aborts ? 9'h1 << IRQ_JOB_ABORT : 9'h1 << IRQ_JOB_ERROR));
+      if (kind == 1 || kind == 5) check_elog(label, d.job_id, '{ARR_AXI_SHARED}, load_burst(target));
+      drain_elog();
 
       // The next job is exact
       mvr_tb_views::oblique(-30.0, 15.0, m);

@@ -47,7 +47,7 @@ package mvr_top_tests_pkg;
         "skip_abort": skip_abort();
         "skip_ecc": skip_ecc();
         "throughput_skip": throughput_skip();
-        "super_axes", "super_axes_back", "super_diagonal", "super_oblique", "super_modes",
+        "super_axes", "super_axes_back", "super_diagonal", "super_oblique", "super_modes", "super_ss4",
             "super_crop_cut", "super_bdelay", "super_empty", "super_integrity", "super_abort",
             "super_errors", "super_long", "super_cycles", "super_cycles_plain":
           super_tests(name);

@@ -18,7 +18,8 @@
         "super_axes_back": super_axes(-1);
         "super_diagonal": super_diagonal();
         "super_oblique": super_oblique();
-        "super_modes": super_modes();
+        "super_modes": super_modes(0);
+        "super_ss4": super_modes(1);
         "super_crop_cut": super_crop_cut();
         "super_bdelay": super_bdelay();
         "super_empty": super_empty();
@@ -176,16 +177,23 @@
       super_run();
     endtask
 
-    // SS 1, 2 and 4 in composite, MIP and MinIP
-    task super_modes();
+    // Composite, MIP and MinIP at SS 1 and 2, or at SS 4
+    task super_modes(bit ss4);
       int signed m[3][4];
-      bit [1:0] modes[6] = '{MODE_COMPOSITE, MODE_COMPOSITE, MODE_COMPOSITE, MODE_MIP, MODE_MINIP,
-                             MODE_MIP};
-      int ss[6] = '{0, 1, 2, 1, 2, 0};
-      foreach (modes[i]) begin
+      bit [1:0] modes[4] = '{MODE_COMPOSITE, MODE_COMPOSITE, MODE_MIP, MODE_MINIP};
+      int ss[4] = '{0, 1, 1, 0};
+      for (int i = 0; i < (ss4 ? 2 : 4); i++) begin
         mvr_tb_views::oblique(30.0 + 50.0 * i, (i % 2) ? 22.0 : -28.0, m);
-        super_submit(super_job((i % 3 == 2) ? "noise" : "sphere", (ss[i] == 2) ? 34 : 38, 35, 33,
-                               FMT_U12, modes[i], ss[i], m, (i % 2) ? 8'h01 : 8'h31));
+        if (ss4)
+          super_submit(super_job(i ? "noise" : "sphere", 33, 34, 33, FMT_U12,
+                                 i ? MODE_MINIP : MODE_COMPOSITE, 2, m, i ? 8'h01 : 8'h31));
+        else
+          super_submit(super_job((i == 2) ? "noise" : "sphere", 38, 35, 33, FMT_U12, modes[i],
+                                 ss[i], m, (i % 2) ? 8'h01 : 8'h31));
+      end
+      if (ss4) begin
+        super_run();
+        return;
       end
 
       // A view at 45 degrees in y at SS 2 needs one ring row too many, between good jobs.
@@ -500,7 +508,7 @@
       super_run();
     endtask
 
-    // Cycle count of a 64-cubed job on the 40-cycle memory. A CFG_SMALL build renders it in
+    // Cycle count of a 48-cubed job on the 40-cycle memory. A CFG_SMALL build renders it in
     // 2x2x2 tiles; a default build renders it plain and as a supervolume of one tile.
     task super_cycles(bit tiled);
       int signed m[3][4];
@@ -508,11 +516,11 @@
       env.set_throughput();
       env.shr.b_delay_max = 0;
       mvr_tb_views::oblique(30.0, -20.0, m);
-      d = tight(env.make_job("sphere", 64, 64, 64, FMT_U12, MODE_COMPOSITE, 0, m, 8'h31));
+      d = tight(env.make_job("sphere", 48, 48, 48, FMT_U12, MODE_COMPOSITE, 0, m, 8'h31));
       if (!tiled) begin
         super_submit(d);
         super_run();
-        d = super_job("sphere", 64, 64, 64, FMT_U12, MODE_COMPOSITE, 0, m);
+        d = super_job("sphere", 48, 48, 48, FMT_U12, MODE_COMPOSITE, 0, m);
       end
       d.supervolume = 1;
       super_submit(d);

@@ -89,13 +89,6 @@ def span(tiles, t, size, n):
     return lo, hi
 
 
-def tileable(view, size):
-    ny, nz, ss = view.p[1], view.p[2], view.ss
-    ly2 = 2 * ss * ny if ny <= size else ss * (2 * size + 1)
-    lw2 = 2 * ss * nz - 2 if nz <= size else ss * (2 * size + 1) - 2
-    return (ly2 << 24) + abs(view.sy) * lw2 <= (4 * ss * size) << 24
-
-
 def check_job(view, size):
     """Return a list of rule violations and the largest ring span of the job."""
     faults = []
@@ -212,7 +205,6 @@ def main():
     failures = 0
     rejected = 0
     checked = 0
-    over_conservative = 0
     cases = []
     for m in special_views():
         for ss in (1, 2, 4):
@@ -230,13 +222,10 @@ def main():
         if not view.valid:
             continue
         faults, widest = check_job(view, size)
-        ok = tileable(view, size)
-        if not ok:
+        if widest > 2 * size:
             rejected += 1
-            if widest <= 2 * size:
-                over_conservative += 1
-        elif widest > 2 * size:
-            faults.append(f"accepted, but a strip needs {widest} ring rows of {2 * size}")
+            if ss == 1:
+                faults.append(f"SS 1 job rejected, a strip needs {widest} ring rows of {2 * size}")
         checked += 1
         if faults:
             failures += 1
@@ -246,8 +235,7 @@ def main():
         if index % 100 == 99:
             print(f"{index + 1} of {len(cases)} cases checked, {failures} failed", flush=True)
 
-    print(f"{checked} views checked, {rejected} rejected as not tileable "
-          f"({over_conservative} of them would fit the ring)")
+    print(f"{checked} views checked, {rejected} rejected as not tileable")
     print(f"{checked - failures} passed, {failures} failed")
     return 1 if failures else 0
 

@@ -90,14 +90,39 @@ class mvr_ref_model;
     return 0;
   endfunction
 
-  // A supervolume strip must keep its rows in the 2 * MAX_DIM rows of the accumulator ring:
-  // Ly + |sy| * Lw <= 2 * MAX_DIM, here scaled by 2 * SS * 2^24 to stay in integers
+  // Every pair of a y tile and a z tile must fit its rows v_first .. v_last in the 2 * MAX_DIM
+  // rows of the accumulator ring
   function bit tileable(mvr_ref_view v);
-    longint signed ly2, lw2, sy_abs;
-    ly2 = (v.p[1] <= max_dim) ? 2 * v.ss * v.p[1] : v.ss * (2 * max_dim + 1);
-    lw2 = (v.p[2] <= max_dim) ? 2 * v.ss * v.p[2] - 2 : v.ss * (2 * max_dim + 1) - 2;
-    sy_abs = (v.sy < 0) ? -v.sy : v.sy;
-    return (ly2 <<< SHEAR_FRAC) + sy_abs * lw2 <= (longint'(4 * v.ss * max_dim) <<< SHEAR_FRAC);
+    int unsigned y_tiles = (v.p[1] + max_dim - 1) / max_dim;
+    int unsigned z_tiles = (v.p[2] + max_dim - 1) / max_dim;
+    longint signed half = 64'sd1 << (POS_FRAC - 1);
+    for (int tz = 0; tz < z_tiles; tz++) begin
+      int step_first, step_end, m_lo, m_hi;
+      longint signed fy_lo, fy_hi, fy_min, fy_max;
+      if (!v.dir_neg) begin
+        step_first = tz * max_dim;
+        step_end = ((tz + 1) * max_dim < v.p[2]) ? (tz + 1) * max_dim : v.p[2];
+      end else begin
+        step_first = v.p[2] - (((tz + 1) * max_dim < v.p[2]) ? (tz + 1) * max_dim : v.p[2]);
+        step_end = v.p[2] - tz * max_dim;
+      end
+      m_lo = (step_first > 0) ? v.ss * step_first + v.ss / 2 : 0;
+      m_hi = (step_end < v.p[2]) ? v.ss * step_end + v.ss / 2 - 1 : v.planes() - 1;
+      fy_lo = v.y0 + v.shear_offset(v.sy, m_lo);
+      fy_hi = v.y0 + v.shear_offset(v.sy, m_hi);
+      fy_min = (fy_lo < fy_hi) ? fy_lo : fy_hi;
+      fy_max = (fy_lo < fy_hi) ? fy_hi : fy_lo;
+      for (int ty = 0; ty < y_tiles; ty++) begin
+        longint signed y_lo, y_hi, v_first, v_last;
+        y_lo = (ty == 0) ? -half : longint'(ty * max_dim) <<< POS_FRAC;
+        y_hi = (ty == y_tiles - 1) ? (longint'(v.p[1]) <<< POS_FRAC) - half :
+            longint'((ty + 1) * max_dim) <<< POS_FRAC;
+        v_first = -((fy_max - y_lo) >>> POS_FRAC);
+        v_last = -((fy_min - y_hi) >>> POS_FRAC) - 1;
+        if (v_last - v_first + 1 > 2 * max_dim) return 0;
+      end
+    end
+    return 1;
   endfunction
 
   static function void note(ref status_e list[$], input status_e value);

@@ -196,15 +196,15 @@
         return;
       end
 
-      // A view at 45 degrees in y at SS 2 needs one ring row too many, between good jobs.
-      // Its LUT set is its own, so that no other job's LUT reads count against it.
+      // At 45 degrees in y a strip of these tiles needs 65 ring rows at SS 4, one too many,
+      // and exactly 64 at SS 2. Run both between good jobs. The rejected job has a LUT set
+      // of its own, so that no other job's LUT reads count against it.
       mvr_tb_views::diagonal(1, 1, m);
-      super_submit(super_job("sphere", 34, 40, 34, FMT_U12, MODE_COMPOSITE, 1, m, 8'h3F));
+      super_submit(super_job("sphere", 34, 40, 34, FMT_U12, MODE_COMPOSITE, 2, m, 8'h3F));
       if (env.expected[$].status != ST_REJ_FIT)
         env.fail("untileable", $sformatf("model predicts %s for a job that cannot be tiled",
                                          env.expected[$].allowed_text()));
-      mvr_tb_views::diagonal(1, 1, m);
-      super_submit(super_job("sphere", 34, 40, 34, FMT_U12, MODE_COMPOSITE, 0, m));
+      super_submit(super_job("sphere", 34, 40, 34, FMT_U12, MODE_COMPOSITE, 1, m));
       super_run();
     endtask
 

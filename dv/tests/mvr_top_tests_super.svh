@@ -498,11 +498,13 @@
       super_run();
     endtask
 
-    // Default build: one axis longer than MAX_DIM
+    // Default build: one axis longer than MAX_DIM, along the slices and across the strips
     task super_long();
       int signed m[3][4];
       mvr_tb_views::axis(0, 1, m);
       super_submit(super_job("sphere", 600, 14, 11, FMT_U8, MODE_COMPOSITE, 0, m));
+      mvr_tb_views::axis(2, -1, m);
+      super_submit(super_job("ramp", 560, 12, 9, FMT_U16, MODE_COMPOSITE, 0, m, 8'h01));
       mvr_tb_views::oblique(80.0, 12.0, m);
       super_submit(super_job("noise", 530, 10, 9, FMT_U12, MODE_MIP, 0, m, 8'h01));
       super_run();

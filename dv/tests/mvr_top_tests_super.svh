@@ -266,22 +266,22 @@
                env.shr.ar_log_addr.size());
     endtask
 
-    // Volume with the tile x 32..63, y 0..31 empty through every z, and its bricks cleared in
-    // the bitmap. The bitmap is not dilated across the seam into the empty tile, so that
-    // its strips have no block left to render.
+    // Volume with the tile x 32..63, y 0..31 empty through every z, together with its apron
+    // bricks (x 28..31, y 32..35), and those bricks cleared in the bitmap. The bitmap is not
+    // dilated into them, so that the tile's strips have no block left to render.
     function mvr_ref_desc empty_tile_job(int signed m[3][4], string phantom);
       mvr_ref_desc  d = super_job(phantom, 64, 40, 34, FMT_U12, MODE_COMPOSITE, 0, m);
       mvr_tb_volume vol = new(64, 40, 34, FMT_U12);
       if (phantom == "sphere") vol.sphere(0.0);
       else vol.noise(env.seed * 31 + 7);
       for (int z = 0; z < 34; z++)
-        for (int y = 0; y < 32; y++)
-          for (int x = 32; x < 64; x++) vol.value[vol.index(x, y, z)] = 0;
+        for (int y = 0; y < 36; y++)
+          for (int x = 28; x < 64; x++) vol.value[vol.index(x, y, z)] = 0;
       vol.write(env.mem, d.vol_base, env.seed + 64);
       vol.write_bitmap(env.mem, d.map_base, 16'h0100);
       for (int bz = 0; bz < vol.bricks(2); bz++)
-        for (int by = 0; by < 8; by++)
-          for (int bx = 8; bx < 16; bx++) begin
+        for (int by = 0; by < 9; by++)
+          for (int bx = 7; bx < 16; bx++) begin
             int b = bx + vol.bricks(0) * (by + vol.bricks(1) * bz);
             env.mem.wr8(d.map_base + b / 8, env.mem.rd8(d.map_base + b / 8) & ~(8'h1 << (b % 8)));
           end
@@ -291,7 +291,8 @@
 
     // An empty subvolume at a seam with skip_en, bit-exact. In the view along z, strip 1
     // rows 0 to 32 are carried by the subvolumes of x tile 0 and of the empty x tile 1, once
-    // per z tile each, so a skipped empty subvolume halves the loads of the rays it owns.
+    // per z tile each. The empty subvolumes have only empty bricks, apron included, so they
+    // must not load, and the rays they own are loaded at most twice.
     task super_empty();
       int signed m[3][4];
       mvr_ref_desc straight;

@@ -958,6 +958,7 @@ package mvr_pkg;
     logic [2:0]                slice_hi;
     logic [1:0]                layer_near;    // footprint meets the layer before, after
     logic signed [COORD_W-1:0] col_base;      // x of staged column 0
+    logic signed [COORD_W-1:0] col_last;      // last staged column, from col_base
     logic                      own_plane;     // plane's step cell lies in the subvolume
     logic signed [COORD_W+2:0] own_u_first;   // rays whose cells lie in the subvolume
     logic signed [COORD_W+2:0] own_u_last;

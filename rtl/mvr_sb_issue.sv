@@ -409,13 +409,14 @@ module mvr_sb_issue #(
       col_b[lane] = col_b[lane] - wide_t'(desc_i.col_base);
 
       // Clamp a tiled strip's lanes to the staged columns
-      // Its window ends one brick past its tile, so the lanes beyond sample stale columns.
-      // They are never owned, and no owned sample takes them as gradient neighbours.
+      // Its window ends one brick past its tile, and the slots beyond hold no voxels of the
+      // block. Lanes there are never owned, and no owned sample takes them as gradient
+      // neighbours.
       if (desc_i.partial) begin
         if (col_a[lane] < 0) col_a[lane] = '0;
         if (col_b[lane] < 0) col_b[lane] = '0;
-        if (col_a[lane] > wide_t'(StagedCols - 1)) col_a[lane] = wide_t'(StagedCols - 1);
-        if (col_b[lane] > wide_t'(StagedCols - 1)) col_b[lane] = wide_t'(StagedCols - 1);
+        if (col_a[lane] > wide_t'(desc_i.col_last)) col_a[lane] = wide_t'(desc_i.col_last);
+        if (col_b[lane] > wide_t'(desc_i.col_last)) col_b[lane] = wide_t'(desc_i.col_last);
       end
       exists[lane] = beam_exists && u_lane + wide_t'(desc_i.x_round) >= 0 &&
           u_lane + wide_t'(desc_i.x_round) <= nx - 1;
@@ -478,6 +479,12 @@ module mvr_sb_issue #(
       end
       if (col_hi[lane] > wide_t'(StagedCols - 1)) begin
         col_hi[lane] = wide_t'(StagedCols - 1);
+      end
+      if (desc_i.partial && col_lo[lane] > wide_t'(desc_i.col_last)) begin
+        col_lo[lane] = wide_t'(desc_i.col_last);
+      end
+      if (desc_i.partial && col_hi[lane] > wide_t'(desc_i.col_last)) begin
+        col_hi[lane] = wide_t'(desc_i.col_last);
       end
     end
 

@@ -371,6 +371,7 @@ module mvr_sb_plane #(
     plane.slice_hi     = slice_hi > wide_t'(SB_SPAN - 1) ? 3'(SB_SPAN - 1) : 3'(slice_hi);
     plane.layer_near   = {slice_hi > wide_t'(SB_SPAN - 1), slice_lo <= 0};
     plane.col_base     = COORD_W'(wide_t'(cmd_i.bx_first) <<< 2);
+    plane.col_last     = COORD_W'(((wide_t'(cmd_i.bx_last) - wide_t'(cmd_i.bx_first)) <<< 2) + wide_t'(3));
     plane.own_plane    = own_plane;
     plane.own_u_first  = (COORD_W + 3)'(own_u_first);
     plane.own_u_last   = (COORD_W + 3)'(own_u_last);

@@ -110,6 +110,8 @@ module mvr_gradient #(
   wide_t                         u_first;
   wide_t                         u_last;
   logic         [    GroupW-1:0] group;
+  wide_t                         row_origin;
+  wide_t                         layer_origin;
   wide_t                         beam_own;
   wide_t                         beam_centre;
   access_t                       read_acc            [     Reads];
@@ -257,7 +259,8 @@ module mvr_gradient #(
   // Layer L + 1 then writes row r where layer L kept row r - 8 (against the drift), two
   // blocks back, which no later slot reads, so one copy serves both layers.
   function automatic access_t locate(plane_info_t plane, wide_t beam, logic layer_store,
-                                     logic [GroupW-1:0] group_in, wide_t ny_in, wide_t delta_in);
+                                     logic [GroupW-1:0] group_in, wide_t ny_in, wide_t delta_in,
+                                     wide_t row_origin_in, wide_t layer_origin_in);
     access_t result;
     wide_t   row;
     wide_t   shift;
@@ -270,11 +273,15 @@ module mvr_gradient #(
     result.tag.m = PLANE_W'(plane.m);
     result.tag.v = bp_coord_t'(beam);
     if (result.layer) begin
-      shift = wide_t'(plane.layer) <<< 3;
+      shift = (wide_t'(plane.layer) - layer_origin_in) <<< 3;
+      if (shift < 0) shift = shift + wide_t'(LayerRows);
       if (shift >= wide_t'(LayerRows)) shift = shift - wide_t'(LayerRows);
-      ring_row = delta_in > 0 ? row + wide_t'(1) - shift : row + wide_t'(1) + shift;
+      ring_row = row - row_origin_in + wide_t'(1);
+      ring_row = delta_in > 0 ? ring_row - shift : ring_row + shift;
       if (ring_row < 0) ring_row = ring_row + wide_t'(LayerRows);
-      else if (ring_row >= wide_t'(LayerRows)) ring_row = ring_row - wide_t'(LayerRows);
+      if (ring_row < 0) ring_row = ring_row + wide_t'(LayerRows);
+      if (ring_row >= wide_t'(LayerRows)) ring_row = ring_row - wide_t'(LayerRows);
+      if (ring_row >= wide_t'(LayerRows)) ring_row = ring_row - wide_t'(LayerRows);
       result.bank = {1'b0, plane.m[0], ring_row[1:0]};
       result.addr = AddrW'({ring_row >>> 2, group_in});
     end else begin
@@ -284,21 +291,59 @@ module mvr_gradient #(
     return result;
   endfunction
 
+  // Count layer store rows and layers from the subvolume's origin, so a tile far into the
+  // volume stays within the ring's two wraps
+  assign row_origin = wide_t'(meta2_q.org_y);
+  assign layer_origin = wide_t'(meta2_q.org_z) >>> 2;
+
   assign group = GroupW'(meta2_q.group);
   assign beam_own = wide_t'($signed(meta2_q.v));
   assign beam_centre = beam_own - delta;
 
   always_comb begin
-    read_acc[RD_CENTRE] =
-        locate(plane2_q[1], beam_centre, plane2_q[1].layer != plane2_q[2].layer, group, ny, delta);
-    read_acc[RD_BACK] = locate(plane2_q[1], beam_centre - delta,
-                               plane2_q[1].layer != plane2_q[2].layer, group, ny, delta);
-    read_acc[RD_AHEAD] =
-        locate(plane2_q[1], beam_own, plane2_q[1].layer != plane2_q[2].layer, group, ny, delta);
-    read_acc[RD_BEFORE] =
-        locate(plane2_q[0], beam_centre, plane2_q[0].layer != plane2_q[2].layer, group, ny, delta);
-    read_acc[RD_AFTER] = locate(plane2_q[2], beam_centre, 1'b0, group, ny, delta);
-    write_acc = locate(plane2_q[2], beam_own, 1'b0, group, ny, delta);
+    read_acc[RD_CENTRE] = locate(
+      plane2_q[1],
+      beam_centre,
+      plane2_q[1].layer != plane2_q[2].layer,
+      group,
+      ny,
+      delta,
+      row_origin,
+      layer_origin
+    );
+    read_acc[RD_BACK] = locate(
+      plane2_q[1],
+      beam_centre - delta,
+      plane2_q[1].layer != plane2_q[2].layer,
+      group,
+      ny,
+      delta,
+      row_origin,
+      layer_origin
+    );
+    read_acc[RD_AHEAD] = locate(
+      plane2_q[1],
+      beam_own,
+      plane2_q[1].layer != plane2_q[2].layer,
+      group,
+      ny,
+      delta,
+      row_origin,
+      layer_origin
+    );
+    read_acc[RD_BEFORE] = locate(
+      plane2_q[0],
+      beam_centre,
+      plane2_q[0].layer != plane2_q[2].layer,
+      group,
+      ny,
+      delta,
+      row_origin,
+      layer_origin
+    );
+    read_acc[RD_AFTER] =
+        locate(plane2_q[2], beam_centre, 1'b0, group, ny, delta, row_origin, layer_origin);
+    write_acc = locate(plane2_q[2], beam_own, 1'b0, group, ny, delta, row_origin, layer_origin);
     if (meta2_q.kind != TOK_GROUP) begin
       for (int unsigned index = 0; index < Reads; index++) read_acc[index].real_pos = 1'b0;
       write_acc.real_pos = 1'b0;
@@ -366,7 +411,8 @@ module mvr_gradient #(
   access_t tail_acc;
 
   always_comb begin
-    tail_acc = locate(plane2_q[2], wide_t'($signed(meta2_q.v)), 1'b1, group, ny, delta);
+    tail_acc = locate(plane2_q[2], wide_t'($signed(meta2_q.v)), 1'b1, group, ny, delta, row_origin,
+                      layer_origin);
   end
 
   logic unused_tail;

@@ -684,6 +684,8 @@ package mvr_pkg;
     logic                   first_plane;  // m == 0
     logic                   last_plane;   // m == SS*Nz - 1
     logic                   owns_centre; // a cell of the slot's gradient centre is owned
+    dim_t                   org_y;        // subvolume origin, cell row
+    dim_t                   org_z;        // subvolume origin, step
   } lane_meta_t;
 
   // Strip descriptor from the issue stage to the compositor, sent before the strip's
@@ -959,6 +961,8 @@ package mvr_pkg;
     logic [1:0]                layer_near;    // footprint meets the layer before, after
     logic signed [COORD_W-1:0] col_base;      // x of staged column 0
     logic signed [COORD_W-1:0] col_last;      // last staged column, from col_base
+    dim_t                      org_y;         // subvolume origin, cell row and step
+    dim_t                      org_z;
     logic                      own_plane;     // plane's step cell lies in the subvolume
     logic signed [COORD_W+2:0] own_u_first;   // rays whose cells lie in the subvolume
     logic signed [COORD_W+2:0] own_u_last;

@@ -377,6 +377,8 @@ module mvr_sb_issue #(
       meta.first_plane = desc_i.first_plane;
       meta.last_plane  = desc_i.last_plane;
       meta.owns_centre = owns_centre;
+      meta.org_y       = desc_i.org_y;
+      meta.org_z       = desc_i.org_z;
     end
 
     // A strip end names the strip's first ring row and first column for its drain

@@ -43,7 +43,7 @@ Findings
      - In a 32x32x96 supervolume at MAX_DIM = 32 with an empty middle tile, partial-result reads overtook pending base-plane writes and the initial clear, so the image depended on memory timing.
      - Serious
      - Partial reads wait until every earlier base-plane write of the job has its response, the clear completes before any read, and an all-skipped subvolume strip neither reads nor writes.
-     - dv/tests: supervolume under random write-response delays against the untiled model, with an empty subvolume at a seam (planned).
+     - ``unit/composite``: write responses delayed up to 80 cycles with written data visible only at its response; a copy that ignores the ordering rule fails with wrong pixels. ``top/super_bdelay`` seed 2: tiled jobs under random write-response delays of up to 200 cycles, bit-exact against the untiled model, with no partial-result read accepted while a base-plane write awaits its response. ``top/super_empty``: an entirely empty subvolume at a seam with skipping on is bit-exact, but its strips still load and store their rows, so the test fails and is listed.
    * - DR-6
      - A crop slab that excludes everything still gave the full MIP image, because crop and cut only cleared alpha.
      - Serious
@@ -68,7 +68,7 @@ Findings
      - At 512-cubed with sy = -0.3 the fetch, running ahead into the next strip, read opaque flags still set by the current strip and skipped blocks whose rays were not opaque.
      - Serious
      - Opaque flags carry the strip number, and a flag of another strip reads as not opaque.
-     - ``top/term_skip``: term_skip on against term_skip off with a dense phantom at sy = -0.61, bit-exact. The test fails, and is listed, because opacity-driven skipping is not built, so the brick reads do not drop.
+     - ``top/term_skip``: term_skip on against term_skip off with a dense phantom at sy = -0.61, bit-exact, with 190 brick reads against 192 for the opaque job. ``top/term_stop``: jobs along an axis whose strips stop early, 125 brick reads against 480, bit-exact. ``unit/vfetch``: an opacity job against an independent model of the rule.
    * - DR-11
      - For a 40x24x17 volume at sx = 0.6 (X0 = -10.25) the warp translation left out the base-plane origin and the front-slice term, shifting the image by about 10 pixels in both models alike.
      - Serious
@@ -118,7 +118,7 @@ Findings
      - Opaque flags left by one job made the next job skip visible blocks where its strips reused the same accumulator rows.
      - Serious
      - Flags carry a 16-bit strip sequence number that continues across jobs and subvolumes, and each flag is cleared when its row drains or the job aborts.
-     - ``top/term_skip``: two back-to-back term_skip jobs, the first opaque and the second sparse over the same rows, bit-exact against term_skip off. The test is listed as failing until opacity-driven skipping is built (see DR-10).
+     - ``top/term_skip``: two back-to-back term_skip jobs, the first opaque and the second sparse over the same rows, bit-exact against term_skip off. It passes.
    * - R2-3
      - A failed LUT reload left the old table valid under the same ID, and a successful one left two copies with the same tag.
      - Serious
@@ -133,7 +133,7 @@ Findings
      - The frame CRC, computed from the base plane read back, certified a base plane that had been corrupted in DRAM after it was written.
      - Serious
      - The compositor keeps a write signature over every base-plane write beat less every partial read beat, the CRC stage sums the same over its read-back, and a mismatch gives ST_INTEGRITY.
-     - ``unit/warp``: a write signature that does not match the read-back gives ST_INTEGRITY. ``top/integrity`` seeds 1 and 2: a byte flipped in a pixel, in an odd row's padding and in the pitch gap after the last base-plane write response and before the CRC read-back.
+     - ``unit/warp``: a write signature that does not match the read-back gives ST_INTEGRITY. ``top/integrity`` seeds 1 and 2: a byte flipped in a pixel, in an odd row's padding and in the pitch gap after the last base-plane write response and before the CRC read-back. ``top/super_integrity``: a bit flipped in a stored partial result after its write response and before its reload gives ST_INTEGRITY, and the next job is bit-exact. ``unit/composite``: a stored byte changed before its reload makes the signature differ from the read-back.
    * - R2-6
      - Reading the nearest reflectance entry could not meet the 16-LSB accuracy limit, because a sign change of a small gradient component jumps across a bin boundary.
      - Serious

@@ -16,15 +16,17 @@ Features not built
 
    * - Item
      - Reason and state
-   * - Supervolumes
-     - Tiling and partial-result reads are not built. A descriptor with ``supervolume``
-       set is rejected with ``ST_REJ_FORMAT``.
-   * - Opacity-driven block skipping and early strip stop
-     - The compositor keeps the opaque flags, tagged with the strip sequence number, and
-       answers queries, but the voxel fetch does not query them yet, so ``term_skip`` has
-       no effect on the bricks fetched. Termination itself (no sample taken past the
-       threshold) is built, and the images are bit-exact with ``term_skip`` on and off
-       (``top/term_skip``).
+   * - Supervolumes, skipped subvolume strips
+     - Tiling, the clear and partial-result loads and stores are built, and tiled jobs
+       are bit-exact against the untiled model in the ``top/super_*`` tests. A subvolume
+       strip whose blocks are all skipped still loads and stores its rows, where the
+       specification says it reads and writes nothing (``top/super_empty``). The issue
+       stage would have to leave such a strip out entirely, and nothing decides that yet.
+   * - Supervolumes near 45 degrees at SS 2 and 4
+     - When \|sy\| lies within about 1/MAX_DIM of 1 at SS 2 or 4, one subvolume strip
+       needs 2 * MAX_DIM + 1 accumulator rows, one more than the ring holds, and the job
+       is rejected with ``ST_REJ_FIT``. SS 1 is never affected. A ring with one more row
+       would remove the limit.
 
 Failing tests
 -------------
@@ -43,30 +45,17 @@ Failing tests
        gradient there is small and can point along -Z (face 5, unlit). With a GM table
        whose diffuse and specular factors rise from zero with the gradient magnitude,
        every phantom meets the limits.
-   * - ``top/ecc`` seed 1
-     - A single-bit flip is read and corrected in 589 of the 590 macros and flop arrays
-       behind the RAM wrappers, and every job keeps its image, CRC and status, with
-       counts, log entries and interrupts as specified. The remaining one, the
-       compositor's opacity sequence RAM, is never read, because the voxel fetch does not
-       query the opaque flags.
-   * - ``top/skip_ecc`` seed 1
-     - No flip can be read in the compositor's opacity sequence RAM, because nothing reads
-       it while the voxel fetch does not query the opaque flags.
-   * - ``top/term_skip`` seed 1
-     - The dense job at sy = -0.61 (DR-10) and the opaque job followed by a sparse one
-       over the same rows (R2-2) are bit-exact with ``term_skip`` on and off, but the test
-       also requires fewer brick reads with ``term_skip``, and the counts are equal (260
-       and 192) because opacity-driven skipping is not built.
-   * - ``top/frame_256`` seed 1 (``make perf``)
-     - The simulator ran out of memory between cycles 100,000 and 200,000 of the
-       256-cubed frame (about 2.4 million cycles expected), 27 minutes into the run. The
-       testbench memory holds the 32 MB volume one byte per entry. The run is in
-       ``dv/tests/manifest_long.txt`` and outside CI.
-   * - ``top/render_warp`` seed 1 (``make perf``)
-     - Five back-to-back 128-cubed jobs with 256x256 images did not finish within
-       7,000 s of wall time on a loaded machine, so there is no figure for render cycles
-       spent waiting on the warp. The run is in ``dv/tests/manifest_long.txt`` and
-       outside CI.
+   * - ``top/super_long`` seed 1
+     - In the default build, the 530x10x9 MIP job at oblique(80, 12), tiled because one
+       axis exceeds 512, issues samples for ring rows 649 to 651 before their partial
+       results are loaded. The compositor's assertion reports it, and pixel (115, 0)
+       ends 0 where the model gives fff0291029102910. The same kinds of jobs are
+       bit-exact in the CFG_SMALL build. Until this is fixed, a tiled job in the default
+       build can give a wrong image.
+   * - ``top/super_empty`` seed 1
+     - Both jobs are bit-exact, but the subvolumes whose bricks (apron included) are all
+       empty still load and store their strip rows, so a beat is loaded four times where
+       at most two loads are expected (see Features not built).
 
 Targets
 -------
@@ -79,38 +68,41 @@ Targets
      - Figure
      - State
    * - Throughput, 85% of 8 samples per cycle
-     - 89.25%
+     - 89.19%
      - Met. Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
        128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in
-       881,139 cycles against the 40-cycle, full-ready memory. The run leaves
+       881,788 cycles against the 40-cycle, full-ready memory. The run leaves
        ``SCRUB_IVAL`` at its reset value of 1,024, so it also gives the figure with
        scrubbing at the reset interval (DR-17).
    * - Lanes never starved in steady state (W = 32, NPIPE = 8)
      - 0.18% starved
-     - Not met. The issue-stage monitor of ``top/throughput`` counts 1,551 of
-       856,723 steady-state cycles without a group to issue: 1,053 waiting for a plane
+     - Not met. The issue-stage monitor of ``top/throughput`` counts 1,554 of
+       about 857,000 steady-state cycles without a group to issue: 1,053 waiting for a plane
        descriptor and 498 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - 27.61%
+     - 27.82%
      - Measured by ``make test`` (``top/throughput_skip``) on the same workload with a
-       sphere bitmap: 6,291,456 sample positions in 2,847,892 cycles. All jobs are
-       bit-exact. The issue stage waits for staged voxels in 69.7% of steady-state cycles.
-       The fetch reads the bitmap bits of the eight
-       neighbouring brick rows and layers of every block and the fill takes one entry per
-       brick and cycle.
+       sphere bitmap: 6,291,456 sample positions in 2,826,555 cycles, with 30,836 brick
+       reads. All jobs are bit-exact. The issue stage waits for staged voxels in 69.5%
+       of steady-state cycles. The fetch reads the bitmap bits of the eight neighbouring
+       brick rows and layers of every block, the fill takes one entry per brick and
+       cycle, and with ``term_skip`` the fetch waits until the slice buffer has taken a
+       block before it asks about the next one.
    * - Recovery, 1,500 cycles
      - 22 to 90 cycles
      - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting, 62 to
        63 with none), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
        (22 cycles for an uncorrectable word on a job's last voxel beat during the next
-       descriptor read) and ``top/abort_warp`` (87 cycles with a job waiting and 90 with
-       none, for an abort while the previous job warps). The next job is bit-exact in
-       each.
+       descriptor read), ``top/abort_warp`` (87 cycles with a job waiting and 90 with
+       none, for an abort while the previous job warps) and ``top/super_abort`` (69 to 75
+       cycles for an error or ``CTRL.abort`` during a supervolume's clear or a partial
+       load). The next job is bit-exact in each.
    * - ECC, identical image after every single-bit flip, double-bit flips flagged
-     - 589 of 590 arrays
-     - ``top/ecc`` (see above). Every job's ``corrected`` count equals the corrected reads
+     - 591 of 591 arrays
+     - Met. ``top/ecc`` reads and corrects a flip in every macro and flop array behind
+       the RAM wrappers, and every job keeps its image, CRC and status. Every job's ``corrected`` count equals the corrected reads
        counted at the RAM wrappers. ``top/ecc_double`` flags a double-bit flip in every
        array kind with the specified status, count, log entry and interrupts under both
        abort policies. It passes.
@@ -122,14 +114,20 @@ Targets
        modulated sphere reaches at least 99.875% with at most 12.27 LSB. The flat-lit
        sphere misses (see above).
    * - 256-cubed 12-bit frame rate (38 frames per second implied)
-     - Not measured
-     - ``top/frame_256`` runs out of simulator memory (see above).
+     - 43.4 frames per second
+     - Met. Measured by ``make perf`` (``top/frame_256``): one oblique 256-cubed 12-bit
+       job against the 40-cycle memory writes its 375x419 base plane in 2,211,430 cycles
+       (94.83% of 8 samples per cycle, issue stage starved 0.12%), which is 43.4 frames
+       per second at 96 MHz. With its warp, the job's record follows after 2,447,276
+       cycles (39.2 frames per second). The run takes about 13 minutes and is not part
+       of CI.
    * - Render never waits on the previous job's warp
-     - Not measured
-     - ``top/render_warp`` did not finish (see above). The warp itself takes 1.080 cycles
-       per output pixel for a 256x256 image of a 128-cubed job's 188x209 base plane
-       against the 40-cycle memory (``make test``, ``unit/warp``, case "warp rate
-       256x256"), down from 1.776 before tile fills overlapped resampling.
+     - 0 cycles
+     - Met. Measured by ``make test`` (``top/render_warp``): over five back-to-back
+       128-cubed jobs with 256x256 images, the render stage waits 0 of its 1,464,702
+       busy cycles on a warp, while the warp stage is busy for 438,510. The warp takes
+       1.080 cycles per output pixel for a 256x256 image of a 128-cubed job's 188x209
+       base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches
      - Not met cleanly
      - ``make coverage`` scores every RTL file from the unit tests and seven top-level
@@ -141,18 +139,17 @@ Targets
        not been rerun on the current design. The run takes about 30 minutes and is not
        part of CI.
    * - Formal proofs
-     - 23 of 24 tasks pass
-     - ``make formal`` on the current design proves the FIFO, the arbiter, the record queue
-       and the shared manager unbounded, and the reorder buffer at its built size to depth
-       10, with bursts that end early or late and beats of IDs not in flight. The voxel
-       fetch's abort drain is proven unbounded by k-induction: done within 65 cycles for
-       a memory that returns each burst within 12 cycles and within 177 for one that takes
-       168, with the bitmap lookup's share proven for any order of first and last marks.
-       The abort proofs assume whole bursts on IDs in flight. The reorder buffer's
-       unbounded proof at reduced size (abc pdr) was stopped undecided at the runner's
-       30-minute limit on the current design, on a loaded machine, so it counts as not
-       passed. It passed on the reorder buffer's own changes before they were merged
-       with the three-cycle RAM read latency. The run is not part
+     - 23 of 24 tasks passed before the merge, 2 undecided after it
+     - ``make formal``, last run in full before the opacity and supervolume changes,
+       proves the FIFO, the arbiter, the record queue and the shared manager unbounded,
+       and the reorder buffer at its built size to depth 10, with bursts that end early
+       or late and beats of IDs not in flight. The reorder buffer's unbounded proof at
+       reduced size (abc pdr) was stopped undecided at the runner's 30-minute limit, so
+       it counts as not passed. On the merged design only the voxel fetch's abort proofs
+       were rerun: the bitmap lookup and both reorder-buffer drain bounds pass, and the
+       cover task passes, but the fetch's own drain bounds (``fetch`` and
+       ``fetch_slow``) are undecided, because k-induction at depth 4 fails once the
+       opacity query's state is in the fetch. The base case holds. The run is not part
        of CI.
 
 Synthesis and area
@@ -175,26 +172,32 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - By the layout estimate of ``make synth`` every unit meets 96 MHz except
-       ``mvr_composite``, which misses by 2.48 ns on the drain's signature and row address
-       registers in ``mvr_co_drain``, a path that the RAM wrapper's decode used to hide.
-       Most units meet by less than the 0.5 ns that the requirement leaves for routing
-       (``mvr_slicebuf`` 0.005 ns, ``mvr_classify`` 0.007, ``mvr_ras`` 0.009,
-       ``mvr_illum`` 0.02, ``mvr_gradient`` 0.03, ``mvr_interp`` 0.04, ``mvr_vfetch``
-       0.06, ``mvr_frontend`` and ``mvr_axi_shared`` 0.08), and the timing report shows
-       negative slack in eleven units, worst ``mvr_slicebuf`` (-4.02 ns), ``mvr_gradient``
-       (-3.95 ns) and ``mvr_composite`` (-3.18 ns). The requirement is not met.
+     - By the layout estimate of ``make synth`` on the merged design every unit meets
+       96 MHz with at least 0.5 ns of setup slack (least ``mvr_ras`` 0.51 ns,
+       ``mvr_gradient`` 0.53, ``mvr_illum`` 0.54, ``mvr_classify`` 0.55,
+       ``mvr_composite`` 0.57). Synthesis aims at 0.95 of the period to keep that margin,
+       and each multiplier's operand registers are kept apart, which adds up to 9% of
+       area in ``mvr_interp``. The timing report, which does not model the estimate's
+       wires, still shows negative slack in twelve units, worst ``mvr_gradient``
+       (-3.24 ns at macro pins), ``mvr_composite`` (-3.03) and ``mvr_slicebuf`` (-2.62),
+       so routing may not keep the estimate's margin. ``make synth`` exits with an error
+       when ``make synth-top`` has run in the same build folder, because it then also
+       lists the whole design, which misses.
    * - Full design
      - ``make synth-top`` synthesizes ``mvr_top`` at the default configuration with the
        multiplier, the SECDED coders and the lane modules kept apart, because a flat run
-       ran out of memory (first attempt). The second attempt gave 2,187,890 cells, 400,392
-       flops, 36.5 mm² of logic and 531 macros of 62.6 mm². The layout estimate misses the
-       clock by 3.22 ns (the traversal sequencer's plane offset from ``w_hi_q``), so the
-       clock is out of reach and the other figures are not final. The timing report's
-       worst paths (-8.49 ns) run from the slice buffer's plane FIFO to the issue stage's
-       footprint bounds, through the warp's walk, the check stage's range ends and the
-       traversal sequencer, and from the RAM wrappers' ECC events through the RAS sums
-       into the front end's record counts. None of them has been fixed yet.
+       ran out of memory (first attempt). On the merged design it gives 2,280,386 cells,
+       419,576 flops, 38.1 mm² of logic and 533 macros of 63.2 mm². After the second
+       round of path fixes (traversal sequencer, check stage, compositor drain and bank
+       requests, multiplier operands) the layout estimate misses the clock by 1.83 ns
+       (-3.22 ns before), on the path from a voxel port's read response to the reorder
+       buffer's error index, and the timing report by 5.47 ns (-8.49 ns before). The
+       report's worst paths are the gradient unit's layer-store bypass, the warp walk, the
+       record queue's cycle counter, the slice buffer's plane FIFO to the issue stage's
+       column bounds, the partial-load burst address, the fetch's address step, the view
+       setup, and the ECC counts from the RAM wrappers through the RAS into the log and
+       ``ELOG_LOST``. This is the second attempt, so the miss is listed here with its
+       best figure.
    * - Gradient sample stores
      - 1.19 Mbit in dual-port macros at the default configuration, about twice the
        architecture's plane and beam buffers.
@@ -213,8 +216,8 @@ Weaknesses
 * When several error events arrive in one cycle, only the first is logged. The others are
   counted in the record and in ``ELOG_LOST``, but their arrays and indices are not kept.
 * Error counts pass through logic with no register from a merged event output through the
-  RAS sums into the front end's record adders. The RAS alone meets the layout estimate by
-  0.009 ns, but across the units these paths miss by up to 7.36 ns in the timing report
+  RAS sums into the error log and ``ELOG_LOST``. The RAS alone meets the layout estimate
+  by 0.51 ns, but across the units these paths miss by up to 4.14 ns in the timing report
   of ``make synth-top``.
 * The record's ``corrected`` and ``uncorrected`` are specified as saturating, but the front
   end adds the stage counts in 32 bits, so they wrap after 2^32 events.
@@ -266,3 +269,36 @@ Weaknesses
   count it is compared with already includes the events of the current cycle. A stray
   beat in the very cycle the job leaves the render stage therefore sets record flag bit 1.
   No test reaches this case.
+* With ``term_skip`` the fetch asks about a block only once the slice buffer has taken the
+  block before it, so the decision is made about one block ahead of the compositor and
+  small volumes skip few bricks. The dense job of ``top/term_skip`` takes 16,292 cycles
+  with it, against 13,756 before opacity skipping was built. The compositor answers only
+  for the strip whose samples are entering it, and rays that never get a sample (corners
+  of a sheared base plane) never turn opaque, so strips at oblique views rarely stop
+  early. A supervolume strip that holds only part of the rows never stops early.
+* A tiled job is much slower than the same volume untiled: the 48-cubed job of
+  ``top/super_cycles`` takes 88,206 cycles in 2x2x2 tiles at MAX_DIM 32, against
+  35,802 untiled and 45,195 as one tile with its clear and partial loads
+  (``top/super_cycles_plain``). Each subvolume strip reads and computes one layer and
+  one brick row past its tile on each side, walks cell rows up to two rows past its
+  subvolume on every plane, and loads its rows while the base-plane writer is held, at
+  one loaded beat every two cycles. The share of each has not been measured.
+* A partial-result beat with an error response enters the write signature as zero data,
+  so such a job's signature never matches. It ends in ``ST_ERROR``, which takes
+  precedence over ``ST_INTEGRITY``.
+* The subvolume search grew the traversal unit from 518,000 to 734,000 µm² (``make
+  synth``), and plain jobs now start about 15 cycles later. The slice buffer holds
+  MAX_DIM / 4 + 2 brick rows in every build, two more than a plain job needs.
+* The slice buffer's column clamp for tiled strips and its first-layer lag-slice skip are
+  exercised only by the top-level supervolume tests, not by a unit test. The early strip
+  stop in the issue stage is covered only by ``top/term_stop``.
+* The testbench's fetch-once check per strip is not applied to supervolume jobs, because
+  a strip is walked once per subvolume.
+* The compositor's unit test reads internal signal names of the accumulator banks, so a
+  restructuring of the RAM requests can break it without a change in behaviour.
+* The double-bit flip of ``top/ecc_double`` in the slice buffer with ``abort_ecc`` off
+  finds a read to act on only with the present random stream. A testbench change that
+  shifts the stream can leave that case without a read.
+* The top-level check that a rejected job reads no LUT wrongly reports a LUT read when the
+  rejected job names a set that another job loads. The supervolume tests give rejected
+  jobs their own set.

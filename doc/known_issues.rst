@@ -124,8 +124,8 @@ Targets
    * - Render never waits on the previous job's warp
      - 0 cycles
      - Met. Measured by ``make test`` (``top/render_warp``): over five back-to-back
-       128-cubed jobs with 256x256 images, the render stage waits 0 of its 1,464,702
-       busy cycles on a warp, while the warp stage is busy for 438,510. The warp takes
+       128-cubed jobs with 256x256 images, the render stage waits 0 of its 1,466,351
+       busy cycles on a warp, while the warp stage is busy for 433,483. The warp takes
        1.080 cycles per output pixel for a 256x256 image of a 128-cubed job's 188x209
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches

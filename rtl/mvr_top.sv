@@ -669,6 +669,7 @@ module mvr_top #(
   // Accumulator rows the issue stage may use: the ring less the rows not yet drained
   // A partial strip takes only its own rows, which its descriptor gives ahead of its end.
   logic [ACC_ROW_W-1:0] strip_base_q;
+  logic [ACC_ROW_W-1:0] rows_ahead;
   logic [ACC_ROW_W-1:0] rows_usable;
   logic                 strip_rows_valid;
   logic [ACC_ROW_W-1:0] strip_rows;
@@ -704,7 +705,11 @@ module mvr_top #(
     end
   end
 
-  assign rows_usable   = rows_freed + ACC_ROW_W'(RING_ROWS) - strip_base_q;
+  // Offer no rows while the next strip starts ahead of the loader. A partial strip can end
+  // before its last rows are loaded when no sample reaches them, and the difference then
+  // wraps to a count above the ring size.
+  assign rows_ahead  = rows_freed + ACC_ROW_W'(RING_ROWS) - strip_base_q;
+  assign rows_usable = rows_ahead > ACC_ROW_W'(RING_ROWS) ? '0 : rows_ahead;
   assign acc_rows_free = {1'b0, rows_usable};
 
   // Render stage completion and signature for the CRC stage

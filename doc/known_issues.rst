@@ -45,13 +45,6 @@ Failing tests
        gradient there is small and can point along -Z (face 5, unlit). With a GM table
        whose diffuse and specular factors rise from zero with the gradient magnitude,
        every phantom meets the limits.
-   * - ``top/super_long`` seed 1
-     - In the default build, the 530x10x9 MIP job at oblique(80, 12), tiled because one
-       axis exceeds 512, issues samples for ring rows 649 to 651 before their partial
-       results are loaded. The compositor's assertion reports it, and pixel (115, 0)
-       ends 0 where the model gives fff0291029102910. The same kinds of jobs are
-       bit-exact in the CFG_SMALL build. Until this is fixed, a tiled job in the default
-       build can give a wrong image.
    * - ``top/super_empty`` seed 1
      - Both jobs are bit-exact, but the subvolumes whose bricks (apron included) are all
        empty still load and store their strip rows, so a beat is loaded four times where
@@ -302,3 +295,7 @@ Weaknesses
 * The top-level check that a rejected job reads no LUT wrongly reports a LUT read when the
   rejected job names a set that another job loads. The supervolume tests give rejected
   jobs their own set.
+* A partial strip can end before its last rows are loaded, when no sample reaches them,
+  and the next strip then starts ahead of the loader. The top level offers the issue
+  stage no rows until the loader catches up. Only the default-build job of
+  ``top/super_long`` reaches this case. The CFG_SMALL tiling tests never do.

@@ -109,9 +109,9 @@ Targets
    * - 256-cubed 12-bit frame rate (38 frames per second implied)
      - 43.4 frames per second
      - Met. Measured by ``make perf`` (``top/frame_256``): one oblique 256-cubed 12-bit
-       job against the 40-cycle memory writes its 375x419 base plane in 2,211,430 cycles
-       (94.83% of 8 samples per cycle, issue stage starved 0.12%), which is 43.4 frames
-       per second at 96 MHz. With its warp, the job's record follows after 2,447,276
+       job against the 40-cycle memory writes its 375x419 base plane in 2,211,871 cycles
+       (94.81% of 8 samples per cycle, issue stage starved 0.12%), which is 43.4 frames
+       per second at 96 MHz. With its warp, the job's record follows after 2,447,717
        cycles (39.2 frames per second). The run takes about 13 minutes and is not part
        of CI.
    * - Render never waits on the previous job's warp
@@ -179,7 +179,8 @@ the clock with at least 0.5 ns of setup slack left for routing.
    * - Full design
      - ``make synth-top`` synthesizes ``mvr_top`` at the default configuration with the
        multiplier, the SECDED coders and the lane modules kept apart, because a flat run
-       ran out of memory (first attempt). On the merged design it gives 2,280,386 cells,
+       ran out of memory (first attempt). On the merged design, before the six-line
+       row-count fix in ``mvr_top``, it gives 2,280,386 cells,
        419,576 flops, 38.1 mm² of logic and 533 macros of 63.2 mm². After the second
        round of path fixes (traversal sequencer, check stage, compositor drain and bank
        requests, multiplier operands) the layout estimate misses the clock by 1.83 ns

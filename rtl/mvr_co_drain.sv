@@ -64,19 +64,11 @@ module mvr_co_drain #(
   axi_data_t w_data_q;
   logic w_last_q;
   logic aborting_q;
-  logic [CRC32_LATENCY-1:0] sum_q;
-  logic sum_ready_q;
-  logic [31:0] sum_term_q;
-  logic [31:0] signature_q;
   axi_addr_t base_q;
   logic [31:0] pitch_q;
   bp_coord_t width_q;
   axi_addr_t line_next_q;
-  logic [31:0] crc;
-  logic crc_init;
-  logic crc_valid;
-  logic [127:0] crc_data;
-  logic [4:0] crc_bytes;
+  logic hash_busy;
   axi_data_t beat_data;
   logic aw_free;
   logic w_free;
@@ -132,32 +124,17 @@ module mvr_co_drain #(
     if (second >= 32'(cols_q)) beat_data[127:64] = '0;
   end
 
-  // Sign each beat with its address and data; the sum takes the CRC once its data step has
-  // left the CRC pipeline
-  always_comb begin
-    crc_init  = 1'b0;
-    crc_valid = 1'b0;
-    crc_data  = '0;
-    crc_bytes = 5'd16;
-    if (state_q == StAddr) begin
-      crc_init  = 1'b1;
-      crc_valid = 1'b1;
-      crc_data  = 128'(beat_addr[AXI_ADDR_W-1:4]);
-      crc_bytes = 5'd5;
-    end else if (state_q == StData) begin
-      crc_valid = 1'b1;
-      crc_data  = beat_data;
-    end
-  end
-
-  mvr_crc32 u_crc (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .init_i (crc_init),
-      .valid_i(crc_valid),
-      .data_i (crc_data),
-      .bytes_i(crc_bytes),
-      .crc_o  (crc)
+  // Sign each beat with its address and data
+  mvr_co_bhash u_hash (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_start_i(job_start_i),
+      .addr_step_i(state_q == StAddr),
+      .line_i     (beat_addr[AXI_ADDR_W-1:4]),
+      .data_step_i(state_q == StData),
+      .data_i     (beat_data),
+      .signature_o(signature_o),
+      .busy_o     (hash_busy)
   );
 
   // Walk rows, bursts and beats
@@ -169,21 +146,10 @@ module mvr_co_drain #(
       w_valid_q   <= 1'b0;
       pending_q   <= '0;
       aborting_q  <= 1'b0;
-      sum_q       <= '0;
-      sum_ready_q <= 1'b0;
-      signature_q <= '0;
       axi_error_o <= 1'b0;
       line_q      <= '0;
     end else begin
       axi_error_o <= b_fire && bp_rsp_i.b.resp[1];
-      sum_q       <= {sum_q[CRC32_LATENCY-2:0], crc_valid && !crc_init};
-
-      // Add each beat's CRC a cycle after it leaves the CRC unit, since the CRC register
-      // also fans out to the whole update matrix and is too slow to feed the adder directly
-      sum_ready_q <= sum_q[CRC32_LATENCY-1] && !job_start_i;
-      sum_term_q  <= crc;
-      if (job_start_i) signature_q <= '0;
-      else if (sum_ready_q) signature_q <= signature_q + sum_term_q;
 
       if (abort_i) aborting_q <= 1'b1;
       else if (job_start_i) aborting_q <= 1'b0;
@@ -244,8 +210,7 @@ module mvr_co_drain #(
 
   assign row_ready_o = !full_q && !aborting_q;
   assign idle_o = !full_q && state_q == StIdle && !aw_valid_q && !w_valid_q && pending_q == '0 &&
-      sum_q == '0 && !sum_ready_q;
-  assign signature_o = signature_q;
+      !hash_busy;
 
   logic unused_rsp;
   assign unused_rsp = ^{bp_rsp_i.ar_ready, bp_rsp_i.r, bp_rsp_i.r_valid, bp_rsp_i.b.resp[0]};

@@ -458,24 +458,19 @@ module mvr_co_load #(
   axi_data_t hold_data_q;
   axi_addr_t hold_burst_q;
   logic [BeatW-1:0] hold_beat_q;
-  logic sum_ready_q;
-  logic [31:0] sum_term_q;
   logic [BeatW-1:0] row_beat_q;
   logic [StripW*64-1:0] row_q;
   logic row_full_q;
+  logic addr_step;
   logic data_step;
-  logic [CRC32_LATENCY-1:0] sum_q;
-  logic [31:0] signature_q;
-  logic [31:0] crc;
-  logic crc_init;
-  logic crc_valid;
-  logic [127:0] crc_data;
-  logic [4:0] crc_bytes;
+  logic [AXI_ADDR_W-5:0] hash_line;
+  logic hash_busy;
   count_t loaded_q;
 
   assign first_issue = issue && beat_q == '0;
   assign r_fire = part_rsp_i.r_valid && part_req_o.r_ready;
   assign r_error = r_fire && part_rsp_i.r.resp[1];
+  assign addr_step = hold_valid_q && !hold_phase_q && !aborting_q;
   assign data_step = hold_valid_q && hold_phase_q && !row_full_q && !aborting_q;
 
   // Count rows and bursts in flight
@@ -519,7 +514,7 @@ module mvr_co_load #(
     end
   end
 
-  // Sign each beat with its address, then its data, as the writer does
+  // Hold each beat for its two hash steps, then place it in the row
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q <= 1'b0;
@@ -527,21 +522,9 @@ module mvr_co_load #(
       row_beat_q   <= '0;
       row_full_q   <= 1'b0;
       loaded_q     <= '0;
-      sum_q        <= '0;
-      sum_ready_q  <= 1'b0;
-      sum_term_q   <= '0;
-      signature_q  <= '0;
       poison_o     <= 1'b0;
     end else begin
-      sum_q    <= {sum_q[CRC32_LATENCY-2:0], data_step};
       poison_o <= r_error && !aborting_q;
-
-      // Add each beat's CRC a cycle after it leaves the CRC unit, to keep the adder apart
-      // from the CRC's update logic
-      sum_ready_q <= sum_q[CRC32_LATENCY-1] && !job_start_i;
-      sum_term_q  <= crc;
-      if (job_start_i) signature_q <= '0;
-      else if (sum_ready_q) signature_q <= signature_q + sum_term_q;
 
       if (flush) begin
         hold_valid_q <= 1'b0;
@@ -581,30 +564,19 @@ module mvr_co_load #(
     if (data_step) row_q[row_beat_q[BeatIndexW-1:0]*128+:128] <= hold_data_q;
   end
 
-  always_comb begin
-    crc_init  = 1'b0;
-    crc_valid = 1'b0;
-    crc_data  = '0;
-    crc_bytes = 5'd16;
-    if (hold_valid_q && !hold_phase_q && !aborting_q) begin
-      crc_init  = 1'b1;
-      crc_valid = 1'b1;
-      crc_data  = 128'(hold_burst_q[AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(hold_beat_q));
-      crc_bytes = 5'd5;
-    end else if (data_step) begin
-      crc_valid = 1'b1;
-      crc_data  = hold_data_q;
-    end
-  end
+  // Sign each beat with its address, then its data, as the writer does
+  assign hash_line = hold_burst_q[AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(hold_beat_q);
 
-  mvr_crc32 u_crc (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .init_i (crc_init),
-      .valid_i(crc_valid),
-      .data_i (crc_data),
-      .bytes_i(crc_bytes),
-      .crc_o  (crc)
+  mvr_co_bhash u_hash (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_start_i(job_start_i),
+      .addr_step_i(addr_step),
+      .line_i     (hash_line),
+      .data_step_i(data_step),
+      .data_i     (hold_data_q),
+      .signature_o(signature_o),
+      .busy_o     (hash_busy)
   );
 
   // Offer the assembled row, pixels past the base-plane edge as zero
@@ -639,7 +611,7 @@ module mvr_co_load #(
     else if (aborting_q && idle_o) aborting_q <= 1'b0;
   end
 
-  assign idle_o = !ar_valid_q && bursts_q == '0 && sum_q == '0 && !sum_ready_q;
+  assign idle_o = !ar_valid_q && bursts_q == '0 && !hash_busy;
 
   always_comb begin
     part_req_o          = '0;
@@ -651,8 +623,6 @@ module mvr_co_load #(
     part_req_o.ar.burst = AXI_BURST_INCR;
     part_req_o.r_ready  = aborting_q || !hold_valid_q || data_step;
   end
-
-  assign signature_o = signature_q;
 
   logic unused_rsp;
   assign unused_rsp = ^{part_rsp_i.aw_ready, part_rsp_i.w_ready, part_rsp_i.b, part_rsp_i.b_valid,

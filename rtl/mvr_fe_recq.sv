@@ -104,6 +104,8 @@ module mvr_fe_recq #(
   result_t result_rdata;
   logic result_corr;
   logic result_uncorr;
+  logic [31:0] entry_corr;
+  logic [31:0] entry_uncorr;
   logic [PtrW-1:0] accept_ecc_addr;
   logic [PtrW-1:0] result_ecc_addr;
   logic accept_poison;
@@ -281,6 +283,12 @@ module mvr_fe_recq #(
     end
   end
 
+  // Add the queue's own reads of the entry, which are events of the job it records
+  assign entry_corr = add_saturating(result_rdata.corrected, 32'(accept_corr) + 32'(result_corr));
+  assign entry_uncorr = add_saturating(
+      result_rdata.uncorrected, 32'(accept_uncorr) + 32'(result_uncorr)
+  );
+
   // Build the record as the write starts
   always_ff @(posedge clk_i) begin
     for (int source = 0; source < NUM_POST; source++) begin
@@ -291,9 +299,8 @@ module mvr_fe_recq #(
       record_q.job_id      <= result_rdata.job_id;
       record_q.status      <= head_status;
       record_q.flags       <= result_rdata.flags;
-      // The queue's own reads of the entry are events of the job it records
-      record_q.corrected   <= result_rdata.corrected + 32'(accept_corr) + 32'(result_corr);
-      record_q.uncorrected <= result_rdata.uncorrected + 32'(accept_uncorr) + 32'(result_uncorr);
+      record_q.corrected   <= entry_corr;
+      record_q.uncorrected <= entry_uncorr;
       record_q.crc         <= result_rdata.crc;
       record_q.cycles      <= cycle_q - accept_rdata.accepted;
       record_q.bp_width    <= result_rdata.bp_width;

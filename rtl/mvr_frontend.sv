@@ -230,6 +230,7 @@ module mvr_frontend #(
   logic render_abort_end;
   logic warp_enter;
   logic warp_overlap;
+  logic [31:0] warp_corr_total;
   logic [31:0] warp_uncorr_total;
   status_e warp_final;
 
@@ -363,7 +364,7 @@ module mvr_frontend #(
   assign lut_beat_addr = load_cfg_q.desc.lut_base + axi_addr_t'({lut_beat_q, 4'h0});
 
   // Add the erroring beat, which reaches the RAS a cycle later
-  assign load_uncorr = uncorr_count_i[StageLoad] + 32'(dma_error_beat);
+  assign load_uncorr = add_saturating(uncorr_count_i[StageLoad], 32'(dma_error_beat));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,13 +514,16 @@ module mvr_frontend #(
                                                                      render_event_status;
       render_post_data_q.flags[REC_FLAG_LUT_LOADED] <= render_loaded_q;
       render_post_data_q.flags[REC_FLAG_POISONED] <= render_poisoned;
-      render_post_data_q.corrected <= render_corr_q + corr_count_i[StageRender];
-      render_post_data_q.uncorrected <= render_uncorr_q + uncorr_count_i[StageRender];
+      render_post_data_q.corrected <= add_saturating(render_corr_q, corr_count_i[StageRender]);
+      render_post_data_q.uncorrected <= add_saturating(
+          render_uncorr_q, uncorr_count_i[StageRender]
+      );
     end
   end
 
   // Warp stage
-  assign warp_uncorr_total = warp_uncorr_q + uncorr_count_i[StageWarp];
+  assign warp_corr_total = add_saturating(warp_corr_q, corr_count_i[StageWarp]);
+  assign warp_uncorr_total = add_saturating(warp_uncorr_q, uncorr_count_i[StageWarp]);
   assign warp_poisoned = warp_poison_q || uncorr_count_i[StageWarp] != '0;
   always_comb begin
     if (crc_status_i != ST_OK) warp_final = crc_status_i;
@@ -551,8 +555,8 @@ module mvr_frontend #(
       warp_loaded_q    <= render_loaded_q;
       warp_error_q     <= render_error_q;
       warp_poison_q    <= render_poisoned;
-      warp_corr_q      <= render_corr_q + corr_count_i[StageRender];
-      warp_uncorr_q    <= render_uncorr_q + uncorr_count_i[StageRender];
+      warp_corr_q      <= add_saturating(render_corr_q, corr_count_i[StageRender]);
+      warp_uncorr_q    <= add_saturating(render_uncorr_q, uncorr_count_i[StageRender]);
       warp_bp_width_q  <= 16'(render_cfg_q.setup.bp_width);
       warp_bp_height_q <= 16'(render_cfg_q.setup.bp_height);
     end
@@ -563,7 +567,7 @@ module mvr_frontend #(
       warp_post_data_q.status                     <= warp_final;
       warp_post_data_q.flags[REC_FLAG_LUT_LOADED] <= warp_loaded_q;
       warp_post_data_q.flags[REC_FLAG_POISONED]   <= warp_poisoned;
-      warp_post_data_q.corrected                  <= warp_corr_q + corr_count_i[StageWarp];
+      warp_post_data_q.corrected                  <= warp_corr_total;
       warp_post_data_q.uncorrected                <= warp_uncorr_total;
       warp_post_data_q.crc                        <= crc_i;
       warp_post_data_q.bp_width                   <= warp_bp_width_q;

@@ -554,6 +554,13 @@ package mvr_pkg;
     logic [31:0] index;        // RAM word, or beat address bits 35:4 for an AXI error
   } ecc_event_t;
 
+  // Add two record counts, holding at the largest value
+  function automatic logic [31:0] add_saturating(input logic [31:0] a, input logic [31:0] b);
+    logic [32:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
   // ---------------------------------------------------------------------
   // Traversal: block commands and plane constants
   // ---------------------------------------------------------------------

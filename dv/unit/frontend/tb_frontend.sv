@@ -100,6 +100,8 @@ module tb_frontend;
   job_id_t warp_job;
   logic [31:0] corr_count[3];
   logic [31:0] uncorr_count[3];
+  logic [31:0] corr_stage[3];
+  logic [31:0] uncorr_stage[3];
   ecc_event_t load_evt;
   ecc_event_t lut_evt;
   ecc_event_t desc_evt;
@@ -222,13 +224,13 @@ module tb_frontend;
   );
 
   // Error counts as the RAS unit would report them, constant per stage
-  assign corr_count[0] = CorrLoad;
-  assign corr_count[1] = CorrRender;
-  assign corr_count[2] = CorrWarp;
+  assign corr_count[0] = corr_stage[0];
+  assign corr_count[1] = corr_stage[1];
+  assign corr_count[2] = corr_stage[2];
   assign uncorr_count[0] = (stage_clear[0] ? '0 : load_uncorr) + 32'(load_evt.uncorrected) +
       32'(lut_evt.uncorrected);
-  assign uncorr_count[1] = '0;
-  assign uncorr_count[2] = '0;
+  assign uncorr_count[1] = uncorr_stage[1];
+  assign uncorr_count[2] = uncorr_stage[2];
   assign render_wdog = 1'b0;
 
   // Count load-stage events as the RAS does, restarting when a job enters the stage and
@@ -1607,6 +1609,63 @@ module tb_frontend;
     errors += found;
   endtask
 
+  // Record counts near 2^32: each case gives the stage counts and whether the render aborts
+  function automatic logic [31:0] saturated(longint unsigned sum);
+    return sum > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(sum);
+  endfunction
+
+  task automatic test_count_saturation();
+    typedef struct {
+      string       label;
+      logic [31:0] corr[3];
+      logic [31:0] uncorr[3];
+      logic        aborted;
+    } count_case_t;
+    count_case_t cases[$];
+    cases.push_back('{"reaches the limit", '{32'hFFFF_FFF0, 32'h0000_000E, 32'h0000_0001},
+                    '{32'h0, 32'h0, 32'h0}, 1'b0});
+    cases.push_back('{"carry into the warp stage", '{32'hFFFF_FFF0, 32'h0000_0010, 32'h0000_0003},
+                    '{32'h0, 32'h0, 32'h0}, 1'b0});
+    cases.push_back('{"carry in the last sum", '{32'h8000_0000, 32'h7FFF_FFFF, 32'h0000_0002},
+                    '{32'h0, 32'h0, 32'h0}, 1'b0});
+    cases.push_back('{"uncorrected", '{32'h1, 32'h2, 32'h4}, '{32'h0, 32'hFFFF_FFFE, 32'h0000_0005},
+                    1'b0});
+    cases.push_back('{"aborted in the render stage", '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0},
+                    '{32'h0, 32'h8000_0001, 32'h0}, 1'b1});
+    $display("[%0d] test: record counts saturate", cycle);
+    foreach (cases[i]) begin
+      job_t job;
+      reset_dut();
+      for (int stage = 0; stage < 3; stage++) begin
+        corr_stage[stage]   = cases[i].corr[stage];
+        uncorr_stage[stage] = cases[i].uncorr[stage];
+      end
+      render_cycles = 2000;
+      abort_render_at = cases[i].aborted ? 500 : 0;
+      job = plan_job(make_desc(16'h0e01 + i, 1, 1'b0));
+      if (cases[i].aborted) begin
+        job.status = ST_ABORTED;
+        job.corrected = saturated(longint'(cases[i].corr[0]) + cases[i].corr[1]);
+        job.uncorrected = saturated(longint'(cases[i].uncorr[0]) + cases[i].uncorr[1]);
+        job.crc = 0;
+        job.bp_width = 0;
+        job.bp_height = 0;
+      end else begin
+        job.corrected = saturated(longint'(cases[i].corr[0]) + cases[i].corr[1] + cases[i].corr[2]);
+        job.uncorrected =
+            saturated(longint'(cases[i].uncorr[0]) + cases[i].uncorr[1] + cases[i].uncorr[2]);
+        if (job.uncorrected != 0) job.status = ST_ERROR;
+      end
+      submit(job);
+      wait_records(1);
+      check_records({"count saturation, ", cases[i].label});
+    end
+    corr_stage = '{CorrLoad, CorrRender, CorrWarp};
+    uncorr_stage = '{32'h0, 32'h0, 32'h0};
+    abort_render_at = 0;
+    render_cycles = 400;
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -1628,6 +1687,8 @@ module tb_frontend;
     ring_head = '0;
     lut_uncorr = 1'b0;
     lut_uncorr_bank = 1'b0;
+    corr_stage = '{CorrLoad, CorrRender, CorrWarp};
+    uncorr_stage = '{32'h0, 32'h0, 32'h0};
     for (int unsigned set = 1; set <= 3; set++) fill_lut(set);
 
     // Every port drops its ready at random
@@ -1652,6 +1713,7 @@ module tb_frontend;
     test_lut_abort_drain();
     test_record_error();
     test_shared_port();
+    test_count_saturation();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -415,8 +415,9 @@ Word  Field             Bits   Meaning
 The cycle count is the number of cycles from the handshake of the descriptor read
 address to the first cycle in which the record's write address is valid. A rejected job
 has ``crc``, ``corrected`` and ``uncorrected`` at 0, and ``flags`` at 0. Its
-``bp_width`` and ``bp_height`` are set for ``ST_REJ_FIT`` and ``ST_REJ_RANGE``, which
-follow the view setup, and are 0 for the other rejections.
+``bp_width`` and ``bp_height`` give the base-plane size of the view setup when the job is
+rejected with ``ST_REJ_FIT`` or ``ST_REJ_RANGE`` by check 9, 11 or 12, which follow the
+view setup. They are 0 for the other rejections, ``ST_REJ_RANGE`` of check 7 included.
 
 =========  ====================  ==================================================================
 Code       Status                Meaning

@@ -196,6 +196,8 @@ module mvr_fe_check #(
   logic [Regions-1:0] region_used;
   logic finish;
   status_e finish_status;
+  logic finish_sized;
+  job_setup_t finish_setup;
 
   assign words = in_words_i;
   assign decoded = decode(words);
@@ -453,6 +455,11 @@ module mvr_fe_check #(
     end
   end
 
+  // Give the base-plane size with the fit and range rejections after the view setup
+  assign finish_sized = (state_q == CHK_SETUP_WAIT || state_q == CHK_IMAGE) &&
+      (finish_status == ST_REJ_FIT || finish_status == ST_REJ_RANGE);
+  assign finish_setup = state_q == CHK_SETUP_WAIT ? setup_i : setup_q;
+
   // Send a rejected job to the record queue
   always_ff @(posedge clk_i) begin
     if (finish) begin
@@ -460,6 +467,10 @@ module mvr_fe_check #(
       done_q.index  <= index_q;
       done_q.job_id <= desc_q.job_id;
       done_q.status <= finish_status;
+      if (finish_sized) begin
+        done_q.bp_width  <= 16'(finish_setup.bp_width);
+        done_q.bp_height <= 16'(finish_setup.bp_height);
+      end
     end
   end
 

@@ -15,6 +15,8 @@ class mvr_ref_result;
   int unsigned bw;
   int unsigned bh;
   bit [63:0] pixel[];
+  // The checks before the view setup passed, so a fit or range rejection gives BW and BH
+  bit after_setup;
 
   // Scoreboard expectations beyond the status: the base plane is not defined after an
   // uncorrectable on-chip error, and a job that meets a flipped bit must count it
@@ -173,6 +175,13 @@ class mvr_ref_model;
     if (!in_range(d.bp_base, d.bp_size, win_base, win_limit)) note(possible, ST_REJ_RANGE);
     if (!in_range(d.img_base, d.img_pitch * d.img_height, win_base, win_limit))
       note(possible, ST_REJ_RANGE);
+
+    // Checks 1 to 8, with the regions of check 7 as listed
+    r.after_setup = definite.size() == 0 && v.valid && !view_fault &&
+        in_range(d.vol_base, d.volume_bytes(), win_base, win_limit) &&
+        (!d.skip_en || in_range(d.map_base, d.bitmap_region_bytes(), win_base, win_limit)) &&
+        in_range(d.lut_base, LUT_IMAGE_BYTES, win_base, win_limit) &&
+        in_range(d.bp_base, d.bp_size, win_base, win_limit);
 
     // Fit of the base plane and image
     if (v.valid && !view_fault) begin

@@ -245,6 +245,10 @@ class mvr_tb_env;
       rec.corrected   = r.need_corrected ? 1 : 0;
       rec.uncorrected = (r.need_uncorrected || rec.status == ST_ERROR) ? 1 : 0;
     end
+    if (is_sized_rejection(rec.status, r)) begin
+      rec.bp_width  = 16'(r.view.bw);
+      rec.bp_height = 16'(r.view.bh);
+    end
     if (rec.status == ST_OK || rec.status == ST_ERROR) begin
       rec.flags = {6'h0, r.poison_used, r.lut_loaded};
       rec.crc = r.crc;
@@ -266,6 +270,11 @@ class mvr_tb_env;
 
   static function bit is_rejection(status_e status);
     return status >= ST_REJ_DIMS;
+  endfunction
+
+  // Fit and range rejections after the view setup give the base-plane size
+  static function bit is_sized_rejection(status_e status, mvr_ref_result r);
+    return (status == ST_REJ_FIT || status == ST_REJ_RANGE) && r.after_setup;
   endfunction
 
   static function int dim_class(int unsigned n);
@@ -354,6 +363,16 @@ class mvr_tb_env;
              rec.corrected,
              rec.uncorrected,
              rec.flags
+             ));
+      if (is_sized_rejection(rec.status, r) ?
+              rec.bp_width != r.view.bw || rec.bp_height != r.view.bh :
+              rec.bp_width != 0 || rec.bp_height != 0)
+        fail(job, $sformatf(
+             "rejected job's base plane expected %0dx%0d, actual %0dx%0d",
+             is_sized_rejection(rec.status, r) ? r.view.bw : 0,
+             is_sized_rejection(rec.status, r) ? r.view.bh : 0,
+             rec.bp_width,
+             rec.bp_height
              ));
       check_not_fetched(r, job);
       return;

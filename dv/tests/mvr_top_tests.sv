@@ -713,7 +713,7 @@ package mvr_top_tests_pkg;
       mvr_ref_desc d;
       mvr_tb_views::oblique(40.0, 30.0, m);
       env.submit(env.make_job("sphere", 10, 9, 8, FMT_U12, MODE_COMPOSITE, 0, m));
-      for (int fault = 0; fault < 9; fault++) begin
+      for (int fault = 0; fault < 11; fault++) begin
         d = env.make_job("noise", 10, 9, 8, FMT_U12, MODE_COMPOSITE, 0, m, 8'(40 + fault), 1);
         case (fault)
           0: d.n[1] = 0;
@@ -724,7 +724,12 @@ package mvr_top_tests_pkg;
           5: for (int c = 0; c < 4; c++) d.m[0][c] = d.m[1][c];
           6: d.m[2][1] = 32'sh0080_0000;
           7: d.bp_size = 64;
-          default: d.vol_base = env.win_limit + 64'h1000;
+          8: d.vol_base = env.win_limit + 64'h1000;
+          9: begin
+            d.img_width = 16;
+            d.img_pitch = 32;
+          end
+          default: d.img_base = env.win_limit + 64'h1000;
         endcase
         env.submit(d);
         env.submit(env.make_job("ramp", 9, 8, 7, FMT_U16, MODE_COMPOSITE, 0, m));

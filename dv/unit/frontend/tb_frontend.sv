@@ -562,8 +562,8 @@ module tb_frontend;
     return 1'b0;
   endfunction
 
-  // Reject status from the descriptor rules, in the documented precedence
-  function automatic status_e expect_status(desc_image_t w);
+  // Reject status from the descriptor rules before the view setup, in the documented order
+  function automatic status_e field_status(desc_image_t w);
     logic [63:0] vol;
     logic [63:0] bricks_x;
     logic [63:0] bricks_y;
@@ -575,8 +575,6 @@ module tb_frontend;
     int unsigned nz;
     int unsigned dim_max;
     int unsigned fmt;
-    logic [63:0] img_w;
-    logic [63:0] img_h;
     nx  = w[DW_DIM_XY][11:0];
     ny  = w[DW_DIM_XY][27:16];
     nz  = w[DW_DIM_Z][11:0];
@@ -616,6 +614,14 @@ module tb_frontend;
         if (m >= 128 * 65536 || m < -128 * 65536) return ST_REJ_VIEW;
       end
     end
+    return ST_OK;
+  endfunction
+
+  // Reject status from every descriptor rule, in the documented precedence
+  function automatic status_e expect_status(desc_image_t w);
+    logic [63:0] img_w;
+    logic [63:0] img_h;
+    if (field_status(w) != ST_OK) return field_status(w);
     if (stub_setup_status(w) != ST_OK) return stub_setup_status(w);
     img_w = w[DW_IMG_DIM][15:0];
     img_h = w[DW_IMG_DIM][31:16];
@@ -715,6 +721,11 @@ module tb_frontend;
     job.crc = 0;
     job.bp_width = 0;
     job.bp_height = 0;
+    // Fit and range rejections after the view setup give the base-plane size
+    if ((job.status == ST_REJ_FIT || job.status == ST_REJ_RANGE) && field_status(w) == ST_OK) begin
+      job.bp_width  = w[DW_DIM_XY][11:0] + 2;
+      job.bp_height = w[DW_DIM_XY][27:16] + 2;
+    end
     if (job.status == ST_OK) begin
       job.loaded = model_job(w[DW_LUT][7:0], w[DW_CTRL][D0_RELOAD], dma_fails);
       job.check_lut = !dma_fails;

@@ -197,7 +197,8 @@ module mvr_fe_check #(
   logic finish;
   status_e finish_status;
   logic finish_sized;
-  job_setup_t finish_setup;
+  bp_coord_t finish_width;
+  bp_coord_t finish_height;
 
   assign words = in_words_i;
   assign decoded = decode(words);
@@ -458,7 +459,8 @@ module mvr_fe_check #(
   // Give the base-plane size with the fit and range rejections after the view setup
   assign finish_sized = (state_q == CHK_SETUP_WAIT || state_q == CHK_IMAGE) &&
       (finish_status == ST_REJ_FIT || finish_status == ST_REJ_RANGE);
-  assign finish_setup = state_q == CHK_SETUP_WAIT ? setup_i : setup_q;
+  assign finish_width = state_q == CHK_SETUP_WAIT ? setup_i.bp_width : setup_q.bp_width;
+  assign finish_height = state_q == CHK_SETUP_WAIT ? setup_i.bp_height : setup_q.bp_height;
 
   // Send a rejected job to the record queue
   always_ff @(posedge clk_i) begin
@@ -468,8 +470,8 @@ module mvr_fe_check #(
       done_q.job_id <= desc_q.job_id;
       done_q.status <= finish_status;
       if (finish_sized) begin
-        done_q.bp_width  <= 16'(finish_setup.bp_width);
-        done_q.bp_height <= 16'(finish_setup.bp_height);
+        done_q.bp_width  <= 16'(finish_width);
+        done_q.bp_height <= 16'(finish_height);
       end
     end
   end

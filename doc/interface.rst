@@ -1243,8 +1243,11 @@ outstanding or a valid waiting for its ready, and restarts at every handshake on
 its channels. When the counter reaches ``RSP_TIMEOUT`` the manager has timed out.
 
 The strip watchdog counts the cycles of the current strip of the render stage, from its
-first block to the end of its last sample. When it reaches ``WDOG_LIMIT`` the job is
-aborted with ``ST_WATCHDOG``, which is a normal abort.
+first block to the end of its last sample. The cycle in which the strip's first block
+reaches the voxel fetch is its first cycle. When a strip takes more than ``WDOG_LIMIT``
+cycles, the job is aborted with ``ST_WATCHDOG`` in the strip's cycle ``WDOG_LIMIT`` + 1,
+which is a normal abort. A strip of exactly ``WDOG_LIMIT`` + 1 cycles is therefore aborted
+in its last cycle, before the next strip starts.
 
 The stage watchdogs count the cycles in which the check, load or warp stage, or the render
 stage's final drain (after its last strip, or after an abort), has work in progress.

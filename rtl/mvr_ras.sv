@@ -184,8 +184,11 @@ module mvr_ras #(
       strip_cycles_q <= '0;
     end else begin
       abort_sent_q <= abort_sent || abort_now || wdog_now;
-      if (strip_start_i || !stage_busy_i[2]) begin
+      // Count the start cycle, so a strip reaches the limit before the next one starts
+      if (!stage_busy_i[2]) begin
         strip_cycles_q <= '0;
+      end else if (strip_start_i) begin
+        strip_cycles_q <= 32'd1;
       end else begin
         strip_cycles_q <= strip_cycles_q + 32'd1;
       end

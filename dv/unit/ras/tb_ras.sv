@@ -937,6 +937,37 @@ module tb_ras;
     wait_cycles(4);
   endtask
 
+  // Strips that end one cycle before the limit, at it and one cycle after it
+  // The next strip starts in the cycle after the last one, so a strip of limit + 1 cycles
+  // expires in the cycle that the next strip starts.
+  task automatic test_strip_watchdog_edge();
+    $display("ras: strip watchdog at the next strip start");
+    stage_busy = 4'b0100;
+    next_cycle();
+    for (int limit = 3; limit <= 6; limit++) begin
+      for (int length = limit - 1; length <= limit + 1; length++) begin
+        wdog_limit = limit;
+        if (trace) $display("ras: cycle %0d strip limit %0d length %0d", cycle, limit, length);
+        strip_start = 1'b1;
+        stage_clear = 3'b010;
+        next_cycle();
+        strip_start = 1'b0;
+        stage_clear = '0;
+        wait_cycles(length);
+      end
+    end
+
+    // End the last strip with a new one that stays below the limit
+    strip_start = 1'b1;
+    stage_clear = 3'b010;
+    next_cycle();
+    strip_start = 1'b0;
+    stage_clear = '0;
+    stage_busy  = '0;
+    wdog_limit  = '0;
+    wait_cycles(4);
+  endtask
+
   // One stage watchdog, with busy gaps before the final run
   task automatic run_stage_watchdog(int stage, int limit);
     logic [3:0] busy_bit;
@@ -1059,6 +1090,7 @@ module tb_ras;
     test_exact_counts();
     test_leave_cycle();
     test_lost_events();
+    test_strip_watchdog_edge();
 
     wait_cycles(4);
     $display("ras: %0d events logged, %0d dropped, %0d lost, %0d aborts, %0d fatal sources",

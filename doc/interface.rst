@@ -1183,6 +1183,12 @@ RLAST, and their response codes are ignored. An error response on a beat up to t
 requested one is counted as usual, and one burst can therefore count twice. When one
 beat carries both events, the port holds ``r_ready`` low in the next cycle.
 
+A bitmap read is a burst of one beat on voxel port 0, and it has the wrong length when
+that beat lacks RLAST. Its bricks are then fetched as if their bits were 1 and poisoned,
+as after an error response, and the burst counts one AXI error. The later beats up to and
+including the beat with RLAST are accepted and dropped as for a brick. An error response
+on the first beat counts as well, in the same cycle, and ``r_ready`` stays high.
+
 An ID is in flight on a voxel port from the first cycle in which the engine presents its
 read address until the beat with RLAST. A read beat with an ID not in flight is accepted
 and dropped, whatever its response code and RLAST, and each such beat counts as one AXI

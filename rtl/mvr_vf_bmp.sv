@@ -36,7 +36,7 @@ module mvr_vf_bmp #(
     // Status and events
     input  logic               [   31:0] rsp_timeout_i,
     output logic                         timeout_o,
-    output logic                         axi_err_o,
+    output logic               [    1:0] axi_errors_o,
     output logic               [   31:0] axi_err_index_o,
     output logic                         idle_o
 );
@@ -60,6 +60,7 @@ module mvr_vf_bmp #(
   logic      [                LINES-1:0] line_err_q;
   logic      [                LINES-1:0] line_filled_q;
   logic      [                LINES-1:0] line_pending_q;
+  logic      [                LINES-1:0] line_over_q;
   axi_id_t                               line_id_q        [LINES];
   logic      [  BRICK_ROW_W-OffsetW-1:0] line_num_q       [LINES];
   logic      [                LineW-1:0] line_wr_q;
@@ -93,6 +94,9 @@ module mvr_vf_bmp #(
   logic                                  out_fire;
   logic      [                LINES-1:0] r_match;
   logic                                  r_take;
+  logic                                  r_first;
+  logic                                  beat_err;
+  logic                                  len_err;
   logic      [                LineW-1:0] r_line;
   logic                                  release_previous;
   logic                                  release_target;
@@ -102,7 +106,7 @@ module mvr_vf_bmp #(
   axi_id_t                               ar_id_q;
   logic      [                     31:0] timer_q;
   logic                                  timeout_q;
-  logic                                  axi_err_q;
+  logic      [                      1:0] axi_errors_q;
   logic      [                     31:0] axi_err_index_q;
   logic                                  drained;
 
@@ -204,6 +208,11 @@ module mvr_vf_bmp #(
 
   assign r_take = r_valid_i && r_match != '0;
 
+  // Flag a line read whose one beat lacks RLAST, and drop its later beats up to RLAST
+  assign r_first = r_take && !line_over_q[r_line];
+  assign beat_err = r_first && r_err_i;
+  assign len_err = r_first && !r_last_i;
+
   // Look up the head brick
   assign target = queue_out.new_line && current_q ? line_rd_q + 1'b1 : line_rd_q;
   assign target_ready = !queue_out.use_map || line_filled_q[target];
@@ -225,6 +234,7 @@ module mvr_vf_bmp #(
       line_err_q     <= '0;
       line_filled_q  <= '0;
       line_pending_q <= '0;
+      line_over_q    <= '0;
       line_wr_q      <= '0;
       line_rd_q      <= '0;
       line_count_q   <= '0;
@@ -236,6 +246,7 @@ module mvr_vf_bmp #(
         line_err_q[line_wr_q]     <= 1'b0;
         line_filled_q[line_wr_q]  <= 1'b0;
         line_pending_q[line_wr_q] <= 1'b1;
+        line_over_q[line_wr_q]    <= 1'b0;
         line_id_q[line_wr_q]      <= free_id;
         line_wr_q                 <= line_wr_q + 1'b1;
         busy_q[free_id]           <= 1'b1;
@@ -247,13 +258,12 @@ module mvr_vf_bmp #(
         busy_q[ar_id_q]                <= 1'b0;
       end
 
-      if (r_take) begin
-        if (r_err_i) line_err_q[r_line] <= 1'b1;
-        if (r_last_i) begin
-          line_filled_q[r_line]  <= 1'b1;
-          line_pending_q[r_line] <= 1'b0;
-          busy_q[r_id_i]         <= 1'b0;
-        end
+      if (beat_err || len_err) line_err_q[r_line] <= 1'b1;
+      if (len_err) line_over_q[r_line] <= 1'b1;
+      if (r_take && r_last_i) begin
+        line_filled_q[r_line]  <= 1'b1;
+        line_pending_q[r_line] <= 1'b0;
+        busy_q[r_id_i]         <= 1'b0;
       end
 
       if (out_fire && queue_out.use_map) begin
@@ -276,7 +286,7 @@ module mvr_vf_bmp #(
 
   always_ff @(posedge clk_i) begin
     if (request) line_num_q[line_wr_q] <= in_line;
-    if (r_take) line_data_q[r_line] <= r_data_i;
+    if (r_first) line_data_q[r_line] <= r_data_i;
   end
 
   assign id_busy_o = busy_q;
@@ -298,17 +308,18 @@ module mvr_vf_bmp #(
   assign timeout_o = timeout_q;
 
   // Report an erroring line with its address
+  // An erroring beat without RLAST has two events, the beat's and the burst's.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      axi_err_q       <= 1'b0;
+      axi_errors_q    <= '0;
       axi_err_index_q <= '0;
     end else begin
-      axi_err_q       <= r_take && r_err_i;
+      axi_errors_q    <= 2'(beat_err) + 2'(len_err);
       axi_err_index_q <= job_cfg_i.desc.map_base[35:4] + 32'(line_num_q[r_line]);
     end
   end
 
-  assign axi_err_o = axi_err_q;
+  assign axi_errors_o = axi_errors_q;
   assign axi_err_index_o = axi_err_index_q;
   assign idle_o = !queue_valid && line_pending_q == '0 && !ar_valid_q && line_count_q == '0;
 
@@ -328,8 +339,8 @@ module mvr_vf_bmp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) request |-> !id_used_i[free_id])
   else $error("line read took an ID of the reorder buffer");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_take |-> r_last_i)
-  else $error("line read with more than one beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (line_over_q & ~line_err_q) == '0)
+  else $error("line read of the wrong length not poisoned");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_valid_o && !ar_ready_i && !ar_drop_i |=> ar_valid_o && $stable(

@@ -117,7 +117,7 @@ module mvr_vfetch #(
   logic [Ids-1:0] map_busy;
   logic map_r_valid;
   logic map_timeout;
-  logic map_axi_err;
+  logic [1:0] map_axi_errors;
   logic [31:0] map_axi_err_index;
   logic map_idle;
 
@@ -301,7 +301,7 @@ module mvr_vfetch #(
       .r_last_i       (vox0_rsp_i.r.last),
       .rsp_timeout_i  (rsp_timeout_i),
       .timeout_o      (map_timeout),
-      .axi_err_o      (map_axi_err),
+      .axi_errors_o   (map_axi_errors),
       .axi_err_index_o(map_axi_err_index),
       .idle_o         (map_idle)
   );
@@ -510,8 +510,8 @@ module mvr_vfetch #(
   always_comb begin
     axi_err_o[0] = '0;
     axi_err_o[0].array_id = ARR_AXI_VOX0;
-    axi_err_o[0].uncorrected = ecc_count_t'(rob_axi_err[0]) + ecc_count_t'(map_axi_err);
-    axi_err_o[0].index = map_axi_err ? map_axi_err_index : rob_axi_err_index[0];
+    axi_err_o[0].uncorrected = ecc_count_t'(rob_axi_err[0]) + ecc_count_t'(map_axi_errors);
+    axi_err_o[0].index = map_axi_errors != '0 ? map_axi_err_index : rob_axi_err_index[0];
     axi_err_o[1] = '0;
     axi_err_o[1].array_id = ARR_AXI_VOX1;
     axi_err_o[1].uncorrected = ecc_count_t'(rob_axi_err[1]);
@@ -559,7 +559,7 @@ module mvr_vfetch #(
                    skip_valid)
   else $error("brick without the skip decision of its block");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rob_axi_err[0] && map_axi_err))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rob_axi_err[0] && map_axi_errors != '0))
   else $error("two error events on port 0 in one cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -330,7 +330,7 @@ module tb_vfetch;
   // Set up one job: its bitmap, errors, block commands and expected bricks
   task automatic plan_job(vox_fmt_e format, axis_e major, int nx, int ny, int nz, bit skip,
                         int error_permille, int occupancy_percent, bit map_errors = 1'b0,
-                        bit opacity = 1'b0, bit sparse = 1'b0);
+                        bit opacity = 1'b0, bit sparse = 1'b0, bit map_long = 1'b0);
     int dims[3];
     int grid[3];
     int strips;
@@ -362,13 +362,25 @@ module tb_vfetch;
     error_beat.delete();
     error_code.delete();
     error_all.delete();
+    extra_beats.delete();
     decided.delete();
     brick_error_index.delete();
     line_error_index.delete();
 
     // Bitmap lines that answer with an error
     bad_lines.delete();
-    if (map_errors) begin
+    if (map_errors && map_long) begin
+      // Answer every other line with one to three beats too many, every fourth erroring too
+      for (int line = 0; line <= bricks_total / 128; line += 2) begin
+        bad_lines[line] = 1'b1;
+        line_error_index[longint'(map_base>>4)+line] = 1'b1;
+        extra_beats[map_base+axi_addr_t'(16*line)] = 1 + line / 2 % 3;
+        if (line % 4 == 0) begin
+          error_beat[map_base+axi_addr_t'(16*line)] = 0;
+          error_code[map_base+axi_addr_t'(16*line)] = AXI_RESP_SLVERR;
+        end
+      end
+    end else if (map_errors) begin
       for (int line = 0; line <= bricks_total / 128; line++) begin
         if ($urandom_range(2, 0) == 0) begin
           bad_lines[line] = 1'b1;
@@ -872,6 +884,10 @@ module tb_vfetch;
     stop_checks = 1'b0;
     plan_job(FMT_U16, AXIS_X, 20, 28, 12, 1'b1, 20, 70);
     finish_job("after reset");
+
+    // Bitmap lines of the wrong length poison their bricks as erroring lines do
+    plan_job(FMT_U12, AXIS_Y, 40, 36, 24, 1'b1, 0, 70, 1'b1, 1'b0, 1'b0, 1'b1);
+    finish_job("bitmap lengths");
 
     // A burst that never returns sets the fatal output
     rsp_timeout = 32'd300;

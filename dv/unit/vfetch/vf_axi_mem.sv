@@ -17,6 +17,7 @@ module vf_axi_mem #(
     axi_id_t   id;
     axi_addr_t addr;
     int        len;
+    int        extra;
     int        beat;
     longint    ready_at;
     bit        dropped;
@@ -38,7 +39,7 @@ module vf_axi_mem #(
     axi_addr_t addr;
     beat = '0;
     beat.id = burst.id;
-    beat.last = burst.beat == burst.len;
+    beat.last = burst.beat == burst.len + burst.extra;
     addr = burst.addr + axi_addr_t'(16 * burst.beat);
     for (int i = 0; i < 16; i++) beat.data[8*i+:8] = memory_byte(addr + axi_addr_t'(i));
     if (error_beat.exists(burst.addr) &&
@@ -71,7 +72,7 @@ module vf_axi_mem #(
       // Take a beat
       if (rsp_o.r_valid && req_i.r_ready) begin
         bursts[current].beat++;
-        if (bursts[current].beat > bursts[current].len) begin
+        if (bursts[current].beat > bursts[current].len + bursts[current].extra) begin
           bursts.delete(current);
           current = -1;
         end else if (mem_mode == MEM_RANDOM && $urandom_range(3, 0) == 0) begin
@@ -94,6 +95,7 @@ module vf_axi_mem #(
         burst.id = req_i.ar.id;
         burst.addr = req_i.ar.addr;
         burst.len = int'(req_i.ar.len);
+        burst.extra = extra_beats.exists(req_i.ar.addr) ? int'(extra_beats[req_i.ar.addr]) : 0;
         burst.beat = 0;
         burst.ready_at = cycle + (mem_mode == MEM_FIXED40 ? 39 : $urandom_range(120, 4));
         burst.dropped = req_i.ar.addr == dropped_addr;

@@ -23,6 +23,9 @@ package vf_tb_pkg;
   // Bursts that answer the error on every beat, not only on error_beat
   bit error_all[axi_addr_t];
 
+  // Bitmap lines answered with beats past the one requested, RLAST only on the last
+  int unsigned extra_beats[axi_addr_t];
+
   // Burst that is never answered
   axi_addr_t dropped_addr = '1;
 

@@ -192,6 +192,7 @@ module mvr_frontend #(
   logic [31:0] render_corr_q;
   logic [31:0] render_uncorr_q;
   logic [31:0] render_stray_q;
+  logic [31:0] render_stray;
   status_e render_abort_status_q;
   logic render_start_q;
   logic lut_active_q;
@@ -432,15 +433,17 @@ module mvr_frontend #(
 
   // Count stray voxel beats as the RAS counts the render stage's events
   // They are counted as errors but poison nothing, so the poisoned flag leaves them out.
+  // The total includes the current cycle, as the RAS count does.
+  assign render_stray = (stage_clear_q[StageRender] ? '0 : render_stray_q) +
+      32'(render_stray_i[0]) + 32'(render_stray_i[1]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) render_stray_q <= '0;
-    else if (stage_clear_q[StageRender])
-      render_stray_q <= 32'(render_stray_i[0]) + 32'(render_stray_i[1]);
-    else render_stray_q <= render_stray_q + 32'(render_stray_i[0]) + 32'(render_stray_i[1]);
+    else render_stray_q <= render_stray;
   end
 
   // Mark the record poisoned for a load that poisoned a stored entry or a render error
-  assign render_poisoned = render_poison_q || uncorr_count_i[StageRender] != render_stray_q;
+  assign render_poisoned = render_poison_q || uncorr_count_i[StageRender] != render_stray;
 
   // Render stage
   always_comb begin

@@ -102,6 +102,10 @@ module tb_frontend;
   logic [31:0] uncorr_count[3];
   logic [31:0] corr_stage[3];
   logic [31:0] uncorr_stage[3];
+  logic [1:0] render_stray;
+  logic [31:0] render_stray_count;
+  logic stray_pulse;
+  logic stray_at_leave;
   ecc_event_t load_evt;
   ecc_event_t lut_evt;
   ecc_event_t desc_evt;
@@ -214,7 +218,7 @@ module tb_frontend;
       .warp_job_o       (warp_job),
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
-      .render_stray_i   (2'b00),
+      .render_stray_i   (render_stray),
       .load_evt_o       (load_evt),
       .lut_evt_o        (lut_evt),
       .desc_evt_o       (desc_evt),
@@ -229,9 +233,18 @@ module tb_frontend;
   assign corr_count[2] = corr_stage[2];
   assign uncorr_count[0] = (stage_clear[0] ? '0 : load_uncorr) + 32'(load_evt.uncorrected) +
       32'(lut_evt.uncorrected);
-  assign uncorr_count[1] = uncorr_stage[1];
+  assign uncorr_count[1] = uncorr_stage[1] + (stage_clear[1] ? '0 : render_stray_count) +
+      32'(render_stray[0]) + 32'(render_stray[1]);
   assign uncorr_count[2] = uncorr_stage[2];
   assign render_wdog = 1'b0;
+
+  // Stray voxel beats of the render stage: one on request, one in the cycle the job leaves
+  assign render_stray = {stray_pulse, stray_at_leave && (dut.warp_enter || dut.render_abort_end)};
+
+  always @(posedge clk) begin
+    if (!rst_n) render_stray_count <= '0;
+    else render_stray_count <= uncorr_count[1] - uncorr_stage[1];
+  end
 
   // Count load-stage events as the RAS does, restarting when a job enters the stage and
   // showing the events of the current cycle
@@ -1677,6 +1690,48 @@ module tb_frontend;
     render_cycles = 400;
   endtask
 
+  // Stray beats count as errors of the job but do not set record flag bit 1, also when
+  // one arrives in the cycle the job leaves the render stage
+  task automatic test_stray_at_leave();
+    $display("[%0d] test: stray voxel beats, one in the cycle the job leaves the render stage",
+             cycle);
+    for (int aborted = 0; aborted < 2; aborted++) begin
+      job_t job;
+      logic [31:0] word;
+      reset_dut();
+      render_cycles = 2000;
+      abort_render_at = aborted ? 500 : 0;
+      stray_at_leave = 1'b1;
+      job = plan_job(make_desc(16'h0f01 + aborted, 1, 1'b0));
+      job.uncorrected = 2;
+      if (aborted) begin
+        job.status = ST_ABORTED;
+        job.corrected = CorrLoad + CorrRender;
+        job.crc = 0;
+        job.bp_width = 0;
+        job.bp_height = 0;
+      end else begin
+        job.status = ST_ERROR;
+      end
+      submit(job);
+      while (!render_start) @(posedge clk);
+      repeat (100) @(posedge clk);
+      stray_pulse <= 1'b1;
+      @(posedge clk);
+      stray_pulse <= 1'b0;
+      wait_records(1);
+      check_records(aborted ? "stray beats, aborted job" : "stray beats");
+      word = u_mem.read_word(RecBase);
+      if (word[24+REC_FLAG_POISONED] !== 1'b0) begin
+        $error("stray beats%s: record flag bit 1 set", aborted ? ", aborted job" : "");
+        errors++;
+      end
+    end
+    stray_at_leave = 1'b0;
+    abort_render_at = 0;
+    render_cycles = 400;
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -1700,6 +1755,8 @@ module tb_frontend;
     lut_uncorr_bank = 1'b0;
     corr_stage = '{CorrLoad, CorrRender, CorrWarp};
     uncorr_stage = '{32'h0, 32'h0, 32'h0};
+    stray_pulse = 1'b0;
+    stray_at_leave = 1'b0;
     for (int unsigned set = 1; set <= 3; set++) fill_lut(set);
 
     // Every port drops its ready at random
@@ -1725,6 +1782,7 @@ module tb_frontend;
     test_record_error();
     test_shared_port();
     test_count_saturation();
+    test_stray_at_leave();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -173,8 +173,6 @@ class mvr_ref_model;
       else note(possible, ST_REJ_RANGE);
     end
     if (!in_range(d.bp_base, d.bp_size, win_base, win_limit)) note(possible, ST_REJ_RANGE);
-    if (!in_range(d.img_base, d.img_pitch * d.img_height, win_base, win_limit))
-      note(possible, ST_REJ_RANGE);
 
     // Checks 1 to 8, with the regions of check 7 as listed
     r.after_setup = definite.size() == 0 && v.valid && !view_fault &&
@@ -191,7 +189,9 @@ class mvr_ref_model;
       if (d.bp_pitch * v.bh > d.bp_size) note(possible, ST_REJ_FIT);
       if (d.supervolume && !tileable(v)) note(definite, ST_REJ_FIT);
     end
-    if (d.img_pitch < 4 * d.img_width) note(possible, ST_REJ_FIT);
+    if (d.img_pitch < 4 * d.img_width) note(definite, ST_REJ_FIT);
+    if (!in_range(d.img_base, d.img_pitch * d.img_height, win_base, win_limit))
+      note(definite, ST_REJ_RANGE);
 
     // Overlap, checked last
     if (overlap_fault(d)) note(definite, STATUS_REJ_OVERLAP);

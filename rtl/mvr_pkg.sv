@@ -505,6 +505,8 @@ package mvr_pkg;
     pos_t               day;
     bp_coord_t          bp_width;
     bp_coord_t          bp_height;
+    // Supervolume tiles cut a brick early in y and z
+    logic               tile_short;
     logic signed [31:0] warp_a00;   // inverse warp, Q15.16
     logic signed [31:0] warp_a01;
     logic signed [31:0] warp_a10;

@@ -109,6 +109,8 @@ module mvr_tr_seq
   dim_t pad_q;
   dim_t x_last_org_q;
   dim_t y_last_org_q;
+  dim_t y_first_end_q;
+  logic short_z_q;
   pos_t fx_base_q;
   pos_t fy_base_q;
   pos_t slice_step_q;
@@ -153,6 +155,7 @@ module mvr_tr_seq
   logic z_wrap;
   dim_t x_next;
   dim_t y_next;
+  dim_t y_after;
   logic search_step;
   logic search_done;
   logic mul_valid;
@@ -345,7 +348,15 @@ module mvr_tr_seq
       bz_last_q <= BRICK_IDX_W'((cfg_i.setup.pz - 1'b1) >> 2);
       pad_q <= cfg_i.setup.dir_neg ? DIM_W'(3) - ((cfg_i.setup.pz - 1'b1) & DIM_W'(3)) : '0;
       x_last_org_q <= ((cfg_i.setup.px - 1'b1) >> TILE_LOG2) << TILE_LOG2;
-      y_last_org_q <= ((cfg_i.setup.py - 1'b1) >> TILE_LOG2) << TILE_LOG2;
+      if (cfg_i.setup.tile_short && cfg_i.setup.py > DIM_W'(TILE)) begin
+        y_last_org_q  <= (((cfg_i.setup.py + DIM_W'(3)) >> TILE_LOG2) << TILE_LOG2) - DIM_W'(4);
+        y_first_end_q <= DIM_W'(TILE - 4);
+      end else begin
+        y_last_org_q  <= ((cfg_i.setup.py - 1'b1) >> TILE_LOG2) << TILE_LOG2;
+        y_first_end_q <= DIM_W'(TILE);
+      end
+      short_z_q <= cfg_i.setup.tile_short && cfg_i.setup.pz > DIM_W'(TILE) &&
+          (!cfg_i.setup.dir_neg || cfg_i.setup.pz[TILE_LOG2-1:0] == '0);
       fx_base_q <= cfg_i.setup.x0 + cfg_i.setup.ax0;
       fy_base_q <= cfg_i.setup.y0 + cfg_i.setup.ay0;
       slice_step_q <= POS_W'(cfg_i.setup.sx) <<< (POS_FRAC - SHEAR_FRAC);
@@ -385,6 +396,9 @@ module mvr_tr_seq
   // over here.
 
   // Step x tiles, then y tiles, in the drift direction, then z tiles front to back
+  // Short tiles end the first y tile a brick early, and every later y tile follows on.
+  assign y_after = (cand_y_q == '0) ? y_first_end_q : cand_y_q + DIM_W'(TILE);
+
   always_comb begin
     if (cols_left_q) begin
       x_wrap = (cand_x_q == '0);
@@ -395,10 +409,10 @@ module mvr_tr_seq
     end
     if (rows_up_q) begin
       y_wrap = (cand_y_q == '0);
-      y_next = y_wrap ? y_last_org_q : cand_y_q - DIM_W'(TILE);
+      y_next = y_wrap ? y_last_org_q : (cand_y_q < DIM_W'(TILE)) ? '0 : cand_y_q - DIM_W'(TILE);
     end else begin
-      y_wrap = (cand_y_q + DIM_W'(TILE) >= py_q);
-      y_next = y_wrap ? '0 : cand_y_q + DIM_W'(TILE);
+      y_wrap = (y_after >= py_q);
+      y_next = y_wrap ? '0 : y_after;
     end
     z_wrap = (cand_z1_q == pz_q);
   end
@@ -447,7 +461,8 @@ module mvr_tr_seq
       cand_x_q  <= cols_left_q ? x_last_org_q : '0;
       cand_y_q  <= rows_up_q ? y_last_org_q : '0;
       cand_z0_q <= '0;
-      if (dir_neg_q) cand_z1_q <= ((pz_q - 1'b1) & DIM_W'(TILE - 1)) + 1'b1;
+      if (short_z_q) cand_z1_q <= DIM_W'(TILE - 4);
+      else if (dir_neg_q) cand_z1_q <= ((pz_q - 1'b1) & DIM_W'(TILE - 1)) + 1'b1;
       else cand_z1_q <= (pz_q > DIM_W'(TILE)) ? DIM_W'(TILE) : pz_q;
     end else if (search_step) begin
       cand_x_q <= x_next;
@@ -467,12 +482,12 @@ module mvr_tr_seq
   always_ff @(posedge clk_i) begin
     if (search_q == T_BOUNDS) begin
       end_x_q <= (px_q - cand_x_q > DIM_W'(TILE)) ? cand_x_q + DIM_W'(TILE) : px_q;
-      end_y_q <= (py_q - cand_y_q > DIM_W'(TILE)) ? cand_y_q + DIM_W'(TILE) : py_q;
+      end_y_q <= (y_after < py_q) ? y_after : py_q;
       x_lo_q <= (cand_x_q == '0) ? -(POS_W'(1) <<< (POS_FRAC - 1)) : POS_W'(cand_x_q) <<< POS_FRAC;
       y_lo_q <= (cand_y_q == '0) ? -(POS_W'(1) <<< (POS_FRAC - 1)) : POS_W'(cand_y_q) <<< POS_FRAC;
       x_hi_q <= (px_q - cand_x_q > DIM_W'(TILE)) ? POS_W'(cand_x_q + DIM_W'(TILE)) <<< POS_FRAC :
           (POS_W'(px_q) <<< POS_FRAC) - (POS_W'(1) <<< (POS_FRAC - 1));
-      y_hi_q <= (py_q - cand_y_q > DIM_W'(TILE)) ? POS_W'(cand_y_q + DIM_W'(TILE)) <<< POS_FRAC :
+      y_hi_q <= (y_after < py_q) ? POS_W'(y_after) <<< POS_FRAC :
           (POS_W'(py_q) <<< POS_FRAC) - (POS_W'(1) <<< (POS_FRAC - 1));
       m_lo_q <= (cand_z0_q == '0) ? '0 :
           (plane_idx_t'(cand_z0_q) << ss_log2_q) + ((plane_idx_t'(1) << ss_log2_q) >> 1);

@@ -250,6 +250,7 @@ module mvr_tr_setup
   logic signed [BP_COORD_W+2:0] rows_last_q;
   logic tile_last;
   logic rows_bad;
+  logic tile_short_q;
 
   // Inverse warp
   logic signed [XSRC_W-1:0] c0_q;
@@ -621,10 +622,7 @@ module mvr_tr_setup
         S_TILE_ROWS: state_q <= S_TILE_CHECK;
 
         S_TILE_CHECK: begin
-          if (rows_bad) begin
-            status_q <= ST_REJ_FIT;
-            state_q  <= S_DONE;
-          end else if (tile_last) begin
+          if (rows_bad || tile_last) begin
             term_q  <= TERM_C0;
             state_q <= S_MAC_LOAD;
           end else begin
@@ -822,9 +820,9 @@ module mvr_tr_setup
   assign fit_bad = 32'(bw_q) > bp_w_max_q || 32'(bh_q) > bp_h_max_q;
 
   // Walk the z tiles of a supervolume and bound the rows of their subvolume strips
-  // A subvolume strip keeps its rows in the accumulator ring, which has 2 * MAX_DIM rows.
-  // The first y tile also owns cell -1, so near 45 degrees at SS 2 or 4 a strip can need
-  // one row more, and such a job is rejected here.
+  // The first y tile also owns cell -1 and the front z tile the planes ahead of its first
+  // slice, so near 45 degrees at SS 2 or 4 a strip of full tiles can need one row more than
+  // the ring's 2 * MAX_DIM. The job then gets short tiles, which always fit.
   assign fy_base = y0_q + ay0_q;
   assign fy_end = fy_base + (POS_W'(syn_q) <<< (POS_FRAC - SHEAR_FRAC));
   assign tile_step = POS_W'(sy_q) <<< (POS_FRAC - SHEAR_FRAC + TILE_LOG2);
@@ -897,6 +895,12 @@ module mvr_tr_setup
     end
   end
 
+  // Cut the tiles short once a strip overflows
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_IDLE && setup_valid_i) tile_short_q <= 1'b0;
+    if (state_q == S_TILE_CHECK && rows_bad) tile_short_q <= 1'b1;
+  end
+
   assign rows_bad = rows_first_q > $signed(
       (BP_COORD_W + 3)'(2 * TILE)
   ) || (py_q > DIM_W'(TILE) && rows_last_q > $signed(
@@ -930,6 +934,7 @@ module mvr_tr_setup
     setup_o.day = day_q;
     setup_o.bp_width = bw_q;
     setup_o.bp_height = bh_q;
+    setup_o.tile_short = tile_short_q;
     setup_o.warp_a00 = warp_q[0];
     setup_o.warp_a01 = warp_q[1];
     setup_o.warp_a10 = warp_q[2];

@@ -164,19 +164,19 @@ module tb_traverse
     return v < 0 ? -v : v;
   endfunction
 
-  // A supervolume can be tiled when no subvolume strip has more rows than the ring
-  function automatic bit tileable(job_setup_t s, int ss_log2);
+  // Full tiles fit when no subvolume strip has more rows than the ring
+  function automatic bit full_tiles_fit(job_setup_t s, int ss_log2);
     int md = CFG.max_dim;
     int ny = s.py;
     int nz = s.pz;
-    int ntz = (nz + md - 1) / md;
-    int nty = (ny + md - 1) / md;
-    for (int zi = 0; zi < ntz; zi++) begin
+    s.tile_short = 1'b0;
+    for (int zi = 0; zi < tile_count(nz, z_front_end(s)); zi++) begin
       int tw0, tw1;
-      z_tile(nz, s.dir_neg, zi, tw0, tw1);
-      for (int ty = 0; ty < nty; ty++) begin
-        int v_first, v_last;
-        rows_of(s, ss_log2, ty * md, min32(ty * md + md, ny), tw0, tw1, v_first, v_last);
+      tile_at(nz, z_front_end(s), zi, tw0, tw1);
+      for (int ty = 0; ty < tile_count(ny, y_first_end(s)); ty++) begin
+        int ty0, ty1, v_first, v_last;
+        tile_at(ny, y_first_end(s), ty, ty0, ty1);
+        rows_of(s, ss_log2, ty0, ty1, tw0, tw1, v_first, v_last);
         if (v_last - v_first + 1 > 2 * md) return 0;
       end
     end
@@ -262,12 +262,11 @@ module tb_traverse
     sx = longint'((d[perm[0]] * (big_t'(1) <<< 24)) / ad[perm[2]]);
     sy = longint'((d[perm[1]] * (big_t'(1) <<< 24)) / ad[perm[2]]);
     plane_geometry(sx, sy, dims[perm[0]], dims[perm[1]], dims[perm[2]], ss_log2, s);
-    if (longint'(s.bp_width) > w_max || longint'(s.bp_height) > h_max || (tiled && !tileable(
-            s, ss_log2
-        ))) begin
+    if (longint'(s.bp_width) > w_max || longint'(s.bp_height) > h_max) begin
       status = ST_REJ_FIT;
       return;
     end
+    s.tile_short = tiled && !full_tiles_fit(s, ss_log2);
     a00 = entry(mat, 0, perm[0]);
     a01 = entry(mat, 0, perm[1]);
     a10 = entry(mat, 1, perm[0]);
@@ -600,19 +599,33 @@ module tb_traverse
     end
   endfunction
 
-  // Z tile t in steps from the front, walk index zi
-  function automatic void z_tile(int nz, bit dir_neg, int zi, output int tw0, output int tw1);
+  // End of the first y tile, a brick early with short tiles
+  function automatic int y_first_end(job_setup_t s);
+    return (s.tile_short && s.py > CFG.max_dim) ? CFG.max_dim - 4 : CFG.max_dim;
+  endfunction
+
+  // End of the front z tile in steps, a layer early with short tiles when it would be full
+  function automatic int z_front_end(job_setup_t s);
     int md = CFG.max_dim;
-    int ntz = (nz + md - 1) / md;
-    int t;
-    if (!dir_neg) begin
-      tw0 = zi * md;
-      tw1 = min32(tw0 + md, nz);
-    end else begin
-      t   = ntz - 1 - zi;
-      tw0 = nz - min32((t + 1) * md, nz);
-      tw1 = nz - t * md;
-    end
+    int front = s.dir_neg ? (int'(s.pz) - 1) % md + 1 : min32(md, s.pz);
+    return (s.tile_short && s.pz > md && front == md) ? md - 4 : front;
+  endfunction
+
+  // Tile t of an axis of n cells or steps whose first tile ends at first
+  function automatic void tile_at(int n, int first, int t, output int lo, output int hi);
+    lo = (t == 0) ? 0 : first + (t - 1) * CFG.max_dim;
+    hi = min32(first + t * CFG.max_dim, n);
+  endfunction
+
+  function automatic int tile_count(int n, int first);
+    return (n <= first) ? 1 : 1 + (n - first + CFG.max_dim - 1) / CFG.max_dim;
+  endfunction
+
+  // Origin of the y tile that holds a cell row, with -1 in the first tile
+  function automatic int y_origin(job_setup_t s, longint row);
+    int first = y_first_end(s);
+    if (row < first) return 0;
+    return first + int'((row - first) / CFG.max_dim) * CFG.max_dim;
   endfunction
 
   // Build the expected block list of a job, straight from the tiling rules
@@ -630,8 +643,8 @@ module tb_traverse
     int nby = (ny + 3) / 4;
     int nbz = (nz + 3) / 4;
     int ntx = (nx + md - 1) / md;
-    int nty = (ny + md - 1) / md;
-    int ntz = (nz + md - 1) / md;
+    int nty = tile_count(ny, y_first_end(s));
+    int ntz = tile_count(nz, z_front_end(s));
     int pad = s.dir_neg ? 3 - ((nz - 1) & 3) : 0;
     bit rows_up = s.sy[SHEAR_W-1];
     bit cols_left = s.sx[SHEAR_W-1];
@@ -650,11 +663,10 @@ module tb_traverse
           int ty = rows_up ? nty - 1 - yi : yi;
           int m_lo, m_hi, walk_w0, w_end, row_first, row_last;
           longint fx_min, fx_max, x_lo, x_hi;
-          z_tile(nz, s.dir_neg, zi, r.tw0, r.tw1);
+          tile_at(nz, z_front_end(s), zi, r.tw0, r.tw1);
           r.tx0 = tx * md;
           r.tx1 = min32(r.tx0 + md, nx);
-          r.ty0 = ty * md;
-          r.ty1 = min32(r.ty0 + md, ny);
+          tile_at(ny, y_first_end(s), ty, r.ty0, r.ty1);
           // Rays and rows that can hold the subvolume's samples
           planes_of(nz, ss_log2, r.tw0, r.tw1, m_lo, m_hi);
           fx_min = min64(fx_at(s, m_lo, ss_log2), fx_at(s, m_hi, ss_log2));
@@ -866,10 +878,10 @@ module tb_traverse
         longint y = longint'(v) * ONE28 + fy_at(s, m, ss_log2);
         int ty;
         if (y < -(ONE28 / 2) || y >= longint'(ny) * ONE28 - ONE28 / 2) continue;
-        ty = tile_of(floor_div(y, ONE28));
+        ty = y_origin(s, floor_div(y, ONE28));
         y_tiles[ty] = 1;
         foreach (visited[i]) begin
-          if (visited[i].ty0 == ty * CFG.max_dim && z_owner(
+          if (visited[i].ty0 == ty && z_owner(
                   visited[i], iz_at(m, ss_log2)
               ) && (v < visited[i].v_first || v > visited[i].v_last)) begin
             coverage_fail($sformatf(
@@ -888,7 +900,7 @@ module tb_traverse
         foreach (y_tiles[ty]) begin
           bit found = 0;
           foreach (visited[i]) begin
-            if (visited[i].tx0 == tx * CFG.max_dim && visited[i].ty0 == ty * CFG.max_dim && z_owner(
+            if (visited[i].tx0 == tx * CFG.max_dim && visited[i].ty0 == ty && z_owner(
                     visited[i], iz_at(m, ss_log2)
                 )) begin
               found = 1;
@@ -897,7 +909,8 @@ module tb_traverse
           if (!found) begin
             coverage_fail(
                 $sformatf(
-                "%s: plane %0d has samples in tiles (%0d, %0d), not visited", name, m, tx, ty));
+                "%s: plane %0d has samples in the tiles at x %0d, y %0d, not visited", name, m,
+                tx * CFG.max_dim, ty));
           end
         end
       end
@@ -936,6 +949,7 @@ module tb_traverse
   int total_blocks = 0;
   int total_refetch = 0;
   int total_fetch = 0;
+  int short_jobs = 0;
 
   task automatic run_job(string name, job_setup_t s, int ss_log2, int abort_after, bit tiled = 0);
     int vf_index = 0;
@@ -958,6 +972,10 @@ module tb_traverse
     block_cmd_t cur_sb;
     int pc_m;
     bit in_block = 0;
+
+    // Cut the tiles short where full tiles overflow the ring, as the setup does
+    if (tiled) s.tile_short = !full_tiles_fit(s, ss_log2);
+    if (s.tile_short) short_jobs++;
     model_blocks(s, ss_log2, strip_seq_next, tiled, name);
     job_cfg = '0;
     job_cfg.desc.ss_log2 = 2'(ss_log2);
@@ -1087,8 +1105,8 @@ module tb_traverse
         $time, name, s.px, s.py, s.pz, 1 << ss_log2, $signed(s.sx), $signed(s.sy), s.bp_width,
         vf_index, empty_blocks, pc_count, fetch, refetch, cycles, aborted ? ", aborted" : "");
     if (tiled) begin
-      $display("[%0t] job %s: %0d subvolumes with samples, %0d strips", $time, name,
-               visited.size(), flushes);
+      $display("[%0t] job %s: %0d subvolumes with samples, %0d strips, %s tiles", $time, name,
+               visited.size(), flushes, s.tile_short ? "short" : "full");
     end
     if (empty_gap > 0) begin
       $display("[%0t] job %s: empty layers at most %0d cycles apart", $time, name, empty_gap);
@@ -1122,10 +1140,6 @@ module tb_traverse
   // Plain jobs, or supervolume jobs where the build's MAX_DIM is too small for them
   task automatic run_any(string name, job_setup_t s, int ss_log2, int abort_after);
     bit tiled = s.px > CFG.max_dim || s.py > CFG.max_dim || s.pz > CFG.max_dim;
-    if (tiled && !tileable(s, ss_log2)) begin
-      $display("[%0t] job %s: not tileable, skipped", $time, name);
-      return;
-    end
     run_job(name, s, ss_log2, abort_after, tiled);
   endtask
 
@@ -1212,6 +1226,22 @@ module tb_traverse
                2 * md + 5, 2 * md + 2, 2);
     tiled_view("tiled three tiles", rows(0.9, 0.2, 0.3, -0.2, 0.95, 0.1, -0.3, -0.1, 0.9),
                3 * md - 1, 3 * md + 2, 3 * md, 1);
+
+    // Exactly 45 degrees in y and within 1/MAX_DIM of it, both signs and directions, at SS 2
+    // and 4, where full tiles can overflow the ring
+    for (int k = 0; k < 8; k++) begin
+      real angle = $atan(1.0 - 0.5 / md);
+      real c = (k % 2 == 0) ? c45 : $cos(angle);
+      real sn = (k % 2 == 0) ? c45 : $sin(angle);
+      real dy = (k & 2) ? -1.0 : 1.0;
+      real dz = (k & 4) ? -1.0 : 1.0;
+      for (int ss_log2 = 1; ss_log2 < 3; ss_log2++) begin
+        tiled_view($sformatf("tiled %s y-z %s%s SS %0d", (k % 2 == 0) ? "45 deg" : "near 45 deg",
+                             (k & 2) ? "down" : "up", (k & 4) ? " reversed" : "", 1 << ss_log2),
+                   rows(1, 0, 0, 0, c, -dy * sn, 0, dy * dz * sn, dz * c), md + 4,
+                   (k < 4) ? 2 * md + 5 : 3 * md - 2, (k % 4 == 1) ? 2 * md : 2 * md + 3, ss_log2);
+      end
+    end
     // Tile edges that hold one cell, and a job that fits one tile
     s = '0;
     plane_geometry(0, 0, md + 1, md + 1, md + 1, 0, s);
@@ -1233,10 +1263,6 @@ module tb_traverse
       vf_ready_pct = 20 + $urandom_range(80);
       sb_ready_pct = 20 + $urandom_range(80);
       pc_ready_pct = 20 + $urandom_range(80);
-      if (!tileable(s, ss_log2)) begin
-        $display("[%0t] job tiled random %0d: not tileable, skipped", $time, i);
-        continue;
-      end
       run_job($sformatf("tiled random %0d", i), s, ss_log2, (i % 9 == 4) ? 50 + $urandom_range(2000
               ) : 0, 1'b1);
     end
@@ -1282,14 +1308,16 @@ module tb_traverse
     if (st == ST_OK && s.bp_width != 13'd4096) fail($sformatf("2048 cube: BW %0d", s.bp_width));
     check_warp("2048 cube 45 deg", rows(c45, 0, c45, 0, 1, 0, -c45, 0, c45), s);
     m = rows(1, 0, 0, 0, c45, c45, 0, -c45, c45);
-    // Exactly 45 degrees in y: SS 1 always tiles, SS 2 and 4 may need one row too many
+    // Exactly 45 degrees in y: every SS tiles, and SS 1 in full tiles
     for (int ss_log2 = 0; ss_log2 < 3; ss_log2++) begin
       run_setup($sformatf("45 deg y-z SS %0d", 1 << ss_log2), m, 100, 2048, 2048, ss_log2, 8192,
                 8192, s, st, 1'b1);
-      if (ss_log2 == 0 && st != ST_OK) fail("45 deg y-z SS 1: rejected");
+      if (st != ST_OK) fail($sformatf("45 deg y-z SS %0d: rejected", 1 << ss_log2));
+      if (ss_log2 == 0 && s.tile_short) fail("45 deg y-z SS 1: short tiles");
       for (int c = 0; c < 3; c++) m[2][c] = -m[2][c];
       run_setup($sformatf("45 deg y-z reversed SS %0d", 1 << ss_log2), m, 100, 2048, 2048, ss_log2,
                 8192, 8192, s, st, 1'b1);
+      if (st != ST_OK) fail($sformatf("45 deg y-z reversed SS %0d: rejected", 1 << ss_log2));
       for (int c = 0; c < 3; c++) m[2][c] = -m[2][c];
     end
     run_setup("45 deg y-z SS 4 plain flag", m, 100, 2048, 2048, 2, 8192, 8192, s, st, 1'b0);
@@ -1343,6 +1371,7 @@ module tb_traverse
     else wide_tiled_tests();
     $display("[%0t] %0d setups (%0d rejected), %0d blocks, %0d brick fetches, %0d refetched",
              $time, setup_count, setup_reject_count, total_blocks, total_fetch, total_refetch);
+    $display("[%0t] %0d jobs walked in short tiles", $time, short_jobs);
     if (errors != 0) $fatal(1, "traversal test: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

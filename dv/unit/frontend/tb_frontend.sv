@@ -258,7 +258,8 @@ module tb_frontend;
   // ---------------------------------------------------------------------
   // Stub setup engine
   // Its rules: the base plane is (nx + 2) x (ny + 2); a zero first matrix row is a view
-  // error; BW*8 > pitch or BH*pitch > buffer size is a fit error.
+  // error; BW*8 > pitch or BH*pitch > buffer size is a fit error; a supervolume gets short
+  // tiles.
   // ---------------------------------------------------------------------
 
   function automatic status_e stub_setup_status(desc_image_t w);
@@ -296,6 +297,7 @@ module tb_frontend;
         result = '0;
         result.bp_width = bp_coord_t'(setup_desc.nx + 2);
         result.bp_height = bp_coord_t'(setup_desc.ny + 2);
+        result.tile_short = setup_desc.supervolume;
         delay = $urandom_range(300, 50);
         repeat (delay) @(posedge clk);
         if (!rst_n) continue;
@@ -375,6 +377,9 @@ module tb_frontend;
                  lut_active_bank);
         if (index < 0) begin
           $error("render start of an unknown job %h", render_cfg.desc.job_id);
+          errors++;
+        end else if (render_cfg.setup.tile_short != render_cfg.desc.supervolume) begin
+          $error("job %h renders with the setup's tile choice lost", render_cfg.desc.job_id);
           errors++;
         end else if (jobs[index].check_lut) begin
           bad = lut_mismatches(lut_active_bank, render_cfg.desc.lut_base);

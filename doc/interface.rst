@@ -357,9 +357,8 @@ Order  Status                  Rejected when
 8      ``ST_REJ_VIEW``         An entry of the 3x3 part of M has bits 31:23 not all equal
                                (magnitude 128 or more), the view direction is zero, or the
                                inverse warp does not fit its format (see `View setup`_)
-9      ``ST_REJ_FIT``          The base-plane pitch is below 16 * ceil(BW / 2), pitch * BH
-                               exceeds the base-plane size, or a supervolume cannot be tiled
-                               (see `Supervolumes`_)
+9      ``ST_REJ_FIT``          The base-plane pitch is below 16 * ceil(BW / 2), or pitch * BH
+                               exceeds the base-plane size
 10     ``ST_REJ_DIMS``         The image width or height is 0
 11     ``ST_REJ_FIT``          4 * width exceeds the image pitch
 12     ``ST_REJ_RANGE``        The image lies partly or wholly outside the window
@@ -825,6 +824,14 @@ dz < 0     Nz - min((t + 1) * MAX_DIM, Nz) to               t = ceil(Nz / MAX_DI
            Nz - 1 - t * MAX_DIM
 =========  ==============================================  ============================
 
+These are the full tiles. A job whose full tiles would overflow the accumulator ring gets
+short tiles instead (see `Short tiles`_). Its y tiles are then cut 4 cells earlier: the
+first holds cells 0 to MAX_DIM - 5, and tile t >= 1 holds the cells t * MAX_DIM - 4 to
+min((t + 1) * MAX_DIM - 4, Ny) - 1. Its z cuts also move 4 steps toward the front slice
+when the front z tile above would hold MAX_DIM steps and is not the only z tile, so that
+tile then holds steps 0 to MAX_DIM - 5 and each later tile MAX_DIM steps. The x tiles are
+never cut short.
+
 Every tile boundary is therefore a brick boundary, and every layer and brick row lies in
 one tile. A subvolume is one x tile, one y tile and one z tile. Its extent in the block
 commands (``subvol``) is the tile's first cell and cell count per axis, with z in steps.
@@ -927,16 +934,27 @@ A partial-result beat that returns SLVERR or DECERR is counted and logged as a r
 with the first address of its burst. Its two rays resume from 0 and are poisoned, and the
 beat enters the write signature as zero data.
 
-Jobs that cannot be tiled
-^^^^^^^^^^^^^^^^^^^^^^^^^
+Short tiles
+^^^^^^^^^^^
 
 A subvolume strip keeps its rows v_first to v_last in the accumulator ring, which has
-2 * MAX_DIM rows. Because the first y tile also owns cell -1 and the front z tile its
-planes in front of the front slice, a view within about a degree of 45 degrees in y can
-need one row more at SS 2 or 4. A supervolume job is rejected with ``ST_REJ_FIT`` in
-check 9 when v_last - v_first + 1 exceeds 2 * MAX_DIM for any pair of a y tile and a z
-tile, with v_first and v_last as defined above (whether or not the subvolume holds
-samples). At SS 1 this never happens, and the rule does not apply to plain jobs.
+2 * MAX_DIM rows. A y tile that spans Ly voxels (y_hi - y_lo above) and a z tile whose
+owned planes span Lz = (m_hi - m_lo) / SS voxels give at most ceil(Ly + \|sy\| * Lz)
+rows. The first y tile spans MAX_DIM + 1/2, because it also owns cell -1, and a front z
+tile of MAX_DIM steps spans MAX_DIM + 1/2 - 1/SS, because it also owns the planes in
+front of the front slice. At SS 2 or 4 and \|sy\| within about 1/MAX_DIM of 1 (45
+degrees in y), a strip of full tiles can therefore need 2 * MAX_DIM + 1 rows.
+
+The check stage computes v_last - v_first + 1 of the full tiles for every pair of a y
+tile and a z tile, with v_first and v_last as defined above (whether or not the
+subvolume holds samples). When any pair exceeds 2 * MAX_DIM, the job is rendered in
+short tiles (see `Tiles`_). A first y tile then spans at most MAX_DIM - 7/2 and a front
+z tile that is not the only one at most MAX_DIM - 1/2 - 1/SS, so every strip fits the
+ring at any view. At SS 1 full tiles always fit, and plain jobs are never tiled.
+
+Short tiles do not change the result, which is bit-exact with the untiled volume, but
+they can add one y tile and one z tile, with their apron reads. No supervolume job is
+rejected for its tiling.
 
 Warp
 ~~~~

@@ -90,9 +90,10 @@ class mvr_ref_model;
     return 0;
   endfunction
 
-  // Every pair of a y tile and a z tile must fit its rows v_first .. v_last in the 2 * MAX_DIM
-  // rows of the accumulator ring
-  function bit tileable(mvr_ref_view v);
+  // Full tiles fit when every pair of a y tile and a z tile fits its rows v_first .. v_last in
+  // the 2 * MAX_DIM rows of the accumulator ring. A supervolume job whose full tiles do not
+  // fit is cut into short tiles, which always fit.
+  function bit full_tiles_fit(mvr_ref_view v);
     int unsigned y_tiles = (v.p[1] + max_dim - 1) / max_dim;
     int unsigned z_tiles = (v.p[2] + max_dim - 1) / max_dim;
     longint signed half = 64'sd1 << (POS_FRAC - 1);
@@ -180,7 +181,6 @@ class mvr_ref_model;
       if (!in_range(d.bp_base, bp_used, win_base, win_limit)) note(definite, ST_REJ_RANGE);
       if (d.bp_pitch < 8 * v.bw || bp_used > d.bp_size) note(definite, ST_REJ_FIT);
       if (d.bp_pitch * v.bh > d.bp_size) note(possible, ST_REJ_FIT);
-      if (d.supervolume && !tileable(v)) note(definite, ST_REJ_FIT);
     end
     if (d.img_pitch < 4 * d.img_width) note(possible, ST_REJ_FIT);
 

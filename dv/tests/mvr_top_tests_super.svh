@@ -196,14 +196,14 @@
         return;
       end
 
-      // At 45 degrees in y a strip of these tiles needs 65 ring rows at SS 4, one too many,
-      // and exactly 64 at SS 2. Run both between good jobs. The rejected job has a LUT set
-      // of its own, so that no other job's LUT reads count against it.
+      // At 45 degrees in y a strip of full tiles needs 65 ring rows at SS 4, one too many,
+      // and exactly 64 at SS 2. The SS 4 job is cut into short tiles and the SS 2 job is not.
+      // The first job has a LUT set of its own.
       mvr_tb_views::diagonal(1, 1, m);
       super_submit(super_job("sphere", 34, 40, 34, FMT_U12, MODE_COMPOSITE, 2, m, 8'h3F));
-      if (env.expected[$].status != ST_REJ_FIT)
-        env.fail("untileable", $sformatf("model predicts %s for a job that cannot be tiled",
-                                         env.expected[$].allowed_text()));
+      if (env.expected[$].status != ST_OK)
+        env.fail("short tiles", $sformatf("model predicts %s for a job in short tiles",
+                                          env.expected[$].allowed_text()));
       super_submit(super_job("sphere", 34, 40, 34, FMT_U12, MODE_COMPOSITE, 1, m));
       super_run();
     endtask

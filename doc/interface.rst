@@ -824,13 +824,13 @@ dz < 0     Nz - min((t + 1) * MAX_DIM, Nz) to               t = ceil(Nz / MAX_DI
            Nz - 1 - t * MAX_DIM
 =========  ==============================================  ============================
 
-These are the full tiles. A job whose full tiles would overflow the accumulator ring gets
-short tiles instead (see `Short tiles`_). When Ny exceeds MAX_DIM, its y tiles are then
-cut 4 cells earlier: the first holds cells 0 to MAX_DIM - 5, and tile t >= 1 holds the
-cells t * MAX_DIM - 4 to min((t + 1) * MAX_DIM - 4, Ny) - 1. Its z cuts also move 4 steps toward the front slice
-when the front z tile above would hold MAX_DIM steps and is not the only z tile, so that
-tile then holds steps 0 to MAX_DIM - 5 and each later tile MAX_DIM steps. The x tiles are
-never cut short.
+These are the full tiles. A job whose full tiles would overflow the accumulator ring
+gets short tiles instead (see `Short tiles`_). When Ny exceeds MAX_DIM, its y tiles are
+then cut 4 cells earlier: the first holds cells 0 to MAX_DIM - 5, and tile t >= 1 holds
+the cells t * MAX_DIM - 4 to min((t + 1) * MAX_DIM - 4, Ny) - 1. Its z cuts also move 4
+steps toward the front slice when the front z tile above would hold MAX_DIM steps and is
+not the only z tile, so that tile then holds steps 0 to MAX_DIM - 5 and each later tile
+MAX_DIM steps. The x tiles are never cut short.
 
 Every tile boundary is therefore a brick boundary, and every layer and brick row lies in
 one tile. A subvolume is one x tile, one y tile and one z tile. Its extent in the block

@@ -269,6 +269,8 @@ module mvr_co_load #(
   logic hold_q;
   logic [$clog2(RowsOut+1)-1:0] rows_out_q;
   logic row_done;
+  logic skip;
+  count_t skip_rows;
 
   // Hold the job's base-plane geometry
   // The copies lag the job by a cycle, which the clear's late start and the load's
@@ -282,7 +284,7 @@ module mvr_co_load #(
 
   assign current = open_q[load_q];
   assign load_next = !flush && (state_q == LdIdle && load_count_q != '0 && !current.desc.partial ||
-      row_done);
+      skip || row_done);
 
   // Clip the strip to the base-plane width
   always_comb begin
@@ -306,7 +308,7 @@ module mvr_co_load #(
     order_blocked = 1'b0;
     for (int unsigned slot = 0; slot < Open; slot++) begin
       if (open_valid_q[slot] && OpenW'(slot - head_q) < OpenW'(load_q - head_q) &&
-          open_q[slot].desc.strip == strip_q) begin
+          open_q[slot].desc.strip == strip_q && open_q[slot].desc.live) begin
         order_blocked = 1'b1;
       end
     end
@@ -370,8 +372,10 @@ module mvr_co_load #(
       end else begin
         case (state_q)
           LdIdle: begin
-            if (load_count_q != '0) begin
-              if (current.desc.partial) begin
+            if (skip) begin
+              load_q <= load_q + 1'b1;
+            end else if (load_count_q != '0) begin
+              if (current.desc.partial && current.desc.live) begin
                 state_q    <= LdMul;
                 mul_step_q <= '0;
                 mul_q      <= '0;
@@ -383,7 +387,7 @@ module mvr_co_load #(
                 column_q   <= AXI_ADDR_W'({current.desc.u_first, 3'b000});
                 cols_q     <= cols;
                 beats_q    <= beats;
-              end else begin
+              end else if (!current.desc.partial) begin
                 load_q <= load_q + 1'b1;
               end
             end
@@ -568,6 +572,7 @@ module mvr_co_load #(
           row_full_q <= 1'b0;
           loaded_q   <= loaded_q + 1'b1;
         end
+        if (skip) loaded_q <= loaded_q + skip_rows;
       end
     end
   end
@@ -631,6 +636,12 @@ module mvr_co_load #(
       evt_o.index       <= burst_q[burst_head_q][35:4];
     end
   end
+
+  // Pass over a partial strip that was never live once every earlier row has landed
+  // Its rows count as loaded from then on, although nothing is read.
+  assign skip = !flush && state_q == LdIdle && load_count_q != '0 && current.desc.partial &&
+      !current.desc.live && loaded_q == current.base;
+  assign skip_rows = count_t'(current.desc.v_last - current.desc.v_first) + 1'b1;
 
   // Drop outstanding bursts after an abort
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -696,6 +707,14 @@ module mvr_co_load #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_i |-> open_valid_q[head_q])
   else $error("strip closed with no open descriptor");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip |-> !row_ack_i && !row_full_q &&
+      rows_out_q == '0 && bursts_q == '0)
+  else $error("strip passed over while earlier rows are in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_fire |-> desc_i.live || desc_i.partial)
+  else $error("plain strip descriptor without live");
 `endif
 
 endmodule

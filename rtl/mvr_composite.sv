@@ -19,7 +19,7 @@ module mvr_composite #(
     output logic                                            strip_desc_ready_o,
     input  mvr_pkg::strip_desc_t                            strip_desc_i,
     // Accumulator ring
-    output logic                 [  mvr_pkg::ACC_ROW_W-1:0] free_row_o,
+    output logic                 [  mvr_pkg::ACC_ROW_W-1:0] rows_ready_o,
     // Opaque flags
     input  logic                                            opq_query_valid_i,
     input  mvr_pkg::bp_coord_t                              opq_query_v_i,
@@ -60,7 +60,7 @@ module mvr_composite #(
   localparam int unsigned Parts = Groups % 2 == 0 ? 2 : 1;
   localparam int unsigned PartW = WordW / Parts;
   localparam int unsigned BufDepth = 4;
-  localparam int unsigned StripDepth = 4;
+  localparam int unsigned StripDepth = 8;
 
   // Pipeline stages: sample in, pass word at StWord, ray state at StBase, new alpha from
   // StEarly, colour read at StColor, merge into the row at StResult, row write at StWrite
@@ -97,6 +97,7 @@ module mvr_composite #(
     bp_coord_t u0;
     bp_coord_t last;
     logic      tracked;
+    logic      live;
   } strip_t;
 
   // ---------------------------------------------------------------------
@@ -673,6 +674,8 @@ module mvr_composite #(
   logic [ACC_ROW_W-1:0] loaded;
   logic [31:0] load_signature;
   logic unloaded;
+  logic [ACC_ROW_W-1:0] loaded_ahead;
+  logic skip_go;
   strip_t strip_in;
 
   assign strip_push = ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_STRIP_END && !flush;
@@ -685,12 +688,14 @@ module mvr_composite #(
         row: ctl_q[StWrite].row,
         u0: ctl_q[StWrite].u0,
         last: job_i.setup.bp_height - 1'b1,
-        tracked: strip_tracked
+        tracked: strip_tracked,
+        live: 1'b1
     };
     if (strip_tracked && end_desc.partial) begin
       strip_in.row  = row_t'(end_desc.acc_row_first);
       strip_in.u0   = end_desc.u_first;
       strip_in.last = end_desc.v_last - end_desc.v_first;
+      strip_in.live = end_desc.live;
     end
   end
 
@@ -726,9 +731,16 @@ module mvr_composite #(
   // A partial strip's row drains only once it is loaded, and never past a waiting load
   assign unloaded = job_i.desc.supervolume && free_count_q == loaded;
   assign drain_unwritten = drain_fresh == '1;
-  assign drain_wanted = strip_valid && strip_valid_q && !drain_busy_q && row_ready && !aborting_q &&
-      !load_hold && !unloaded;
-  assign strip_pop = drain_read && drain_v_q == strip_head.last;
+  assign drain_wanted = strip_valid && strip_valid_q && strip_head.live && !drain_busy_q &&
+      row_ready && !aborting_q && !load_hold && !unloaded;
+
+  // Give back a strip that was never live in one step, once the loader has passed it
+  // Its rows were neither loaded nor written, so they are still fresh and not opaque.
+  assign loaded_ahead = loaded - free_count_q;
+  assign skip_go = strip_valid && strip_valid_q && !strip_head.live && !drain_busy_q && !flush &&
+      loaded_ahead > ACC_ROW_W'(strip_head.last);
+
+  assign strip_pop = drain_read && drain_v_q == strip_head.last || skip_go;
 
   // Give the writer the first line of the strip being drained, or the base for the clear
   // The value is set well ahead of the strip's first row and held until the next strip, so
@@ -792,11 +804,12 @@ module mvr_composite #(
     // The ring is empty after an abort, and the issue stage restarts it at row 0
     if (!rst_ni) free_count_q <= '0;
     else if (abort_i) free_count_q <= '0;
+    else if (skip_go) free_count_q <= free_count_q + ACC_ROW_W'(strip_head.last) + 1'b1;
     else if (row_freed) free_count_q <= free_count_q + 1'b1;
   end
 
   // Offer a supervolume job's rows as they are loaded rather than as they drain
-  assign free_row_o = job_i.desc.supervolume ? loaded - ACC_ROW_W'(RingRows) : free_count_q;
+  assign rows_ready_o = job_i.desc.supervolume ? loaded : free_count_q + ACC_ROW_W'(RingRows);
 
   // Feed clear rows to the writer ahead of any drained row
   assign clear_take = clear_valid && row_ready && !row_freed;
@@ -1243,6 +1256,11 @@ module mvr_composite #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_freed |-> freed_row == row_t'(free_count_q))
   else $error("drained row %0d is not the oldest allocated row", freed_row);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skip_go |-> !row_freed && strip_head.row == row_t'(free_count_q) && drain_v_q == '0 &&
+      job_i.desc.supervolume)
+  else $error("strip given back out of ring order");
 
   row_t head_row;
   assign head_row = strip_head.row + row_t'(drain_v_q);

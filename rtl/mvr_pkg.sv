@@ -690,6 +690,8 @@ package mvr_pkg;
 
   // Strip descriptor from the issue stage to the compositor, sent before the strip's
   // first group. Rows v_first .. v_last use ring rows from acc_row_first on, in order.
+  // A partial strip's descriptor waits for its first block with a fetched brick, or for
+  // its end, when it goes out with live clear.
   typedef struct packed {
     logic [STRIP_SEQ_W-1:0] strip_seq;
     logic [STRIP_IDX_W-1:0] strip;
@@ -699,6 +701,7 @@ package mvr_pkg;
     bp_coord_t              v_last;
     logic [ACC_ROW_W-1:0]   acc_row_first;
     logic                   partial;        // supervolume strip: load, then store back
+    logic                   live;           // a brick was fetched, always set when plain
   } strip_desc_t;
 
   // Per-lane sample state after interpolation

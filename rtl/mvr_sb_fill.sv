@@ -21,6 +21,7 @@ module mvr_sb_fill #(
     input  logic                               release_i,
     input  logic                               release_half_i,
     output logic                  [       1:0] staged_o,
+    output logic                  [       1:0] live_o,
     output logic                  [  SLOT_W:0] stage_count_o [               2],
     output logic                               stage_we_o,
     output logic                               stage_half_o,
@@ -60,6 +61,7 @@ module mvr_sb_fill #(
   logic                          fill_half_q;
   logic         [           1:0] owned_q;
   logic         [           1:0] staged_q;
+  logic         [           1:0] live_q;
   logic         [    CountW-1:0] half_count_q     [         2];
   logic                          accept_block;
   logic                          block_has_bricks;
@@ -296,6 +298,21 @@ module mvr_sb_fill #(
   end
 
   assign stage_near_o = near_q;
+
+  // Mark a half live once a fetched brick lands in it
+  // The flag is set when the brick is accepted, so it is final by the time the half is staged.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (abort_i) begin
+      live_q <= '0;
+    end else begin
+      if (release_i) live_q[release_half_i] <= 1'b0;
+      if (accept_brick && !brick_i.skipped) live_q[fill_half_q] <= 1'b1;
+    end
+  end
+
+  assign live_o = live_q;
   assign brick_x = bx_first_q + BRICK_IDX_W'(index_q);
   assign slice_read = accept_brick && !first_layer_q && prev_valid_q &&
       brick_x >= prev_first_q && brick_x <= prev_last_q;
@@ -550,6 +567,12 @@ module mvr_sb_fill #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_we_o |-> owned_q[fill_half_q] &&
                    !staged_q[fill_half_q])
   else $error("fill into a half in use");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[0] |-> owned_q[0])
+  else $error("staging half 0 live while free");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[1] |-> owned_q[1])
+  else $error("staging half 1 live while free");
 `endif
 
 endmodule

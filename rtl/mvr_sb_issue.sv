@@ -14,7 +14,8 @@ module mvr_sb_issue #(
     output logic                                            desc_pop_o,
     input  mvr_pkg::sb_plane_t                              desc_i,
     input  logic                     [                 1:0] staged_i,
-    input  logic                     [mvr_pkg::ACC_ROW_W:0] acc_rows_free_i,
+    input  logic                     [                 1:0] live_i,
+    input  logic                     [mvr_pkg::ACC_ROW_W-1:0] rows_ready_i,
     input  logic                                            opaque_strip_i,
     input  logic                     [           SEQ_W-1:0] opaque_seq_i,
     input  logic                     [                31:0] scrub_ival_i,
@@ -50,6 +51,7 @@ module mvr_sb_issue #(
 
   localparam int unsigned WideW = COORD_W + 3;
   localparam int unsigned RingRows = 2 * CFG.max_dim;
+  localparam int unsigned RowW = $clog2(RingRows);
   localparam int unsigned History = 3;
   localparam int unsigned NpipeLog2 = $clog2(CFG.npipe);
   localparam int unsigned StagedCols = 4 * ((CFG.strip_w + 14) / 4);
@@ -75,7 +77,11 @@ module mvr_sb_issue #(
   logic        [            1:0] scrub_gap_q;
   pass_t                         history_q     [History];
   logic        [  ACC_ROW_W-1:0] strip_base_q;
+  logic        [  ACC_ROW_W-1:0] ring_base;
   logic                          strip_told_q;
+  logic                          dark;
+  logic                          dark_pass;
+  logic                          strip_live;
   plane_idx_t                    prev_m_q;
   logic                          prev_parity_q;
   logic                          parity_clash;
@@ -89,6 +95,8 @@ module mvr_sb_issue #(
   bp_coord_t                     u0_now;
   logic                          scrub_due;
   logic                          hazard;
+  logic        [  ACC_ROW_W-1:0] rows_ahead;
+  logic        [  ACC_ROW_W-1:0] rows_usable;
   logic                          rows_free;
   logic                          can_issue;
   logic                          stopped;
@@ -103,9 +111,8 @@ module mvr_sb_issue #(
   logic                          emit;
   lane_meta_t                    meta;
   logic        [  ACC_ROW_W-1:0] acc_row;
-  logic        [    ACC_ROW_W:0] acc_sum;
   wide_t                         acc_wide;
-  logic        [    ACC_ROW_W:0] strip_rows;
+  logic        [  ACC_ROW_W-1:0] strip_rows;
   logic                          row_in_strip;
   pos_t                          fx_centre;
   wide_t                         x_centre;
@@ -155,16 +162,34 @@ module mvr_sb_issue #(
     end
   end
 
+  // Count the ring rows ready from the strip's first row on
+  // A partial strip can end before its last rows are loaded, when no sample reaches them.
+  // The next strip then starts ahead of the loader, and the difference wraps past the ring
+  // size, which is read as no rows.
+  assign rows_ahead  = rows_ready_i - strip_base_q;
+  assign rows_usable = rows_ahead > ACC_ROW_W'(RingRows) ? '0 : rows_ahead;
+
   // Check the row of the ray whose gradient the slot carries, one beam back
   // The free count starts at the strip's first accumulator row, row 0 without tiling.
   assign v_centre = desc_i.reverse ? wide_t'(v_now) + wide_t'(1) : wide_t'(v_now) - wide_t'(1);
   assign row_in_strip = v_centre >= wide_t'(desc_i.rows_first) &&
       v_centre <= wide_t'(desc_i.rows_last);
   assign rows_free = !row_in_strip ||
-      v_centre - wide_t'(desc_i.rows_first) < wide_t'({1'b0, acc_rows_free_i});
+      v_centre - wide_t'(desc_i.rows_first) < wide_t'({1'b0, rows_usable});
+
+  // Hold back a partial strip's descriptor until a block of it has a fetched brick
+  // Until then the strip is dark. The groups of its staged blocks still pass, so that the
+  // gradient unit stores every sample, but they carry no owned centre and so never reach
+  // the compositor. Every voxel they read is skipped, and the centres they drop are skipped
+  // too. A strip that ends dark is announced with live clear, and the compositor neither
+  // loads nor stores it.
+  assign dark = desc_i.partial && !strip_told_q;
+  assign strip_live = !desc_i.partial || live_i[desc_i.half];
+  assign dark_pass = dark && !live_i[desc_i.half] && !desc_i.strip_end && !desc_i.job_end;
 
   // Tell the compositor about each strip before its first group or token
-  assign strip_valid_o = desc_valid_i && !strip_told_q && !abort_i;
+  assign strip_valid_o = desc_valid_i && !strip_told_q && !abort_i && (strip_live ||
+      ((desc_i.strip_end || desc_i.job_end) && staged_i[desc_i.half]));
 
   always_comb begin
     strip_o               = '0;
@@ -174,8 +199,9 @@ module mvr_sb_issue #(
     strip_o.u_last        = desc_i.u_last;
     strip_o.v_first       = desc_i.rows_first;
     strip_o.v_last        = desc_i.rows_last;
-    strip_o.acc_row_first = strip_base_q;
+    strip_o.acc_row_first = ring_base;
     strip_o.partial       = desc_i.partial;
+    strip_o.live          = strip_live;
   end
 
   // Space scrub bubbles at least four cycles apart, so that every scrub read has returned
@@ -186,10 +212,10 @@ module mvr_sb_issue #(
   assign stopped = job_cfg_i.desc.term_skip && opaque_strip_i && opaque_seq_i == desc_i.strip_seq;
   assign groups_left = desc_i.groups && !stopped;
 
-  assign token_phase = desc_valid_i && strip_told_q && (tokens_q || !groups_left) &&
-      staged_i[desc_i.half];
-  assign can_issue = desc_valid_i && strip_told_q && groups_left && !tokens_q &&
-      staged_i[desc_i.half] && rows_free && !hazard && !parity_clash;
+  assign token_phase = desc_valid_i && (strip_told_q || dark_pass) &&
+      (tokens_q || !groups_left) && staged_i[desc_i.half];
+  assign can_issue = desc_valid_i && (strip_told_q || dark_pass) && groups_left && !tokens_q &&
+      staged_i[desc_i.half] && (rows_free || dark) && !hazard && !parity_clash;
 
   // Start back-to-back row passes in rows of opposite parity, because the compositor's two
   // row-parity banks can take only one read and one write a cycle
@@ -304,12 +330,11 @@ module mvr_sb_issue #(
       if (abort_i || (desc_pop_o && desc_i.strip_end)) strip_told_q <= 1'b0;
       else if (strip_valid_o && strip_ready_i) strip_told_q <= 1'b1;
 
-      // Move the accumulator ring on at each strip end, and restart it after an abort
+      // Move the ring count on at each strip end, and restart it after an abort
       if (abort_i) begin
         strip_base_q <= '0;
       end else if (issue_token && token_kind == TOK_STRIP_END) begin
-        strip_base_q <= acc_sum >= (ACC_ROW_W + 1)'(RingRows) ?
-            ACC_ROW_W'(acc_sum - (ACC_ROW_W + 1)'(RingRows)) : ACC_ROW_W'(acc_sum);
+        strip_base_q <= strip_base_q + strip_rows;
       end
 
       // Count issue cycles between scrub bubbles
@@ -326,7 +351,7 @@ module mvr_sb_issue #(
       // Remember recent passes
       prev_m_q           <= desc_i.m;
       prev_parity_q      <= acc_row[0];
-      prev_left_q        <= issue_group && (left_now || !owns_centre);
+      prev_left_q        <= issue_group && (left_now || !owns_centre || dark);
       prev_start_q       <= issue_group && (pass_start || prev_left_q);
       history_q[0].valid <= issue_group;
       history_q[0].v     <= v_now;
@@ -349,12 +374,14 @@ module mvr_sb_issue #(
   assign left_now = wide_t'(u0_now) + wide_t'(CFG.npipe - 1) + x_centre < 0;
 
   // Address the accumulator ring
-  assign strip_rows = (ACC_ROW_W + 1)'(desc_i.rows_last - desc_i.rows_first) + 1'b1;
-  assign acc_sum = {1'b0, strip_base_q} + strip_rows;
+  // The strip base counts rows modulo 2^ACC_ROW_W, like the compositor's counts, and the
+  // ring size is a power of two, so the ring row is its low bits.
+  assign strip_rows = ACC_ROW_W'(desc_i.rows_last - desc_i.rows_first) + 1'b1;
+  assign ring_base = ACC_ROW_W'(strip_base_q[RowW-1:0]);
 
   // Trigger beams may lie a few rows before the strip's first row, so the sum is signed.
   always_comb begin
-    acc_wide = wide_t'({1'b0, strip_base_q}) + wide_t'(v_now) - wide_t'(desc_i.rows_first);
+    acc_wide = wide_t'({1'b0, ring_base}) + wide_t'(v_now) - wide_t'(desc_i.rows_first);
     if (acc_wide < 0) acc_wide = acc_wide + wide_t'(RingRows);
     else if (acc_wide >= wide_t'(RingRows)) acc_wide = acc_wide - wide_t'(RingRows);
     acc_row = ACC_ROW_W'(acc_wide);
@@ -376,14 +403,14 @@ module mvr_sb_issue #(
       meta.fy_exact    = desc_i.fy_exact;
       meta.first_plane = desc_i.first_plane;
       meta.last_plane  = desc_i.last_plane;
-      meta.owns_centre = owns_centre;
+      meta.owns_centre = owns_centre && !dark;
       meta.org_y       = desc_i.org_y;
       meta.org_z       = desc_i.org_z;
     end
 
     // A strip end names the strip's first ring row and first column for its drain
     if (!issue_group && token_kind == TOK_STRIP_END) begin
-      meta.acc_row = strip_base_q;
+      meta.acc_row = ring_base;
       meta.u0      = desc_i.u_first;
     end
   end
@@ -539,8 +566,17 @@ module mvr_sb_issue #(
   else $error("group issued before its voxels were staged");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit && meta.kind != TOK_SCRUB |->
-                   strip_told_q)
-  else $error("group or strip token before the strip descriptor");
+                   strip_told_q || issue_group && !meta.owns_centre)
+  else $error("owned group or strip token before the strip descriptor");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_group || desc_pop_o) && dark |->
+                   staged_i[desc_i.half] && !live_i[desc_i.half])
+  else $error("group of a live block issued before its strip descriptor");
+
+  initial begin
+    assert (RingRows == (1 << RowW) && RowW < ACC_ROW_W)
+    else $fatal(1, "accumulator ring size not a power of two below 2^ACC_ROW_W");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
                    strip_valid_o && !strip_ready_i |=> strip_valid_o && $stable(

@@ -18,7 +18,7 @@ module mvr_slicebuf #(
     input  logic                                            brick_valid_i,
     output logic                                            brick_ready_o,
     input  mvr_pkg::fetch_brick_t                           brick_i,
-    input  logic                     [mvr_pkg::ACC_ROW_W:0] acc_rows_free_i,
+    input  logic                     [mvr_pkg::ACC_ROW_W-1:0] rows_ready_i,
     input  logic                                            opaque_strip_i,
     input  logic                     [           SEQ_W-1:0] opaque_seq_i,
     input  logic                     [                31:0] scrub_ival_i,
@@ -56,6 +56,7 @@ module mvr_slicebuf #(
   logic                         cmd_pop;
   staged_cmd_t                  cmd_head;
   logic            [       1:0] staged;
+  logic            [       1:0] live;
   logic                         stage_we;
   logic                         stage_half;
   logic            [SLOT_W-1:0] stage_slot;
@@ -123,6 +124,7 @@ module mvr_slicebuf #(
       .release_i     (release_half),
       .release_half_i(release_which),
       .staged_o      (staged),
+      .live_o        (live),
       .stage_count_o (stage_count),
       .stage_we_o    (stage_we),
       .stage_half_o  (stage_half),
@@ -194,7 +196,8 @@ module mvr_slicebuf #(
       .desc_pop_o     (desc_pop),
       .desc_i         (desc_head),
       .staged_i       (staged),
-      .acc_rows_free_i(acc_rows_free_i),
+      .live_i         (live),
+      .rows_ready_i   (rows_ready_i),
       .opaque_strip_i (opaque_strip_i),
       .opaque_seq_i   (opaque_seq_i),
       .scrub_ival_i   (scrub_ival_i),

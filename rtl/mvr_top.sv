@@ -24,7 +24,6 @@ module mvr_top #(
 
   localparam int unsigned NPIPE = CFG.npipe;
   localparam int unsigned LANES = CFG.npipe + 2;
-  localparam int unsigned RING_ROWS = 2 * CFG.max_dim;
   localparam int unsigned N_SHARED = 8;
   localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 5;
   localparam int unsigned N_WARP_EVT = 1 + WP_EVT_N;
@@ -416,7 +415,7 @@ module mvr_top #(
   ecc_event_t                    staging_ecc;
   ecc_event_t                    slice_ecc;
   ecc_event_t                    beam_ecc;
-  logic            [ACC_ROW_W:0] acc_rows_free;
+  logic          [ACC_ROW_W-1:0] rows_ready;
   logic                          strip_desc_valid;
   logic                          strip_desc_ready;
   strip_desc_t                   strip_desc;
@@ -447,7 +446,7 @@ module mvr_top #(
       .brick_valid_i  (brick_valid),
       .brick_ready_o  (brick_ready),
       .brick_i        (brick),
-      .acc_rows_free_i(acc_rows_free),
+      .rows_ready_i   (rows_ready),
       .opaque_strip_i (opq_strip_done),
       .opaque_seq_i   (opq_strip_done_seq),
       .scrub_ival_i   ({16'd0, scrub_ival}),
@@ -575,7 +574,6 @@ module mvr_top #(
   // Compositor
   // ---------------------------------------------------------------------
 
-  logic       [ACC_ROW_W-1:0] rows_freed;
   logic                       bp_writes_done;
   logic       [         31:0] bp_signature;
   logic                       bp_axi_error;
@@ -601,7 +599,7 @@ module mvr_top #(
       .strip_desc_valid_i(strip_desc_valid),
       .strip_desc_ready_o(strip_desc_ready),
       .strip_desc_i     (strip_desc),
-      .free_row_o       (rows_freed),
+      .rows_ready_o     (rows_ready),
       .opq_query_valid_i(opq_query_valid),
       .opq_query_v_i(opq_query_v),
       .opq_query_seq_i  (opq_query_seq),
@@ -665,52 +663,6 @@ module mvr_top #(
 
   logic unused_poison_used;
   assign unused_poison_used = poison_used;
-
-  // Accumulator rows the issue stage may use: the ring less the rows not yet drained
-  // A partial strip takes only its own rows, which its descriptor gives ahead of its end.
-  logic [ACC_ROW_W-1:0] strip_base_q;
-  logic [ACC_ROW_W-1:0] rows_ahead;
-  logic [ACC_ROW_W-1:0] rows_usable;
-  logic                 strip_rows_valid;
-  logic [ACC_ROW_W-1:0] strip_rows;
-  logic                 strip_rows_ready;
-  logic                 strip_end_issued;
-  logic [          3:0] strip_rows_count;
-
-  assign strip_end_issued = issue_valid && issue_meta.kind == TOK_STRIP_END;
-
-  mvr_fifo #(
-      .T    (logic [ACC_ROW_W-1:0]),
-      .DEPTH(8)
-  ) u_strip_rows (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(strip_desc_valid && strip_desc_ready && strip_desc.partial),
-      .push_ready_o(strip_rows_ready),
-      .push_data_i (ACC_ROW_W'(strip_desc.v_last - strip_desc.v_first) + 1'b1),
-      .pop_valid_o (strip_rows_valid),
-      .pop_ready_i (strip_end_issued || (abort_hold_q && strip_rows_valid)),
-      .pop_data_o  (strip_rows),
-      .count_o     (strip_rows_count)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strip_base_q <= '0;
-    end else if (abort_hold_q) begin
-      strip_base_q <= '0;
-    end else if (strip_end_issued) begin
-      strip_base_q <= strip_base_q + (strip_rows_valid ? strip_rows :
-          ACC_ROW_W'(render_cfg.setup.bp_height));
-    end
-  end
-
-  // Offer no rows while the next strip starts ahead of the loader. A partial strip can end
-  // before its last rows are loaded when no sample reaches them, and the difference then
-  // wraps to a count above the ring size.
-  assign rows_ahead  = rows_freed + ACC_ROW_W'(RING_ROWS) - strip_base_q;
-  assign rows_usable = rows_ahead > ACC_ROW_W'(RING_ROWS) ? '0 : rows_ahead;
-  assign acc_rows_free = {1'b0, rows_usable};
 
   // Render stage completion and signature for the CRC stage
   logic [31:0] signature_q;
@@ -800,7 +752,7 @@ module mvr_top #(
   );
 
   logic unused_partial;
-  assign unused_partial = warp_busy ^ vf_idle ^ strip_rows_ready ^ ^strip_rows_count;
+  assign unused_partial = warp_busy ^ vf_idle;
 
   // ---------------------------------------------------------------------
   // Shared manager
@@ -1000,11 +952,6 @@ module mvr_top #(
   // An abort completes before the next job renders
   a_abort_before_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) render_start |-> !abort_hold_q);
-
-  a_strip_rows_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      strip_desc_valid && strip_desc_ready && strip_desc.partial |-> strip_rows_ready)
-  else $error("more partial strips announced than the row-count queue holds");
 `endif
 
 endmodule

@@ -28,6 +28,7 @@ module tb_composite;
   logic in_valid = 1'b0;
   lane_meta_t in_meta = '0;
   lane_shade_t in_shade[Npipe];
+  logic [ACC_ROW_W-1:0] rows_ready;
   logic [ACC_ROW_W-1:0] free_row;
   logic query_valid = 1'b0;
   bp_coord_t query_beam = '0;
@@ -52,6 +53,9 @@ module tb_composite;
   axi_rsp_t part_rsp;
   ecc_event_t part_evt;
 
+  // Count rows given back as the ring size less than the rows ready, as the tests expect
+  assign free_row = rows_ready - ACC_ROW_W'(RingRows);
+
   mvr_composite #(
       .CFG(CFG)
   ) dut (
@@ -66,7 +70,7 @@ module tb_composite;
       .strip_desc_valid_i  (strip_desc_valid),
       .strip_desc_ready_o  (strip_desc_ready),
       .strip_desc_i        (strip_desc),
-      .free_row_o          (free_row),
+      .rows_ready_o        (rows_ready),
       .opq_query_valid_i   (query_valid),
       .opq_query_v_i       (query_beam),
       .opq_query_seq_i     (query_seq),
@@ -214,6 +218,7 @@ module tb_composite;
           errors++;
         end
         aw_queue.push_back('{addr: bp_req.aw.addr, beats: int'(bp_req.aw.len) + 1});
+        write_beats += int'(bp_req.aw.len) + 1;
         outstanding++;
       end
       if (bp_req.w_valid && bp_rsp.w_ready) w_queue.push_back(bp_req.w);
@@ -263,6 +268,8 @@ module tb_composite;
   int read_error_rate = 0;
   int read_errors = 0;
   int read_bursts = 0;
+  int read_beats = 0;
+  int write_beats = 0;
   int part_events = 0;
   int overtakes = 0;
   int order_waits = 0;
@@ -325,6 +332,7 @@ module tb_composite;
         ar_queue.push_back('{addr: part_req.ar.addr, beats: int'(part_req.ar.len) + 1,
                              due: cycle + longint'($urandom_range(2, 40))});
         read_bursts++;
+        read_beats += int'(part_req.ar.len) + 1;
       end
       if (part_rsp.r_valid && part_req.r_ready) begin
         longint unsigned addr;
@@ -483,7 +491,8 @@ module tb_composite;
   bit plain_desc = 1'b0;
 
   // Offer a strip descriptor and wait for it to be taken
-  task automatic send_desc(int strip, int width, int v_first, int v_last, int base, bit partial);
+  task automatic send_desc(int strip, int width, int v_first, int v_last, int base, bit partial,
+                           bit live = 1'b1);
     strip_desc = '0;
     strip_desc.strip_seq = STRIP_SEQ_W'(strip_seq);
     strip_desc.strip = STRIP_IDX_W'(strip);
@@ -494,6 +503,7 @@ module tb_composite;
     strip_desc.v_last = BP_COORD_W'(v_last);
     strip_desc.acc_row_first = ACC_ROW_W'(base);
     strip_desc.partial = partial;
+    strip_desc.live = live || !partial;
     strip_desc_valid = 1'b1;
     while (!strip_desc_ready) send_idle();
     send_idle();
@@ -503,7 +513,7 @@ module tb_composite;
   // Issue one strip in layer, block, plane, beam and group order
   task automatic run_strip(int strip, int planes, int width, int height, bit stop_early,
                            output bit stopped, input bit partial = 1'b0, input int v_first = 0,
-                           input int v_last = -1);
+                           input int v_last = -1, input bit live = 1'b1);
     int base;
     int layer_planes;
     int first_group;
@@ -517,7 +527,29 @@ module tb_composite;
     if (v_last < 0) v_last = height - 1;
     rows = v_last - v_first + 1;
 
-    if (partial) begin
+    if (partial && !live) begin
+      // Announce a strip that fetched no brick at its end, without samples, as the issue
+      // stage does
+      while (strip_ends.size() >= 8) begin
+        while (strip_ends.size() > 0 && ((dut.free_count_q - strip_ends[0]) & 11'h400) == 0) begin
+          void'(strip_ends.pop_front());
+        end
+        send_idle();
+      end
+      base = alloc_count % RingRows;
+      send_desc(strip, width, v_first, v_last, base, 1'b1, 1'b0);
+      alloc_count += rows;
+      strip_ends.push_back(alloc_count);
+      meta = '0;
+      meta.kind = TOK_STRIP_END;
+      meta.acc_row = ACC_ROW_W'(base);
+      meta.u0 = BP_COORD_W'(strip * StripW);
+      meta.strip_seq = STRIP_SEQ_W'(strip_seq);
+      meta.strip = STRIP_IDX_W'(strip);
+      send_token(meta);
+      strip_seq++;
+      return;
+    end else if (partial) begin
       // Announce the strip, then wait for its rows to load
       while (strip_ends.size() >= 4) begin
         while (strip_ends.size() > 0 && ((dut.free_count_q - strip_ends[0]) & 11'h400) == 0) begin
@@ -851,6 +883,13 @@ module tb_composite;
   // Supervolume jobs
   // ---------------------------------------------------------------------
 
+  // Beats of one strip row
+  function automatic int strip_beats(int strip, int width);
+    int cols;
+    cols = width - strip * StripW < StripW ? width - strip * StripW : StripW;
+    return (cols + 1) / 2;
+  endfunction
+
   // Sum the beats of the base plane as the warp stage reads them back
   function automatic logic [31:0] readback_sum(int width, int height);
     logic [31:0] sum;
@@ -896,8 +935,15 @@ module tb_composite;
   endtask
 
   // Render each strip in several passes over random row ranges, as subvolumes do
-  task automatic run_super_job(int index, bit tamper, int error_rate);
+  // Strips drawn dark (dark_rate in percent) fetched no brick, so they neither load nor
+  // store, and the partial reads and base-plane writes must count the live strips' beats alone
+  task automatic run_super_job(int index, bit tamper, int error_rate, int dark_rate = 0);
     int width;
+    bit live;
+    int dark_strips;
+    int beats_expected;
+    int reads_at_start;
+    int writes_at_start;
     int height;
     int planes;
     int passes;
@@ -917,9 +963,14 @@ module tb_composite;
     strips = (width + StripW - 1) / StripW;
     read_error_rate = error_rate;
     reads_before = read_bursts;
-    $display("job %0d: supervolume %s threshold %0d, %0d x %0d, %0d passes of %0d strips%s%s",
+    reads_at_start = read_beats;
+    writes_at_start = write_beats;
+    dark_strips = 0;
+    beats_expected = 0;
+    $display("job %0d: supervolume %s threshold %0d, %0d x %0d, %0d passes of %0d strips%s%s%s",
              index, job.desc.mode.name(), job.desc.threshold, width, height, passes, strips,
-             tamper ? ", stored result changed" : "", error_rate > 0 ? ", read errors" : "");
+             tamper ? ", stored result changed" : "", error_rate > 0 ? ", read errors" : "",
+             dark_rate > 0 ? ", dark strips" : "");
 
     for (int pass = 0; pass < passes; pass++) begin
       for (int strip = 0; strip < strips; strip++) begin
@@ -929,7 +980,10 @@ module tb_composite;
           v_first = $urandom_range(0, height - 1);
           v_last  = $urandom_range(v_first, height - 1);
         end
-        run_strip(strip, planes, width, height, 1'b0, stopped, 1'b1, v_first, v_last);
+        live = $urandom_range(1, 100) > dark_rate;
+        run_strip(strip, planes, width, height, 1'b0, stopped, 1'b1, v_first, v_last, live);
+        if (live) beats_expected += (v_last - v_first + 1) * strip_beats(strip, width);
+        else dark_strips++;
       end
 
       // Change one stored byte before the next pass reloads it
@@ -975,6 +1029,16 @@ module tb_composite;
       $error("%0d read error events for %0d erroring beats", part_events, read_errors);
       errors++;
     end
+    for (int strip = 0; strip < strips; strip++) begin
+      if (!tamper) writes_at_start += height * strip_beats(strip, width);
+    end
+    if (!tamper && (read_beats - reads_at_start != beats_expected ||
+                    write_beats - writes_at_start != beats_expected)) begin
+      $error("%0d partial beats read and %0d stored besides the clear, expected %0d each",
+             read_beats - reads_at_start, write_beats - writes_at_start, beats_expected);
+      errors++;
+    end
+    if (dark_strips > 0) $display("  %0d dark strips", dark_strips);
     $display("  done after %0d cycles, %0d partial reads, %0d erroring beats, signature %h",
              cycle - start, read_bursts - reads_before, read_errors, signature);
     if (!tamper) check_image(width, height);
@@ -1004,6 +1068,7 @@ module tb_composite;
       strip_desc.v_last = BP_COORD_W'(height - 1);
       strip_desc.acc_row_first = ACC_ROW_W'(alloc_count % RingRows);
       strip_desc.partial = 1'b1;
+      strip_desc.live = 1'b1;
       strip_desc_valid = 1'b1;
       while (!strip_desc_ready) send_idle();
       send_idle();
@@ -1426,6 +1491,11 @@ module tb_composite;
     run_job(Jobs + 21, 1'b1, 1'b0);
     run_job(Jobs + 22, 1'b0, 1'b0);
     plain_desc = 1'b0;
+
+    // Supervolume jobs with strips that fetched no brick, some and all of them
+    run_super_job(Jobs + 23, 1'b0, 0, 40);
+    run_super_job(Jobs + 24, 1'b0, 0, 100);
+    run_super_job(Jobs + 25, 1'b0, 10, 60);
     b_delay_max = 30;
 
     $display("%0d samples sent, %0d partial reads, %0d reads overtook a write", samples,

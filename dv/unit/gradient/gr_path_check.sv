@@ -35,6 +35,7 @@ module gr_path_check #(
   logic brick_ready;
   fetch_brick_t brick;
   logic [ACC_ROW_W:0] acc_rows_free;
+  logic [ACC_ROW_W-1:0] rows_ready;
   logic [31:0] scrub_ival;
   logic scrub_extra;
   logic issue_valid;
@@ -55,6 +56,9 @@ module gr_path_check #(
   logic strip_valid;
   strip_desc_t strip_desc;
 
+  // Count ready rows from the issue stage's own strip base
+  assign rows_ready = u_slicebuf.u_issue.strip_base_q + ACC_ROW_W'(acc_rows_free);
+
   mvr_slicebuf #(
       .CFG(CFG)
   ) u_slicebuf (
@@ -71,7 +75,7 @@ module gr_path_check #(
       .brick_valid_i  (brick_valid),
       .brick_ready_o  (brick_ready),
       .brick_i        (brick),
-      .acc_rows_free_i(acc_rows_free),
+      .rows_ready_i   (rows_ready),
       .opaque_strip_i (1'b0),
       .opaque_seq_i   ('0),
       .scrub_ival_i   (scrub_ival),
@@ -130,6 +134,12 @@ module gr_path_check #(
   bit partial_on;
   int strip_v_first[int];
   int strip_v_last[int];
+  int strip_live_layer[int];
+  int strip_live_row[int];
+  int live_pad;
+  int live_layers;
+  int live_row_first;
+  int live_row_last;
   int unsigned volume[];
   bit brick_skip[];
   bit brick_poison[];
@@ -216,11 +226,13 @@ module gr_path_check #(
   endfunction
 
   // Gradients the path delivers, in a tiled strip only those of groups with an owned cell
+  // whose carrying slot, one plane on and one beam ahead, follows a fetched brick
   function automatic bit sample_counted(longint u, longint v, int m);
     int u0;
     bit owns;
     if (!sample_exists(u, v, m)) return 1'b0;
     if (!partial_on) return 1'b1;
+    if (!block_live(int'(u / W), sy >= 0 ? v + 1 : v - 1, m + 1)) return 1'b0;
     u0 = int'(u / W) * W + int'(u % W) / NPIPE * NPIPE;
     owns = 1'b0;
     for (int lane = 0; lane < NPIPE; lane++) begin
@@ -404,6 +416,22 @@ module gr_path_check #(
       random_subvolume();
       sub_size[1] += sub_org[1] % 4;
       sub_org[1] -= sub_org[1] % 4;
+    end
+
+    // Skip every brick of the front layer in job 12, so its strips fetch a brick only from
+    // the second layer on, and the gradients there use the samples of the skipped layer
+    if (job == 12) begin
+      foreach (brick_skip[i]) begin
+        int front;
+        case (major)
+          0: front = i % obj_bx;
+          1: front = (i / obj_bx) % obj_by;
+          default: front = i / (obj_bx * obj_by);
+        endcase
+        if (dir_neg) front = (major == 0 ? obj_bx : major == 1 ? obj_by : obj_bz) - 1 - front;
+        brick_skip[i] = front == 0;
+        brick_poison[i] = 1'b0;
+      end
     end
   endtask
 

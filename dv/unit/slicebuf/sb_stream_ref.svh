@@ -37,15 +37,9 @@
     return iy >= (sub_org[1] == 0 ? -1 : sub_org[1]) - 2 && iy <= sub_org[1] + sub_size[1] + 1;
   endfunction
 
-  // Brick of the permuted brick grid as the fetch delivers it
-  function automatic fetch_brick_t make_brick(int bx, int by, int bz);
-    fetch_brick_t result;
-    int obx, oby, obz, b;
-    result = '0;
-    result.pos.px = brick_idx_t'(bx);
-    result.pos.py = brick_idx_t'(by);
-    result.pos.pz = brick_idx_t'(bz);
-    result.neighbour = NEIGHBOUR_SELF;
+  // Index of a permuted brick in the object brick grid
+  function automatic int object_brick(int bx, int by, int bz);
+    int obx, oby, obz;
     case (major)
       0: begin
         obx = bz;
@@ -63,7 +57,22 @@
         obz = bz;
       end
     endcase
-    b = obx + obj_bx * (oby + obj_by * obz);
+    return obx + obj_bx * (oby + obj_by * obz);
+  endfunction
+
+  // Brick of the permuted brick grid as the fetch delivers it
+  function automatic fetch_brick_t make_brick(int bx, int by, int bz);
+    fetch_brick_t result;
+    int obx, oby, obz, b;
+    result = '0;
+    result.pos.px = brick_idx_t'(bx);
+    result.pos.py = brick_idx_t'(by);
+    result.pos.pz = brick_idx_t'(bz);
+    result.neighbour = NEIGHBOUR_SELF;
+    b = object_brick(bx, by, bz);
+    obx = b % obj_bx;
+    oby = (b / obj_bx) % obj_by;
+    obz = b / (obj_bx * obj_by);
     result.skipped = brick_skip[b];
     result.poisoned = brick_poison[b];
     for (int index = 0; index < 64; index++) begin
@@ -118,6 +127,10 @@
       row_last = (sub_org[1] + sub_size[1] - 1) / 4 + 1 < brows ?
           (sub_org[1] + sub_size[1] - 1) / 4 + 1 : brows - 1;
     end
+    live_pad = pad;
+    live_layers = layers;
+    live_row_first = row_first;
+    live_row_last = row_last;
     samples_expected = 0;
     strip_samples.delete();
     strip_expected.delete();
@@ -133,11 +146,8 @@
       strip_expected[s] = 0;
       strip_v_first[s] = partial_on ? $dist_uniform(box_seed, 0, bh - 1) : 0;
       strip_v_last[s] = partial_on ? $dist_uniform(box_seed, strip_v_first[s], bh - 1) : bh - 1;
-      for (int m = 0; m < ss * pz; m++)
-      for (int v = 0; v < bh; v++)
-      for (int u = u_first; u <= u_last; u++)
-      if (sample_counted(u, v, m)) strip_expected[s]++;
-      samples_expected += strip_expected[s];
+      strip_live_layer[s] = -1;
+      strip_live_row[s] = -1;
       for (int layer = 0; layer < layers; layer++) begin
         int first_step, last_step, pm_first, pm_last;
         longint col_low, col_high;
@@ -194,12 +204,28 @@
           block_queue.push_back(cmd);
           // An empty layer sends its first row only, without planes
           if (cmd.empty) break;
+          for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++) begin
+            if (strip_live_layer[s] < 0 && !brick_skip[object_brick(bx, brow, cmd.bz)]) begin
+              strip_live_layer[s] = layer;
+              strip_live_row[s] = row - row_first;
+            end
+          end
           for (int m = pm_first; m <= pm_last; m++) plane_queue.push_back(make_plane(m, u_first));
           if (skip_on) push_neighbours(cmd);
           for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++)
           brick_queue.push_back(make_brick(bx, brow, cmd.bz));
         end
       end
+      for (int m = 0; m < ss * pz; m++)
+      for (int v = 0; v < bh; v++)
+      for (int u = u_first; u <= u_last; u++)
+      if (sample_counted(u, v, m)) strip_expected[s]++;
+      samples_expected += strip_expected[s];
+      if (partial_on && strip_live_layer[s] < 0)
+        $display("[%0t] config %0d strip %0d fetches no brick", $time, ID, s);
+      else if (partial_on && (strip_live_layer[s] != 0 || strip_live_row[s] > 0))
+        $display("[%0t] config %0d strip %0d turns live at layer %0d, brick row %0d", $time, ID,
+                 s, strip_live_layer[s], strip_live_row[s]);
       cmd.flush = 1'b1;
       cmd.empty = 1'b1;
       cmd.last_of_strip = 1'b1;
@@ -208,6 +234,26 @@
       strip_seq_next++;
     end
   endtask
+
+  // Find whether the block that walks beam v of plane m is the strip's first block with a
+  // fetched brick or follows it
+  // A plane is walked in the layer of its cell's front slice, and a beam in the brick row of
+  // its cell row, the last brick row in walking order also taking the rows past it.
+  function automatic bit block_live(int s, longint v, int m);
+    int layer, row;
+    longint iy;
+    if (!partial_on) return 1'b1;
+    if (strip_live_layer[s] < 0) return 1'b0;
+    layer = int'(floor_div(step_floor(m) + live_pad + 1, 4));
+    if (layer < 0) layer = 0;
+    if (layer > live_layers - 1) layer = live_layers - 1;
+    iy = floor_div(v * One + shear_y(m), One);
+    row = int'(sy >= 0 ? floor_div(iy + 1, 4) : floor_div(iy, 4));
+    if (row < live_row_first) row = live_row_first;
+    if (row > live_row_last) row = live_row_last;
+    row = sy >= 0 ? row - live_row_first : live_row_last - row;
+    return layer > strip_live_layer[s] || layer == strip_live_layer[s] && row >= strip_live_row[s];
+  endfunction
 
   function automatic plane_const_t make_plane(int m, int u_first);
     plane_const_t pc;

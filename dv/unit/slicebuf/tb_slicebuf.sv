@@ -92,7 +92,8 @@ module sb_harness #(
   logic brick_valid;
   logic brick_ready;
   fetch_brick_t brick;
-  logic [ACC_ROW_W:0] acc_rows_free;
+  int acc_rows_free;
+  logic [ACC_ROW_W-1:0] rows_ready;
   logic [31:0] scrub_ival;
   logic scrub_extra;
   logic strip_valid;
@@ -123,7 +124,7 @@ module sb_harness #(
       .brick_valid_i  (brick_valid),
       .brick_ready_o  (brick_ready),
       .brick_i        (brick),
-      .acc_rows_free_i(acc_rows_free),
+      .rows_ready_i   (rows_ready),
       .opaque_strip_i (1'b0),
       .opaque_seq_i   ('0),
       .scrub_ival_i   (scrub_ival),
@@ -175,6 +176,14 @@ module sb_harness #(
   bit partial_on;
   int strip_v_first[int];
   int strip_v_last[int];
+  int strip_live_layer[int];
+  int strip_live_row[int];
+  int live_pad;
+  int live_layers;
+  int live_row_first;
+  int live_row_last;
+  int dark_kind;
+  int dark_groups;
   int strip_seq_first;
   int told_base;
   bit job_ended;
@@ -423,6 +432,23 @@ module sb_harness #(
       brick_skip[i]   = skip_on && $urandom_range(15, 0) == 0;
       brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
     end
+    // Job 10 skips every brick of the front layer, so its strips turn live late, and job 14
+    // skips every brick, so no strip turns live
+    dark_kind = job == 10 ? 1 : job == 14 ? 2 : 0;
+    if (dark_kind != 0) begin
+      skip_on = 1'b1;
+      foreach (brick_skip[i]) begin
+        int front;
+        case (major)
+          0: front = i % obj_bx;
+          1: front = (i / obj_bx) % obj_by;
+          default: front = i / (obj_bx * obj_by);
+        endcase
+        if (dir_neg) front = (major == 0 ? obj_bx : major == 1 ? obj_by : obj_bz) - 1 - front;
+        brick_skip[i]   = dark_kind == 2 || front == 0;
+        brick_poison[i] = 1'b0;
+      end
+    end
 
     job_cfg                 = '0;
     job_cfg.desc.ss_log2    = 2'(ss_log2);
@@ -522,13 +548,20 @@ module sb_harness #(
       ) != 0);
       scrub_extra <= !full_rate && $urandom_range(499, 0) == 0;
       strip_ready <= full_rate || $dist_uniform(ready_seed, 0, 3) != 0;
-      if (full_rate) acc_rows_free <= (ACC_ROW_W + 1)'(2 * CFG.max_dim);
+      // Now and then hold the ready count behind the strip base, which leaves no row free
+      if (full_rate) acc_rows_free <= 2 * CFG.max_dim;
       else if ($urandom_range(63, 0) == 0) begin
-        if ($urandom_range(1, 0) != 0) acc_rows_free <= (ACC_ROW_W + 1)'(2 * CFG.max_dim);
-        else acc_rows_free <= (ACC_ROW_W + 1)'($urandom_range(bh, 0));
+        case ($urandom_range(3, 0))
+          0, 1: acc_rows_free <= 2 * CFG.max_dim;
+          2: acc_rows_free <= $urandom_range(bh, 0);
+          default: acc_rows_free <= -int'($urandom_range(8, 1));
+        endcase
       end
     end
   end
+
+  // Count ready rows from the issue stage's own strip base
+  assign rows_ready = ACC_ROW_W'(int'(dut.u_issue.strip_base_q) + acc_rows_free);
 
   always_comb begin
     block = block_queue.size() > 0 ? block_queue[0] : '0;
@@ -580,6 +613,7 @@ module sb_harness #(
     expected.v_last = bp_coord_t'(strip_v_last[s]);
     expected.acc_row_first = ACC_ROW_W'(told_base);
     expected.partial = partial_on;
+    expected.live = !partial_on || strip_live_layer[s] >= 0;
     // The output may still hold earlier strips' last slots, but never one of this strip
     if (strip_desc != expected || strips_ended > s) begin
       $error("strip descriptor %h after %0d strip ends, expected %h", strip_desc, strips_ended,
@@ -598,7 +632,7 @@ module sb_harness #(
     for (int age = $size(rows_free_history) - 1; age > 0; age--) begin
       rows_free_history[age] = rows_free_history[age-1];
     end
-    rows_free_history[0] = int'(acc_rows_free);
+    rows_free_history[0] = acc_rows_free < 0 ? 0 : acc_rows_free;
     rows_free_recent = 0;
     foreach (rows_free_history[age])
     if (rows_free_history[age] > rows_free_recent) rows_free_recent = rows_free_history[age];
@@ -641,6 +675,7 @@ module sb_harness #(
 
   task automatic check_group();
     int m, v, u0, v_centre;
+    bit live;
     longint key;
     sample_weights_t weights;
     m  = int'(issue_meta.m);
@@ -664,15 +699,17 @@ module sb_harness #(
     end
     // The slot carries the gradient of the ray one beam back against the drift
     // Free rows count from the strip's first accumulator row.
+    // A group of a partial strip before its first fetched brick needs neither.
     v_centre = sy >= 0 ? v - 1 : v + 1;
-    if (strips_told < current_strip + 1) begin
+    live = block_live(current_strip, v, m);
+    if (strips_told < current_strip + 1 && live) begin
       $error("group of strip %0d before its descriptor", current_strip);
       errors++;
     end
     if (int'(issue_meta.acc_row) != (ring_base + v - strip_v_first[current_strip] +
         2 * CFG.max_dim) % (2 * CFG.max_dim) ||
         (v_centre >= strip_v_first[current_strip] && v_centre <= strip_v_last[current_strip] &&
-         v_centre - strip_v_first[current_strip] >= rows_free_recent)) begin
+         v_centre - strip_v_first[current_strip] >= rows_free_recent && live)) begin
       $error("beam %0d on accumulator row %0d", v, issue_meta.acc_row);
       errors++;
     end
@@ -767,6 +804,17 @@ module sb_harness #(
         owns = 1'b1;
     end
     carries &= owns;
+
+    // Expect no centre from a group of a partial strip before its first fetched brick
+    if (!block_live(current_strip, v, m)) begin
+      if (issue_meta.owns_centre) begin
+        $error("m %0d v %0d u0 %0d: group of a strip without a fetched brick owns its centre", m,
+               v, u0);
+        errors++;
+      end
+      carries = 1'b0;
+      dark_groups++;
+    end
     behind_dropped = group_cycle == cycle - 1 && group_v == v && group_m == m;
     group_cycle = cycle;
     group_v = v;
@@ -869,7 +917,7 @@ module sb_harness #(
     plane_valid = 1'b0;
     brick_valid = 1'b0;
     scrub_extra = 1'b0;
-    acc_rows_free = (ACC_ROW_W + 1)'(2 * CFG.max_dim);
+    acc_rows_free = 2 * CFG.max_dim;
     ring_base = 0;
     strip_seq_next = 0;
     strip_ready = 1'b1;
@@ -878,6 +926,7 @@ module sb_harness #(
     group_cycle = -2;
     carry_cycle = -2;
     late_starts = 0;
+    dark_groups = 0;
     job_cfg = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -999,6 +1048,12 @@ module sb_harness #(
              corrected_events);
     $display("[%0t] config %0d: %0d passes start at the compositor behind a group without a sample",
              $time, ID, late_starts);
+    $display("[%0t] config %0d: %0d groups of strips before their first fetched brick", $time,
+             ID, dark_groups);
+    if (dark_groups == 0) begin
+      $error("no group of a strip without a fetched brick was checked");
+      errors++;
+    end
     if (corrected_events == 0) begin
       $error("no flipped bit was read back");
       errors++;

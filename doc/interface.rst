@@ -919,9 +919,11 @@ job enters the render stage.
 A subvolume strip reads only the rows that its subvolume can reach (v_first to v_last
 above) and, in each of them, only the beats that hold its columns, in one burst per row
 or two where the row crosses a 4 KiB page. It writes the same beats back after its last
-sample. Before reading, a strip also waits until every earlier strip of the job with the
-same strip index has been written back and answered, because the two strips share those
-beats.
+sample. Before reading, a strip also waits until every earlier live strip of the job with
+the same strip index has been written back and answered, because the two strips share
+those beats. A strip whose blocks are all skipped is not live (see `Subvolume strips`_).
+It reads and writes nothing and adds nothing to the write signature, and its ring rows are
+given back without a drain.
 
 A partial-result beat that returns SLVERR or DECERR is counted and logged as a read error
 with the first address of its burst. Its two rays resume from 0 and are poisoned, and the
@@ -1084,15 +1086,31 @@ Field              Meaning
 ``v_last``
 ``acc_row_first``  Accumulator ring row of ``v_first``
 ``partial``        The strip loads its partial results first and stores them after
+``live``           The strip has a block with a fetched brick (always 1 in a plain job)
 =================  =====================================================================
 
+A block is live when the fetch reads at least one of its bricks. A brick skipped as empty
+by the bitmap (``skip_en``) or for opacity (``term_skip``) is not read, and empty and flush
+blocks have no bricks. A plain strip's descriptor is sent as soon as the strip's first
+plane reaches the issue stage. A partial strip's descriptor waits until a brick of a live
+block has been staged, and the blocks of the strip before that block issue no groups once
+their voxels are staged. Every voxel they would read is skipped, so none of their samples
+can change an accumulator. When the strip ends without a live block, its descriptor is
+sent with ``live`` = 0 just before its end token, and the strip issues no group at all.
+
 Rows ``v_first`` to ``v_last`` take consecutive ring rows from ``acc_row_first``,
-wrapping at 2 * MAX_DIM, and the next strip starts v_last - v_first + 1 rows further on.
-The free-row count that the compositor returns to the issue stage counts ring rows from
-``acc_row_first``, and a slot waits for it only when its gradient centre lies in
-``v_first`` to ``v_last``. Every row with an owned sample must lie in that range. A plain
-job sends ``v_first`` = 0, ``v_last`` = BH - 1 and ``partial`` = 0, so its ring use does
-not change.
+wrapping at 2 * MAX_DIM, and the next strip starts v_last - v_first + 1 rows further on,
+whether or not the strip is live. The issue stage keeps the strip's first ring row as a
+running count of rows modulo 2\ :sup:`11`, and ``acc_row_first`` is that count modulo
+2 * MAX_DIM. The compositor returns a running count, in the same modulus, of the ring rows
+that are ready: in a plain job the rows drained plus 2 * MAX_DIM, and in a supervolume job
+the rows loaded. A strip that is not live counts as loaded and drained once the loader
+and the drain have passed it. The free-row count is the ready count less the strip's
+running count, taken as 0 when it exceeds 2 * MAX_DIM (the strip starts ahead of the
+loader). A slot waits for the free-row count only when its gradient centre lies in
+``v_first`` to ``v_last``, and it needs more free rows than its centre's offset from
+``v_first``. Every row with an owned sample must lie in that range. A plain job sends
+``v_first`` = 0, ``v_last`` = BH - 1 and ``partial`` = 0, so its ring use does not change.
 
 Frame CRC and integrity check
 -----------------------------

@@ -1092,11 +1092,13 @@ Field              Meaning
 A block is live when the fetch reads at least one of its bricks. A brick skipped as empty
 by the bitmap (``skip_en``) or for opacity (``term_skip``) is not read, and empty and flush
 blocks have no bricks. A plain strip's descriptor is sent as soon as the strip's first
-plane reaches the issue stage. A partial strip's descriptor waits until a brick of a live
-block has been staged, and the blocks of the strip before that block issue no groups once
-their voxels are staged. Every voxel they would read is skipped, so none of their samples
-can change an accumulator. When the strip ends without a live block, its descriptor is
-sent with ``live`` = 0 just before its end token, and the strip issues no group at all.
+plane reaches the issue stage. A partial strip's descriptor waits until a fetched brick of
+a live block has reached the slice buffer. The groups of the strip's blocks before that
+block are issued once their voxels are staged, so the gradient unit stores their samples,
+but they carry no owned centre and never reach the compositor or wait for free rows.
+Every voxel they read is skipped, so every centre they carry is skipped too. When the
+strip ends without a live block, its descriptor is sent with ``live`` = 0 just before its
+end token, and no group of the strip reaches the compositor.
 
 Rows ``v_first`` to ``v_last`` take consecutive ring rows from ``acc_row_first``,
 wrapping at 2 * MAX_DIM, and the next strip starts v_last - v_first + 1 rows further on,

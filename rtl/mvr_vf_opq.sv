@@ -320,6 +320,43 @@ module mvr_vf_opq #(
       out_o
   ))
   else $error("block command changed before acceptance");
+
+  // Multiplier bookkeeping, also the abort proof's invariants
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(mul_due_q) == $countones(
+      u_mul.valid_q
+  ))
+  else $error("products due differ from the multiplier's pipeline");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_busy_q == (mul_index_q != '0))
+  else $error("multiplier busy out of step with its operand index");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mul_index_q == result_index_q + 2'(mul_due_q))
+  else $error("product index out of step with the operand index");
+
+  // Count the cycles of a flush
+  int unsigned flush_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_cycles <= 0;
+    else if (!flush_i) flush_cycles <= 0;
+    else flush_cycles <= flush_cycles + 1;
+  end
+
+  // Drain within three cycles of the multiplier's latency during a flush
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && flush_cycles != 0 |->
+                   state_q == StIdle)
+  else $error("walk not stopped by a flush");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && mul_busy_q |->
+                   flush_cycles < 32'(mul_index_q))
+  else $error("multiplier took a new command during a flush");
+
+  for (genvar stage = 0; stage < mul_latency(PlaneW, POS_W, 1'b1); stage++) begin : g_mul_stage
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && u_mul.valid_q[stage] |->
+                     flush_cycles <= stage + 3)
+    else $error("product still in the multiplier late in a flush");
+  end
 `endif
 
 endmodule

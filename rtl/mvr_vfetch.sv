@@ -619,6 +619,28 @@ module mvr_vfetch #(
       cmd_i
   ))
   else $error("block command withdrawn before acceptance");
+
+  // Count the cycles of a flush
+  int unsigned flush_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_cycles <= 0;
+    else if (!flush) flush_cycles <= 0;
+    else flush_cycles <= flush_cycles + 1;
+  end
+
+  // Empty the queues one entry a cycle during a flush, also the abort proof's invariants
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush && skip_count != '0 |->
+                   32'(skip_count) + flush_cycles <= 4)
+  else $error("skip decisions left late in a flush");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush && order_count != '0 |->
+                   32'(order_count) + flush_cycles <= OrderDepth)
+  else $error("request order left late in a flush");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush && $past(flush) |->
+                   packed_valid == '0)
+  else $error("packed brick left after the first cycle of a flush");
 `endif
 
 endmodule

@@ -224,6 +224,12 @@ module mvr_vfetch_abort_formal #(
       32'(dut.order_count) + 32'(flush_age_q) <= 64);
   ap_order_bound :
   assert property (@(posedge clk_i) !rst_ni || 32'(dut.order_count) <= 64);
+  ap_skip_bound :
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.skip_count) <= 4);
+  ap_skip_age :
+  assert property (@(posedge clk_i)
+      !rst_ni || !dut.flush || dut.skip_count == '0 ||
+      32'(dut.skip_count) + 32'(flush_age_q) <= 4);
   ap_packed_flushed :
   assert property (@(posedge clk_i) !rst_ni || !flush_q || !dut.flush || dut.packed_valid == '0);
   ap_abort_age :
@@ -269,6 +275,41 @@ module mvr_vfetch_abort_formal #(
     assert property (@(posedge clk_i)
         !rst_ni || !dut.flush || addr_state != 2'd2 || !dut.u_addr.u_mul_line_vox.valid_q[stage] ||
         32'(flush_age_q) <= RowLatency + stage);
+  end
+
+  // Walk the opacity query to idle through its multiplier
+  // No command is taken during an abort, so the multiplier gets at most the three
+  // products left of the one before it and is empty three cycles past its latency.
+  localparam int unsigned OpqMulLatency = mvr_pkg::mul_latency(
+      mvr_pkg::PLANE_W + 2, mvr_pkg::POS_W, 1'b1
+  );
+
+  ap_opq_due :
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.mul_due_q) == $countones(
+      dut.u_opq.u_mul.valid_q
+  ));
+  ap_opq_busy :
+  assert property (@(posedge clk_i)
+      !rst_ni || dut.u_opq.mul_busy_q == (dut.u_opq.mul_index_q != '0));
+  ap_opq_index :
+  assert property (@(posedge clk_i) !rst_ni ||
+      dut.u_opq.mul_index_q == dut.u_opq.result_index_q + 2'(dut.u_opq.mul_due_q));
+  ap_opq_busy_age :
+  assert property (@(posedge clk_i)
+      !rst_ni || !dut.flush || !dut.u_opq.mul_busy_q ||
+      32'(flush_age_q) < 32'(dut.u_opq.mul_index_q));
+  ap_opq_state :
+  assert property (@(posedge clk_i)
+      !rst_ni || !dut.flush || flush_age_q == '0 || 32'(dut.u_opq.state_q) == 0);
+  ap_opq_pending :
+  assert property (@(posedge clk_i)
+      !rst_ni || 32'(dut.u_opq.pending_q) == $countones(opq_answer_q));
+
+  for (genvar stage = 0; stage < OpqMulLatency; stage++) begin : g_opq_stage
+    ap_opq_stage_age :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.flush || !dut.u_opq.u_mul.valid_q[stage] ||
+        32'(flush_age_q) <= stage + 3);
   end
 
   // Issue no address during an abort but one already waiting on the port, and take every beat

@@ -17,7 +17,9 @@
 # unbounded by k-induction (depth 4), for any order of first and last marks on
 # the bricks. The harness checks the wait queue's entries, so the queue is read
 # as flops rather than as a memory.
-# fetch: the whole fetch, unbounded by k-induction (depth 4).
+# fetch: the whole fetch, unbounded by k-induction (depth 4). The induction rests
+# on invariants of the opacity query (its multiplier and the answers due) and of the
+# skip-decision queue, which are also assertions in the RTL.
 # rob_slow, fetch_slow: the same with the last beat within 168 cycles (a
 # 40-cycle memory behind 16 bursts of 8 beats), a unit bound of 176 and a
 # fetch bound of 177 cycles.

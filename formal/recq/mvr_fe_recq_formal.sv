@@ -177,7 +177,7 @@ module mvr_fe_recq_formal #(
         aw_done_q <= 1'b0;
         beats_q   <= '0;
         for (int entry = 0; entry < REC_DEPTH; entry++) begin
-          if (seq_q[entry] == expect_q) busy_q[entry] <= 1'b0;
+          if (busy_q[entry] && seq_q[entry] == expect_q) busy_q[entry] <= 1'b0;
         end
       end
     end
@@ -208,6 +208,104 @@ module mvr_fe_recq_formal #(
   assert property (@(posedge clk_i) !rst_ni || SeqW'(count) == held);
   ap_room :
   assert property (@(posedge clk_i) !rst_ni || alloc_ready == (32'(held) < REC_DEPTH));
+
+  // Follow the queue's entries, results and write, so that induction closes
+  localparam int unsigned ResultW = $bits(fe_done_t) - REC_IDX_W;
+  localparam int unsigned AcceptW = 16 + 64;
+
+  typedef enum logic [1:0] {
+    RecIdle,
+    RecRead,
+    RecSend,
+    RecResp
+  } rec_state_e;
+
+  rec_state_e state;
+  logic [PtrW-1:0] head;
+  logic [PtrW-1:0] tail;
+  logic [31:0] reads;
+
+  assign state = rec_state_e'(dut.state_q);
+  assign head  = dut.head_ptr_q;
+  assign tail  = PtrW'((32'(head) + 32'(dut.count_q)) % REC_DEPTH);
+  assign reads = $countones(dut.u_result.valid_q);
+
+  ap_link_pointers :
+  assert property (@(posedge clk_i)
+      !rst_ni || (32'(head) < REC_DEPTH && 32'(dut.alloc_ptr_q) < REC_DEPTH &&
+                  32'(dut.count_q) <= REC_DEPTH));
+  ap_link_tail :
+  assert property (@(posedge clk_i) !rst_ni || dut.alloc_ptr_q == tail);
+  ap_link_idle :
+  assert property (@(posedge clk_i)
+      !rst_ni || state != RecIdle ||
+      (!aw_done_q && beats_q == '0 && dut.u_result.valid_q == '0 && dut.u_accept.valid_q == '0));
+  ap_link_read :
+  assert property (@(posedge clk_i)
+      !rst_ni || state != RecRead || (!aw_done_q && beats_q == '0 && reads == 1 &&
+                                      dut.u_accept.valid_q == dut.u_result.valid_q));
+  ap_link_send :
+  assert property (@(posedge clk_i)
+      !rst_ni || state != RecSend || (aw_done_q == dut.aw_sent_q &&
+                                      32'(beats_q) == 32'(dut.w_beat_q) + 32'(dut.w_sent_q) &&
+                                      (!dut.w_sent_q || dut.w_beat_q) &&
+                                      dut.u_result.valid_q == '0));
+  ap_link_resp :
+  assert property (@(posedge clk_i)
+      !rst_ni || state != RecResp || (aw_done_q && beats_q == 2'd2 && dut.u_result.valid_q == '0));
+  ap_link_head :
+  assert property (@(posedge clk_i)
+      !rst_ni || state == RecIdle || (busy_q[head] && dut.done_q[head] && seq_q[head] == expect_q));
+
+  for (genvar entry = 0; entry < REC_DEPTH; entry++) begin : g_entry
+    logic [PtrW-1:0] place;
+    logic [ResultW-1:0] result;
+    logic [AcceptW-1:0] accept;
+    logic [NumPost-1:0] holders;
+    logic [31:0] holder_count;
+
+    assign place = PtrW'((entry + REC_DEPTH - 32'(head)) % REC_DEPTH);
+    assign result = dut.u_result.words[entry];
+    assign accept = dut.u_accept.words[entry];
+    assign holder_count = $countones(holders);
+
+    for (genvar source = 0; source < NumPost; source++) begin : g_holder
+      fe_done_t held_post;
+
+      assign held_post = dut.pending_data_q[source];
+      assign holders[source] = dut.pending_q[source] && 32'(held_post.index) == entry;
+    end
+
+    ap_entry_busy :
+    assert property (@(posedge clk_i) !rst_ni || busy_q[entry] == (32'(place) < 32'(dut.count_q)));
+    ap_entry_seq :
+    assert property (@(posedge clk_i)
+        !rst_ni || !busy_q[entry] || seq_q[entry] == expect_q + SeqW'(place));
+    ap_entry_slot :
+    assert property (@(posedge clk_i)
+        !rst_ni || !busy_q[entry] || accept[AcceptW-1-:16] == 16'(seq_q[entry]));
+    ap_entry_done :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.done_q[entry] || (
+        busy_q[entry] && posted_q[entry] && holders == '0 &&
+        result[ResultW-1-:16] == 16'(seq_q[entry])));
+    ap_entry_pending :
+    assert property (@(posedge clk_i)
+        !rst_ni || !busy_q[entry] || !posted_q[entry] || dut.done_q[entry] || holder_count == 1);
+    ap_entry_unposted :
+    assert property (@(posedge clk_i) !rst_ni || (busy_q[entry] && posted_q[entry]) || holders == '0);
+  end
+
+  for (genvar source = 0; source < NumPost; source++) begin : g_source
+    fe_done_t held_post;
+
+    assign held_post = dut.pending_data_q[source];
+
+    ap_source_post :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.pending_q[source] || (
+        32'(held_post.index) < REC_DEPTH && held_post.job_id == 16'(seq_q[held_post.index])));
+  end
 
   cp_full_wrap :
   cover property (@(posedge clk_i) rst_ni && b_fire && 32'(held) == REC_DEPTH &&

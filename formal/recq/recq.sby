@@ -2,7 +2,10 @@
 # with three posting sources, at 3 and 4 entries. A source posts again only
 # after four quiet cycles, as the stages do. The SECDED RAM wrapper is replaced
 # by an ideal RAM of the same read latency, so ECC paths are not covered here.
-# prove: unbounded, by property-directed reachability (abc pdr).
+# prove: unbounded, by k-induction (depth 6). The induction rests on invariants
+# that tie the queue's pointers, entries, posted results, RAM words and write
+# state to the harness's acceptance numbers. Property-directed reachability took
+# 27 minutes at 3 entries and did not finish in 30 at 4 without them.
 # cover: depth 40, a full queue written out past a wrap of the entries.
 
 [tasks]
@@ -12,11 +15,12 @@ e3_cover cover
 
 [options]
 prove: mode prove
+prove: depth 6
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -220,9 +220,18 @@ module mvr_vf_rob_formal #(
   logic              queue_pop;
   logic [DATA_W-1:0] read_word;
 
-  assign ram_read = dut.head_read;
+  assign ram_read   = dut.head_read;
   assign brick_read = dut.head_read && dut.rd_last;
-  assign queue_pop = dut.fifo_pop;
+  assign queue_pop  = dut.fifo_pop;
+
+  // Follow each read through the RAM latency to the queue
+  localparam int unsigned Latency = mvr_pkg::RAM_READ_LATENCY;
+  logic [Latency-1:0] reading_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) reading_q <= '0;
+    else reading_q <= {reading_q[Latency-2:0], ram_read};
+  end
 
   // Take the word a read sees, with a write to the same row forwarded
   assign read_word = dut.ram_we && dut.ram_waddr == dut.ram_raddr ? r_data_i :
@@ -314,15 +323,17 @@ module mvr_vf_rob_formal #(
   end
 
   // Tracked beat: one read picked at random, followed to the output
-  logic              beat_q;
-  logic              dropped_q;
-  logic [QueueW-1:0] beat_ahead_q;
-  logic [  TagW-1:0] beat_tag_q;
-  logic              beat_last_q;
-  logic              beat_poison_q;
-  logic [DATA_W-1:0] beat_data_q;
-  logic              beat_start;
-  logic              beat_leave;
+  logic                         beat_q;
+  logic                         dropped_q;
+  logic [           QueueW-1:0] beat_ahead_q;
+  logic [             TagW-1:0] beat_tag_q;
+  logic                         beat_last_q;
+  logic                         beat_poison_q;
+  logic [           DATA_W-1:0] beat_data_q;
+  logic                         beat_blank_q;
+  logic [$clog2(Latency+1)-1:0] beat_age_q;
+  logic                         beat_start;
+  logic                         beat_leave;
 
   assign beat_start = ram_read && pick_beat_i && !beat_q;
   assign beat_leave = beat_q && queue_pop && beat_ahead_q == '0;
@@ -339,6 +350,10 @@ module mvr_vf_rob_formal #(
         beat_last_q   <= dut.rd_last;
         beat_poison_q <= dut.err_q[dut.rd_ptr_q];
         beat_data_q   <= dut.len_err_q[dut.rd_ptr_q] ? '0 : read_word;
+        beat_blank_q  <= dut.len_err_q[dut.rd_ptr_q];
+        beat_age_q    <= '0;
+      end else if (beat_q && 32'(beat_age_q) < Latency) begin
+        beat_age_q <= beat_age_q + 1'b1;
       end
       if (beat_q && queue_pop && beat_ahead_q != '0) beat_ahead_q <= beat_ahead_q - 1'b1;
       if (beat_leave) beat_q <= 1'b0;
@@ -368,6 +383,187 @@ module mvr_vf_rob_formal #(
       ap_read_error : assert (dut.err_q[watch_tag] == (err_q || wrong_q));
     end
   end
+
+  // Follow the tracked brick through the buffer, so that induction closes
+  logic [ID_W-1:0] watch_id;
+  logic [TagW-ID_W-1:0] watch_hi;
+
+  assign watch_id = watch_tag[ID_W-1:0];
+  assign watch_hi = watch_tag[TagW-1:ID_W];
+
+  ap_track_place :
+  assert property (@(posedge clk_i)
+      !rst_ni || !track_q || (dut.rd_ptr_q + TagW'(ahead_q) == watch_tag && ahead_q < live_q));
+  ap_track_beat :
+  assert property (@(posedge clk_i)
+      !rst_ni || !track_q || (ahead_q == '0 ? dut.rd_beat_q == read_q[BeatW-1:0] : read_q == '0));
+  ap_track_reading :
+  assert property (@(posedge clk_i)
+      !rst_ni || !track_q || read_q == '0 || (done_q && ahead_q == '0 && read_q <= {1'b0, len_q}));
+  ap_track_len :
+  assert property (@(posedge clk_i) !rst_ni || !track_q || dut.len_q[watch_tag] == len_q);
+  ap_track_waiting :
+  assert property (@(posedge clk_i)
+      !rst_ni || !track_q || issued_q || (
+      dut.ar_valid_q && dut.ar_id_q == watch_id && ar_addr == addr_q && ar_len == len_q &&
+      dut.wr_ptr_q == watch_tag + 1'b1 && dut.busy_q[watch_id] && !flight_q[watch_id] &&
+      dut.id_hi_q[watch_id] == watch_hi &&
+      dut.beat_q[watch_id] == '0 && !dut.over_q[watch_id] && !dut.filled_q[watch_tag] &&
+      !done_q && received_q == '0 && !err_q && !wrong_q && !over_q));
+  ap_track_id :
+  assert property (@(posedge clk_i) !rst_ni || !track_q || !issued_q || id_q == watch_id);
+  ap_track_flight :
+  assert property (@(posedge clk_i)
+      !rst_ni || !track_q || !issued_q || done_q || (
+      dut.busy_q[id_q] && flight_q[id_q] && dut.id_hi_q[id_q] == watch_hi &&
+      dut.beat_q[id_q] == received_q[BeatW-1:0] && dut.over_q[id_q] == over_q &&
+      !dut.filled_q[watch_tag]));
+  ap_track_done :
+  assert property (@(posedge clk_i)
+      !rst_ni || !track_q || (done_q == dut.filled_q[watch_tag] &&
+                              (!done_q || wrong_q || received_q == {1'b0, len_q} + 1'b1)));
+  ap_track_received :
+  assert property (@(posedge clk_i)
+      !rst_ni || !track_q || (received_q <= {1'b0, len_q} + 1'b1 &&
+                              (over_q || done_q || received_q <= {1'b0, len_q}) &&
+                              (!over_q || (wrong_q && received_q == {1'b0, len_q} + 1'b1))));
+  ap_track_error :
+  assert property (@(posedge clk_i)
+      !rst_ni || !track_q || (dut.err_q[watch_tag] == (err_q || wrong_q) &&
+                              dut.len_err_q[watch_tag] == wrong_q));
+
+  for (genvar beat = 0; beat < BEATS; beat++) begin : g_word
+    logic [DATA_W-1:0] stored;
+    logic [DATA_W-1:0] returned;
+
+    assign stored   = dut.u_ram.words[{watch_tag, BeatW'(beat)}];
+    assign returned = data_q[beat];
+
+    ap_track_word :
+    assert property (@(posedge clk_i)
+        !rst_ni || !track_q || 32'(received_q) <= beat || stored == returned);
+  end
+
+  // Keep the buffer in step with the memory and the request count
+  logic [  Ids-1:0] waiting;
+  logic [BeatW-1:0] waiting_length;
+  logic [BeatW-1:0] head_length;
+
+  assign waiting_length = dut.len_q[{dut.id_hi_q[dut.ar_id_q], dut.ar_id_q}];
+  assign head_length = dut.len_q[dut.rd_ptr_q];
+
+  always_comb begin
+    waiting = '0;
+    if (dut.ar_valid_q) waiting[dut.ar_id_q] = 1'b1;
+  end
+
+  ap_link_address :
+  assert property (@(posedge clk_i) !rst_ni || !dut.ar_valid_q || waiting_length == ar_len);
+  ap_link_head :
+  assert property (@(posedge clk_i)
+      !rst_ni || dut.rd_beat_q == '0 || (
+      dut.count_q != '0 && dut.filled_q[dut.rd_ptr_q] && dut.rd_beat_q <= head_length));
+  ap_link_issue :
+  assert property (@(posedge clk_i) !rst_ni || ar_wait_q == LiveW'(dut.ar_valid_q));
+  ap_link_tag :
+  assert property (@(posedge clk_i) !rst_ni || tag_q == dut.wr_ptr_q);
+  ap_link_live :
+  assert property (@(posedge clk_i) !rst_ni || live_q == (flush_q ? '0 : LiveW'(dut.count_q)));
+  ap_link_window :
+  assert property (@(posedge clk_i) !rst_ni || TagW'(dut.count_q) == dut.wr_ptr_q - dut.rd_ptr_q);
+  ap_link_count :
+  assert property (@(posedge clk_i) !rst_ni || count <= (TagW + 1)'(DEPTH));
+  ap_link_waiting :
+  assert property (@(posedge clk_i) !rst_ni || (dut.busy_q & ~flight_q) == waiting);
+  ap_link_taken :
+  assert property (@(posedge clk_i) !rst_ni || (flight_q & ~dut.busy_q) == '0);
+  ap_link_busy :
+  assert property (@(posedge clk_i) !rst_ni || 32'(outstanding) == $countones(dut.busy_q));
+  ap_link_over :
+  assert property (@(posedge clk_i) !rst_ni || (dut.over_q & ~dut.busy_q) == '0);
+  ap_link_poison :
+  assert property (@(posedge clk_i) !rst_ni || (dut.len_err_q & ~dut.err_q) == '0);
+
+  for (genvar id = 0; id < Ids; id++) begin : g_id
+    logic [BeatW-1:0] beat;
+    logic [BeatW-1:0] length;
+    logic [BeatW-1:0] memory_beat;
+    logic [BeatW-1:0] memory_length;
+    logic [ TagW-1:0] entry;
+
+    assign beat = dut.beat_q[id];
+    assign length = dut.len_q[entry];
+    assign memory_beat = beat_of_q[id];
+    assign memory_length = len_of_q[id];
+    assign entry = {dut.id_hi_q[id], ID_W'(id)};
+
+    ap_link_entry :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.busy_q[id] || (
+        !dut.filled_q[entry] && (TagW + 1)'(TagW'(entry - dut.rd_ptr_q)) < dut.count_q));
+
+    ap_link_burst :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.busy_q[id] || (
+        beat == (flight_q[id] ? memory_beat : '0) &&
+        dut.over_q[id] == (flight_q[id] && over_of_q[id]) &&
+        (!flight_q[id] || length == memory_length)));
+  end
+
+  // Follow the tracked beat through the RAM latency and the queue, so that induction closes
+  // The beat is at stage beat_age_q of the read pipeline, and in the queue from the age
+  // equal to the latency.
+  localparam int unsigned OutDepth = 2 ** $clog2(Latency + 2);
+  localparam int unsigned PtrW = $clog2(OutDepth);
+  localparam int unsigned SlotW = DATA_W + TagW + 2;
+
+  logic [Latency-1:0] ram_valid;
+  logic [Latency-1:0] blank;
+  logic [Latency-1:0] older;
+  logic [TagW+1:0] side;
+  logic [DATA_W-1:0] stage_word;
+  logic [SlotW-1:0] slot;
+  logic [31:0] in_flight;
+  logic [31:0] older_in_flight;
+
+  assign ram_valid = dut.u_ram.valid_q;
+  assign blank = dut.blank_q;
+  assign older = reading_q & Latency'(~((32'd2 << beat_age_q) - 32'd1));
+  assign side = dut.side_q[beat_age_q];
+  assign stage_word = dut.u_ram.read_q[beat_age_q];
+  assign slot = dut.u_out_fifo.entries[dut.u_out_fifo.read_ptr+PtrW'(beat_ahead_q)];
+  assign in_flight = $countones(reading_q);
+  assign older_in_flight = $countones(older);
+
+  ap_pipe_reads :
+  assert property (@(posedge clk_i)
+      !rst_ni || (reading_q == (ram_valid | blank) && (ram_valid & blank) == '0));
+  ap_pipe_places :
+  assert property (@(posedge clk_i)
+      !rst_ni || 32'(dut.queued_q) == 32'(dut.fifo_count) + in_flight);
+  ap_pipe_bound :
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.queued_q) <= OutDepth);
+  ap_pipe_queue :
+  assert property (@(posedge clk_i) !rst_ni || queue_q == QueueW'(dut.queued_q));
+  ap_pipe_fifo :
+  assert property (@(posedge clk_i)
+      !rst_ni || dut.u_out_fifo.write_ptr - dut.u_out_fifo.read_ptr ==
+      PtrW'(dut.u_out_fifo.count));
+  ap_beat_abort :
+  assert property (@(posedge clk_i) !rst_ni || !beat_q || !dropped_q || (flush_q && flush_i));
+  ap_beat_stage :
+  assert property (@(posedge clk_i)
+      !rst_ni || !beat_q || 32'(beat_age_q) == Latency || (
+      reading_q[beat_age_q] && 32'(beat_ahead_q) == 32'(dut.fifo_count) + older_in_flight &&
+      side == {beat_last_q, beat_poison_q, beat_tag_q} && blank[beat_age_q] == beat_blank_q &&
+      (beat_blank_q ? beat_data_q == '0 : stage_word == beat_data_q)));
+  ap_beat_queued :
+  assert property (@(posedge clk_i)
+      !rst_ni || !beat_q || 32'(beat_age_q) != Latency || (
+      32'(beat_ahead_q) < 32'(dut.fifo_count) &&
+      slot == {beat_data_q, beat_last_q, beat_poison_q, beat_tag_q}));
+  ap_beat_poison :
+  assert property (@(posedge clk_i) !rst_ni || !beat_q || !beat_blank_q || beat_poison_q);
 
   // A beat read leaves next after those read before it, unchanged, unless an abort drops it
   always_comb begin

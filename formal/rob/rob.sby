@@ -11,8 +11,11 @@
 # A brick with one tag, fixed but arbitrary, is picked at random, and so is a
 # beat, so every brick and beat is covered. The RAM wrapper is replaced by an
 # ideal RAM with the same latency and write forwarding, and data is 2 bits wide.
-# prove: unbounded, by property-directed reachability (abc pdr), at 4 entries,
-# 1-bit IDs and 2 outstanding bursts of 1 or 2 beats.
+# prove: unbounded, by k-induction (depth 6), at 4 entries, 1-bit IDs and 2
+# outstanding bursts of 1 or 2 beats. The induction rests on invariants that tie
+# the buffer's entries, IDs, read pipeline and queue to the memory model, the
+# tracked brick and the tracked beat. Property-directed reachability did not
+# finish in 30 minutes on the same harness without them.
 # full: the built size (32 entries, 4-bit IDs, 16 outstanding bursts of up to
 # 8 beats), bounded to depth 10.
 # cover: depth 30, a full buffer, a tag wrap, a beat stored as another is read
@@ -27,13 +30,14 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 6
 full: mode bmc
 full: depth 10
 cover: mode cover
 cover: depth 30
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 full: abc bmc3
 cover: smtbmc yices
 

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import sys
@@ -65,10 +66,16 @@ def tasks(path):
     return found
 
 
+# Name a task as the summary does
+def label_of(task):
+    proof = task["file"].parent.name
+    return f"{proof}/{task['file'].stem}" + (f":{task['task']}" if task["task"] else "")
+
+
 # Run one task in its own folder under the build tree
 def run(task, outdir, timeout):
     proof = task["file"].parent.name
-    label = f"{proof}/{task['file'].stem}" + (f":{task['task']}" if task["task"] else "")
+    label = label_of(task)
     workdir = outdir / (f"{proof}_{task['file'].stem}" + (f"_{task['task']}" if task["task"] else ""))
     command = ["sby", "-f", task["file"].name, "-d", str(workdir)]
     if task["task"]:
@@ -112,9 +119,12 @@ def main():
         return 1
     log(f"formal: {len(found)} tasks, {opts.jobs} at a time")
 
-    # Run the tasks, longest proofs first
-    found.sort(key=lambda t: t["mode"] != "prove")
+    # Run the tasks, longest first by the times of the last run, else proofs first
+    times_file = outdir / "times.json"
+    last = json.loads(times_file.read_text()) if times_file.exists() else {}
+    found.sort(key=lambda t: (-last.get(label_of(t), 1e9), t["mode"] != "prove"))
     results = []
+    begin = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futures = [pool.submit(run, task, outdir, opts.timeout) for task in found]
         for future in concurrent.futures.as_completed(futures):
@@ -125,12 +135,17 @@ def main():
 
     # Summarise with mode and depth
     log("")
-    log(f"{'task':<34} {'mode':<6} {'depth':<10} {'time':>7}  result")
+    log(f"{'task':<38} {'mode':<6} {'depth':<20} {'time':>7}  result")
     for label, task, verdict, seconds in sorted(results):
-        depth = task["depth"] or "unbounded"
-        log(f"{label:<34} {task['mode']:<6} {depth:<10} {seconds:>6.0f}s  {verdict}")
+        depth = task["depth"]
+        if task["mode"] == "prove":
+            depth = f"unbounded, k = {depth}" if depth else "unbounded"
+        log(f"{label:<38} {task['mode']:<6} {depth:<20} {seconds:>6.0f}s  {verdict}")
+    last.update({label: round(seconds) for label, _, _, seconds in results})
+    times_file.write_text(json.dumps(last, indent=1, sort_keys=True))
     failed = [label for label, _, verdict, _ in results if verdict != "PASS"]
-    log(f"formal: {len(results) - len(failed)} passed, {len(failed)} failed or undecided")
+    log(f"formal: {len(results) - len(failed)} passed, {len(failed)} failed or undecided"
+        f" in {time.time() - begin:.0f} s")
     return 1 if failed else 0
 
 

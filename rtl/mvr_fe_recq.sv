@@ -363,6 +363,32 @@ module mvr_fe_recq #(
   // Records leave in ring order
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == REC_SEND |-> slot_q == tail_q)
   else $error("record out of ring order");
+
+  // Ring bookkeeping, also the record-queue proof's invariants
+  int unsigned ring_end;
+
+  assign ring_end = 32'(head_ptr_q) + 32'(count_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(head_ptr_q) < Depth &&
+                   32'(alloc_ptr_q) == (ring_end >= Depth ? ring_end - Depth : ring_end))
+  else $error("ring pointers out of step with the count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != REC_IDLE |->
+                   count_q != '0 && done_q[head_ptr_q])
+  else $error("record written for an entry without its result");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_sent_q |-> w_beat_q)
+  else $error("record write ended before its first beat");
+
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_entry_check
+    int unsigned place;
+
+    assign place = entry >= 32'(head_ptr_q) ? entry - 32'(head_ptr_q) :
+        entry + Depth - 32'(head_ptr_q);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_q[entry] |-> place < 32'(count_q))
+    else $error("result held for a free entry");
+  end
 `endif
 
 endmodule

@@ -495,6 +495,43 @@ module mvr_vf_rob #(
       {out_data_o, out_last_o, out_tag_o}
   ))
   else $error("output beat changed before acceptance");
+
+  // Entry and read bookkeeping, also the reorder-buffer proof's invariants
+  logic [Latency-1:0] reading_q;
+  int unsigned reads_in_flight;
+
+  assign reads_in_flight = $countones(reading_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reading_q <= '0;
+    else reading_q <= {reading_q[Latency-2:0], head_read};
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) TAG_W'(count_q) == wr_ptr_q - rd_ptr_q)
+  else $error("entry count differs from the pointers");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_beat_q != '0 |->
+                   count_q != '0 && filled_q[rd_ptr_q] && rd_beat_q <= len_q[rd_ptr_q])
+  else $error("head read before its burst ended or past its length");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q |->
+                   busy_q[ar_id_q] && beat_q[ar_id_q] == '0 && !over_q[ar_id_q] &&
+                   len_q[{id_hi_q[ar_id_q], ar_id_q}] == ar_len_q)
+  else $error("waiting address out of step with its entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push == reading_q[Latency-1] &&
+                   32'(queued_q) == 32'(fifo_count) + reads_in_flight && 32'(queued_q) <= OutDepth)
+  else $error("read beat lost or invented on its way to the queue");
+
+  for (genvar id = 0; id < IDS; id++) begin : g_id_check
+    logic [TAG_W-1:0] entry;
+
+    assign entry = {id_hi_q[id], ID_W'(id)};
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[id] |->
+                     !filled_q[entry] && COUNT_W'(TAG_W'(entry - rd_ptr_q)) < count_q)
+    else $error("ID in flight for an entry outside the buffer");
+  end
 `endif
 
 endmodule

@@ -638,8 +638,9 @@ module mvr_vfetch #(
                    32'(order_count) + flush_cycles <= OrderDepth)
   else $error("request order left late in a flush");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush && $past(flush) |->
-                   packed_valid == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush && $past(
+      flush
+  ) |-> packed_valid == '0)
   else $error("packed brick left after the first cycle of a flush");
 `endif
 

@@ -302,8 +302,9 @@ module mvr_vfetch_abort_formal #(
   assert property (@(posedge clk_i)
       !rst_ni || !dut.flush || flush_age_q == '0 || 32'(dut.u_opq.state_q) == 0);
   ap_opq_pending :
-  assert property (@(posedge clk_i)
-      !rst_ni || 32'(dut.u_opq.pending_q) == $countones(opq_answer_q));
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.pending_q) == $countones(
+      opq_answer_q
+  ));
 
   for (genvar stage = 0; stage < OpqMulLatency; stage++) begin : g_opq_stage
     ap_opq_stage_age :

@@ -4,8 +4,9 @@
 # by an ideal RAM of the same read latency, so ECC paths are not covered here.
 # prove: unbounded, by k-induction (depth 6). The induction rests on invariants
 # that tie the queue's pointers, entries, posted results, RAM words and write
-# state to the harness's acceptance numbers. Property-directed reachability took
-# 27 minutes at 3 entries and did not finish in 30 at 4 without them.
+# state to the harness's acceptance numbers. Those on the queue's own ring are
+# also assertions in the RTL. Without them, property-directed reachability came
+# close to the runner's 30-minute limit at 3 entries and reached it at 4.
 # cover: depth 40, a full queue written out past a wrap of the entries.
 
 [tasks]

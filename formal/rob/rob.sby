@@ -14,8 +14,9 @@
 # prove: unbounded, by k-induction (depth 6), at 4 entries, 1-bit IDs and 2
 # outstanding bursts of 1 or 2 beats. The induction rests on invariants that tie
 # the buffer's entries, IDs, read pipeline and queue to the memory model, the
-# tracked brick and the tracked beat. Property-directed reachability did not
-# finish in 30 minutes on the same harness without them.
+# tracked brick and the tracked beat. Those on the buffer's own state are also
+# assertions in the RTL. Without them, property-directed reachability did not
+# finish within the runner's 30-minute limit.
 # full: the built size (32 entries, 4-bit IDs, 16 outstanding bursts of up to
 # 8 beats), bounded to depth 10.
 # cover: depth 30, a full buffer, a tag wrap, a beat stored as another is read

@@ -34,6 +34,8 @@ module mvr_tr_seq
   typedef logic signed [RAY_W-1:0] ray_t;
   typedef logic [PRODUCT_IDX_W-1:0] product_idx_t;
 
+  localparam ray_t RING_ROWS = ray_t'(2 * TILE);
+
   // One subvolume as the walk needs it. Ends are exclusive.
   typedef struct packed {
     dim_t                   org_x;
@@ -788,6 +790,18 @@ module mvr_tr_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_q == T_DECIDE && super_q && !search_step |->
       u_lo_q >= 0 && u_hi_q < RAY_W'(bw_q) && v_lo_q >= 0 && v_hi_q < RAY_W'(bh_q));
+
+  // Tiles hold at most MAX_DIM cells per axis, and every subvolume strip fits the
+  // accumulator ring, in short tiles too
+  tiles_within_max_dim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    search_q == T_DECIDE |-> end_x_q - cand_x_q <= DIM_W'(TILE) &&
+      end_y_q - cand_y_q <= DIM_W'(TILE) && cand_z1_q - cand_z0_q <= DIM_W'(TILE));
+
+  rows_fit_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    search_q == T_DECIDE && super_q && !search_step |->
+      v_hi_q - v_lo_q < RING_ROWS);
 
   // Every job has a subvolume with samples
   first_subvolume_found :

@@ -50,7 +50,8 @@ package mvr_top_tests_pkg;
         "throughput_skip": throughput_skip();
         "super_axes", "super_axes_back", "super_diagonal", "super_oblique", "super_modes", "super_ss4",
             "super_crop_cut", "super_bdelay", "super_empty", "super_integrity", "super_abort",
-            "super_errors", "super_long", "super_cycles", "super_cycles_plain":
+            "super_errors", "super_long", "super_cycles", "super_cycles_plain", "super_rand",
+            "super_empty_strict":
           super_tests(name);
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
@@ -845,5 +846,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_errcases.svh"
 `include "mvr_top_tests_skip.svh"
 `include "mvr_top_tests_super.svh"
+`include "mvr_top_tests_super_rand.svh"
   endclass
 endpackage

@@ -23,6 +23,8 @@
         "super_crop_cut": super_crop_cut();
         "super_bdelay": super_bdelay();
         "super_empty": super_empty();
+        "super_empty_strict": super_empty_strict();
+        "super_rand": super_rand();
         "super_integrity": super_integrity();
         "super_abort": super_abort(0);
         "super_errors": super_abort(4);

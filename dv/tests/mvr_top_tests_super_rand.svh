@@ -211,8 +211,17 @@
       format = rng.below(3);
       phantom = phantoms[rng.below(3)];
       lut_set = (mode == MODE_COMPOSITE && rng.below(3) != 0) ? 8'h31 : 8'h01;
-      if (!env.model.tileable(view)) lut_set = 8'h50 + 8'(index);
       d = super_job(phantom, n[0], n[1], n[2], format, mode, ss_log2, m, lut_set);
+      begin
+        mvr_ref_result check = new();
+        check.desc = d;
+        check.view = view;
+        env.model.check(check, 0, 1);
+        if (check.status != ST_OK) begin
+          d.lut_set = 8'h50 + 8'(index);
+          d.lut_base = env.lut_image(d.lut_set);
+        end
+      end
       $display("[%s] draw %0d: %s view, sx %0.4f, sy %0.4f, slice axis %0d, SS %0d, %s, %s, %s",
                env.test_name, index, kinds[kind], view.sx / 16777216.0, view.sy / 16777216.0,
                view.major, 1 << ss_log2, modes[mode], (format == FMT_U8) ? "u8" :

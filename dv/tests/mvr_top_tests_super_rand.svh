@@ -147,15 +147,20 @@
       mvr_ref_desc d;
       mvr_ref_view view = new();
       bit [7:0] lut_set;
-      bit view_ok, skip_en, term_skip;
+      bit view_ok, skip_en, term_skip, ring_filler;
+      int family;
 
-      // View first, so that the near-45 degree draws can be repeated until they land
+      // View kind first. Two in three views at or near 45 degrees get two tiles or more
+      // along their y and z axes, which is where a strip of full tiles can overflow the
+      // accumulator ring.
       kind = rng.below(20);
       kind = (kind < 9) ? 0 : (kind < 12) ? 1 : (kind < 16) ? 2 : 3;
       ss_log2 = (kind >= 2) ? 1 + rng.below(2) : rng.below(3);
       if (kind >= 2 && rng.below(5) == 0) ss_log2 = 0;
+      family = rng.below(2);
+      ring_filler = kind >= 2 && rng.below(3) != 0;
 
-      // Mode and skipping first, because opacity skipping with empty-brick skipping runs at
+      // Mode and skipping before the sizes, because opacity skipping with empty-brick skipping runs at
       // about a tenth of the usual rate and gets a smaller budget
       mode = (rng.below(2) == 0) ? MODE_COMPOSITE : (rng.below(2) ? MODE_MIP : MODE_MINIP);
       skip_en = rng.below(2) == 0;
@@ -167,10 +172,10 @@
         foreach (tiles[k]) tiles[k] = 1 + rng.below(3);
         if (tiles[0] * tiles[1] * tiles[2] == 1) tiles[rng.below(3)] = 2;
         foreach (n[k]) n[k] = rand_size(rng, tiles[k]);
-      end while ((1 << ss_log2) * n[0] * n[1] * n[2] > budget);
+      end while ((1 << ss_log2) * n[0] * n[1] * n[2] > budget ||
+                 (ring_filler && (tiles[1 - family] < 2 || tiles[2 - family] < 2)));
 
       do begin
-        int family = rng.below(2);
         int s = rng.below(2) ? 1 : -1;
         int facing = rng.below(2) ? 1 : -1;
         real tilt = 1.8 * unit(rng) - 0.9;

@@ -25,6 +25,7 @@
         "super_empty": super_empty();
         "super_empty_strict": super_empty_strict();
         "super_rand": super_rand();
+        "super_short_strict": super_short_strict();
         "super_integrity": super_integrity();
         "super_abort": super_abort(0);
         "super_errors": super_abort(4);

@@ -133,6 +133,19 @@
           end
     endfunction
 
+    // Give a job that the model rejects a LUT set of its own, so that no other job's LUT
+    // reads count against it
+    function void own_lut_if_rejected(mvr_ref_desc d, int index);
+      mvr_ref_result check = new();
+      check.desc = d;
+      check.view = new();
+      check.view.compute(d);
+      env.model.check(check, 0, 1);
+      if (check.status == ST_OK) return;
+      d.lut_set = 8'h50 + 8'(index);
+      d.lut_base = env.lut_image(d.lut_set);
+    endfunction
+
     // One random job of a seed
     function mvr_ref_desc rand_job(mvr_tb_rng rng, int index);
       string phantoms[3] = '{"sphere", "noise", "ramp"};
@@ -211,22 +224,11 @@
         end
       end while (!view_ok);
 
-      // Rejected jobs get a LUT set of their own, so that no other job's LUT reads count
-      // against them
       format = rng.below(3);
       phantom = phantoms[rng.below(3)];
       lut_set = (mode == MODE_COMPOSITE && rng.below(3) != 0) ? 8'h31 : 8'h01;
       d = super_job(phantom, n[0], n[1], n[2], format, mode, ss_log2, m, lut_set);
-      begin
-        mvr_ref_result check = new();
-        check.desc = d;
-        check.view = view;
-        env.model.check(check, 0, 1);
-        if (check.status != ST_OK) begin
-          d.lut_set = 8'h50 + 8'(index);
-          d.lut_base = env.lut_image(d.lut_set);
-        end
-      end
+      own_lut_if_rejected(d, index);
       $display("[%s] draw %0d: %s view, sx %0.4f, sy %0.4f, slice axis %0d, SS %0d, %s, %s, %s",
                env.test_name, index, kinds[kind], view.sx / 16777216.0, view.sy / 16777216.0,
                view.major, 1 << ss_log2, modes[mode], (format == FMT_U8) ? "u8" :
@@ -316,6 +318,28 @@
       d = empty_tile_job(m, "sphere");
       d.term_skip = 1;
       super_submit(d);
+      super_run_strict();
+    endtask
+
+    // Exactly 45 degrees in y at SS 4, where a strip of full tiles needs 65 ring rows: plain,
+    // and with an empty tile and its apron skipped. The current rules reject both with
+    // ST_REJ_FIT; rules that render them in short tiles get their loads checked strictly.
+    task super_short_strict();
+      int signed m[3][4];
+      mvr_tb_rng rng = new(env.seed * 7919 + 5);
+      mvr_ref_desc d;
+      mvr_tb_views::diagonal(1, 1, m);
+      d = super_job("sphere", 9, 40, 34, FMT_U12, MODE_COMPOSITE, 2, m);
+      own_lut_if_rejected(d, 0);
+      super_submit(d);
+      d = super_job("noise", 9, 40, 34, FMT_U12, MODE_MIP, 2, m, 8'h01);
+      d.skip_en = 1;
+      empty_tiles(rng, d, "noise", 1);
+      own_lut_if_rejected(d, 1);
+      super_submit(d);
+      foreach (env.expected[i])
+        $display("[%s] job %04h expected %s", env.test_name, env.expected[i].desc.job_id,
+                 env.expected[i].allowed_text());
       super_run_strict();
     endtask
 

@@ -322,19 +322,33 @@
     endtask
 
     // Exactly 45 degrees in y at SS 4, where a strip of full tiles needs 65 ring rows: plain,
-    // and with an empty tile and its apron skipped. The current rules reject both with
-    // ST_REJ_FIT; rules that render them in short tiles get their loads checked strictly.
+    // and with y 24 to 39 empty and skipped, which is the second short y tile (28 to 39)
+    // with its apron row. The current rules reject both with ST_REJ_FIT; rules that render
+    // them in short tiles get their loads checked strictly.
     task super_short_strict();
       int signed m[3][4];
-      mvr_tb_rng rng = new(env.seed * 7919 + 5);
       mvr_ref_desc d;
+      mvr_tb_volume vol = new(9, 40, 34, FMT_U12);
       mvr_tb_views::diagonal(1, 1, m);
       d = super_job("sphere", 9, 40, 34, FMT_U12, MODE_COMPOSITE, 2, m);
       own_lut_if_rejected(d, 0);
       super_submit(d);
+
+      // Empty the rows and clear their bricks in the bitmap
       d = super_job("noise", 9, 40, 34, FMT_U12, MODE_MIP, 2, m, 8'h01);
       d.skip_en = 1;
-      empty_tiles(rng, d, "noise", 1);
+      vol.noise(env.seed * 131 + 9);
+      for (int z = 0; z < 34; z++)
+        for (int y = 24; y < 40; y++)
+          for (int x = 0; x < 9; x++) vol.value[vol.index(x, y, z)] = 0;
+      vol.write(env.mem, d.vol_base, env.seed + 40);
+      vol.write_bitmap(env.mem, d.map_base, 16'h2000);
+      for (int bz = 0; bz < vol.bricks(2); bz++)
+        for (int by = 6; by < 10; by++)
+          for (int bx = 0; bx < vol.bricks(0); bx++) begin
+            int b = bx + vol.bricks(0) * (by + vol.bricks(1) * bz);
+            env.mem.wr8(d.map_base + b / 8, env.mem.rd8(d.map_base + b / 8) & ~(8'h1 << (b % 8)));
+          end
       own_lut_if_rejected(d, 1);
       super_submit(d);
       foreach (env.expected[i])

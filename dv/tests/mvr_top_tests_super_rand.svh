@@ -173,8 +173,8 @@
       family = rng.below(2);
       ring_filler = kind >= 2 && rng.below(3) != 0;
 
-      // Mode and skipping before the sizes, because opacity skipping with empty-brick skipping runs at
-      // about a tenth of the usual rate and gets a smaller budget
+      // Mode and skipping before the sizes. Opacity skipping together with empty-brick
+      // skipping runs at about a tenth of the usual rate, so it gets a smaller budget.
       mode = (rng.below(2) == 0) ? MODE_COMPOSITE : (rng.below(2) ? MODE_MIP : MODE_MINIP);
       skip_en = rng.below(2) == 0;
       term_skip = mode == MODE_COMPOSITE && rng.below(3) == 0;

@@ -638,13 +638,33 @@ bind mvr_top mvr_cover_points #(
     .shr_req_o      (shr_req_o),
     .shr_rsp_i      (shr_rsp_i),
     .irq_o          (irq_o),
-    .load_valid     (u_frontend.load_valid_q),
-    .load_draining  (u_frontend.load_valid_q && u_frontend.load_state_q == u_frontend.LOAD_DRAIN),
-    .render_valid   (u_frontend.render_valid_q),
-    .render_aborting(u_frontend.render_valid_q &&
-                     u_frontend.render_state_q == u_frontend.RENDER_ABORT),
-    .render_watchdog(u_frontend.render_abort_status_q == mvr_pkg::ST_WATCHDOG),
-    .warp_valid     (u_frontend.warp_valid_q),
-    .render_blocked (u_frontend.load_valid_q && u_frontend.load_state_q == u_frontend.LOAD_READY &&
-                     !u_frontend.render_valid_q && u_frontend.warp_overlap)
+    .load_valid     (u_frontend.u_cover_stages.load_valid),
+    .load_draining  (u_frontend.u_cover_stages.load_draining),
+    .render_valid   (u_frontend.u_cover_stages.render_valid),
+    .render_aborting(u_frontend.u_cover_stages.render_aborting),
+    .render_watchdog(u_frontend.u_cover_stages.render_watchdog),
+    .warp_valid     (u_frontend.u_cover_stages.warp_valid),
+    .render_blocked (u_frontend.u_cover_stages.render_blocked)
+);
+
+// Stage states of the front end, read by the points above
+module mvr_cover_stages (
+    input logic load_valid,
+    input logic load_draining,
+    input logic render_valid,
+    input logic render_aborting,
+    input logic render_watchdog,
+    input logic warp_valid,
+    input logic render_blocked
+);
+endmodule
+
+bind mvr_frontend mvr_cover_stages u_cover_stages (
+    .load_valid     (load_valid_q),
+    .load_draining  (load_valid_q && load_state_q == LOAD_DRAIN),
+    .render_valid   (render_valid_q),
+    .render_aborting(render_valid_q && render_state_q == RENDER_ABORT),
+    .render_watchdog(render_abort_status_q == mvr_pkg::ST_WATCHDOG),
+    .warp_valid     (warp_valid_q),
+    .render_blocked (load_valid_q && load_state_q == LOAD_READY && !render_valid_q && warp_overlap)
 );

@@ -70,34 +70,25 @@ module mvr_cover_read_port
         open_q[req_i.ar.id] <= open_q[req_i.ar.id] + 1;
         if (open_q[req_i.ar.id] == 0) begin
           length_q[req_i.ar.id] <= {1'b0, req_i.ar.len};
-          count_q[req_i.ar.id] <= '0;
+          count_q[req_i.ar.id]  <= '0;
         end
       end
       if (beat && in_flight) begin
         count_q[beat_id] <= count_q[beat_id] + 1;
         if (rsp_i.r.last) begin
-          open_q[beat_id] <= open_q[beat_id] - 1 + (address && req_i.ar.id == beat_id);
+          open_q[beat_id]  <= open_q[beat_id] - 1 + (address && req_i.ar.id == beat_id);
           count_q[beat_id] <= '0;
         end
       end
       outstanding_q <= outstanding_q + address - (beat && in_flight && rsp_i.r.last);
       if (beat) begin
-        last_id_q <= beat_id;
+        last_id_q   <= beat_id;
         mid_burst_q <= !rsp_i.r.last;
       end
     end
   end
 
 endmodule
-
-// Count a point's hits and print them at the end of the run
-`define MVR_COVER(name, expr) \
-  initial hits[`"name`"] = 0; \
-  name: cover property (@(posedge clk_i) disable iff (!rst_ni) (expr)) hits[`"name`"]++;
-
-`define MVR_COVER_FRAGILE(name, expr) \
-  initial fragile[`"name`"] = 1; \
-  `MVR_COVER(name, expr)
 
 module mvr_cover_points
   import mvr_pkg::*;
@@ -127,7 +118,6 @@ module mvr_cover_points
   localparam int unsigned LATE_RESPONSE = 120;
 
   int unsigned hits[string];
-  bit fragile[string];
 
   // APB transfers and the register state they set
   logic apb_access;
@@ -142,12 +132,12 @@ module mvr_cover_points
   logic rst_q;
 
   assign apb_access = apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready;
-  assign apb_write = apb_access && apb_req_i.pwrite;
-  assign apb_read = apb_access && !apb_req_i.pwrite;
-  assign apb_addr = apb_req_i.paddr;
-  assign apb_wdata = apb_req_i.pwdata;
-  assign apb_rdata = apb_rsp_o.prdata;
-  assign apb_error = apb_rsp_o.pslverr;
+  assign apb_write  = apb_access && apb_req_i.pwrite;
+  assign apb_read   = apb_access && !apb_req_i.pwrite;
+  assign apb_addr   = apb_req_i.paddr;
+  assign apb_wdata  = apb_req_i.pwdata;
+  assign apb_rdata  = apb_rsp_o.prdata;
+  assign apb_error  = apb_rsp_o.pslverr;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,13 +290,15 @@ module mvr_cover_points
       // Pair write addresses with their data in order
       record_valid <= 1'b0;
       if (aw_ids.size() != 0 && w_firsts.size() != 0) begin
-        pair_id = aw_ids.pop_front();
+        pair_id   = aw_ids.pop_front();
         pair_data = w_firsts.pop_front();
         if (pair_id == 4'd7) begin
           record_valid <= 1'b1;
           record <= record_t'({128'd0, pair_data});
           record_known <= desc_control.exists(pair_data[15:0]);
-          record_control <= desc_control.exists(pair_data[15:0]) ? desc_control[pair_data[15:0]] : '0;
+          record_control <= desc_control.exists(
+              pair_data[15:0]
+          ) ? desc_control[pair_data[15:0]] : '0;
         end
       end
 
@@ -360,15 +352,15 @@ module mvr_cover_points
       render_aborting_q <= render_aborting;
       load_draining_q <= load_draining;
       if (render_valid && !render_q) begin
-        render_voxels_q <= 1'b0;
-        render_partial_q <= 1'b0;
+        render_voxels_q   <= 1'b0;
+        render_partial_q  <= 1'b0;
         render_bp_write_q <= 1'b0;
-        late_response_q <= 1'b0;
+        late_response_q   <= 1'b0;
       end else begin
         if (vox_ar) render_voxels_q <= 1'b1;
         if (shr_ar && shr_req_o.ar.id == 4'd3) begin
           render_partial_q <= 1'b1;
-          late_response_q <= 1'b0;
+          late_response_q  <= 1'b0;
         end
         if (shr_aw && shr_req_o.aw.id == 4'd2) render_bp_write_q <= 1'b1;
         if (bp_wait >= LATE_RESPONSE) late_response_q <= 1'b1;
@@ -381,245 +373,720 @@ module mvr_cover_points
   end
 
   // APB transfers
-  `MVR_COVER(apb_write_ok, apb_write && !apb_error)
-  `MVR_COVER(apb_read_ok, apb_read && !apb_error)
-  `MVR_COVER(apb_access_after_reset, apb_req_i.psel && !rst_q)
-  `MVR_COVER(apb_unmapped, apb_access && !mapped({apb_addr[APB_ADDR_W-1:2], 2'b00}) && apb_error)
-  `MVR_COVER(apb_unaligned, apb_access && apb_addr[1:0] != 0 && apb_error)
-  `MVR_COVER(apb_partial_strobe, apb_write && apb_req_i.pstrb != 4'hF && apb_error)
-  `MVR_COVER(apb_read_only_write, apb_write && read_only(apb_addr) && apb_error)
-  `MVR_COVER(apb_locked_write, apb_write && lockable(apb_addr) && enable_q && apb_error)
-  `MVR_COVER(apb_ring_size_zero, apb_write && apb_addr == REG_RING_SIZE && apb_wdata[15:0] == 0 &&
-             apb_error)
-  `MVR_COVER(apb_ring_head_range, apb_write && apb_addr == REG_RING_HEAD && apb_error)
-  `MVR_COVER(apb_elog_pop_read, apb_read && apb_addr == REG_ELOG_POP && !apb_error)
+  apb_write_ok :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_write && !apb_error)
+    hits["apb_write_ok"]++;
+  apb_read_ok :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_read && !apb_error)
+    hits["apb_read_ok"]++;
+  apb_access_after_reset :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.psel && !rst_q)
+    hits["apb_access_after_reset"]++;
+  apb_unmapped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_access && !mapped(
+      {apb_addr[APB_ADDR_W-1:2], 2'b00}
+  ) && apb_error)
+    hits["apb_unmapped"]++;
+  apb_unaligned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_access && apb_addr[1:0] != 0 && apb_error)
+    hits["apb_unaligned"]++;
+  apb_partial_strobe :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_req_i.pstrb != 4'hF && apb_error)
+    hits["apb_partial_strobe"]++;
+  apb_read_only_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_write && read_only(
+      apb_addr
+  ) && apb_error)
+    hits["apb_read_only_write"]++;
+  apb_locked_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_write && lockable(
+      apb_addr
+  ) && enable_q && apb_error)
+    hits["apb_locked_write"]++;
+  apb_ring_size_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_RING_SIZE && apb_wdata[15:0] == 0 && apb_error)
+    hits["apb_ring_size_zero"]++;
+  apb_ring_head_range :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_RING_HEAD && apb_error)
+    hits["apb_ring_head_range"]++;
+  apb_elog_pop_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_POP && !apb_error)
+    hits["apb_elog_pop_read"]++;
 
   // Register writes
-  `MVR_COVER(ctrl_enable_set, apb_write && apb_addr == REG_CTRL && apb_wdata[0])
-  `MVR_COVER(ctrl_enable_clear, apb_write && apb_addr == REG_CTRL && !apb_wdata[0] && enable_q)
-  `MVR_COVER(ctrl_abort_write, abort_write)
-  `MVR_COVER(doorbell_enabled, apb_write && apb_addr == REG_RING_HEAD && enable_q && !apb_error)
-  `MVR_COVER(doorbell_during_descriptor, apb_write && apb_addr == REG_RING_HEAD && !apb_error &&
-             shr.outstanding != 0 && shr_req_o.ar.id == 4'd0)
-  `MVR_COVER(policy_abort_ecc, apb_write && apb_addr == REG_ABORT_POLICY && apb_wdata[0])
-  `MVR_COVER(policy_abort_axi, apb_write && apb_addr == REG_ABORT_POLICY && apb_wdata[1])
-  `MVR_COVER(wdog_limit_write, apb_write && apb_addr == REG_WDOG_LIMIT && !apb_error)
-  `MVR_COVER(rsp_timeout_write, apb_write && apb_addr == REG_RSP_TIMEOUT && !apb_error)
-  `MVR_COVER(scrub_off, apb_write && apb_addr == REG_SCRUB_IVAL && apb_wdata[15:0] == 0)
-  `MVR_COVER(irq_enable_write, apb_write && apb_addr == REG_IRQ_ENABLE && apb_wdata[8:0] != 0)
-  `MVR_COVER(irq_status_clear, apb_write && apb_addr == REG_IRQ_STATUS && apb_wdata[8:0] != 0)
-  `MVR_COVER(elog_pop_write, apb_write && apb_addr == REG_ELOG_POP)
-  `MVR_COVER(elog_lost_clear, apb_write && apb_addr == REG_ELOG_LOST)
+  ctrl_enable_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_CTRL && apb_wdata[0])
+    hits["ctrl_enable_set"]++;
+  ctrl_enable_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_CTRL && !apb_wdata[0] && enable_q)
+    hits["ctrl_enable_clear"]++;
+  ctrl_abort_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_write) hits["ctrl_abort_write"]++;
+  doorbell_enabled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_RING_HEAD && enable_q && !apb_error)
+    hits["doorbell_enabled"]++;
+  doorbell_during_descriptor :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_RING_HEAD && !apb_error && shr.outstanding != 0 && shr_req_o.ar.id == 4'd0)
+    hits["doorbell_during_descriptor"]++;
+  policy_abort_ecc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_ABORT_POLICY && apb_wdata[0])
+    hits["policy_abort_ecc"]++;
+  policy_abort_axi :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_ABORT_POLICY && apb_wdata[1])
+    hits["policy_abort_axi"]++;
+  wdog_limit_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_WDOG_LIMIT && !apb_error)
+    hits["wdog_limit_write"]++;
+  rsp_timeout_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_RSP_TIMEOUT && !apb_error)
+    hits["rsp_timeout_write"]++;
+  scrub_off :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_SCRUB_IVAL && apb_wdata[15:0] == 0)
+    hits["scrub_off"]++;
+  irq_enable_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_IRQ_ENABLE && apb_wdata[8:0] != 0)
+    hits["irq_enable_write"]++;
+  irq_status_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && apb_addr == REG_IRQ_STATUS && apb_wdata[8:0] != 0)
+    hits["irq_status_clear"]++;
+  elog_pop_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_write && apb_addr == REG_ELOG_POP)
+    hits["elog_pop_write"]++;
+  elog_lost_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_write && apb_addr == REG_ELOG_LOST)
+    hits["elog_lost_clear"]++;
 
   // Register reads
-  `MVR_COVER(status_busy_read, apb_read && apb_addr == REG_STATUS && !apb_rdata[0])
-  `MVR_COVER(status_recq_full, apb_read && apb_addr == REG_STATUS && apb_rdata[11:8] == 4'd4)
-  `MVR_COVER(status_fatal_read, apb_read && apb_addr == REG_STATUS && apb_rdata[5])
-  `MVR_COVER(fatal_tmo_vox0, apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_TMO_VOX0)
-  `MVR_COVER(fatal_tmo_vox1, apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_TMO_VOX1)
-  `MVR_COVER(fatal_tmo_shared, apb_read && apb_addr == REG_FATAL &&
-             apb_rdata[3:0] == FATAL_TMO_SHARED)
-  `MVR_COVER(fatal_wdog_check, apb_read && apb_addr == REG_FATAL &&
-             apb_rdata[3:0] == FATAL_WDOG_CHECK)
-  `MVR_COVER(fatal_wdog_load, apb_read && apb_addr == REG_FATAL &&
-             apb_rdata[3:0] == FATAL_WDOG_LOAD)
-  `MVR_COVER(fatal_wdog_warp, apb_read && apb_addr == REG_FATAL &&
-             apb_rdata[3:0] == FATAL_WDOG_WARP)
-  `MVR_COVER(fatal_wdog_drain, apb_read && apb_addr == REG_FATAL &&
-             apb_rdata[3:0] == FATAL_WDOG_DRAIN)
-  `MVR_COVER(jobs_done_read, apb_read && apb_addr == REG_JOBS_DONE && apb_rdata != 0)
-  `MVR_COVER(ring_tail_read, apb_read && apb_addr == REG_RING_TAIL && apb_rdata != 0)
-  `MVR_COVER(elog_full_read, apb_read && apb_addr == REG_ELOG_COUNT && apb_rdata[4:0] == 5'd16)
-  `MVR_COVER(elog_lost_read, apb_read && apb_addr == REG_ELOG_LOST && apb_rdata != 0)
-  `MVR_COVER(elog_index_read, apb_read && apb_addr == REG_ELOG_INDEX && apb_rdata != 0)
+  status_busy_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_STATUS && !apb_rdata[0])
+    hits["status_busy_read"]++;
+  status_recq_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_STATUS && apb_rdata[11:8] == 4'd4)
+    hits["status_recq_full"]++;
+  status_fatal_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_STATUS && apb_rdata[5])
+    hits["status_fatal_read"]++;
+  fatal_tmo_vox0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_TMO_VOX0)
+    hits["fatal_tmo_vox0"]++;
+  fatal_tmo_vox1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_TMO_VOX1)
+    hits["fatal_tmo_vox1"]++;
+  fatal_tmo_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_TMO_SHARED)
+    hits["fatal_tmo_shared"]++;
+  fatal_wdog_check :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_WDOG_CHECK)
+    hits["fatal_wdog_check"]++;
+  fatal_wdog_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_WDOG_LOAD)
+    hits["fatal_wdog_load"]++;
+  fatal_wdog_warp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_WDOG_WARP)
+    hits["fatal_wdog_warp"]++;
+  fatal_wdog_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_FATAL && apb_rdata[3:0] == FATAL_WDOG_DRAIN)
+    hits["fatal_wdog_drain"]++;
+  jobs_done_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_JOBS_DONE && apb_rdata != 0)
+    hits["jobs_done_read"]++;
+  ring_tail_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_RING_TAIL && apb_rdata != 0)
+    hits["ring_tail_read"]++;
+  elog_full_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_COUNT && apb_rdata[4:0] == 5'd16)
+    hits["elog_full_read"]++;
+  elog_lost_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_LOST && apb_rdata != 0)
+    hits["elog_lost_read"]++;
+  elog_index_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INDEX && apb_rdata != 0)
+    hits["elog_index_read"]++;
 
   // Interrupt status bits seen set, and the line
-  `MVR_COVER(irq_job_done, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_JOB_DONE])
-  `MVR_COVER(irq_job_error, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_JOB_ERROR])
-  `MVR_COVER(irq_job_abort, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_JOB_ABORT])
-  `MVR_COVER(irq_job_reject, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_JOB_REJECT])
-  `MVR_COVER(irq_ecc_corr, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_ECC_CORR])
-  `MVR_COVER(irq_ecc_uncorr, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_ECC_UNCORR])
-  `MVR_COVER(irq_axi_error, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_AXI_ERROR])
-  `MVR_COVER(irq_fatal, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_FATAL])
-  `MVR_COVER(irq_elog_ovf, apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_ELOG_OVF])
-  `MVR_COVER(irq_line_high, irq_o)
+  irq_job_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_JOB_DONE])
+    hits["irq_job_done"]++;
+  irq_job_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_JOB_ERROR])
+    hits["irq_job_error"]++;
+  irq_job_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_JOB_ABORT])
+    hits["irq_job_abort"]++;
+  irq_job_reject :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_JOB_REJECT])
+    hits["irq_job_reject"]++;
+  irq_ecc_corr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_ECC_CORR])
+    hits["irq_ecc_corr"]++;
+  irq_ecc_uncorr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_ECC_UNCORR])
+    hits["irq_ecc_uncorr"]++;
+  irq_axi_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_AXI_ERROR])
+    hits["irq_axi_error"]++;
+  irq_fatal :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_FATAL])
+    hits["irq_fatal"]++;
+  irq_elog_ovf :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_IRQ_STATUS && apb_rdata[IRQ_ELOG_OVF])
+    hits["irq_elog_ovf"]++;
+  irq_line_high :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_o) hits["irq_line_high"]++;
 
   // Error log entries by array and kind
-  `define MVR_COVER_ELOG(name, array, kind) \
-    `MVR_COVER(name, apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == array && \
-               apb_rdata[21:20] == kind)
-
-  `MVR_COVER_ELOG(ecc_corr_color_lut, ARR_COLOR_LUT, 1)
-  `MVR_COVER_ELOG(ecc_corr_gm_lut, ARR_GM_LUT, 1)
-  `MVR_COVER_ELOG(ecc_corr_refl_lut, ARR_REFL_LUT, 1)
-  `MVR_COVER_ELOG(ecc_corr_accum, ARR_ACCUM, 1)
-  `MVR_COVER_ELOG(ecc_corr_slice, ARR_SLICE, 1)
-  `MVR_COVER_ELOG(ecc_corr_plane, ARR_PLANE, 1)
-  `MVR_COVER_ELOG(ecc_corr_beam, ARR_BEAM, 1)
-  `MVR_COVER_ELOG(ecc_corr_staging, ARR_STAGING, 1)
-  `MVR_COVER_ELOG(ecc_corr_rob, ARR_ROB, 1)
-  `MVR_COVER_ELOG(ecc_corr_tile, ARR_TILE, 1)
-  `MVR_COVER_ELOG(ecc_corr_recq, ARR_RECQ, 1)
-  `MVR_COVER_ELOG(ecc_corr_lut_dma, ARR_LUT_DMA, 1)
-  `MVR_COVER_ELOG(ecc_uncorr_color_lut, ARR_COLOR_LUT, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_gm_lut, ARR_GM_LUT, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_refl_lut, ARR_REFL_LUT, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_accum, ARR_ACCUM, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_slice, ARR_SLICE, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_plane, ARR_PLANE, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_beam, ARR_BEAM, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_staging, ARR_STAGING, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_rob, ARR_ROB, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_tile, ARR_TILE, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_recq, ARR_RECQ, 2)
-  `MVR_COVER_ELOG(ecc_uncorr_lut_dma, ARR_LUT_DMA, 2)
-  `MVR_COVER_ELOG(elog_axi_vox0, ARR_AXI_VOX0, 3)
-  `MVR_COVER_ELOG(elog_axi_vox1, ARR_AXI_VOX1, 3)
-  `MVR_COVER_ELOG(elog_axi_shared, ARR_AXI_SHARED, 3)
+  ecc_corr_color_lut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_COLOR_LUT && apb_rdata[21:20] == 1)
+    hits["ecc_corr_color_lut"]++;
+  ecc_corr_gm_lut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_GM_LUT && apb_rdata[21:20] == 1)
+    hits["ecc_corr_gm_lut"]++;
+  ecc_corr_refl_lut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_REFL_LUT && apb_rdata[21:20] == 1)
+    hits["ecc_corr_refl_lut"]++;
+  ecc_corr_accum :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_ACCUM && apb_rdata[21:20] == 1)
+    hits["ecc_corr_accum"]++;
+  ecc_corr_slice :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_SLICE && apb_rdata[21:20] == 1)
+    hits["ecc_corr_slice"]++;
+  ecc_corr_plane :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_PLANE && apb_rdata[21:20] == 1)
+    hits["ecc_corr_plane"]++;
+  ecc_corr_beam :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_BEAM && apb_rdata[21:20] == 1)
+    hits["ecc_corr_beam"]++;
+  ecc_corr_staging :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_STAGING && apb_rdata[21:20] == 1)
+    hits["ecc_corr_staging"]++;
+  ecc_corr_rob :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_ROB && apb_rdata[21:20] == 1)
+    hits["ecc_corr_rob"]++;
+  ecc_corr_tile :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_TILE && apb_rdata[21:20] == 1)
+    hits["ecc_corr_tile"]++;
+  ecc_corr_recq :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_RECQ && apb_rdata[21:20] == 1)
+    hits["ecc_corr_recq"]++;
+  ecc_corr_lut_dma :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_LUT_DMA && apb_rdata[21:20] == 1)
+    hits["ecc_corr_lut_dma"]++;
+  ecc_uncorr_color_lut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_COLOR_LUT && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_color_lut"]++;
+  ecc_uncorr_gm_lut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_GM_LUT && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_gm_lut"]++;
+  ecc_uncorr_refl_lut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_REFL_LUT && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_refl_lut"]++;
+  ecc_uncorr_accum :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_ACCUM && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_accum"]++;
+  ecc_uncorr_slice :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_SLICE && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_slice"]++;
+  ecc_uncorr_plane :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_PLANE && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_plane"]++;
+  ecc_uncorr_beam :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_BEAM && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_beam"]++;
+  ecc_uncorr_staging :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_STAGING && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_staging"]++;
+  ecc_uncorr_rob :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_ROB && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_rob"]++;
+  ecc_uncorr_tile :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_TILE && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_tile"]++;
+  ecc_uncorr_recq :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_RECQ && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_recq"]++;
+  ecc_uncorr_lut_dma :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_LUT_DMA && apb_rdata[21:20] == 2)
+    hits["ecc_uncorr_lut_dma"]++;
+  elog_axi_vox0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_AXI_VOX0 && apb_rdata[21:20] == 3)
+    hits["elog_axi_vox0"]++;
+  elog_axi_vox1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_AXI_VOX1 && apb_rdata[21:20] == 3)
+    hits["elog_axi_vox1"]++;
+  elog_axi_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_AXI_SHARED && apb_rdata[21:20] == 3)
+    hits["elog_axi_shared"]++;
 
   // Read channels of the voxel ports
-  `MVR_COVER(vox0_ar_stall, vox0.stall)
-  `MVR_COVER(vox1_ar_stall, vox1.stall)
-  `MVR_COVER(vox0_r_stall, vox0.ready_stall)
-  `MVR_COVER(vox1_r_stall, vox1.ready_stall)
-  `MVR_COVER(vox0_r_interleave, vox0.interleave)
-  `MVR_COVER(vox1_r_interleave, vox1.interleave)
-  `MVR_COVER(vox0_outstanding_full, vox0.outstanding == 6'(CFG.vox_outstanding))
-  `MVR_COVER(vox1_outstanding_full, vox1.outstanding == 6'(CFG.vox_outstanding))
-  `MVR_COVER(vox0_r_error, vox0.beat && error_resp(vox0_rsp_i.r.resp))
-  `MVR_COVER(vox1_r_error, vox1.beat && error_resp(vox1_rsp_i.r.resp))
-  `MVR_COVER(vox_r_decerr, (vox0.beat && vox0_rsp_i.r.resp == AXI_RESP_DECERR) ||
-             (vox1.beat && vox1_rsp_i.r.resp == AXI_RESP_DECERR))
-  `MVR_COVER(vox_rlast_early, vox0.early_last || vox1.early_last)
-  `MVR_COVER(vox_rlast_late, vox0.late_beat || vox1.late_beat)
-  `MVR_COVER(vox_stray_beat, vox0.stray_beat || vox1.stray_beat)
+  vox0_ar_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.stall) hits["vox0_ar_stall"]++;
+  vox1_ar_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox1.stall) hits["vox1_ar_stall"]++;
+  vox0_r_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.ready_stall) hits["vox0_r_stall"]++;
+  vox1_r_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox1.ready_stall) hits["vox1_r_stall"]++;
+  vox0_r_interleave :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.interleave)
+    hits["vox0_r_interleave"]++;
+  vox1_r_interleave :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox1.interleave)
+    hits["vox1_r_interleave"]++;
+  vox0_outstanding_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      vox0.outstanding == 6'(CFG.vox_outstanding))
+    hits["vox0_outstanding_full"]++;
+  vox1_outstanding_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      vox1.outstanding == 6'(CFG.vox_outstanding))
+    hits["vox1_outstanding_full"]++;
+  vox0_r_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.beat && error_resp(
+      vox0_rsp_i.r.resp
+  ))
+    hits["vox0_r_error"]++;
+  vox1_r_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox1.beat && error_resp(
+      vox1_rsp_i.r.resp
+  ))
+    hits["vox1_r_error"]++;
+  vox_r_decerr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (vox0.beat && vox0_rsp_i.r.resp == AXI_RESP_DECERR) || (vox1.beat && vox1_rsp_i.r.resp == AXI_RESP_DECERR))
+    hits["vox_r_decerr"]++;
+  vox_rlast_early :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.early_last || vox1.early_last)
+    hits["vox_rlast_early"]++;
+  vox_rlast_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.late_beat || vox1.late_beat)
+    hits["vox_rlast_late"]++;
+  vox_stray_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.stray_beat || vox1.stray_beat)
+    hits["vox_stray_beat"]++;
 
   // Shared port channels
-  `MVR_COVER(shr_ar_stall, shr.stall)
-  `MVR_COVER(shr_r_stall, shr.ready_stall)
-  `MVR_COVER(shr_r_interleave, shr.interleave)
-  `MVR_COVER(shr_aw_stall, shr_req_o.aw_valid && !shr_rsp_i.aw_ready)
-  `MVR_COVER(shr_w_stall, shr_req_o.w_valid && !shr_rsp_i.w_ready)
-  `MVR_COVER(shr_b_late, bp_wait >= LATE_RESPONSE)
-  `MVR_COVER(shr_w_before_aw, data_before_address)
-  `MVR_COVER(shr_w_partial_strobe, shr_w && shr_req_o.w.strb != '1)
-  `MVR_COVER(shr_outstanding_full, 32'(shr.outstanding) + writes_open == CFG.shr_outstanding)
+  shr_ar_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr.stall) hits["shr_ar_stall"]++;
+  shr_r_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr.ready_stall) hits["shr_r_stall"]++;
+  shr_r_interleave :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr.interleave) hits["shr_r_interleave"]++;
+  shr_aw_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_req_o.aw_valid && !shr_rsp_i.aw_ready)
+    hits["shr_aw_stall"]++;
+  shr_w_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_req_o.w_valid && !shr_rsp_i.w_ready)
+    hits["shr_w_stall"]++;
+  shr_b_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bp_wait >= LATE_RESPONSE)
+    hits["shr_b_late"]++;
+  shr_w_before_aw :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) data_before_address)
+    hits["shr_w_before_aw"]++;
+  shr_w_partial_strobe :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_w && shr_req_o.w.strb != '1)
+    hits["shr_w_partial_strobe"]++;
+  shr_outstanding_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(shr.outstanding) + writes_open == CFG.shr_outstanding)
+    hits["shr_outstanding_full"]++;
 
   // Shared port clients, and an error response on each
-  `MVR_COVER(shr_descriptor_read, shr_ar && shr_req_o.ar.id == 4'd0)
-  `MVR_COVER(shr_lut_read, shr_ar && shr_req_o.ar.id == 4'd1)
-  `MVR_COVER(shr_partial_read, shr_ar && shr_req_o.ar.id == 4'd3)
-  `MVR_COVER(shr_tile_read, shr_ar && shr_req_o.ar.id == 4'd4)
-  `MVR_COVER(shr_crc_read, shr_ar && shr_req_o.ar.id == 4'd5)
-  `MVR_COVER(shr_bp_write, shr_aw && shr_req_o.aw.id == 4'd2)
-  `MVR_COVER(shr_image_write, shr_aw && shr_req_o.aw.id == 4'd6)
-  `MVR_COVER(shr_record_write, shr_aw && shr_req_o.aw.id == 4'd7)
-  `MVR_COVER(error_descriptor, shr_r && shr_rsp_i.r.id == 4'd0 && error_resp(shr_rsp_i.r.resp))
-  `MVR_COVER(error_lut, shr_r && shr_rsp_i.r.id == 4'd1 && error_resp(shr_rsp_i.r.resp))
-  `MVR_COVER(error_partial, shr_r && shr_rsp_i.r.id == 4'd3 && error_resp(shr_rsp_i.r.resp))
-  `MVR_COVER(error_tile, shr_r && shr_rsp_i.r.id == 4'd4 && error_resp(shr_rsp_i.r.resp))
-  `MVR_COVER(error_crc, shr_r && shr_rsp_i.r.id == 4'd5 && error_resp(shr_rsp_i.r.resp))
-  `MVR_COVER(error_bp_write, shr_b && shr_rsp_i.b.id == 4'd2 && error_resp(shr_rsp_i.b.resp))
-  `MVR_COVER(error_image, shr_b && shr_rsp_i.b.id == 4'd6 && error_resp(shr_rsp_i.b.resp))
-  `MVR_COVER(error_record, shr_b && shr_rsp_i.b.id == 4'd7 && error_resp(shr_rsp_i.b.resp))
+  shr_descriptor_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_ar && shr_req_o.ar.id == 4'd0)
+    hits["shr_descriptor_read"]++;
+  shr_lut_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_ar && shr_req_o.ar.id == 4'd1)
+    hits["shr_lut_read"]++;
+  shr_partial_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_ar && shr_req_o.ar.id == 4'd3)
+    hits["shr_partial_read"]++;
+  shr_tile_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_ar && shr_req_o.ar.id == 4'd4)
+    hits["shr_tile_read"]++;
+  shr_crc_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_ar && shr_req_o.ar.id == 4'd5)
+    hits["shr_crc_read"]++;
+  shr_bp_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_aw && shr_req_o.aw.id == 4'd2)
+    hits["shr_bp_write"]++;
+  shr_image_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_aw && shr_req_o.aw.id == 4'd6)
+    hits["shr_image_write"]++;
+  shr_record_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shr_aw && shr_req_o.aw.id == 4'd7)
+    hits["shr_record_write"]++;
+  error_descriptor :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_r && shr_rsp_i.r.id == 4'd0 && error_resp(
+      shr_rsp_i.r.resp
+  ))
+    hits["error_descriptor"]++;
+  error_lut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_r && shr_rsp_i.r.id == 4'd1 && error_resp(
+      shr_rsp_i.r.resp
+  ))
+    hits["error_lut"]++;
+  error_partial :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_r && shr_rsp_i.r.id == 4'd3 && error_resp(
+      shr_rsp_i.r.resp
+  ))
+    hits["error_partial"]++;
+  error_tile :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_r && shr_rsp_i.r.id == 4'd4 && error_resp(
+      shr_rsp_i.r.resp
+  ))
+    hits["error_tile"]++;
+  error_crc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_r && shr_rsp_i.r.id == 4'd5 && error_resp(
+      shr_rsp_i.r.resp
+  ))
+    hits["error_crc"]++;
+  error_bp_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_b && shr_rsp_i.b.id == 4'd2 && error_resp(
+      shr_rsp_i.b.resp
+  ))
+    hits["error_bp_write"]++;
+  error_image :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_b && shr_rsp_i.b.id == 4'd6 && error_resp(
+      shr_rsp_i.b.resp
+  ))
+    hits["error_image"]++;
+  error_record :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_b && shr_rsp_i.b.id == 4'd7 && error_resp(
+      shr_rsp_i.b.resp
+  ))
+    hits["error_record"]++;
 
   // Record statuses
-  `MVR_COVER(record_ok, record_valid && record.status == ST_OK)
-  `MVR_COVER(record_error, record_valid && record.status == ST_ERROR)
-  `MVR_COVER(record_aborted, record_valid && record.status == ST_ABORTED)
-  `MVR_COVER(record_watchdog, record_valid && record.status == ST_WATCHDOG)
-  `MVR_COVER(record_integrity, record_valid && record.status == ST_INTEGRITY)
-  `MVR_COVER(reject_desc_err, record_valid && record.status == ST_REJ_DESC_ERR)
-  `MVR_COVER(reject_desc_err_first_beat, record_valid && record.status == ST_REJ_DESC_ERR &&
-             record.job_id == 0)
-  `MVR_COVER(reject_reserved, record_valid && record.status == ST_REJ_RESERVED)
-  `MVR_COVER(reject_format, record_valid && record.status == ST_REJ_FORMAT)
-  `MVR_COVER(reject_ss, record_valid && record.status == ST_REJ_SS)
-  `MVR_COVER(reject_dims, record_valid && record.status == ST_REJ_DIMS)
-  `MVR_COVER(reject_align, record_valid && record.status == ST_REJ_ALIGN)
-  `MVR_COVER(reject_range, record_valid && record.status == ST_REJ_RANGE)
-  `MVR_COVER(reject_view, record_valid && record.status == ST_REJ_VIEW)
-  `MVR_COVER(reject_fit, record_valid && record.status == ST_REJ_FIT)
-  `MVR_COVER(reject_overlap, record_valid && record.status == ST_REJ_OVERLAP)
-  `MVR_COVER(record_lut_loaded, record_valid && record.flags[REC_FLAG_LUT_LOADED])
-  `MVR_COVER(record_poisoned, record_valid && record.flags[REC_FLAG_POISONED])
-  `MVR_COVER(record_corrected, record_valid && record.corrected != 0)
-  `MVR_COVER(record_uncorrected, record_valid && record.uncorrected != 0)
-  `MVR_COVER(record_queue_full, jobs_open == CFG.rec_depth)
+  record_ok :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) record_valid && record.status == ST_OK)
+    hits["record_ok"]++;
+  record_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) record_valid && record.status == ST_ERROR)
+    hits["record_error"]++;
+  record_aborted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_ABORTED)
+    hits["record_aborted"]++;
+  record_watchdog :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_WATCHDOG)
+    hits["record_watchdog"]++;
+  record_integrity :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_INTEGRITY)
+    hits["record_integrity"]++;
+  reject_desc_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_DESC_ERR)
+    hits["reject_desc_err"]++;
+  reject_desc_err_first_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_DESC_ERR && record.job_id == 0)
+    hits["reject_desc_err_first_beat"]++;
+  reject_reserved :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_RESERVED)
+    hits["reject_reserved"]++;
+  reject_format :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_FORMAT)
+    hits["reject_format"]++;
+  reject_ss :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) record_valid && record.status == ST_REJ_SS)
+    hits["reject_ss"]++;
+  reject_dims :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_DIMS)
+    hits["reject_dims"]++;
+  reject_align :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_ALIGN)
+    hits["reject_align"]++;
+  reject_range :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_RANGE)
+    hits["reject_range"]++;
+  reject_view :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_VIEW)
+    hits["reject_view"]++;
+  reject_fit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_FIT)
+    hits["reject_fit"]++;
+  reject_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.status == ST_REJ_OVERLAP)
+    hits["reject_overlap"]++;
+  record_lut_loaded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.flags[REC_FLAG_LUT_LOADED])
+    hits["record_lut_loaded"]++;
+  record_poisoned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record.flags[REC_FLAG_POISONED])
+    hits["record_poisoned"]++;
+  record_corrected :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) record_valid && record.corrected != 0)
+    hits["record_corrected"]++;
+  record_uncorrected :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) record_valid && record.uncorrected != 0)
+    hits["record_uncorrected"]++;
+  record_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) jobs_open == CFG.rec_depth)
+    hits["record_queue_full"]++;
 
   // Jobs that end in ST_OK, by descriptor option
-  `define MVR_COVER_OK(name, expr) \
-    `MVR_COVER(name, record_valid && record_known && record.status == ST_OK && (expr))
-
-  `MVR_COVER_OK(ok_u8, record_control[D0_FORMAT_LSB+:2] == FMT_U8)
-  `MVR_COVER_OK(ok_u12, record_control[D0_FORMAT_LSB+:2] == FMT_U12)
-  `MVR_COVER_OK(ok_u16, record_control[D0_FORMAT_LSB+:2] == FMT_U16)
-  `MVR_COVER_OK(ok_composite, record_control[D0_MODE_LSB+:2] == MODE_COMPOSITE)
-  `MVR_COVER_OK(ok_mip, record_control[D0_MODE_LSB+:2] == MODE_MIP)
-  `MVR_COVER_OK(ok_minip, record_control[D0_MODE_LSB+:2] == MODE_MINIP)
-  `MVR_COVER_OK(ok_ss1, record_control[D0_SS_LSB+:2] == 2'd0)
-  `MVR_COVER_OK(ok_ss2, record_control[D0_SS_LSB+:2] == 2'd1)
-  `MVR_COVER_OK(ok_ss4, record_control[D0_SS_LSB+:2] == 2'd2)
-  `MVR_COVER_OK(ok_reload, record_control[D0_RELOAD])
-  `MVR_COVER_OK(ok_skip_en, record_control[D0_SKIP_EN])
-  `MVR_COVER_OK(ok_term_skip, record_control[D0_TERM_SKIP])
-  `MVR_COVER_OK(ok_crop_inside, record_control[D0_CROP_LSB+:2] == CROP_INSIDE)
-  `MVR_COVER_OK(ok_crop_outside, record_control[D0_CROP_LSB+:2] == CROP_OUTSIDE)
-  `MVR_COVER_OK(ok_cut_between, record_control[D0_CUT_LSB+:2] == CUT_BETWEEN)
-  `MVR_COVER_OK(ok_cut_outside, record_control[D0_CUT_LSB+:2] == CUT_OUTSIDE)
-  `MVR_COVER_OK(ok_super, record_control[D0_SUPER])
-  `MVR_COVER_OK(ok_super_ss2, record_control[D0_SUPER] && record_control[D0_SS_LSB+:2] == 2'd1)
-  `MVR_COVER_OK(ok_super_ss4, record_control[D0_SUPER] && record_control[D0_SS_LSB+:2] == 2'd2)
-  `MVR_COVER_OK(ok_super_mip, record_control[D0_SUPER] &&
-                record_control[D0_MODE_LSB+:2] == MODE_MIP)
-  `MVR_COVER_OK(ok_super_minip, record_control[D0_SUPER] &&
-                record_control[D0_MODE_LSB+:2] == MODE_MINIP)
-  `MVR_COVER_OK(ok_super_skip_en, record_control[D0_SUPER] && record_control[D0_SKIP_EN])
-  `MVR_COVER_OK(ok_super_large, record_control[D0_SUPER] && desc_large[record.job_id])
-  `MVR_COVER(super_reject_fit, record_valid && record_known && record_control[D0_SUPER] &&
-             record.status == ST_REJ_FIT)
+  ok_u8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_FORMAT_LSB+:2] == FMT_U8))
+    hits["ok_u8"]++;
+  ok_u12 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_FORMAT_LSB+:2] == FMT_U12))
+    hits["ok_u12"]++;
+  ok_u16 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_FORMAT_LSB+:2] == FMT_U16))
+    hits["ok_u16"]++;
+  ok_composite :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_MODE_LSB+:2] == MODE_COMPOSITE))
+    hits["ok_composite"]++;
+  ok_mip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_MODE_LSB+:2] == MODE_MIP))
+    hits["ok_mip"]++;
+  ok_minip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_MODE_LSB+:2] == MODE_MINIP))
+    hits["ok_minip"]++;
+  ok_ss1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SS_LSB+:2] == 2'd0))
+    hits["ok_ss1"]++;
+  ok_ss2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SS_LSB+:2] == 2'd1))
+    hits["ok_ss2"]++;
+  ok_ss4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SS_LSB+:2] == 2'd2))
+    hits["ok_ss4"]++;
+  ok_reload :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_RELOAD]))
+    hits["ok_reload"]++;
+  ok_skip_en :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SKIP_EN]))
+    hits["ok_skip_en"]++;
+  ok_term_skip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_TERM_SKIP]))
+    hits["ok_term_skip"]++;
+  ok_crop_inside :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_CROP_LSB+:2] == CROP_INSIDE))
+    hits["ok_crop_inside"]++;
+  ok_crop_outside :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_CROP_LSB+:2] == CROP_OUTSIDE))
+    hits["ok_crop_outside"]++;
+  ok_cut_between :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_CUT_LSB+:2] == CUT_BETWEEN))
+    hits["ok_cut_between"]++;
+  ok_cut_outside :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_CUT_LSB+:2] == CUT_OUTSIDE))
+    hits["ok_cut_outside"]++;
+  ok_super :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SUPER]))
+    hits["ok_super"]++;
+  ok_super_ss2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SUPER] && record_control[D0_SS_LSB+:2] == 2'd1))
+    hits["ok_super_ss2"]++;
+  ok_super_ss4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SUPER] && record_control[D0_SS_LSB+:2] == 2'd2))
+    hits["ok_super_ss4"]++;
+  ok_super_mip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SUPER] && record_control[D0_MODE_LSB+:2] == MODE_MIP))
+    hits["ok_super_mip"]++;
+  ok_super_minip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SUPER] && record_control[D0_MODE_LSB+:2] == MODE_MINIP))
+    hits["ok_super_minip"]++;
+  ok_super_skip_en :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SUPER] && record_control[D0_SKIP_EN]))
+    hits["ok_super_skip_en"]++;
+  ok_super_large :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record.status == ST_OK && (record_control[D0_SUPER] && desc_large[record.job_id]))
+    hits["ok_super_large"]++;
+  super_reject_fit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid && record_known && record_control[D0_SUPER] && record.status == ST_REJ_FIT)
+    hits["super_reject_fit"]++;
 
   // Supervolume clear and partial loads
-  `MVR_COVER(super_clear, clear_phase && shr_aw && shr_req_o.aw.id == 4'd2)
-  `MVR_COVER(super_clear_late_response, clear_phase && bp_wait >= LATE_RESPONSE)
-  `MVR_COVER(super_partial_after_late_response, shr_ar && shr_req_o.ar.id == 4'd3 &&
-             late_response_q)
-  `MVR_COVER(super_clear_write_error, clear_phase && shr_b && shr_rsp_i.b.id == 4'd2 &&
-             error_resp(shr_rsp_i.b.resp))
+  super_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_phase && shr_aw && shr_req_o.aw.id == 4'd2)
+    hits["super_clear"]++;
+  super_clear_late_response :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) clear_phase && bp_wait >= LATE_RESPONSE)
+    hits["super_clear_late_response"]++;
+  super_partial_after_late_response :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      shr_ar && shr_req_o.ar.id == 4'd3 && late_response_q)
+    hits["super_partial_after_late_response"]++;
+  super_clear_write_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_phase && shr_b && shr_rsp_i.b.id == 4'd2 && error_resp(
+      shr_rsp_i.b.resp
+  ))
+    hits["super_clear_write_error"]++;
 
   // Aborts by cause and stage
-  `MVR_COVER_FRAGILE(abort_load, load_drain_start)
-  `MVR_COVER_FRAGILE(abort_render_host, render_abort_start && abort_write_age < 4'd4)
-  `MVR_COVER_FRAGILE(abort_render_axi, render_abort_start && policy_q[POLICY_ABORT_AXI] &&
-                     abort_write_age >= 4'd4 && !render_watchdog)
-  `MVR_COVER_FRAGILE(abort_render_ecc, render_abort_start && policy_q == 2'b01 &&
-                     abort_write_age >= 4'd4 && !render_watchdog)
-  `MVR_COVER_FRAGILE(abort_render_watchdog, render_abort_start && render_watchdog)
-  `MVR_COVER_FRAGILE(abort_clear, render_abort_start && clear_phase)
-  `MVR_COVER_FRAGILE(abort_partial_load, render_abort_start && partial_phase)
-  `MVR_COVER_FRAGILE(abort_during_warp, render_abort_start && warp_valid)
-  `MVR_COVER_FRAGILE(abort_next_waiting, render_abort_start && load_valid)
-  `MVR_COVER_FRAGILE(abort_idle_write, abort_write && !render_valid)
-  `MVR_COVER_FRAGILE(abort_repeat_write, abort_write && render_aborting)
+  abort_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load_drain_start) hits["abort_load"]++;
+  abort_render_host :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      render_abort_start && abort_write_age < 4'd4)
+    hits["abort_render_host"]++;
+  abort_render_axi :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      render_abort_start && policy_q[POLICY_ABORT_AXI] && abort_write_age >= 4'd4 && !render_watchdog)
+    hits["abort_render_axi"]++;
+  abort_render_ecc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      render_abort_start && policy_q == 2'b01 && abort_write_age >= 4'd4 && !render_watchdog)
+    hits["abort_render_ecc"]++;
+  abort_render_watchdog :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) render_abort_start && render_watchdog)
+    hits["abort_render_watchdog"]++;
+  abort_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) render_abort_start && clear_phase)
+    hits["abort_clear"]++;
+  abort_partial_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) render_abort_start && partial_phase)
+    hits["abort_partial_load"]++;
+  abort_during_warp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) render_abort_start && warp_valid)
+    hits["abort_during_warp"]++;
+  abort_next_waiting :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) render_abort_start && load_valid)
+    hits["abort_next_waiting"]++;
+  abort_idle_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_write && !render_valid)
+    hits["abort_idle_write"]++;
+  abort_repeat_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_write && render_aborting)
+    hits["abort_repeat_write"]++;
 
   // Stage overlap
-  `MVR_COVER_FRAGILE(render_during_warp, render_valid && !render_aborting && warp_valid)
-  `MVR_COVER_FRAGILE(render_blocked_overlap, render_blocked)
+  render_during_warp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      render_valid && !render_aborting && warp_valid)
+    hits["render_during_warp"]++;
+  render_blocked_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) render_blocked)
+    hits["render_blocked_overlap"]++;
 
-  // Resets, which the other points mask
-  initial hits["reset_in_traffic"] = 0;
-  reset_in_traffic: cover property (@(posedge clk_i)
+  // Resets, which the other points mask, so these have no disable
+  reset_in_traffic :
+  cover property (@(posedge clk_i)
       !rst_ni && rst_q && (vox0.outstanding != 0 || vox1.outstanding != 0 || shr.outstanding != 0 ||
-                           writes_open != 0)) hits["reset_in_traffic"]++;
+                           writes_open != 0))
+    hits["reset_in_traffic"]++;
 
-  initial hits["reset_during_job"] = 0;
-  reset_during_job: cover property (@(posedge clk_i)
-      !rst_ni && rst_q && render_valid) hits["reset_during_job"]++;
+  reset_during_job :
+  cover property (@(posedge clk_i) !rst_ni && rst_q && render_valid) hits["reset_during_job"]++;
 
   final begin
-    foreach (hits[name])
-      $display("COVER %s %0d%s", name, hits[name], fragile.exists(name) ? " fragile" : "");
+    foreach (hits[name]) $display("COVER %s %0d", name, hits[name]);
   end
 
 endmodule

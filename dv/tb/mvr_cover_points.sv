@@ -225,6 +225,7 @@ module mvr_cover_points
   int unsigned w_first_count;
   int unsigned writes_open;
   int unsigned jobs_open;
+  int unsigned descriptors_open;
   logic w_first_q;
   axi_id_t aw_ids[$];
   axi_data_t w_firsts[$];
@@ -259,6 +260,7 @@ module mvr_cover_points
       w_first_count <= 0;
       writes_open <= 0;
       jobs_open <= 0;
+      descriptors_open <= 0;
       w_first_q <= 1'b1;
       desc_first_q <= 1'b1;
       record_valid <= 1'b0;
@@ -284,6 +286,8 @@ module mvr_cover_points
       end
       if (shr_b && shr_rsp_i.b.id == 4'd2 && bp_issued.size() != 0) void'(bp_issued.pop_front());
       writes_open <= writes_open + shr_aw - shr_b;
+      descriptors_open <= descriptors_open + (shr_ar && shr_req_o.ar.id == 4'd0) -
+          (shr_r && shr_rsp_i.r.id == 4'd0 && shr_rsp_i.r.last);
       jobs_open <= jobs_open + (shr_ar && shr_req_o.ar.id == 4'd0) -
           (shr_b && shr_rsp_i.b.id == 4'd7);
 
@@ -435,7 +439,7 @@ module mvr_cover_points
     hits["doorbell_enabled"]++;
   doorbell_during_descriptor :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_write && apb_addr == REG_RING_HEAD && !apb_error && shr.outstanding != 0 && shr_req_o.ar.id == 4'd0)
+      apb_write && apb_addr == REG_RING_HEAD && !apb_error && descriptors_open != 0)
     hits["doorbell_during_descriptor"]++;
   policy_abort_ecc :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

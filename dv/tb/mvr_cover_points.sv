@@ -130,6 +130,8 @@ module mvr_cover_points
   logic enable_q;
   logic [1:0] policy_q;
   logic rst_q;
+  logic traffic_q;
+  logic rendering_q;
 
   assign apb_access = apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready;
   assign apb_write  = apb_access && apb_req_i.pwrite;
@@ -148,8 +150,6 @@ module mvr_cover_points
       if (apb_addr == REG_ABORT_POLICY) policy_q <= apb_wdata[1:0];
     end
   end
-
-  always @(posedge clk_i) rst_q <= rst_ni;
 
   function automatic logic mapped(logic [APB_ADDR_W-1:0] addr);
     return addr inside {REG_ID, REG_BUILD, REG_BUILD_DIM, REG_CTRL, REG_STATUS, REG_RING_BASE_LO,
@@ -374,6 +374,14 @@ module mvr_cover_points
       if (abort_write) abort_write_age <= '0;
       else if (abort_write_age != '1) abort_write_age <= abort_write_age + 1;
     end
+  end
+
+  // Keep the state before a reset, which clears the counters at once
+  always @(posedge clk_i) begin
+    rst_q <= rst_ni;
+    traffic_q <= vox0.outstanding != 0 || vox1.outstanding != 0 || shr.outstanding != 0 ||
+        writes_open != 0;
+    rendering_q <= render_valid;
   end
 
   // APB transfers
@@ -1081,13 +1089,10 @@ module mvr_cover_points
 
   // Resets, which the other points mask, so these have no disable
   reset_in_traffic :
-  cover property (@(posedge clk_i)
-      !rst_ni && rst_q && (vox0.outstanding != 0 || vox1.outstanding != 0 || shr.outstanding != 0 ||
-                           writes_open != 0))
-    hits["reset_in_traffic"]++;
+  cover property (@(posedge clk_i) !rst_ni && rst_q && traffic_q) hits["reset_in_traffic"]++;
 
   reset_during_job :
-  cover property (@(posedge clk_i) !rst_ni && rst_q && render_valid) hits["reset_during_job"]++;
+  cover property (@(posedge clk_i) !rst_ni && rst_q && rendering_q) hits["reset_during_job"]++;
 
   final begin
     foreach (hits[name]) $display("COVER %s %0d", name, hits[name]);

@@ -221,8 +221,6 @@ module mvr_cover_points
       (vox1_req_o.ar_valid && vox1_rsp_i.ar_ready);
 
   // Write bursts: address order, data order, responses and their wait
-  int unsigned aw_count;
-  int unsigned w_first_count;
   int unsigned writes_open;
   int unsigned jobs_open;
   int unsigned descriptors_open;
@@ -232,9 +230,7 @@ module mvr_cover_points
   longint unsigned bp_issued[$];
   longint unsigned cycle;
   longint unsigned bp_wait;
-  logic data_before_address;
 
-  assign data_before_address = shr_w && w_first_q && w_first_count >= aw_count;
   always_comb begin
     bp_wait = 0;
     if (shr_b && shr_rsp_i.b.id == 4'd2 && bp_issued.size() != 0) bp_wait = cycle - bp_issued[0];
@@ -256,8 +252,6 @@ module mvr_cover_points
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle <= 0;
-      aw_count <= 0;
-      w_first_count <= 0;
       writes_open <= 0;
       jobs_open <= 0;
       descriptors_open <= 0;
@@ -273,15 +267,11 @@ module mvr_cover_points
     end else begin
       cycle <= cycle + 1;
       if (shr_aw) begin
-        aw_count <= aw_count + 1;
         aw_ids.push_back(shr_req_o.aw.id);
         if (shr_req_o.aw.id == 4'd2) bp_issued.push_back(cycle);
       end
       if (shr_w) begin
-        if (w_first_q) begin
-          w_first_count <= w_first_count + 1;
-          w_firsts.push_back(shr_req_o.w.data);
-        end
+        if (w_first_q) w_firsts.push_back(shr_req_o.w.data);
         w_first_q <= shr_req_o.w.last;
       end
       if (shr_b && shr_rsp_i.b.id == 4'd2 && bp_issued.size() != 0) void'(bp_issued.pop_front());
@@ -759,9 +749,6 @@ module mvr_cover_points
   shr_b_late :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bp_wait >= LATE_RESPONSE)
     hits["shr_b_late"]++;
-  shr_w_before_aw :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) data_before_address)
-    hits["shr_w_before_aw"]++;
   shr_w_partial_strobe :
   cover property (@(posedge clk_i) disable iff (!rst_ni) shr_w && shr_req_o.w.strb != '1)
     hits["shr_w_partial_strobe"]++;

@@ -38,6 +38,9 @@ package mvr_top_tests_pkg;
         "common": common();
         "accuracy": accuracy();
         "bp_write_errors": bp_write_errors();
+        "register_rules": register_rules();
+        "strip_watchdog": strip_watchdog();
+        "image_write_errors": image_write_errors();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "last_beat_ecc":
           error_cases(name);
@@ -845,5 +848,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_errcases.svh"
 `include "mvr_top_tests_skip.svh"
 `include "mvr_top_tests_super.svh"
+`include "mvr_top_tests_plan.svh"
   endclass
 endpackage

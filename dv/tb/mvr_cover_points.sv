@@ -111,6 +111,7 @@ module mvr_cover_points
     input logic     render_valid,
     input logic     render_aborting,
     input logic     render_watchdog,
+    input logic     render_super,
     input logic     warp_valid,
     input logic     render_blocked
 );
@@ -210,15 +211,12 @@ module mvr_cover_points
   logic shr_w;
   logic shr_r;
   logic shr_b;
-  logic vox_ar;
 
   assign shr_ar = shr_req_o.ar_valid && shr_rsp_i.ar_ready;
   assign shr_aw = shr_req_o.aw_valid && shr_rsp_i.aw_ready;
-  assign shr_w = shr_req_o.w_valid && shr_rsp_i.w_ready;
-  assign shr_r = shr_rsp_i.r_valid && shr_req_o.r_ready;
-  assign shr_b = shr_rsp_i.b_valid && shr_req_o.b_ready;
-  assign vox_ar = (vox0_req_o.ar_valid && vox0_rsp_i.ar_ready) ||
-      (vox1_req_o.ar_valid && vox1_rsp_i.ar_ready);
+  assign shr_w  = shr_req_o.w_valid && shr_rsp_i.w_ready;
+  assign shr_r  = shr_rsp_i.r_valid && shr_req_o.r_ready;
+  assign shr_b  = shr_rsp_i.b_valid && shr_req_o.b_ready;
 
   // Write bursts: address order, data order, responses and their wait
   int unsigned writes_open;
@@ -308,11 +306,9 @@ module mvr_cover_points
     end
   end
 
-  // Render-stage phases of a supervolume job: the clear runs before any voxel or partial read
+  // Phases of a supervolume job in the render stage: the clear runs until the first partial read
   logic render_q;
-  logic render_voxels_q;
   logic render_partial_q;
-  logic render_bp_write_q;
   logic late_response_q;
   logic clear_phase;
   logic partial_phase;
@@ -324,7 +320,7 @@ module mvr_cover_points
   logic render_aborting_q;
   logic load_draining_q;
 
-  assign clear_phase = render_valid && render_bp_write_q && !render_voxels_q && !render_partial_q;
+  assign clear_phase = render_valid && render_super && !render_partial_q;
   assign partial_phase = render_valid && partial_open != 0;
   assign abort_write = apb_write && apb_addr == REG_CTRL && apb_wdata[1];
   assign render_abort_start = render_aborting && !render_aborting_q;
@@ -333,9 +329,7 @@ module mvr_cover_points
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       render_q <= 1'b0;
-      render_voxels_q <= 1'b0;
       render_partial_q <= 1'b0;
-      render_bp_write_q <= 1'b0;
       late_response_q <= 1'b0;
       partial_open <= '0;
       abort_write_age <= '1;
@@ -346,17 +340,13 @@ module mvr_cover_points
       render_aborting_q <= render_aborting;
       load_draining_q <= load_draining;
       if (render_valid && !render_q) begin
-        render_voxels_q   <= 1'b0;
-        render_partial_q  <= 1'b0;
-        render_bp_write_q <= 1'b0;
-        late_response_q   <= 1'b0;
+        render_partial_q <= 1'b0;
+        late_response_q  <= 1'b0;
       end else begin
-        if (vox_ar) render_voxels_q <= 1'b1;
         if (shr_ar && shr_req_o.ar.id == 4'd3) begin
           render_partial_q <= 1'b1;
           late_response_q  <= 1'b0;
         end
-        if (shr_aw && shr_req_o.aw.id == 4'd2) render_bp_write_q <= 1'b1;
         if (bp_wait >= LATE_RESPONSE) late_response_q <= 1'b1;
       end
       partial_open <= partial_open + (shr_ar && shr_req_o.ar.id == 4'd3) -
@@ -1106,6 +1096,7 @@ bind mvr_top mvr_cover_points #(
     .render_valid   (u_frontend.u_cover_stages.render_valid),
     .render_aborting(u_frontend.u_cover_stages.render_aborting),
     .render_watchdog(u_frontend.u_cover_stages.render_watchdog),
+    .render_super   (u_frontend.u_cover_stages.render_super),
     .warp_valid     (u_frontend.u_cover_stages.warp_valid),
     .render_blocked (u_frontend.u_cover_stages.render_blocked)
 );
@@ -1117,6 +1108,7 @@ module mvr_cover_stages (
     input logic render_valid,
     input logic render_aborting,
     input logic render_watchdog,
+    input logic render_super,
     input logic warp_valid,
     input logic render_blocked
 );
@@ -1128,6 +1120,7 @@ bind mvr_frontend mvr_cover_stages u_cover_stages (
     .render_valid   (render_valid_q),
     .render_aborting(render_valid_q && render_state_q == RENDER_ABORT),
     .render_watchdog(render_abort_status_q == mvr_pkg::ST_WATCHDOG),
+    .render_super   (render_cfg_q.desc.supervolume),
     .warp_valid     (warp_valid_q),
     .render_blocked (load_valid_q && load_state_q == LOAD_READY && !render_valid_q && warp_overlap)
 );

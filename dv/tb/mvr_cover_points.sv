@@ -356,9 +356,11 @@ module mvr_cover_points
     end
   end
 
-  // Keep the state before a reset, which clears the counters at once
-  always @(posedge clk_i) begin
-    rst_q <= rst_ni;
+  always @(posedge clk_i) rst_q <= rst_ni;
+
+  // Sample the state at the reset edge, before the reset clears the counters. A reset that
+  // starts on a clock edge would hide it from a register of the previous cycle.
+  always @(negedge rst_ni) begin
     traffic_q <= vox0.outstanding != 0 || vox1.outstanding != 0 || shr.outstanding != 0 ||
         writes_open != 0;
     rendering_q <= render_valid;
@@ -1066,10 +1068,10 @@ module mvr_cover_points
 
   // Resets, which the other points mask, so these have no disable
   reset_in_traffic :
-  cover property (@(posedge clk_i) !rst_ni && rst_q && traffic_q) hits["reset_in_traffic"]++;
+  cover property (@(posedge clk_i) !rst_ni && traffic_q) hits["reset_in_traffic"]++;
 
   reset_during_job :
-  cover property (@(posedge clk_i) !rst_ni && rst_q && rendering_q) hits["reset_during_job"]++;
+  cover property (@(posedge clk_i) !rst_ni && rendering_q) hits["reset_during_job"]++;
 
   final begin
     foreach (hits[name]) $display("COVER %s %0d", name, hits[name]);

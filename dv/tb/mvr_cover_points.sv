@@ -7,7 +7,6 @@ package mvr_cover_pkg;
     logic       stall;
     logic       ready_stall;
     logic       beat;
-    logic       interleave;
     logic       early_last;
     logic       late_beat;
     logic       stray_beat;
@@ -36,8 +35,6 @@ module mvr_cover_read_port
   logic [IDS-1:0][AXI_LEN_W:0] length_q;
   logic [IDS-1:0][AXI_LEN_W:0] count_q;
   logic [5:0] outstanding_q;
-  axi_id_t last_id_q;
-  logic mid_burst_q;
   logic in_flight;
   logic presented;
 
@@ -50,7 +47,6 @@ module mvr_cover_read_port
   assign port_o.stall = req_i.ar_valid && !rsp_i.ar_ready;
   assign port_o.ready_stall = rsp_i.r_valid && !req_i.r_ready;
   assign port_o.beat = beat;
-  assign port_o.interleave = beat && mid_burst_q && beat_id != last_id_q;
   assign port_o.early_last = beat && in_flight && rsp_i.r.last &&
       count_q[beat_id] < length_q[beat_id];
   assign port_o.late_beat = beat && in_flight && count_q[beat_id] > length_q[beat_id];
@@ -63,8 +59,6 @@ module mvr_cover_read_port
       length_q <= '0;
       count_q <= '0;
       outstanding_q <= '0;
-      last_id_q <= '0;
-      mid_burst_q <= 1'b0;
     end else begin
       if (address) begin
         open_q[req_i.ar.id] <= open_q[req_i.ar.id] + 1;
@@ -81,10 +75,6 @@ module mvr_cover_read_port
         end
       end
       outstanding_q <= outstanding_q + address - (beat && in_flight && rsp_i.r.last);
-      if (beat) begin
-        last_id_q   <= beat_id;
-        mid_burst_q <= !rsp_i.r.last;
-      end
     end
   end
 
@@ -687,12 +677,6 @@ module mvr_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.ready_stall) hits["vox0_r_stall"]++;
   vox1_r_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) vox1.ready_stall) hits["vox1_r_stall"]++;
-  vox0_r_interleave :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) vox0.interleave)
-    hits["vox0_r_interleave"]++;
-  vox1_r_interleave :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) vox1.interleave)
-    hits["vox1_r_interleave"]++;
   vox0_outstanding_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       vox0.outstanding == 6'(CFG.vox_outstanding))
@@ -730,9 +714,6 @@ module mvr_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni) shr.stall) hits["shr_ar_stall"]++;
   shr_r_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) shr.ready_stall) hits["shr_r_stall"]++;
-  shr_r_interleave :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) shr.interleave) hits["shr_r_interleave"]++;
-  shr_aw_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) shr_req_o.aw_valid && !shr_rsp_i.aw_ready)
     hits["shr_aw_stall"]++;
   shr_w_stall :

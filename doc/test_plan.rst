@@ -1,0 +1,690 @@
+Test plan
+=========
+
+Mildura-VR is checked against the interface specification (``doc/interface.rst``) at two
+levels. Each unit has a self-checking testbench under ``dv/unit/`` with a model of its own
+rules, and the whole engine runs under ``dv/tests/tb_top.sv`` against a transaction-level
+reference model. This plan maps every rule of the specification to the tests that check
+it and to the cover points that show the tests reached it. A rule that no test checks is
+stated as such in its table.
+
+Strategy
+--------
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The reference model (``dv/tb/mvr_ref_*.sv``) implements the rendering rules, the checks,
+the LUT set rules, the frame CRC and the record as the specification writes them, with
+no knowledge of the pipeline. For every descriptor it predicts the record, the base plane
+and the image, and the testbench compares them bit for bit after the record is written.
+Where an error makes the base plane undefined, only the status, counts and log are
+compared. The model also runs alone (``top/model_only``) and against three independent
+checks: ``dv/model/mvr_shear_check.py`` (a plain object-space ray caster for views against
+the object axis), ``dv/model/mvr_tile_check.py`` (tiling against the untiled rules,
+``top/super_tiling``) and ``dv/model/mvr_accuracy.py`` (a float64 renderer,
+``top/accuracy``).
+
+Unit and top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Unit tests drive each unit with random and directed stimulus against their own models, and
+reach cases that are hard to time from the ports, such as an event in the exact cycle a
+job leaves a stage. The top-level tests in ``dv/tests/manifest.txt`` run on fixed seeds
+in ``CFG_DEFAULT`` and in the other supported configurations. ``top/common`` runs one job
+list in all four plain configurations, so that their digests can be compared. The long
+measurements in ``dv/tests/manifest_long.txt`` run with ``make perf``.
+
+Memory model and backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench memory (``dv/tb/mvr_tb_axi.sv``) answers every burst after 2 to 60
+cycles, drops each ready signal with a probability of 30%, returns bursts of different
+IDs out of order and interleaves their beats. ``+bresp_delay=N`` holds each write response
+back by up to N more cycles. The throughput runs (``+throughput``) switch to a fixed
+40-cycle latency with full ready, as the performance targets define. Every top-level run
+checks the handshake rules of the ports with concurrent assertions in ``tb_top``, and
+counts brick reads per strip at the memory to check the fetch-once rule.
+
+Errors, resets and random start state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory answers SLVERR or DECERR on chosen address ranges, returns voxel bursts of the
+wrong length and beats of unknown IDs, and can stop answering altogether. The RAM backdoor
+(``dv/tb/mvr_tb_backdoor.sv`` and ``dv/tb/mvr_tb_flip.sv``) flips one or two bits in any
+array behind the RAM wrappers and counts the corrected and uncorrectable reads at the
+wrappers, so that the record counts can be checked exactly. Resets are applied during
+traffic, and ``top/reset_random`` starts from RAMs filled with random words.
+
+Formal proofs and mutants
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` proves the FIFO, the round-robin arbiter, the record queue, the shared AXI
+manager, the reorder buffer and the voxel fetch's abort drain (``formal/``). ``make
+mutants`` applies the one-line faults of ``dv/mutants/table.rst`` to copies of the RTL and
+requires each to fail its unit test.
+
+Coverage
+~~~~~~~~
+
+Three kinds of coverage are collected:
+
+* Line and branch coverage of the RTL under Verilator (``make coverage``), scored against
+  90% of lines and branches with the exclusions of ``dv/coverage_waivers.txt``.
+* The job covergroup of the testbench (``job_cg`` in ``dv/tb/mvr_tb_env.sv``): format,
+  mode, SS, major axis, direction, shear signs, base-plane flips, dimension classes and
+  outcome of every checked job. Each run prints it on its ``coverage:`` line.
+* The cover points of this plan, in ``dv/tb/mvr_cover_points.sv``.
+
+Cover points
+------------
+
+The cover points are named SVA ``cover property`` statements in a module bound to
+``mvr_top``. Most of them look only at the ports: APB transfers, AXI handshakes on each
+channel, the shared-port clients by ID, the first beat of each descriptor read and of each
+record write. The bind decodes records and descriptors from those beats, so that a point
+can ask for a record of a given status, or for an ``ST_OK`` record of a job with a given
+option. Error-log and interrupt points are hit when a test reads ``ELOG_INFO`` or
+``IRQ_STATUS`` and sees the entry or bit, so ECC events per array kind are visible at the
+APB port.
+
+Every ``tb_top`` run prints one line for each point it hit when it ends::
+
+    COVER <name> <hits>
+
+``make coverage`` takes the list of points from the labels in the bind file, reads their
+hits from the Verilator coverage database of its runs, and reports each point as hit or
+missed. A point that none of its runs hits fails the target.
+
+The points marked fragile read state inside the front end (its stage valid bits, its
+render and load states, and the overlap wait) through a second bind into
+``mvr_frontend``. A renaming of those registers breaks the build of the bind file, not
+the design. They are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Internal state used
+   * - ``abort_load``
+     - Load stage valid and in its drain state
+   * - ``abort_render_host``, ``abort_render_axi``, ``abort_render_ecc``,
+       ``abort_render_watchdog``
+     - Render stage entering its abort state, and the abort status it keeps
+   * - ``abort_clear``, ``abort_partial_load``, ``abort_during_warp``,
+       ``abort_next_waiting``
+     - Render stage abort state with the load and warp stage valid bits
+   * - ``super_clear``, ``super_clear_late_response``, ``super_clear_write_error``,
+       ``abort_clear``
+     - Supervolume bit of the rendering job's configuration
+   * - ``abort_idle_write``, ``abort_repeat_write``
+     - Render stage valid and abort state at a ``CTRL.abort`` write
+   * - ``render_during_warp``, ``render_blocked_overlap``
+     - Render, load and warp stage valid bits and the overlap wait
+   * - ``reset_during_job``
+     - Render stage valid when reset is asserted
+
+In a supervolume job, the clear lasts from the job's entry into the render stage to its
+first partial-result read (ID 3), and a partial load is any cycle with such a read
+outstanding. A write response counts as late
+when it arrives 120 or more cycles after its address handshake, which only
+``+bresp_delay`` produces.
+
+Running the plan
+----------------
+
+==========================  ===============================================================
+Command                     What it runs
+==========================  ===============================================================
+``make test``               Every unit test and every top-level test of the manifest, with
+                            assertions on
+``make test FILTER=RE``     The tests whose names match the regular expression
+``make coverage``           Line, branch and cover-point coverage under Verilator
+``make formal``             The proofs under ``formal/``
+``make mutants``            The mutant table against the unit tests
+``make perf``               The long measurements (``top/frame_256``)
+==========================  ===============================================================
+
+Features, tests and cover points
+--------------------------------
+
+Tests are named as ``make test`` prints them: ``top/<name>`` for a manifest entry and
+``unit/<folder>`` for a unit test. A seed is given only where one seed alone reaches the
+case.
+
+Ports and APB transfers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Ports quiet while ``rst_ni`` is low (valid and ready outputs 0, APB response 0,
+       ``irq_o`` 0)
+     - Assertions of ``tb_top`` in every run, ``top/errors`` (reset in traffic),
+       ``top/reset_start``
+     - ``reset_in_traffic``, ``reset_during_job``
+   * - First APB transfer answered in the first cycle after reset
+     - Every ``tb_top`` run (ID read at the first edge), ``unit/regs``
+     - ``apb_access_after_reset``
+   * - No wait states, write effective the next cycle, read of the access-phase value
+     - ``unit/regs``
+     - ``apb_write_ok``, ``apb_read_ok``
+   * - ``pslverr`` for unmapped and misaligned addresses, partial strobes, read-only and
+       locked registers, ``RING_SIZE`` 0 and ``RING_HEAD`` at or beyond the size, with
+       nothing changed
+     - ``unit/regs``, ``top/register_rules``, ``top/registers`` (unmapped read)
+     - ``apb_unmapped``, ``apb_unaligned``, ``apb_partial_strobe``,
+       ``apb_read_only_write``, ``apb_locked_write``, ``apb_ring_size_zero``,
+       ``apb_ring_head_range``
+   * - ``ELOG_POP`` reads 0 without an error
+     - ``unit/regs``, ``top/register_rules``
+     - ``apb_elog_pop_read``
+   * - AXI burst attributes (size, INCR, cache, prot, 16-byte aligned, within 4 KiB)
+     - ``unit/axi_shared``, ``unit/vfetch``, the memory model's protocol checks in every
+       top-level run
+     -
+   * - Voxel ports read only, up to 16 bursts each with its own ID
+     - Assertions of ``tb_top``, ``unit/vfetch``, ``unit/rob``, ``formal/rob``
+     - ``vox0_outstanding_full``, ``vox1_outstanding_full``
+   * - Shared port: one ID per client, up to 8 bursts
+     - ``unit/axi_shared``, ``formal/axi_shared``, every top-level run
+     - ``shr_descriptor_read``, ``shr_lut_read``, ``shr_partial_read``, ``shr_tile_read``,
+       ``shr_crc_read``, ``shr_bp_write``, ``shr_image_write``, ``shr_record_write``,
+       ``shr_outstanding_full``
+   * - Read data interleaved across IDs
+     - ``unit/axi_shared``, ``unit/rob``. The testbench memory of the top level returns
+       each burst whole, in any order of IDs.
+     -
+   * - ``r_ready`` held low by the engine, ``b_ready`` high out of reset, responses in any
+       order
+     - Every top-level run, ``unit/axi_shared``, ``unit/warp`` (backpressure on every
+       channel)
+     - ``vox0_r_stall``, ``vox1_r_stall``, ``shr_r_stall``
+   * - Backpressure on the address and write channels
+     - Every top-level run but the throughput runs
+     - ``vox0_ar_stall``, ``vox1_ar_stall``, ``shr_ar_stall``, ``shr_aw_stall``,
+       ``shr_w_stall``
+   * - Write data may lead its address, image writes strobe only the row's bytes
+     - ``unit/axi_shared``, ``unit/warp``. The testbench memory of the top level takes
+       write data only behind its address.
+     - ``shr_w_partial_strobe``
+   * - Response timing does not change the image, CRC or record
+     - ``top/common`` (four configurations), ``top/super_bdelay`` (seed 2), every random
+       run against the model
+     - ``shr_b_late``
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Reset values, ``ID``, ``BUILD`` and ``BUILD_DIM`` per configuration
+     - ``unit/regs``, ``top/registers`` (default build only)
+     - ``apb_read_ok``
+   * - ``CTRL.enable`` starts and stops descriptor fetch, jobs fetched run to their records
+     - Every top-level run, ``unit/frontend``
+     - ``ctrl_enable_set``, ``ctrl_enable_clear``
+   * - ``CTRL.abort`` aborts only the rendering job, no effect with none or during a
+       drain
+     - ``top/abort_warp``, ``top/skip_abort``, ``top/super_abort``,
+       ``top/register_rules`` (no job), ``unit/regs``, ``unit/frontend``
+     - ``ctrl_abort_write``, ``abort_render_host``, ``abort_idle_write``,
+       ``abort_repeat_write``
+   * - ``STATUS`` bits and ``recq_count``
+     - ``top/abort_warp``, ``top/errors``, ``top/last_beat_error``, ``unit/frontend``
+     - ``status_busy_read``, ``status_recq_full``, ``status_fatal_read``,
+       ``record_queue_full``
+   * - Ring and window registers locked while enabled or not idle
+     - ``unit/regs``, ``top/register_rules`` (enabled)
+     - ``apb_locked_write``
+   * - ``RING_SIZE`` write clears head, tail and the fetch index
+     - ``unit/regs``, ``unit/frontend``
+     -
+   * - ``ABORT_POLICY``, ``WDOG_LIMIT``, ``RSP_TIMEOUT``, ``SCRUB_IVAL``, ``IRQ_ENABLE``
+       take effect the next cycle
+     - ``unit/regs``, ``unit/ras``, ``top/errors``, ``top/ecc``, ``top/register_rules``
+     - ``policy_abort_ecc``, ``policy_abort_axi``, ``wdog_limit_write``,
+       ``rsp_timeout_write``, ``scrub_off``, ``irq_enable_write``
+   * - ``JOBS_DONE`` counts records, ``RING_TAIL`` follows the record responses
+     - ``top/last_beat_error``, ``top/register_rules``, every top-level run (tail polled)
+     - ``jobs_done_read``, ``ring_tail_read``
+
+Descriptor ring and record ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - One 16-beat read per slot, only below head, only with a free check stage and
+       record entry
+     - Every top-level run, ``unit/frontend``
+     - ``shr_descriptor_read``
+   * - Doorbell while enabled and while a descriptor read is in flight
+     - ``top/random``, ``top/errors``, ``unit/frontend``
+     - ``doorbell_enabled``, ``doorbell_during_descriptor``
+   * - Descriptor read once, later edits of the slot have no effect
+     - Not checked. No test edits a slot after its read.
+     -
+   * - Records in ring order, one 2-beat burst with ID 7, tail, ``JOBS_DONE`` and the
+       interrupt bits in one cycle
+     - Every top-level run, ``unit/frontend``, ``formal/recq``
+     - ``shr_record_write``, ``record_queue_full``
+   * - An error response on a record write is logged, raises ``IRQ_AXI_ERROR`` and the
+       tail still advances
+     - ``unit/frontend``
+     - ``error_record``
+   * - Slot reuse, head moved backwards, overlapping rings
+     - None. The specification leaves these undefined and the engine does not detect them.
+     -
+
+Descriptor fields and checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Formats u8, u12 and u16, with the u12 upper bits ignored
+     - ``top/random``, ``top/dims``, ``top/common``, ``unit/vfetch``
+     - ``ok_u8``, ``ok_u12``, ``ok_u16``
+   * - Window, classification and lighting fields (``threshold``, ``gm_shift``,
+       ``win_*``, ``ke``, ``kd``, ``ks``, specular colour)
+     - ``top/random``, ``unit/classify``, ``unit/illum``
+     -
+   * - Reject order 1 to 13, the first failing status reported, no request but the
+       descriptor read and the record, LUT sets unchanged
+     - ``unit/frontend`` (26 cases in order), ``top/reject``, ``top/overlap``,
+       ``top/errors`` (descriptor errors), ``top/super_modes`` and ``top/super_ss4``
+       (supervolume fit)
+     - ``reject_desc_err``, ``reject_desc_err_first_beat``, ``reject_reserved``,
+       ``reject_format``, ``reject_ss``, ``reject_dims``, ``reject_align``,
+       ``reject_range``, ``reject_view``, ``reject_fit``, ``reject_overlap``,
+       ``super_reject_fit``
+   * - Window check without wrap, window empty after reset
+     - ``unit/frontend``, ``top/reject``
+     - ``reject_range``
+   * - Overlap of image and base plane with every region and both rings, touching regions
+       allowed
+     - ``top/overlap``, ``unit/frontend``
+     - ``reject_overlap``
+   * - Base-plane size of ``ST_REJ_FIT`` and ``ST_REJ_RANGE`` records after the view
+       setup
+     - Not checked. The testbench does not compare the base-plane size of a rejected job,
+       and the design gives 0 (see the known issues).
+     -
+
+Traversal, view setup and sampling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Major axis, permutation, direction, shear, base-plane origin and size, inverse warp
+       and its range checks
+     - ``unit/traverse``, ``top/views``, ``top/random``, ``top/bright_voxel``,
+       ``dv/model/mvr_shear_check.py``
+     - ``reject_view``, job covergroup (major, direction, shear signs)
+   * - Samples per plane, sample positions at SS 1, 2 and 4
+     - ``top/supersample``, ``top/strip_ends``, ``top/random``, ``unit/slicebuf``
+     - ``ok_ss1``, ``ok_ss2``, ``ok_ss4``
+   * - Odd and thin dimensions, one voxel per axis, sizes off the brick and strip grid
+     - ``top/dims``, ``top/dims_p8_w64``, ``top/random``
+     - Job covergroup (dimension classes)
+   * - Trilinear interpolation with clamping
+     - ``unit/interp``, every top-level job against the model
+     -
+   * - Gradients, magnitude and GM index
+     - ``unit/gradient``, every top-level job
+     -
+   * - Bilinear reflectance from the cube map, lighting with saturation
+     - ``unit/illum``, ``unit/classify``
+     -
+   * - Crop slab and cut plane in every mode, removed samples not taken
+     - ``top/crop_all``, ``top/random``, ``top/super_crop_cut``, ``unit/classify``
+     - ``ok_crop_inside``, ``ok_crop_outside``, ``ok_cut_between``, ``ok_cut_outside``
+   * - Brick layout, skewed slots, port by slot, no brick twice in a strip
+     - ``unit/vfetch``, ``unit/traverse``, every top-level run (fetch counts per strip)
+     - ``vox0_ar_stall``, ``vox1_ar_stall``
+   * - Beams follow the drift, a ray returns no sooner than four cycles
+     - ``unit/slicebuf``, ``unit/gradient``, ``unit/composite``, ``top/throughput``
+     -
+
+Compositing modes
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Composite with the opacity threshold, MIP and MinIP with the front-most sample on a
+       tie, empty rays store zero
+     - ``top/modes``, ``top/random``, ``top/crop_all``, ``unit/composite``
+     - ``ok_composite``, ``ok_mip``, ``ok_minip``
+   * - Base-plane rows in whole beats, zero half beat after an odd row, nothing beyond
+     - ``unit/composite``, ``top/integrity`` (odd-row padding), every job's base plane
+       against the model
+     - ``shr_bp_write``
+
+Empty-brick and opacity skipping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Bitmap layout, 4x4x4 footprint, empty bricks not fetched
+     - ``top/skip_footprint`` (with ``dv/model/mvr_skip_check.py``), ``unit/vfetch``
+     - ``ok_skip_en``
+   * - Bitmap read errors make the bricks count as occupied and poisoned
+     - ``top/skip_errors``, ``unit/vfetch``
+     - ``vox0_r_error``
+   * - Opacity skipping leaves the base plane and CRC unchanged, flags carry the strip
+       sequence number and are cleared on drain and abort
+     - ``top/term_skip``, ``top/skip_abort``, ``unit/vfetch``, ``unit/composite``
+     - ``ok_term_skip``
+   * - Early strip stop when every row is opaque
+     - ``top/term_stop``
+     - ``ok_term_skip``
+   * - Opacity sequence RAM counted and logged as ``ARR_ACCUM``
+     - ``top/skip_ecc``
+     - ``ecc_corr_accum``
+
+Supervolumes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Base plane, CRC and record equal to the untiled job
+     - ``top/super_axes``, ``top/super_axes_back``, ``top/super_diagonal``,
+       ``top/super_oblique``, ``top/super_modes``, ``top/super_ss4``,
+       ``top/super_crop_cut``, ``top/super_long``, ``top/super_tiling``
+     - ``ok_super``, ``ok_super_ss2``, ``ok_super_ss4``, ``ok_super_mip``,
+       ``ok_super_minip``, ``ok_super_large``
+   * - Dimensions up to 2,048 with ``supervolume``
+     - ``top/super_long`` (default build), ``unit/traverse_small``
+     - ``ok_super_large``
+   * - Clear of every beat before the first partial read, one more write per read
+     - Every ``top/super_*`` run (beat counts after the job), ``unit/composite``
+     - ``super_clear``, ``shr_partial_read``
+   * - A partial read waits for every earlier base-plane write response
+     - ``top/super_bdelay`` seed 2 (memory refuses an early read), ``unit/composite``
+     - ``super_clear_late_response``, ``super_partial_after_late_response``
+   * - Tiles, walk order, apron, strips of a subvolume, ring rows
+     - ``unit/traverse_small``, ``top/super_*``, ``top/super_tiling``
+     -
+   * - Jobs that cannot be tiled are rejected with ``ST_REJ_FIT``
+     - ``top/super_modes``, ``top/super_ss4``
+     - ``super_reject_fit``
+   * - A subvolume strip whose blocks are all skipped neither reads nor writes
+     - ``top/super_empty`` fails on this rule and is listed in ``dv/known_failures.txt``
+     - ``ok_super_skip_en``
+   * - Partial-result read errors resume the rays from 0, poisoned, logged at the burst
+       address
+     - ``top/super_abort``, ``top/super_errors``, ``unit/composite``
+     - ``error_partial``
+   * - Write signature less the partial reads
+     - ``top/super_integrity``, ``unit/composite``
+     - ``record_integrity``
+
+Warp, CRC and integrity
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Bilinear warp with 8-bit weights, zero outside the base plane, each pixel written
+       once, bytes beyond the row untouched
+     - ``unit/warp``, every top-level job's image against the model, ``top/bright_voxel``
+     - ``shr_tile_read``, ``shr_image_write``, ``shr_w_partial_strobe``
+   * - Frame CRC-32 from the read-back in raster order
+     - ``unit/crc32``, ``unit/warp``, every top-level job
+     - ``shr_crc_read``
+   * - Write signature against the read-back, ``ST_INTEGRITY`` with the CRC of what was
+       read
+     - ``top/integrity``, ``top/super_integrity``, ``unit/warp``
+     - ``record_integrity``
+   * - Tile read and read-back errors read as zero, image write errors give ``ST_ERROR``
+       under either abort policy
+     - ``unit/warp``, ``top/stage_exits`` (read-back), ``top/bp_write_errors`` (the
+       erroring beat is also read back), ``top/image_write_errors``
+     - ``error_tile``, ``error_crc``, ``error_image``
+   * - Aborted and rejected jobs are not warped
+     - ``top/abort_warp``, ``top/reject``, ``unit/frontend``
+     -
+
+Records and job stages
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Record fields, status precedence, reserved word 0, rejected jobs with zero counts
+       and CRC
+     - Every top-level run, ``unit/frontend``
+     - ``record_ok``, ``record_error``, ``record_aborted``, ``record_watchdog``,
+       ``record_integrity``, ``record_lut_loaded``, ``record_poisoned``,
+       ``record_corrected``, ``record_uncorrected``
+   * - Cycle count from the descriptor address handshake to the record address
+     - Every top-level run checks only that it is not 0.
+     -
+   * - Four stages in ring order, render of job n+1 during the warp of job n
+     - ``top/render_warp``, ``top/abort_warp``, ``unit/frontend``
+     - ``render_during_warp``
+   * - Job n+1 waits in the load stage when its base plane overlaps job n's outputs
+       during that warp
+     - ``top/overlap_wait``, ``unit/frontend``
+     - ``render_blocked_overlap``
+   * - Same record from every configuration
+     - ``top/common``, ``top/common_p4_w16``, ``top/common_p8_w64``,
+       ``top/common_p16_w64``, ``top/smoke_p4_w16``, ``top/random_p16_w64``
+     -
+
+LUT sets and scrubbing
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Tag and valid bit per bank, use, swap and load rules, ``reload``
+     - ``top/lut_sets``, ``top/lut_reload``, ``unit/frontend``
+     - ``record_lut_loaded``, ``ok_reload``
+   * - Failed reload bars the old copy, an uncorrectable LUT word drops the set
+     - ``top/lut_reload``, ``top/lut_double``, ``top/errors``, ``unit/frontend``
+     - ``error_lut``, ``ecc_uncorr_gm_lut``
+   * - DMA reads all 2,624 beats with the padding, beat buffer of 32 beats
+     - ``top/errors`` (read list), ``unit/frontend``
+     - ``shr_lut_read``, ``ecc_corr_lut_dma``
+   * - Scrubbing of the active bank, bubbles at least four cycles apart, corrected words
+       written back
+     - ``top/ecc``, ``top/throughput`` (reset interval), ``unit/slicebuf``,
+       ``unit/classify``
+     - ``scrub_off``
+
+Errors, ECC and the error log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Single-bit flips corrected in every array with the image unchanged, exact counts
+     - ``top/ecc``, ``top/lost_events``, ``top/skip_ecc``, ``unit/ram``, ``unit/secded``
+     - ``ecc_corr_<array>`` for each of the 12 array kinds, ``irq_ecc_corr``
+   * - Double-bit flips flagged in every array kind under both policies
+     - ``top/ecc_double``, ``top/lut_double``, ``top/last_beat_ecc``
+     - ``ecc_uncorr_<array>`` for each of the 12 array kinds, ``irq_ecc_uncorr``
+   * - Error responses on every read and write client, counted per beat or response
+     - ``top/errors``, ``top/bp_write_errors``, ``top/image_write_errors``,
+       ``top/stage_exits``, ``top/last_beat_error``, ``top/skip_errors``,
+       ``top/super_errors``
+     - ``vox0_r_error``, ``vox1_r_error``, ``vox_r_decerr``, ``error_descriptor``,
+       ``error_lut``, ``error_partial``, ``error_tile``, ``error_crc``,
+       ``error_bp_write``, ``error_image``, ``error_record``
+   * - Voxel bursts of the wrong length and beats of IDs not in flight
+     - ``top/broken_bursts``, ``unit/rob``, ``formal/rob``
+     - ``vox_rlast_early``, ``vox_rlast_late``, ``vox_stray_beat``
+   * - An event counts for the job owning the data, also in the cycle it leaves its
+       stage
+     - ``top/stage_exits``, ``top/last_beat_error``, ``top/last_beat_ecc``, ``unit/ras``
+     -
+   * - Log of 16 entries, first of several in a cycle, ``ELOG_LOST`` and its clear,
+       overflow
+     - ``top/lost_events``, ``unit/ras``
+     - ``elog_full_read``, ``elog_lost_read``, ``elog_lost_clear``, ``elog_pop_write``,
+       ``irq_elog_ovf``, ``elog_axi_vox0``, ``elog_axi_vox1``, ``elog_axi_shared``
+   * - Record flag bit 1 from poisoned samples, LUT entries and partial results
+     - ``top/errors``, ``top/skip_errors``, ``top/super_errors``
+     - ``record_poisoned``
+
+Aborts, watchdogs and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Policy abort on an AXI error in the load and render stages
+     - ``top/errors``, ``top/broken_bursts``, ``top/skip_abort``, ``top/bp_write_errors``,
+       ``unit/frontend``
+     - ``abort_load``, ``abort_render_axi``
+   * - Policy abort on an uncorrectable ECC event
+     - ``top/ecc_double``, ``top/last_beat_ecc``
+     - ``abort_render_ecc``
+   * - Host abort of the rendering job, previous warp and next jobs unaffected
+     - ``top/abort_warp``, ``top/skip_abort``, ``top/super_abort``
+     - ``abort_render_host``, ``abort_during_warp``, ``abort_next_waiting``
+   * - Abort in the supervolume clear and in a partial load
+     - ``top/super_abort``
+     - ``abort_clear``, ``abort_partial_load``, ``super_clear_write_error``
+   * - Strip watchdog gives ``ST_WATCHDOG``, a normal abort
+     - ``top/strip_watchdog``, ``unit/ras``
+     - ``abort_render_watchdog``, ``record_watchdog``
+   * - Recovery within 1,500 cycles
+     - ``top/errors``, ``top/last_beat_error``, ``top/last_beat_ecc``,
+       ``top/abort_warp``, ``top/super_abort``
+     -
+   * - Response timeouts are fatal, nothing issued after, APB still answered, reset
+       clears
+     - ``top/errors`` (each manager), ``top/broken_bursts``, ``unit/axi_shared``,
+       ``unit/vfetch``, ``unit/ras``
+     - ``fatal_tmo_vox0``, ``fatal_tmo_vox1``, ``fatal_tmo_shared``,
+       ``status_fatal_read``, ``irq_fatal``
+   * - Stage watchdogs (check, load, warp, render drain) are fatal, lowest code first
+     - ``unit/ras`` only. No top-level test lets a stage hang.
+     - ``fatal_wdog_check``, ``fatal_wdog_load``, ``fatal_wdog_warp``,
+       ``fatal_wdog_drain``
+
+Interrupts and resets
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Each ``IRQ_STATUS`` bit, W1C with an event winning, ``irq_o`` one cycle after
+     - ``unit/regs``, ``top/errors``, ``top/ecc``, ``top/abort_warp``,
+       ``top/register_rules``
+     - ``irq_job_done``, ``irq_job_error``, ``irq_job_abort``, ``irq_job_reject``,
+       ``irq_ecc_corr``, ``irq_ecc_uncorr``, ``irq_axi_error``, ``irq_fatal``,
+       ``irq_elog_ovf``, ``irq_status_clear``, ``irq_line_high``
+   * - Reset during traffic, first job after reset exact whatever the RAMs held
+     - ``top/errors``, ``top/reset_start``, ``top/reset_random``, ``unit/composite``
+     - ``reset_in_traffic``, ``reset_during_job``
+
+Performance and accuracy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Target
+     - Tests
+     - Cover points
+   * - Throughput of 85% of 8 samples per cycle, with scrubbing at its reset interval
+     - ``top/throughput``
+     -
+   * - Render never waits on the warp
+     - ``top/render_warp``
+     - ``render_during_warp``
+   * - Accuracy within 4 LSB on 99% and 16 LSB on every pixel
+     - ``top/accuracy`` (fails for the flat-lit sphere, see the known issues)
+     -
+   * - 256-cubed frame rate
+     - ``top/frame_256`` (``make perf``)
+     -
+   * - Throughput at NPIPE 4 and 16
+     - Not measured. ``top/random_p4_w16`` and ``top/random_p16_w64`` check only the
+       images.
+     -
+
+Rules that no test checks
+-------------------------
+
+* The cases that the specification leaves undefined: a slot rewritten while the engine
+  owns it, head moved behind the fetch index, overlapping rings, and inputs of a job that
+  overlap the outputs of an earlier job in flight.
+* The base-plane size in the records of ``ST_REJ_FIT`` and ``ST_REJ_RANGE`` rejections
+  after the view setup. The design gives 0.
+* The exact cycle count of a record, and a descriptor slot edited after its read.
+* ``BUILD`` and ``BUILD_DIM`` in the configurations other than ``CFG_DEFAULT``.
+* The stage watchdogs at the top level. Only ``unit/ras`` expires them.
+* Error responses to record writes at the top level. Only ``unit/frontend`` answers them
+  with an error.
+* Read data of different IDs interleaved, and write data ahead of its address, at the top
+  level. The testbench memory returns each read burst whole and takes write data only
+  behind its address, so only ``unit/axi_shared`` and ``unit/rob`` reach these cases.
+* The throughput target at NPIPE 4 and 16.

@@ -311,12 +311,10 @@ Descriptor fields and checks
    * - Reject order 1 to 13, the first failing status reported, no request but the
        descriptor read and the record, LUT sets unchanged
      - ``unit/frontend`` (26 cases in order), ``top/reject``, ``top/overlap``,
-       ``top/errors`` (descriptor errors), ``top/super_modes`` and ``top/super_ss4``
-       (supervolume fit)
+       ``top/errors`` (descriptor errors)
      - ``reject_desc_err``, ``reject_desc_err_first_beat``, ``reject_reserved``,
        ``reject_format``, ``reject_ss``, ``reject_dims``, ``reject_align``,
-       ``reject_range``, ``reject_view``, ``reject_fit``, ``reject_overlap``,
-       ``super_reject_fit``
+       ``reject_range``, ``reject_view``, ``reject_fit``, ``reject_overlap``
    * - Window check without wrap, window empty after reset
      - ``unit/frontend``, ``top/reject``
      - ``reject_range``
@@ -429,7 +427,9 @@ Supervolumes
    * - Base plane, CRC and record equal to the untiled job
      - ``top/super_axes``, ``top/super_axes_back``, ``top/super_diagonal``,
        ``top/super_oblique``, ``top/super_modes``, ``top/super_ss4``,
-       ``top/super_crop_cut``, ``top/super_long``, ``top/super_tiling``
+       ``top/super_crop_cut``, ``top/super_long``, ``top/super_tiling``,
+       ``top/super_rand`` (seeds 1 to 6: random views, modes, crops, cuts, empty tiles
+       and write-response delays)
      - ``ok_super``, ``ok_super_ss2``, ``ok_super_ss4``, ``ok_super_mip``,
        ``ok_super_minip``, ``ok_super_large``
    * - Dimensions up to 2,048 with ``supervolume``
@@ -439,16 +439,21 @@ Supervolumes
      - Every ``top/super_*`` run (beat counts after the job), ``unit/composite``
      - ``super_clear``, ``shr_partial_read``
    * - A partial read waits for every earlier base-plane write response
-     - ``top/super_bdelay`` seed 2 (memory refuses an early read), ``unit/composite``
+     - ``top/super_bdelay`` seed 2 (memory refuses an early read), ``top/super_rand``,
+       ``unit/composite``
      - ``super_clear_late_response``, ``super_partial_after_late_response``
    * - Tiles, walk order, apron, strips of a subvolume, ring rows
      - ``unit/traverse_small``, ``top/super_*``, ``top/super_tiling``
      -
-   * - Jobs that cannot be tiled are rejected with ``ST_REJ_FIT``
-     - ``top/super_modes``, ``top/super_ss4``
-     - ``super_reject_fit``
+   * - A job whose full tiles would overflow the accumulator ring is rendered in short
+       tiles, and no supervolume job is rejected for its tiling
+     - ``top/super_45_ss2``, ``top/super_45_ss4``, ``top/super_45_near``,
+       ``top/super_modes``, ``top/super_rand``, ``top/super_tiling``
+     - ``ok_super_ss2``, ``ok_super_ss4``
    * - A subvolume strip whose blocks are all skipped neither reads nor writes
-     - ``top/super_empty`` fails on this rule and is listed in ``dv/known_failures.txt``
+     - ``top/super_empty`` and ``top/super_empty_strict`` (partial-result reads checked
+       per subvolume strip), ``top/super_rand``. A test that fails on this rule is listed
+       in ``dv/known_failures.txt`` while the design does not meet it.
      - ``ok_super_skip_en``
    * - Partial-result read errors resume the rays from 0, poisoned, logged at the burst
        address

@@ -977,10 +977,6 @@ module mvr_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       record_valid && record_known && record.status == ST_OK && (record_control[D0_SUPER] && desc_large[record.job_id]))
     hits["ok_super_large"]++;
-  super_reject_fit :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_valid && record_known && record_control[D0_SUPER] && record.status == ST_REJ_FIT)
-    hits["super_reject_fit"]++;
 
   // Supervolume clear and partial loads
   super_clear :

@@ -1,4 +1,4 @@
-// Register rules, the strip watchdog and image write errors
+// Register rules, the strip watchdog, image write errors and the overlap wait
 
     // Check one APB transfer's error response and read data
     task expect_transfer(string label, bit write, bit [APB_ADDR_W-1:0] addr, bit [31:0] wdata,
@@ -162,4 +162,37 @@
         check_elog(job, d.job_id, '{ARR_AXI_SHARED}, 0);
       end
       env.host.write_ok(REG_ABORT_POLICY, 0);
+    endtask
+
+    // A job whose base plane is the previous job's base plane waits in the load stage until
+    // that job's warp and CRC read-back are finished. The first job's base plane and image
+    // are overwritten later, so its CRC is checked against the model here.
+    task overlap_wait();
+      int signed m[3][4];
+      mvr_ref_desc first, second;
+      mvr_ref_result expected_first;
+      record_t rec;
+      longint unsigned blocked;
+      if (env.loopback) return;
+      mvr_tb_views::oblique(40.0, 20.0, m);
+      first = warp_heavy_job(m);
+      second = first.copy();
+      second.kd = (first.kd + 12'h300) % 4096;
+      second.img_base = env.mem.alloc(second.img_pitch * second.img_height, 16);
+      blocked = mvr_tb_pkg::mvr_tb_stage_count::render_blocked;
+      env.submit(first);
+      expected_first = env.expected[$];
+      expected_first.image_defined = 0;
+      env.submit(second);
+      run_jobs();
+      rec = record_of(first.job_id);
+      $display("[%s] first job crc %08h, model %08h, render stage blocked for %0d cycles",
+               env.test_name, rec.crc, expected_first.crc,
+               mvr_tb_pkg::mvr_tb_stage_count::render_blocked - blocked);
+      if (rec.status != ST_OK || rec.crc != expected_first.crc)
+        env.fail("overlap_wait", $sformatf("first job %s, crc %08h, model crc %08h",
+                                           rec.status.name(), rec.crc, expected_first.crc));
+      if (mvr_tb_pkg::mvr_tb_stage_count::render_blocked == blocked)
+        env.fail("overlap_wait", "the second job never waited for the first job's warp");
+      clean_job();
     endtask

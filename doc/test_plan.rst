@@ -241,7 +241,8 @@ Registers
      - ``ctrl_abort_write``, ``abort_render_host``, ``abort_idle_write``,
        ``abort_repeat_write``
    * - ``STATUS`` bits and ``recq_count``
-     - ``top/abort_warp``, ``top/errors``, ``top/last_beat_error``, ``unit/frontend``
+     - ``top/abort_warp``, ``top/errors``, ``top/last_beat_error``,
+       ``top/register_rules`` (six jobs in one doorbell), ``unit/frontend``
      - ``status_busy_read``, ``status_recq_full``, ``status_fatal_read``,
        ``record_queue_full``
    * - Ring and window registers locked while enabled or not idle

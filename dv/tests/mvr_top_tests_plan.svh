@@ -110,6 +110,28 @@
       env.host.write_ok(REG_WDOG_LIMIT, 32'h0100_0000);
       env.host.write_ok(REG_RSP_TIMEOUT, 32'h0010_0000);
       expect_register("JOBS_DONE", REG_JOBS_DONE, env.jobs_submitted);
+
+      // Six jobs in one doorbell fill the record queue, which never holds more than four
+      begin
+        int signed m[3][4];
+        bit [31:0] status;
+        bit [31:0] tail;
+        int unsigned most = 0;
+        mvr_tb_views::oblique(25.0, 30.0, m);
+        repeat (6) env.submit(env.make_job("sphere", 12, 10, 8, FMT_U12, MODE_COMPOSITE, 0, m));
+        env.doorbell();
+        for (int poll = 0; poll < 200_000; poll++) begin
+          env.host.read_ok(REG_STATUS, status);
+          if (status[11:8] > most) most = status[11:8];
+          env.host.read_ok(REG_RING_TAIL, tail);
+          if (tail == env.head) break;
+        end
+        $display("[%s] STATUS.recq_count reached %0d", env.test_name, most);
+        if (most > env.cfg.rec_depth)
+          env.fail("register_rules", $sformatf("STATUS.recq_count %0d above %0d", most,
+                                               env.cfg.rec_depth));
+        env.wait_and_check();
+      end
     endtask
 
     // A strip longer than WDOG_LIMIT aborts its job with ST_WATCHDOG. The stage watchdogs

@@ -39,8 +39,8 @@ Memory model and backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The testbench memory (``dv/tb/mvr_tb_axi.sv``) answers every burst after 2 to 60
-cycles, drops each ready signal with a probability of 30%, returns bursts of different
-IDs out of order and interleaves their beats. ``+bresp_delay=N`` holds each write response
+cycles, drops each ready signal with a probability of 30%, and returns bursts of
+different IDs out of order, each burst whole. ``+bresp_delay=N`` holds each write response
 back by up to N more cycles. The throughput runs (``+throughput``) switch to a fixed
 40-cycle latency with full ready, as the performance targets define. Every top-level run
 checks the handshake rules of the ports with concurrent assertions in ``tb_top``, and
@@ -59,10 +59,11 @@ traffic, and ``top/reset_random`` starts from RAMs filled with random words.
 Formal proofs and mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make formal`` proves the FIFO, the round-robin arbiter, the record queue, the shared AXI
-manager, the reorder buffer and the voxel fetch's abort drain (``formal/``). ``make
-mutants`` applies the one-line faults of ``dv/mutants/table.rst`` to copies of the RTL and
-requires each to fail its unit test.
+``make formal`` runs the proofs under ``formal/``: the FIFO, the round-robin arbiter, the
+record queue, the shared AXI manager, the reorder buffer and the voxel fetch's abort
+drain. The known issues list the proofs that are undecided. ``make mutants`` applies the
+one-line faults of ``dv/mutants/table.rst`` to copies of the RTL and requires each to
+fail its unit test.
 
 Coverage
 ~~~~~~~~
@@ -127,9 +128,8 @@ the design. They are:
 
 In a supervolume job, the clear lasts from the job's entry into the render stage to its
 first partial-result read (ID 3), and a partial load is any cycle with such a read
-outstanding. A write response counts as late
-when it arrives 120 or more cycles after its address handshake, which only
-``+bresp_delay`` produces.
+outstanding. A base-plane write response counts as late when it arrives 120 or more
+cycles after its address handshake, which only ``+bresp_delay`` produces.
 
 Running the plan
 ----------------
@@ -185,14 +185,14 @@ Ports and APB transfers
      - ``unit/regs``, ``top/register_rules``
      - ``apb_elog_pop_read``
    * - AXI burst attributes (size, INCR, cache, prot, 16-byte aligned, within 4 KiB)
-     - ``unit/axi_shared``, ``unit/vfetch``, the memory model's protocol checks in every
-       top-level run
+     - The memory model of every top-level run (size, burst type, alignment, 4 KiB),
+       ``unit/axi_shared`` and ``unit/warp`` (all attributes)
      -
    * - Voxel ports read only, up to 16 bursts each with its own ID
-     - Assertions of ``tb_top``, ``unit/vfetch``, ``unit/rob``, ``formal/rob``
+     - Assertions of ``tb_top``, ``unit/vfetch``, ``unit/rob``, the proof in ``formal/rob/``
      - ``vox0_outstanding_full``, ``vox1_outstanding_full``
    * - Shared port: one ID per client, up to 8 bursts
-     - ``unit/axi_shared``, ``formal/axi_shared``, every top-level run
+     - ``unit/axi_shared``, the proof in ``formal/axi_shared/``, every top-level run
      - ``shr_descriptor_read``, ``shr_lut_read``, ``shr_partial_read``, ``shr_tile_read``,
        ``shr_crc_read``, ``shr_bp_write``, ``shr_image_write``, ``shr_record_write``,
        ``shr_outstanding_full``
@@ -275,14 +275,14 @@ Descriptor ring and record ring
      - Every top-level run, ``unit/frontend``
      - ``shr_descriptor_read``
    * - Doorbell while enabled and while a descriptor read is in flight
-     - ``top/random``, ``top/errors``, ``unit/frontend``
+     - ``top/register_rules``, ``top/random``, ``unit/frontend``
      - ``doorbell_enabled``, ``doorbell_during_descriptor``
    * - Descriptor read once, later edits of the slot have no effect
      - Not checked. No test edits a slot after its read.
      -
    * - Records in ring order, one 2-beat burst with ID 7, tail, ``JOBS_DONE`` and the
        interrupt bits in one cycle
-     - Every top-level run, ``unit/frontend``, ``formal/recq``
+     - Every top-level run, ``unit/frontend``, the proof in ``formal/recq/``
      - ``shr_record_write``, ``record_queue_full``
    * - An error response on a record write is logged, raises ``IRQ_AXI_ERROR`` and the
        tail still advances
@@ -574,7 +574,7 @@ Errors, ECC and the error log
        ``error_lut``, ``error_partial``, ``error_tile``, ``error_crc``,
        ``error_bp_write``, ``error_image``, ``error_record``
    * - Voxel bursts of the wrong length and beats of IDs not in flight
-     - ``top/broken_bursts``, ``unit/rob``, ``formal/rob``
+     - ``top/broken_bursts``, ``unit/rob``, the proof in ``formal/rob/``
      - ``vox_rlast_early``, ``vox_rlast_late``, ``vox_stray_beat``
    * - An event counts for the job owning the data, also in the cycle it leaves its
        stage
@@ -626,7 +626,8 @@ Aborts, watchdogs and recovery
      - ``fatal_tmo_vox0``, ``fatal_tmo_vox1``, ``fatal_tmo_shared``,
        ``status_fatal_read``, ``irq_fatal``
    * - Stage watchdogs (check, load, warp, render drain) are fatal, lowest code first
-     - ``unit/ras`` only. No top-level test lets a stage hang.
+     - ``top/stage_watchdogs`` (check, load and warp), ``unit/ras`` (all four, and two
+       in one cycle)
      - ``fatal_wdog_check``, ``fatal_wdog_load``, ``fatal_wdog_warp``,
        ``fatal_wdog_drain``
 
@@ -687,10 +688,49 @@ Rules that no test checks
   after the view setup. The design gives 0.
 * The exact cycle count of a record, and a descriptor slot edited after its read.
 * ``BUILD`` and ``BUILD_DIM`` in the configurations other than ``CFG_DEFAULT``.
-* The stage watchdogs at the top level. Only ``unit/ras`` expires them.
+* The render drain watchdog at the top level. Only ``unit/ras`` expires it.
 * Error responses to record writes at the top level. Only ``unit/frontend`` answers them
   with an error.
 * Read data of different IDs interleaved, and write data ahead of its address, at the top
   level. The testbench memory returns each read burst whole and takes write data only
   behind its address, so only ``unit/axi_shared`` and ``unit/rob`` reach these cases.
 * The throughput target at NPIPE 4 and 16.
+
+Cover points the top-level tests miss
+-------------------------------------
+
+The points below were not hit in the runs behind this plan, which took these top-level
+tests in ``CFG_DEFAULT`` or ``CFG_SMALL`` on their first seed (``super_bdelay`` on seed 2):
+``smoke``, ``registers``, ``register_rules``, ``modes``, ``supersample``, ``crop_all``,
+``reject``, ``random``, ``errors``, ``bp_write_errors``, ``image_write_errors``,
+``ecc``, ``ecc_double``, ``lost_events``, ``broken_bursts``, ``lut_reload``,
+``integrity``, ``overlap``, ``overlap_wait``, ``strip_watchdog``, ``stage_watchdogs``,
+``reset_start``, ``super_abort``, ``super_bdelay``, ``super_modes`` and ``super_ss4``.
+Every other point was hit by at least one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Point
+     - Reason
+   * - ``fatal_wdog_drain``
+     - The render stage's final drain lasts only until the outstanding reads return, so
+       no top-level test keeps it busy for 16 * ``WDOG_LIMIT`` cycles. ``unit/ras``
+       expires it.
+   * - ``error_record``
+     - The testbench reads every record back from memory, and a record write that
+       answers an error leaves its slot undefined. ``unit/frontend`` answers a record
+       write with an error.
+   * - ``vox0_r_stall``, ``vox1_r_stall``
+     - The engine holds a voxel port's ``r_ready`` low only in the cycle after a beat
+       that carries both an error response and the wrong RLAST. ``top/broken_bursts``
+       returns the two faults on separate bursts.
+   * - ``ok_super_skip_en``
+     - Only ``top/super_empty``, ``top/super_empty_strict`` and ``top/super_rand`` run
+       supervolume jobs with ``skip_en``.
+   * - ``ok_cut_outside``
+     - ``top/random`` seed 1 draws no cut-outside job, and ``top/super_crop_cut``, which
+       renders one, was not among the runs.
+   * - ``elog_axi_vox1``
+     - The voxel errors that the tests read back from the log fall on bricks of port 0.

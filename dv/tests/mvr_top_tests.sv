@@ -42,6 +42,7 @@ package mvr_top_tests_pkg;
         "strip_watchdog": strip_watchdog();
         "image_write_errors": image_write_errors();
         "overlap_wait": overlap_wait();
+        "stage_watchdogs": stage_watchdogs();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "last_beat_ecc":
           error_cases(name);

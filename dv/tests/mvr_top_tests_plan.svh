@@ -1,4 +1,4 @@
-// Register rules, the strip watchdog, image write errors and the overlap wait
+// Register rules, watchdogs, image write errors and the overlap wait
 
     // Check one APB transfer's error response and read data
     task expect_transfer(string label, bit write, bit [APB_ADDR_W-1:0] addr, bit [31:0] wdata,
@@ -111,6 +111,22 @@
       env.host.write_ok(REG_RSP_TIMEOUT, 32'h0010_0000);
       expect_register("JOBS_DONE", REG_JOBS_DONE, env.jobs_submitted);
 
+      // A doorbell while the previous slot's descriptor read is in flight leaves that read
+      // alone
+      begin
+        int signed m[3][4];
+        int unsigned reads;
+        mvr_tb_views::oblique(50.0, -10.0, m);
+        env.submit(env.make_job("ramp", 11, 9, 8, FMT_U12, MODE_COMPOSITE, 1, m));
+        reads = env.shr.ar_log_id.size();
+        env.host.write_ok(REG_RING_HEAD, env.head);
+        for (int waited = 0; waited < 2000 && env.shr.ar_log_id.size() == reads; waited++)
+          wait_cycles(1);
+        env.submit(env.make_job("sphere", 10, 9, 7, FMT_U8, MODE_COMPOSITE, 0, m));
+        env.host.write_ok(REG_RING_HEAD, env.head);
+        env.wait_and_check();
+      end
+
       // Six jobs in one doorbell fill the record queue, which never holds more than four
       begin
         int signed m[3][4];
@@ -217,4 +233,59 @@
       if (mvr_tb_pkg::mvr_tb_stage_count::render_blocked == blocked)
         env.fail("overlap_wait", "the second job never waited for the first job's warp");
       clean_job();
+    endtask
+
+    // Stage watchdogs: a limit of 1 expires each stage's watchdog after 16 cycles of work.
+    // The check case sets it before the job; the load and warp cases set it once STATUS
+    // shows that stage alone at work. A load stage that only waits for the render stage
+    // counts nothing, hence the new LUT set. Each fatal error is cleared by a reset, and a
+    // clean job follows.
+    task stage_watchdogs();
+      fatal_e codes[3] = '{FATAL_WDOG_CHECK, FATAL_WDOG_LOAD, FATAL_WDOG_WARP};
+      bit [31:0] masks[3] = '{32'h0, 32'h4, 32'h10};
+      int signed m[3][4];
+      if (env.loopback) return;
+      mvr_tb_views::oblique(40.0, 20.0, m);
+      foreach (codes[stage]) begin
+        string job = $sformatf("stage watchdog %s", codes[stage].name());
+        bit [31:0] status;
+        bit [31:0] value;
+        env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
+        if (stage == 0) env.host.write_ok(REG_WDOG_LIMIT, 1);
+
+        // The load case names a set that no job has loaded, so that its DMA runs long
+        if (stage == 1) env.submit(env.make_job("sphere", 16, 14, 12, FMT_U12, MODE_COMPOSITE, 0, m,
+                                                8'h6A));
+        else env.submit(warp_heavy_job(m));
+        env.doorbell();
+
+        // Wait until the stage works alone
+        if (stage != 0) begin
+          status = 0;
+          for (int poll = 0; poll < 100_000 && (status & 32'h1E) != masks[stage]; poll++)
+            env.host.read_ok(REG_STATUS, status);
+          if ((status & 32'h1E) != masks[stage])
+            env.fail(job, $sformatf("STATUS %08h, the stage never worked alone", status));
+          env.host.write_ok(REG_WDOG_LIMIT, 1);
+        end
+
+        // Wait for the fatal status and its source
+        value = 0;
+        for (int poll = 0; poll < 200 && !value[5]; poll++) begin
+          wait_cycles(20);
+          env.host.read_ok(REG_STATUS, value);
+        end
+        if (!value[5]) env.fail(job, "STATUS.fatal not set");
+        env.host.read_ok(REG_FATAL, value);
+        $display("[%s] %s: FATAL %0d", env.test_name, job, value[3:0]);
+        if (value[3:0] != codes[stage])
+          env.fail(job, $sformatf("FATAL expected %0d, actual %0d", codes[stage], value[3:0]));
+        env.host.read_ok(REG_IRQ_STATUS, value);
+        if (!value[IRQ_FATAL]) env.fail(job, "IRQ_FATAL not set");
+
+        // Reset, then a clean job
+        env.reset_dut();
+        env.submit(error_job());
+        run_jobs();
+      end
     endtask

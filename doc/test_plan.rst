@@ -695,6 +695,8 @@ Rules that no test checks
   level. The testbench memory returns each read burst whole and takes write data only
   behind its address, so only ``unit/axi_shared`` and ``unit/rob`` reach these cases.
 * The throughput target at NPIPE 4 and 16.
+* ``r_ready`` held low on a voxel port after a beat that carries both an error response
+  and the wrong RLAST.
 
 Cover points the top-level tests miss
 -------------------------------------
@@ -706,7 +708,9 @@ tests in ``CFG_DEFAULT`` or ``CFG_SMALL`` on their first seed (``super_bdelay`` 
 ``ecc``, ``ecc_double``, ``lost_events``, ``broken_bursts``, ``lut_reload``,
 ``integrity``, ``overlap``, ``overlap_wait``, ``strip_watchdog``, ``stage_watchdogs``,
 ``reset_start``, ``super_abort``, ``super_bdelay``, ``super_modes`` and ``super_ss4``.
-Every other point was hit by at least one of them.
+Every other point was hit by at least one of them. The points that only a slow test hits
+are ``ecc_corr_*`` (``top/ecc``), ``ecc_uncorr_*``, ``policy_abort_ecc`` and
+``abort_render_ecc`` (``top/ecc_double``), and the fatal timeouts (``top/errors``).
 
 .. list-table::
    :header-rows: 1
@@ -723,9 +727,9 @@ Every other point was hit by at least one of them.
        answers an error leaves its slot undefined. ``unit/frontend`` answers a record
        write with an error.
    * - ``vox0_r_stall``, ``vox1_r_stall``
-     - The engine holds a voxel port's ``r_ready`` low only in the cycle after a beat
-       that carries both an error response and the wrong RLAST. ``top/broken_bursts``
-       returns the two faults on separate bursts.
+     - No run saw the engine hold a voxel port's ``r_ready`` low. The specification
+       requires it in the cycle after a beat that carries both an error response and the
+       wrong RLAST, and ``top/broken_bursts`` returns the two faults on separate bursts.
    * - ``ok_super_skip_en``
      - Only ``top/super_empty``, ``top/super_empty_strict`` and ``top/super_rand`` run
        supervolume jobs with ``skip_en``.

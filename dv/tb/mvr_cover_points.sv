@@ -1080,7 +1080,9 @@ bind mvr_top mvr_cover_points #(
     .render_blocked (u_frontend.u_cover_stages.render_blocked)
 );
 
-// Stage states of the front end, read by the points above
+// Stage states of the front end, read by the points above. The states are compared inside
+// the front end's own scope, because Verilator refuses enum names reached through the
+// hierarchy.
 module mvr_cover_stages (
     input logic load_valid,
     input logic load_draining,

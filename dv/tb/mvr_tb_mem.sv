@@ -4,8 +4,10 @@ class mvr_tb_mem;
   // Keep the image in 4 KB pages of 16-byte beats, created on their first write, so that
   // a 256-cube volume fits. A page never written reads as zeros. Pages are plain arrays
   // rather than objects, because creating an object draws from the caller's random
-  // stream and would change every test's stimulus.
-  bit [127:0] pages[longint unsigned][256];
+  // stream and would change every test's stimulus. Each beat is held as two 64-bit halves,
+  // low half first, because Verilator fails with an internal error on reads of 128-bit
+  // elements of these arrays.
+  bit [63:0] pages[longint unsigned][512];
 
   // Error windows answer SLVERR or DECERR. A read errors on the beats that touch its
   // window, or with err_burst set on every beat of a burst that touches it. A write
@@ -40,19 +42,26 @@ class mvr_tb_mem;
   endfunction
 
   function bit [127:0] rd_beat(longint unsigned addr);
+    int unsigned half = 2 * int'(addr[11:4]);
     if (!pages.exists(addr >> 12)) return '0;
-    return pages[addr>>12][addr[11:4]];
+    return {pages[addr>>12][half+1], pages[addr>>12][half]};
+  endfunction
+
+  function void put_beat(longint unsigned addr, bit [127:0] beat);
+    int unsigned half = 2 * int'(addr[11:4]);
+    pages[addr>>12][half] = beat[63:0];
+    pages[addr>>12][half+1] = beat[127:64];
   endfunction
 
   function void wr_beat(longint unsigned addr, bit [127:0] beat, bit [15:0] strb);
     bit [127:0] mask;
     if (strb == '0) return;
     if (strb == '1) begin
-      pages[addr>>12][addr[11:4]] = beat;
+      put_beat(addr, beat);
       return;
     end
     for (int i = 0; i < 16; i++) mask[8*i+:8] = {8{strb[i]}};
-    pages[addr>>12][addr[11:4]] = (rd_beat(addr) & ~mask) | (beat & mask);
+    put_beat(addr, (rd_beat(addr) & ~mask) | (beat & mask));
   endfunction
 
   function byte unsigned rd8(longint unsigned addr);

@@ -10,6 +10,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 from pathlib import Path
@@ -18,12 +19,16 @@ ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 MANIFEST = ROOT / "dv" / "tests" / "manifest.txt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+COVER_POINTS = ROOT / "dv" / "tb" / "mvr_cover_points.sv"
+COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
 BLOCK_WORD = re.compile(r"\b(begin|end|function|endfunction|task|endtask|case|casez|casex|"
                         r"endcase|fork|join|join_any|join_none)\b")
 
-# Verilator's line coverage also counts each branch of an if or case as a point of its own
+# Verilator's line coverage also counts each branch of an if or case as a point of its own.
+# The configuration file leaves the testbenches and macro models out of it, which keeps
+# their code small, and --coverage-user records the SVA cover points.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line",
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
 ]
 
@@ -36,9 +41,17 @@ UNIT_BUILD = ["-CFLAGS", "-O0"]
 # minutes to compile.
 TOP_BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1"]
 
+# Reduced unit runs, for coverage only. The slice buffer's last two jobs, long oblique
+# steady-state ones, take most of its run time under Verilator, and one seed of all 18 jobs
+# ran past 13 minutes. Its coverage runs stop after 16 jobs, and the simulator runs the rest.
+UNIT_RUNS = {
+    "slicebuf": {"plusargs": ["+jobs=16"]},
+}
+
 # Top-level tests added to the unit tests, as manifest name and seed. Each build
-# configuration named here costs a build of the whole design, so only the default one
-# is used. The tests were picked for the points they add to the unit tests' own.
+# configuration named here costs a build of the whole design, so only the default one is
+# used, and the supervolume units are reached through the default build's own supervolume
+# tests (a volume longer than MAX_DIM, and one of a single tile).
 TOP_TESTS = [
     "smoke/1",
     "registers/1",
@@ -47,6 +60,12 @@ TOP_TESTS = [
     "random/1",
     "common/1",
     "bp_write_errors/1",
+    "super_long/1",
+    "super_cycles_plain/1",
+    "skip_errors/1",
+    "skip_abort/1",
+    "skip_ecc/1",
+    "term_stop/1",
 ]
 
 
@@ -80,6 +99,8 @@ def unit_benches(name_filter):
             continue
         seeds_file = folder / "seeds"
         seeds = read_lines(seeds_file) if seeds_file.is_file() else ["1"]
+        reduced = UNIT_RUNS.get(folder.name, {})
+        seeds = reduced.get("seeds", seeds)
         benches.append({
             "name": f"unit/{folder.name}",
             "folder": folder.name,
@@ -87,7 +108,8 @@ def unit_benches(name_filter):
             "top": f"tb_{folder.name}",
             "cfiles": sorted(str(p.relative_to(ROOT)) for p in folder.glob("*.c")),
             "options": UNIT_BUILD,
-            "tests": [{"name": f"unit/{folder.name}/{seed}", "seed": seed, "plusargs": [],
+            "tests": [{"name": f"unit/{folder.name}/{seed}", "seed": seed,
+                       "plusargs": reduced.get("plusargs", []),
                        "data": f"seed_{seed}"} for seed in seeds],
         })
     return benches
@@ -184,18 +206,39 @@ def run(command, logfile, timeout):
     return code, output, time.time() - start
 
 
+# Share the job count between the compiler jobs of the builds and the runs
+class Tokens:
+    def __init__(self, count):
+        self.free = count
+        self.ready = threading.Condition()
+
+    def take(self, count):
+        with self.ready:
+            self.ready.wait_for(lambda: self.free >= count)
+            self.free -= count
+
+    def give(self, count):
+        with self.ready:
+            self.free += count
+            self.ready.notify_all()
+
+
 # Build one testbench
-def build(bench, outdir, build_jobs, timeout):
+def build(bench, outdir, build_jobs, timeout, tokens, reuse):
     folder = outdir / bench["folder"]
     folder.mkdir(parents=True, exist_ok=True)
     for test in bench["tests"]:
         old = folder / f"{test['data']}.dat"
         if old.exists():
             old.unlink()
-    command = (["verilator"] + VERILATOR_FLAGS + bench["options"] +
-               ["-j", str(build_jobs), "-f", bench["filelist"]] + bench["cfiles"] +
-               ["--top-module", bench["top"], "-Mdir", str(folder / "obj"), "-o", "sim"])
-    code, _, seconds = run(command, folder / "build.log", timeout)
+    if reuse and (folder / "obj" / "sim").is_file():
+        log(f"reusing the build of {bench['name']}")
+        return True
+    tokens.take(build_jobs)
+    try:
+        code, seconds = build_once(bench, folder, build_jobs, timeout)
+    finally:
+        tokens.give(build_jobs)
     if code != 0 or not (folder / "obj" / "sim").is_file():
         log(f"FAIL build {bench['name']} ({seconds:.0f} s), see {rel(folder / 'build.log')}")
         return False
@@ -203,14 +246,26 @@ def build(bench, outdir, build_jobs, timeout):
     return True
 
 
+def build_once(bench, folder, build_jobs, timeout):
+    command = (["verilator"] + VERILATOR_FLAGS + ["dv/coverage.vlt"] + bench["options"] +
+               ["-j", str(build_jobs), "-f", bench["filelist"]] + bench["cfiles"] +
+               ["--top-module", bench["top"], "-Mdir", str(folder / "obj"), "-o", "sim"])
+    code, _, seconds = run(command, folder / "build.log", timeout)
+    return code, seconds
+
+
 # Run one test of a built testbench
-def run_test(bench, test, outdir, timeout, known):
+def run_test(bench, test, outdir, timeout, known, tokens):
     folder = outdir / bench["folder"]
     data = folder / f"{test['data']}.dat"
     logfile = folder / f"{test['data']}.log"
     command = ([str(folder / "obj" / "sim"), f"+verilator+seed+{test['seed']}",
                 f"+verilator+coverage+file+{data}"] + test["plusargs"])
-    code, output, seconds = run(command, logfile, timeout)
+    tokens.take(1)
+    try:
+        code, output, seconds = run(command, logfile, timeout)
+    finally:
+        tokens.give(1)
     passed = code == 0 and PASS_MARK in output and data.is_file()
     if passed:
         log(f"PASS {test['name']} ({seconds:.1f} s)")
@@ -234,7 +289,7 @@ def read_points(path):
                 key, value = item.split("\x02", 1)
                 fields[key] = value
         kind = fields.get("t", "")
-        if kind not in ("line", "branch"):
+        if kind not in ("line", "branch", "user"):
             continue
         key = (os.path.normpath(fields.get("f", "")), int(fields.get("l", "0")),
                int(fields.get("n", "0")), kind, fields.get("o", ""), fields.get("S", ""))
@@ -347,7 +402,7 @@ def score(points, waivers, rtl_files, compiled, attempted, target):
         line_counts = {}
         branches = []
         for (_, first, column, kind, comment, span), count in by_file.get(path, []):
-            if first in excluded:
+            if first in excluded or kind == "user":
                 continue
             if kind == "branch":
                 branches.append((first, column, comment, count))
@@ -389,6 +444,48 @@ def score(points, waivers, rtl_files, compiled, attempted, target):
             row["verdict"] = "low"
         rows.append(row)
     return rows
+
+
+# Names of the test plan's cover points, in file order
+def cover_names():
+    if not COVER_POINTS.is_file():
+        return None
+    code = []
+    in_define = False
+    for text in COVER_POINTS.read_text(errors="replace").splitlines():
+        text = text.split("//", 1)[0].rstrip()
+
+        # Skip macro bodies, whose labels are parameters
+        if in_define or text.lstrip().startswith("`define"):
+            in_define = text.endswith("\\")
+            continue
+        code.append(text)
+
+    # Take every label, which may stand on the line above its cover
+    names = []
+    for name in COVER_LABEL.findall("\n".join(code)):
+        if name not in names:
+            names.append(name)
+    return names
+
+
+# Sum the hits of each cover point over every instance and run
+def cover_hits(points, names):
+    hits = {name: 0 for name in names}
+    where = rel(COVER_POINTS)
+    for (path, _, _, kind, comment, _), count in points.items():
+        if kind == "user" and path == where and comment in hits:
+            hits[comment] += count
+    return hits
+
+
+def cover_report(hits):
+    width = max(len(name) for name in hits) + 2
+    lines = [f"{'cover point':<{width}} hits"]
+    lines += [f"{name:<{width}} {count}" for name, count in hits.items()]
+    missed = [name for name, count in hits.items() if count == 0]
+    lines.append(f"{len(hits) - len(missed)} of {len(hits)} cover points hit")
+    return "\n".join(lines)
 
 
 def ranges(numbers):
@@ -448,8 +545,12 @@ def main():
     parser.add_argument("--filter", default="",
                         help="regular expression on unit/<unit> and top/<test>/<seed>")
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds a run may take")
+    parser.add_argument("--build-timeout", type=int, default=2400,
+                        help="seconds a testbench build may take")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep the testbench builds of the last run, for sources not changed since")
     parser.add_argument("--rescore", action="store_true",
                         help="score the databases of the last run again, without running")
     opts = parser.parse_args()
@@ -463,10 +564,10 @@ def main():
     waivers = read_waivers(ROOT / opts.waivers)
     known = known_failures()
 
-    # Build at most one testbench per two jobs, and keep a job free for the runs
-    workers = max(1, min(len(benches), opts.jobs // 2 or 1))
-    build_jobs = max(1, opts.jobs // workers)
-    run_jobs = max(1, opts.jobs // 2)
+    # Give each build two compiler jobs, and keep the builds and runs within the job count
+    workers = max(1, min(len(benches), opts.jobs // 2))
+    build_jobs = max(1, min(2, opts.jobs))
+    tokens = Tokens(opts.jobs)
     runs_planned = sum(len(b["tests"]) for b in benches)
     log(f"coverage: {len(benches)} testbenches, {runs_planned} runs, "
         f"{workers} builds at a time")
@@ -481,16 +582,17 @@ def main():
     else:
         # Start the largest testbenches first, and each run as soon as its build is done
         order = sorted(benches, key=lambda b: -len(listed_files(b["filelist"])))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=run_jobs) as runner:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as runner:
             with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as builder:
-                builds = {builder.submit(build, bench, outdir, build_jobs, opts.timeout): bench
+                builds = {builder.submit(build, bench, outdir, build_jobs, opts.build_timeout, tokens,
+                                         opts.reuse): bench
                           for bench in order}
                 runs = []
                 for future in concurrent.futures.as_completed(builds):
                     bench = builds[future]
                     if future.result():
                         runs += [runner.submit(run_test, bench, test, outdir, opts.timeout,
-                                               known)
+                                               known, tokens)
                                  for test in bench["tests"]]
                     else:
                         results.append((f"{bench['name']}/build", False, None,
@@ -531,8 +633,16 @@ def main():
                        if "models" not in p.relative_to(ROOT / "rtl").parts)
     if opts.filter:
         rtl_files = [f for f in rtl_files if f in compiled]
-    rows = score(read_points(merged), waivers, rtl_files, compiled, attempted, opts.target)
+    points = read_points(merged)
+    rows = score(points, waivers, rtl_files, compiled, attempted, opts.target)
     text = report(rows, opts.target)
+
+    # Count the cover points
+    names = cover_names()
+    hits = None
+    if names:
+        hits = cover_hits(points, names)
+        text += "\n\n" + cover_report(hits)
     (outdir / "report.txt").write_text(text + "\n")
     log("")
     log(text)
@@ -554,11 +664,22 @@ def main():
     for name in no_data:
         log(f"FAILED: {name} has no coverage data")
     low = sum(1 for r in rows if r["verdict"] == "low")
+    missed = []
+    if names is None:
+        log(f"FAILED: the cover point file {rel(COVER_POINTS)} is missing")
+    elif not names:
+        log(f"FAILED: {rel(COVER_POINTS)} names no cover point")
+    else:
+        missed = [name for name, count in hits.items() if count == 0]
+        for name in missed:
+            log(f"FAILED: cover point {name} was never hit")
+    cover_failed = not names or missed
     log(f"coverage: lines {percent(summary['line_pct']).strip()}, branches "
         f"{percent(summary['branch_pct']).strip()}, {len(results) - len(failed)} runs passed, "
         f"{len(failed)} failed, {len(no_data)} files without data, {low} files below "
-        f"{opts.target:.0f}%, annotated sources in {rel(outdir / 'annotated')}")
-    return 1 if failed or short or no_data else 0
+        f"{opts.target:.0f}%, {len(missed)} cover points missed, annotated sources in "
+        f"{rel(outdir / 'annotated')}")
+    return 1 if failed or short or no_data or cover_failed else 0
 
 
 if __name__ == "__main__":

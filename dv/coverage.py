@@ -48,24 +48,34 @@ UNIT_RUNS = {
     "slicebuf": {"plusargs": ["+jobs=16"]},
 }
 
-# Top-level tests added to the unit tests, as manifest name and seed. Each build
-# configuration named here costs a build of the whole design, so only the default one is
-# used, and the supervolume units are reached through the default build's own supervolume
-# tests (a volume longer than MAX_DIM, and one of a single tile).
+# Top-level tests added to the unit tests, as manifest name and seed, picked for the
+# lines and cover points they add. Each build configuration named here costs a build of
+# the whole design. The default build reaches the supervolume units through its own
+# supervolume tests (a volume longer than MAX_DIM, and one of a single tile). The CFG_SMALL
+# build is kept for one test, the only one that aborts a job while partial results load.
 TOP_TESTS = [
     "smoke/1",
     "registers/1",
+    "register_rules/1",
     "reject/1",
     "reset_start/1",
     "random/1",
     "common/1",
+    "modes/1",
+    "supersample/1",
+    "crop_all/1",
+    "lut_reload/1",
+    "errors/1",
     "bp_write_errors/1",
-    "super_long/1",
-    "super_cycles_plain/1",
+    "image_write_errors/1",
+    "strip_watchdog/1",
     "skip_errors/1",
     "skip_abort/1",
     "skip_ecc/1",
     "term_stop/1",
+    "super_long/1",
+    "super_cycles_plain/1",
+    "super_abort/1",
 ]
 
 
@@ -550,7 +560,7 @@ def main():
                         help="seconds a testbench build may take")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("--reuse", action="store_true",
-                        help="keep the testbench builds of the last run, for sources not changed since")
+                        help="keep the builds of the last run, whose sources must not have changed")
     parser.add_argument("--rescore", action="store_true",
                         help="score the databases of the last run again, without running")
     opts = parser.parse_args()
@@ -584,8 +594,8 @@ def main():
         order = sorted(benches, key=lambda b: -len(listed_files(b["filelist"])))
         with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as runner:
             with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as builder:
-                builds = {builder.submit(build, bench, outdir, build_jobs, opts.build_timeout, tokens,
-                                         opts.reuse): bench
+                builds = {builder.submit(build, bench, outdir, build_jobs, opts.build_timeout,
+                                         tokens, opts.reuse): bench
                           for bench in order}
                 runs = []
                 for future in concurrent.futures.as_completed(builds):

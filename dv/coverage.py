@@ -41,11 +41,12 @@ UNIT_BUILD = ["-CFLAGS", "-O0"]
 # minutes to compile.
 TOP_BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1"]
 
-# Reduced unit runs, for coverage only. The slice buffer's last two jobs, long oblique
-# steady-state ones, take most of its run time under Verilator, and one seed of all 18 jobs
-# ran past 13 minutes. Its coverage runs stop after 16 jobs, and the simulator runs the rest.
+# Reduced unit runs, for coverage only. One seed of the slice buffer's 18 jobs ran past
+# 13 minutes under Verilator, against under two in the simulator, and its last two jobs
+# (long oblique steady-state ones) take over half of the simulated time. Its coverage runs
+# take two seeds of the first 16 jobs, and the simulator runs the rest.
 UNIT_RUNS = {
-    "slicebuf": {"plusargs": ["+jobs=16"]},
+    "slicebuf": {"seeds": ["1", "2"], "plusargs": ["+jobs=16"]},
 }
 
 # Top-level tests added to the unit tests, as manifest name and seed, picked for the

@@ -78,6 +78,9 @@ module sb_harness #(
   localparam longint HalfVoxel = 64'sd1 <<< (POS_FRAC - 1);
   localparam int unsigned Jobs = 18;
 
+  // Jobs to run, all unless +jobs=N asks for the first N only
+  int unsigned job_count;
+
   logic rst_n;
   logic abort;
   bit aborted;
@@ -880,9 +883,11 @@ module sb_harness #(
     late_starts = 0;
     job_cfg = '0;
     rst_n = 1'b0;
+    job_count = Jobs;
+    void'($value$plusargs("jobs=%d", job_count));
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    for (int job = 0; job < Jobs; job++) begin
+    for (int job = 0; job < job_count; job++) begin
       make_job(job);
       scrub_ival = $urandom_range(1, 0) || job == 1 ? 0 : $urandom_range(40, 1);
       job_groups = 0;

@@ -54,6 +54,7 @@ UNIT_RUNS = {
 # the whole design. The default build reaches the supervolume units through its own
 # supervolume tests (a volume longer than MAX_DIM, and one of a single tile). The CFG_SMALL
 # build is kept for one test, the only one that aborts a job while partial results load.
+# skip_ecc is left out because under Verilator its job records no corrected read.
 TOP_TESTS = [
     "smoke/1",
     "registers/1",
@@ -72,7 +73,6 @@ TOP_TESTS = [
     "strip_watchdog/1",
     "skip_errors/1",
     "skip_abort/1",
-    "skip_ecc/1",
     "term_stop/1",
     "super_long/1",
     "super_cycles_plain/1",

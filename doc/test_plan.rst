@@ -707,7 +707,8 @@ tests in ``CFG_DEFAULT`` or ``CFG_SMALL`` on their first seed (``super_bdelay`` 
 ``reject``, ``random``, ``errors``, ``bp_write_errors``, ``image_write_errors``,
 ``ecc``, ``ecc_double``, ``lost_events``, ``broken_bursts``, ``lut_reload``,
 ``integrity``, ``overlap``, ``overlap_wait``, ``strip_watchdog``, ``stage_watchdogs``,
-``reset_start``, ``super_abort``, ``super_bdelay``, ``super_modes`` and ``super_ss4``.
+``reset_start``, ``super_abort``, ``super_bdelay``, ``super_crop_cut``, ``super_modes``
+and ``super_ss4``.
 Every other point was hit by at least one of them. The points that only a slow test hits
 are ``ecc_corr_*`` (``top/ecc``), ``ecc_uncorr_*``, ``policy_abort_ecc`` and
 ``abort_render_ecc`` (``top/ecc_double``), and the fatal timeouts (``top/errors``).
@@ -733,8 +734,5 @@ are ``ecc_corr_*`` (``top/ecc``), ``ecc_uncorr_*``, ``policy_abort_ecc`` and
    * - ``ok_super_skip_en``
      - Only ``top/super_empty``, ``top/super_empty_strict`` and ``top/super_rand`` run
        supervolume jobs with ``skip_en``.
-   * - ``ok_cut_outside``
-     - ``top/random`` seed 1 draws no cut-outside job, and ``top/super_crop_cut``, which
-       renders one, was not among the runs.
    * - ``elog_axi_vox1``
      - The voxel errors that the tests read back from the log fall on bricks of port 0.

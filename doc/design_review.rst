@@ -43,7 +43,7 @@ Findings
      - In a 32x32x96 supervolume at MAX_DIM = 32 with an empty middle tile, partial-result reads overtook pending base-plane writes and the initial clear, so the image depended on memory timing.
      - Serious
      - Partial reads wait until every earlier base-plane write of the job has its response, the clear completes before any read, and an all-skipped subvolume strip neither reads nor writes.
-     - ``unit/composite``: write responses delayed up to 80 cycles with written data visible only at its response; a copy that ignores the ordering rule fails with wrong pixels. ``top/super_bdelay`` seed 2: tiled jobs under random write-response delays of up to 200 cycles, bit-exact against the untiled model, with no partial-result read accepted while a base-plane write awaits its response. ``top/super_empty``: an entirely empty subvolume at a seam with skipping on is bit-exact, and no ray of the empty tile is loaded. ``unit/composite``: strips announced without a fetched brick, some and all of a job's, add no partial read beat and no base-plane write beat beyond the clear. ``unit/slicebuf``: a partial strip whose first layer is skipped sends its descriptor with its first fetched brick and carries no owned centre before it, and one with every brick skipped is announced with ``live`` clear. ``unit/gradient``: the gradients after such a skipped first layer are exact.
+     - ``unit/composite``: write responses delayed up to 80 cycles with written data visible only at its response; a copy that ignores the ordering rule fails with wrong pixels. ``top/super_bdelay`` seed 2: tiled jobs under random write-response delays of up to 200 cycles, bit-exact against the untiled model, with no partial-result read accepted while a base-plane write awaits its response. ``top/super_empty``: an entirely empty subvolume at a seam with skipping on is bit-exact, and no ray of the empty tile is loaded. ``unit/composite``: strips announced without a fetched brick, some and all of a job's, add no partial read beat and no base-plane write beat beyond the clear. ``unit/slicebuf``: a partial strip whose first layer is skipped sends its descriptor with its first fetched brick and carries no owned centre before it, and one with every brick skipped is announced with ``live`` clear. ``unit/gradient``: the gradients after such a skipped first layer are exact. ``top/super_empty_strict`` and ``top/super_rand`` seeds 1 to 6: strips whose tile and apron bricks are all empty read and write nothing, and every strip that owns a sample in an occupied brick reads exactly its rows and beats.
    * - DR-6
      - A crop slab that excludes everything still gave the full MIP image, because crop and cut only cleared alpha.
      - Serious

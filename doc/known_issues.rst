@@ -10,23 +10,7 @@ listed in ``dv/known_failures.txt``, so they run and report but do not fail
 Features not built
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Reason and state
-   * - Supervolumes, skipped subvolume strips
-     - Tiling, the clear and partial-result loads and stores are built, and tiled jobs
-       are bit-exact against the untiled model in the ``top/super_*`` tests. A subvolume
-       strip whose blocks are all skipped still loads and stores its rows, where the
-       specification says it reads and writes nothing (``top/super_empty``). The issue
-       stage would have to leave such a strip out entirely, and nothing decides that yet.
-   * - Supervolumes near 45 degrees at SS 2 and 4
-     - When \|sy\| lies within about 1/MAX_DIM of 1 at SS 2 or 4, one subvolume strip
-       needs 2 * MAX_DIM + 1 accumulator rows, one more than the ring holds, and the job
-       is rejected with ``ST_REJ_FIT``. SS 1 is never affected. A ring with one more row
-       would remove the limit.
+Every feature of the interface specification is built.
 
 Failing tests
 -------------
@@ -45,10 +29,6 @@ Failing tests
        gradient there is small and can point along -Z (face 5, unlit). With a GM table
        whose diffuse and specular factors rise from zero with the gradient magnitude,
        every phantom meets the limits.
-   * - ``top/super_empty`` seed 1
-     - Both jobs are bit-exact, but the subvolumes whose bricks (apron included) are all
-       empty still load and store their strip rows, so a beat is loaded four times where
-       at most two loads are expected (see Features not built).
 
 Targets
 -------
@@ -121,29 +101,35 @@ Targets
        busy cycles on a warp, while the warp stage is busy for 433,483. The warp takes
        1.080 cycles per output pixel for a 256x256 image of a 128-cubed job's 188x209
        base plane (``unit/warp``, case "warp rate 256x256").
-   * - Coverage, 90% of lines and branches
-     - Not met cleanly
-     - ``make coverage`` scores every RTL file from the unit tests and seven top-level
-       tests under Verilator, whose line coverage also records each if and case branch.
-       Its last run, before the changes listed in the README's results, reached 99.0% of
-       lines and 97.4% of branches over 67 passing runs, but it failed: the gradient unit
-       test aborted under Verilator on a ``wait`` inside ``fork``/``join_any``, and the
-       slice-buffer unit test was stopped after 13.5 minutes on its first seed. It has
-       not been rerun on the current design. The run takes about 30 minutes and is not
-       part of CI.
-   * - Formal proofs
-     - 23 of 24 tasks passed before the merge, 2 undecided after it
-     - ``make formal``, last run in full before the opacity and supervolume changes,
-       proves the FIFO, the arbiter, the record queue and the shared manager unbounded,
-       and the reorder buffer at its built size to depth 10, with bursts that end early
-       or late and beats of IDs not in flight. The reorder buffer's unbounded proof at
-       reduced size (abc pdr) was stopped undecided at the runner's 30-minute limit, so
-       it counts as not passed. On the merged design only the voxel fetch's abort proofs
-       were rerun: the bitmap lookup and both reorder-buffer drain bounds pass, and the
-       cover task passes, but the fetch's own drain bounds (``fetch`` and
-       ``fetch_slow``) are undecided, because k-induction at depth 4 fails once the
-       opacity query's state is in the fetch. The base case holds. The run is not part
+   * - Coverage, 90% of lines and branches, and the test plan's cover points
+     - Not measured in full
+     - ``make coverage`` scores every RTL file under Verilator from the unit tests and 21
+       top-level tests (20 in the default build and ``super_abort`` in the CFG_SMALL
+       build), and counts the 174 cover points of ``dv/tb/mvr_cover_points.sv``. It fails
+       below 90% of lines or branches, on a failed or timed-out build or run, and on a
+       cover point that no run hits. Under coverage only, the slice-buffer unit test runs
+       two seeds of its first 16 jobs. No full run has finished on the current design.
+       On a heavily loaded machine the whole-design build took about 55 minutes, and
+       13 top-level runs passed. Over the files the top level compiles, those reached
+       96.8% of lines and 93.4% of branches, with ``mvr_ras`` (83.5% and 66.7%) and
+       ``mvr_fe_lutdma`` (81.5% of branches) the lowest, and 81 of the cover points of an
+       earlier version of the bind file. The unit tests were not run under Verilator in
+       that attempt. Under the simulator the top-level tests hit 168 of the 174 points
+       (see Weaknesses). Under Verilator ``top/skip_ecc`` records no corrected read, so
+       it is left out of the set, and the cause is not known. The gradient unit test's
+       Verilator build did not finish compiling within 50 minutes. The run is not part
        of CI.
+   * - Formal proofs
+     - 24 of 24 tasks pass
+     - ``make formal`` (10 minutes with three jobs on a loaded machine) proves the FIFO,
+       the arbiter and the shared manager unbounded by property-directed reachability.
+       The record queue and the reorder buffer at reduced size are proved unbounded by
+       k-induction at depth 6, and the voxel fetch's abort drain bounds (bitmap lookup,
+       reorder buffers and the fetch with its opacity query) by k-induction at depth 4
+       to 12. The reorder buffer at its built size is bounded to depth 10. Many of the
+       proved properties need the harnesses' scoreboards and memory models and are not
+       assertions that the simulator runs (see Weaknesses). The run is part of the test
+       command.
 
 Synthesis and area
 ------------------
@@ -165,15 +151,17 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - By the layout estimate of ``make synth`` on the merged design every unit meets
-       96 MHz with at least 0.5 ns of setup slack (least ``mvr_ras`` 0.51 ns,
-       ``mvr_gradient`` 0.53, ``mvr_illum`` 0.54, ``mvr_classify`` 0.55,
-       ``mvr_composite`` 0.57). Synthesis aims at 0.95 of the period to keep that margin,
-       and each multiplier's operand registers are kept apart, which adds up to 9% of
-       area in ``mvr_interp``. The timing report, which does not model the estimate's
-       wires, still shows negative slack in twelve units, worst ``mvr_gradient``
-       (-3.24 ns at macro pins), ``mvr_composite`` (-3.03) and ``mvr_slicebuf`` (-2.62),
-       so routing may not keep the estimate's margin. ``make synth`` exits with an error
+     - By the layout estimate of ``make synth`` every unit meets 96 MHz with at least
+       0.5 ns of setup slack (least ``mvr_composite`` 0.52 ns, ``mvr_ras`` and
+       ``mvr_gradient`` 0.53, ``mvr_illum`` 0.54, ``mvr_classify`` 0.55). The units that
+       changed since the last full run (``mvr_composite``, ``mvr_ras``,
+       ``mvr_traverse``, ``mvr_frontend``, ``mvr_slicebuf`` and ``mvr_vfetch``) were
+       synthesized again on the merged design, the others not. Synthesis aims at 0.95 of
+       the period to keep that margin, and each multiplier's operand registers are kept
+       apart, which adds up to 9% of area in ``mvr_interp``. The timing report, which
+       does not model the estimate's wires, still shows negative slack in twelve units,
+       worst ``mvr_gradient`` (-3.24 ns at macro pins), ``mvr_composite`` (-3.01) and
+       ``mvr_slicebuf`` (-2.50), so routing may not keep the estimate's margin. ``make synth`` exits with an error
        when ``make synth-top`` has run in the same build folder, because it then also
        lists the whole design, which misses.
    * - Full design
@@ -213,10 +201,6 @@ Weaknesses
   RAS sums into the error log and ``ELOG_LOST``. The RAS alone meets the layout estimate
   by 0.51 ns, but across the units these paths miss by up to 4.14 ns in the timing report
   of ``make synth-top``.
-* The record's ``corrected`` and ``uncorrected`` are specified as saturating, but the front
-  end adds the stage counts in 32 bits, so they wrap after 2^32 events.
-* A strip-watchdog expiry that falls in the cycle the next strip starts is dropped, while
-  the RAS unit test's model expects it. The unit test's seeds do not reach this case.
 * Record flag bit 1 follows the uncorrected counts of the render and warp stages, less
   voxel beats with an ID not in flight, rather than poisoned data that was used. An error
   response to a tile read, CRC read-back, image write or base-plane write sets it, as does
@@ -232,12 +216,6 @@ Weaknesses
 * A voxel read beat carrying the ID of an address that is presented but not yet accepted
   is taken as that burst's first beat. The reorder buffer proof assumes no such beat, and
   the abort proofs assume whole bursts.
-* The bitmap lookup does not check the length of its one-beat line reads. A line read
-  without RLAST stays pending until the response timeout, and extra beats overwrite the
-  line.
-* Records of ``ST_REJ_FIT`` and ``ST_REJ_RANGE`` rejections that follow the view setup
-  carry ``bp_width`` and ``bp_height`` 0, where the interface specification gives the
-  base-plane size.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and
@@ -254,15 +232,6 @@ Weaknesses
 * The ``ELOG_LOST`` clear collision is checked for consistency at the top level, not for
   the exact cycle of the clear, and an ECC event timed exactly to a stage exit is tested
   in the RAS unit test only.
-* Mutant M34 (the record queue's ``w_sent_q`` reset to 1) survives its unit test, because
-  the register is cleared before every use. It counts as equivalent through a SymbiYosys
-  miter of the product and the mutated copy (``dv/mutants/equiv/``), not through eqy or
-  mcy, which the requirement names. The miter starts both copies from the same contents
-  of the registers that reset leaves alone.
-* The front end counts stray voxel beats of the render stage in a register, while the RAS
-  count it is compared with already includes the events of the current cycle. A stray
-  beat in the very cycle the job leaves the render stage therefore sets record flag bit 1.
-  No test reaches this case.
 * With ``term_skip`` the fetch asks about a block only once the slice buffer has taken the
   block before it, so the decision is made about one block ahead of the compositor and
   small volumes skip few bricks. The dense job of ``top/term_skip`` takes 16,292 cycles
@@ -280,9 +249,10 @@ Weaknesses
 * A partial-result beat with an error response enters the write signature as zero data,
   so such a job's signature never matches. It ends in ``ST_ERROR``, which takes
   precedence over ``ST_INTEGRITY``.
-* The subvolume search grew the traversal unit from 518,000 to 734,000 µm² (``make
-  synth``), and plain jobs now start about 15 cycles later. The slice buffer holds
-  MAX_DIM / 4 + 2 brick rows in every build, two more than a plain job needs.
+* The subvolume search and the short tiles grew the traversal unit from 518,000 to
+  743,000 µm² (``make synth``), and plain jobs now start about 15 cycles later. The
+  slice buffer holds MAX_DIM / 4 + 2 brick rows in every build, two more than a plain
+  job needs.
 * The slice buffer's column clamp for tiled strips and its first-layer lag-slice skip are
   exercised only by the top-level supervolume tests, not by a unit test. The early strip
   stop in the issue stage is covered only by ``top/term_stop``.
@@ -297,6 +267,43 @@ Weaknesses
   rejected job names a set that another job loads. The supervolume tests give rejected
   jobs their own set.
 * A partial strip can end before its last rows are loaded, when no sample reaches them,
-  and the next strip then starts ahead of the loader. The top level offers the issue
-  stage no rows until the loader catches up. Only the default-build job of
+  and the next strip then starts ahead of the loader. The issue stage takes no rows as
+  free until the loader catches up. Only the default-build job of
   ``top/super_long`` reaches this case. The CFG_SMALL tiling tests never do.
+* A subvolume strip with no fetched brick still walks its groups through the issue stage
+  and the gradient unit without an owned centre, so it saves its partial-result reads
+  and writes but few cycles. A live partial strip starts its loads only once its first
+  fetched brick reaches the slice buffer, which costs ``top/super_cycles`` about
+  70 cycles.
+* Short supervolume tiles are chosen only when full tiles would overflow the accumulator
+  ring. Their fit is shown by ``top/super_tiling`` on 696 views and checked in
+  simulation by an assertion in the traversal sequencer. The hardware does not check
+  it. A job in short tiles can have one more y tile and one more z tile, and its render
+  time against full tiles has not been measured.
+* The strict traffic check of ``top/super_rand`` and ``top/super_empty_strict`` accepts
+  all or none of a strip's loads where the tile and apron hold occupied bricks but no
+  owned sample lies in one, and for every strip of a job with ``term_skip``, because
+  the specification fixes neither the plain job's voxel column window nor the liveness
+  of a strip under opacity skipping. Only ``top/super_short_strict`` checks short tiles
+  exactly.
+* The RAS's per-stage error counts wrap after 2^32 events of one stage. The front end
+  saturates only its sums of them.
+* Many properties that ``make formal`` proves are not simulator assertions, because they
+  need a harness's scoreboard, memory model or time-bound assumptions: the FIFO's data
+  order, the arbiter's starvation bound, every routing, data, exactly-once and order
+  check of the shared manager, the record queue's payload and write checks, the
+  reorder buffer's tracked brick and beat checks, and every drain bound. The simulator
+  does check the FIFO's count and handshakes, the arbiter's one-hot grant, the reorder
+  buffer's brick order, count, ID reuse and queue room, the record queue's ring order
+  and overflow, and the invariants that the proofs added to the RTL.
+* Six test-plan cover points are hit by no top-level test: ``fatal_wdog_drain`` (only
+  ``unit/ras`` expires the render drain watchdog), ``error_record`` (only
+  ``unit/frontend`` answers a record write with an error), ``vox0_r_stall`` and
+  ``vox1_r_stall`` (no run sees the engine hold a voxel port's read ready low),
+  ``elog_axi_vox1`` (the voxel errors that tests read from the log
+  fall on port 0) and ``ok_super_skip_en``, which only tests outside the coverage set
+  hit. Twenty points read front-end registers through a bind and are listed as fragile
+  in ``doc/test_plan.rst``.
+* The top-level testbench memory returns each read burst whole and takes write data only
+  behind its address, so interleaved read data and early write data are checked only by
+  ``unit/axi_shared`` and ``unit/rob``.

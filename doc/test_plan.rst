@@ -59,11 +59,53 @@ traffic, and ``top/reset_random`` starts from RAMs filled with random words.
 Formal proofs and mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make formal`` runs the proofs under ``formal/``: the FIFO, the round-robin arbiter, the
-record queue, the shared AXI manager, the reorder buffer and the voxel fetch's abort
-drain. The known issues list the proofs that are undecided. ``make mutants`` applies the
-one-line faults of ``dv/mutants/table.rst`` to copies of the RTL and requires each to
-fail its unit test.
+``make formal`` runs the proofs under ``formal/`` at small sizes. Every task must pass,
+and a failed, undecided or broken task fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Task
+     - Property
+     - Method and depth
+   * - ``fifo`` (depth 1, 3 and 4)
+     - Order, count and room
+     - Unbounded (pdr)
+   * - ``rr_arb`` (2, 3, 5 and 8 requesters)
+     - Every request served within N grants, one-hot grant
+     - Unbounded (pdr)
+   * - ``axi_shared`` (3 and 8 clients)
+     - Routing, every transfer exactly once, order per client
+     - Unbounded (pdr)
+   * - ``recq`` (3 and 4 entries)
+     - Every record written once, in job order
+     - Unbounded (k-induction, k = 6)
+   * - ``rob`` prove (4 entries, 1-bit IDs, 2 bursts)
+     - Brick order, data, poison, abort drain and error events
+     - Unbounded (k-induction, k = 6)
+   * - ``rob`` full (built size)
+     - The same
+     - Bounded, depth 10
+   * - ``vfetch_abort`` rob and rob_slow
+     - Reorder buffer idle within 20 and 176 cycles of an abort
+     - Unbounded (k-induction, k = 12)
+   * - ``vfetch_abort`` bmp
+     - Bitmap lookup idle within 20 cycles of an abort
+     - Unbounded (k-induction, k = 4)
+   * - ``vfetch_abort`` fetch and fetch_slow
+     - Fetch with its opacity query idle within 65 and 177 cycles of an abort
+     - Unbounded (k-induction, k = 4)
+   * - Cover tasks
+     - Every cover reached
+     - Depth 16 to 40
+
+Invariants that need only design state are also assertions in the RTL, so the simulator
+runs them. Properties that need a harness's scoreboard or memory model are checked by
+the proofs alone, and the known issues list them.
+
+``make mutants`` applies the one-line faults of ``dv/mutants/table.rst`` to copies of
+the RTL and requires each to fail its unit test.
 
 Coverage
 ~~~~~~~~
@@ -325,9 +367,9 @@ Descriptor fields and checks
      - ``reject_overlap``
    * - Base-plane size of ``ST_REJ_FIT`` and ``ST_REJ_RANGE`` records after the view
        setup
-     - Not checked. The testbench does not compare the base-plane size of a rejected job,
-       and the design gives 0 (see the known issues).
-     -
+     - ``unit/frontend``, ``top/reject`` (the testbench compares the record's base-plane
+       size with the model's for checks 9, 11 and 12, and 0 for earlier checks)
+     - ``reject_fit``, ``reject_range``
 
 Traversal, view setup and sampling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -684,8 +726,6 @@ Rules that no test checks
 * The cases that the specification leaves undefined: a slot rewritten while the engine
   owns it, head moved behind the fetch index, overlapping rings, and inputs of a job that
   overlap the outputs of an earlier job in flight.
-* The base-plane size in the records of ``ST_REJ_FIT`` and ``ST_REJ_RANGE`` rejections
-  after the view setup. The design gives 0.
 * The exact cycle count of a record, and a descriptor slot edited after its read.
 * ``BUILD`` and ``BUILD_DIM`` in the configurations other than ``CFG_DEFAULT``.
 * The render drain watchdog at the top level. Only ``unit/ras`` expires it.

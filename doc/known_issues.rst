@@ -114,8 +114,8 @@ Targets
        96.8% of lines and 93.4% of branches, with ``mvr_ras`` (83.5% and 66.7%) and
        ``mvr_fe_lutdma`` (81.5% of branches) the lowest, and 81 of the cover points of an
        earlier version of the bind file. The unit tests were not run under Verilator in
-       that attempt. Under the simulator the top-level tests hit 168 of the 174 points
-       (see Weaknesses). Under Verilator ``top/skip_ecc`` records no corrected read, so
+       that attempt. In the logs of one ``make test`` run the top-level tests hit 170 of
+       the 174 points (see Weaknesses). Under Verilator ``top/skip_ecc`` records no corrected read, so
        it is left out of the set, and the cause is not known. The gradient unit test's
        Verilator build did not finish compiling within 50 minutes. The run is not part
        of CI.
@@ -240,7 +240,7 @@ Weaknesses
   of a sheared base plane) never turn opaque, so strips at oblique views rarely stop
   early. A supervolume strip that holds only part of the rows never stops early.
 * A tiled job is much slower than the same volume untiled: the 48-cubed job of
-  ``top/super_cycles`` takes 88,206 cycles in 2x2x2 tiles at MAX_DIM 32, against
+  ``top/super_cycles`` takes 88,276 cycles in 2x2x2 tiles at MAX_DIM 32, against
   35,802 untiled and 45,195 as one tile with its clear and partial loads
   (``top/super_cycles_plain``). Each subvolume strip reads and computes one layer and
   one brick row past its tile on each side, walks cell rows up to two rows past its
@@ -296,14 +296,12 @@ Weaknesses
   does check the FIFO's count and handshakes, the arbiter's one-hot grant, the reorder
   buffer's brick order, count, ID reuse and queue room, the record queue's ring order
   and overflow, and the invariants that the proofs added to the RTL.
-* Six test-plan cover points are hit by no top-level test: ``fatal_wdog_drain`` (only
-  ``unit/ras`` expires the render drain watchdog), ``error_record`` (only
-  ``unit/frontend`` answers a record write with an error), ``vox0_r_stall`` and
-  ``vox1_r_stall`` (no run sees the engine hold a voxel port's read ready low),
-  ``elog_axi_vox1`` (the voxel errors that tests read from the log
-  fall on port 0) and ``ok_super_skip_en``, which only tests outside the coverage set
-  hit. Twenty points read front-end registers through a bind and are listed as fragile
-  in ``doc/test_plan.rst``.
+* Four test-plan cover points are hit by no top-level test of ``make test``:
+  ``fatal_wdog_drain`` (only ``unit/ras`` expires the render drain watchdog),
+  ``error_record`` (only ``unit/frontend`` answers a record write with an error), and
+  ``vox0_r_stall`` and ``vox1_r_stall`` (no run sees the engine hold a voxel port's read
+  ready low). Twenty points read front-end registers through a bind and are listed as
+  fragile in ``doc/test_plan.rst``.
 * The top-level testbench memory returns each read burst whole and takes write data only
   behind its address, so interleaved read data and early write data are checked only by
   ``unit/axi_shared`` and ``unit/rob``.

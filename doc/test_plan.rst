@@ -753,6 +753,11 @@ Every other point was hit by at least one of them. The points that only a slow t
 are ``ecc_corr_*`` (``top/ecc``), ``ecc_uncorr_*``, ``policy_abort_ecc`` and
 ``abort_render_ecc`` (``top/ecc_double``), and the fatal timeouts (``top/errors``).
 
+Over every top-level test of one ``make test`` run, only ``fatal_wdog_drain``,
+``error_record``, ``vox0_r_stall`` and ``vox1_r_stall`` stay unhit. ``top/skip_errors`` hits
+``elog_axi_vox1``, and ``top/super_empty``, ``top/super_empty_strict``,
+``top/super_rand`` and ``top/super_short_strict`` hit ``ok_super_skip_en``.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75

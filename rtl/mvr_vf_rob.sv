@@ -126,6 +126,7 @@ module mvr_vf_rob #(
 
   logic                         alloc_fire;
   logic       [       ID_W-1:0] wr_id;
+  logic                         r_early;
   logic                         r_take;
   logic       [      TAG_W-1:0] r_entry;
   logic                         r_done;
@@ -162,8 +163,11 @@ module mvr_vf_rob #(
   assign alloc_fire = alloc_valid_i && alloc_ready_o;
 
   // Steer a response beat to its entry
-  assign r_take = r_valid_i && busy_q[r_id_i];
-  assign r_stray = r_valid_i && !busy_q[r_id_i];
+  // A beat on the ID of the waiting address comes before its address was accepted, which
+  // AXI forbids, so it is dropped as a stray beat rather than taken as the burst's first.
+  assign r_early = ar_valid_q && r_id_i == ar_id_q;
+  assign r_take = r_valid_i && busy_q[r_id_i] && !r_early;
+  assign r_stray = r_valid_i && !r_take;
   assign r_entry = {id_hi_q[r_id_i], r_id_i};
   assign r_done = r_take && r_last_i;
   assign r_expected_last = beat_q[r_id_i] == len_q[r_entry];

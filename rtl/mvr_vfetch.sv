@@ -116,6 +116,7 @@ module mvr_vfetch #(
   axi_id_t map_ar_id;
   logic [Ids-1:0] map_busy;
   logic map_r_valid;
+  logic map_r_own;
   logic map_timeout;
   logic [1:0] map_axi_errors;
   logic [31:0] map_axi_err_index;
@@ -324,9 +325,15 @@ module mvr_vfetch #(
 
   assign rob_reserved[0] = map_busy;
   assign rob_reserved[1] = '0;
-  assign rob_r_valid[0] = vox0_req_o.r_ready && vox0_rsp_i.r_valid && !map_busy[vox0_rsp_i.r.id];
+
+  // Steer port 0 beats by ID
+  // A beat on the ID of a line read whose address waits is sent to the reorder buffer, which
+  // does not own the ID and drops the beat as a stray one.
+  assign map_r_own = map_busy[vox0_rsp_i.r.id] &&
+      !(map_ar_valid && map_ar_id == vox0_rsp_i.r.id);
+  assign rob_r_valid[0] = vox0_req_o.r_ready && vox0_rsp_i.r_valid && !map_r_own;
   assign rob_r_valid[1] = vox1_req_o.r_ready && vox1_rsp_i.r_valid;
-  assign map_r_valid = vox0_req_o.r_ready && vox0_rsp_i.r_valid && map_busy[vox0_rsp_i.r.id];
+  assign map_r_valid = vox0_req_o.r_ready && vox0_rsp_i.r_valid && map_r_own;
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     mvr_vf_rob #(

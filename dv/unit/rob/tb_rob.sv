@@ -35,6 +35,7 @@ module tb_rob;
   logic [Ids-1:0] id_busy;
   axi_id_t next_id;
   logic ar_valid;
+  logic ar_ready;
   axi_addr_t ar_addr;
   axi_id_t ar_id;
   logic [BeatW-1:0] ar_len;
@@ -53,6 +54,7 @@ module tb_rob;
   logic timeout;
   logic axi_err;
   logic [31:0] axi_err_index;
+  logic axi_stray;
   ecc_event_t ecc_event;
   logic [$clog2(CFG_DEFAULT.vox_outstanding+1)-1:0] outstanding;
   logic [TagW:0] count;
@@ -70,7 +72,7 @@ module tb_rob;
       .id_busy_o      (id_busy),
       .next_id_o      (next_id),
       .ar_valid_o     (ar_valid),
-      .ar_ready_i     (1'b1),
+      .ar_ready_i     (ar_ready),
       .ar_drop_i      (1'b0),
       .ar_addr_o      (ar_addr),
       .ar_id_o        (ar_id),
@@ -91,6 +93,7 @@ module tb_rob;
       .timeout_o      (timeout),
       .axi_err_o      (axi_err),
       .axi_err_index_o(axi_err_index),
+      .axi_stray_o    (axi_stray),
       .ecc_event_o    (ecc_event),
       .outstanding_o  (outstanding),
       .count_o        (count),
@@ -104,6 +107,7 @@ module tb_rob;
   int unsigned failures;
   int unsigned next_tag;
   int unsigned held_cycles;
+  int unsigned stray_events;
   longint cycle;
 
   always @(posedge clk) cycle++;
@@ -139,6 +143,7 @@ module tb_rob;
   always @(posedge clk) begin
     if (rst_n && axi_err) seen_events.push_back(axi_err_index);
     if (rst_n && !r_ready) held_cycles++;
+    if (rst_n && axi_stray) stray_events++;
     if (rst_n && (ecc_event.corrected || ecc_event.uncorrected)) begin
       $error("ECC event at RAM index %h", ecc_event.index);
       failures++;
@@ -334,8 +339,49 @@ module tb_rob;
     clean_bursts("clean bursts after the held beat", 40'h00_0700_0000, 4, 7);
   endtask
 
+  // Beats on the ID of an address that is shown but not yet accepted, while it waits and in
+  // the cycle of its acceptance, each dropped as a stray beat
+  task automatic early_beats();
+    burst_t      burst;
+    int unsigned strays_before;
+    $display("[%0d] test: beats on the ID of an address not yet accepted", cycle);
+    strays_before = stray_events;
+    ar_ready = 1'b0;
+    request(40'h00_0800_0000, 7, burst);
+    expect_sent(burst, 8);
+    respond(burst.id, pattern(40'h0, 0), 1'b0, 1'b0);
+    respond(burst.id, pattern(40'h0, 1), 1'b1, 1'b1);
+    quiet();
+    expect_events.push_back(32'h0);
+    expect_events.push_back(32'h0);
+    repeat (3) @(negedge clk);
+    if (!ar_valid || outstanding != 1) begin
+      $error("waiting address lost after early beats: valid %0d, %0d outstanding", ar_valid,
+             outstanding);
+      failures++;
+    end
+    ar_ready = 1'b1;
+    r_valid  = 1'b1;
+    r_id     = burst.id;
+    r_data   = pattern(40'h0, 2);
+    r_err    = 1'b0;
+    r_last   = 1'b1;
+    @(negedge clk);
+    quiet();
+    expect_events.push_back(32'h0);
+    send(burst, 8);
+    settle("beats before the address was accepted");
+    if (stray_events - strays_before != 3) begin
+      $error("%0d stray beats reported, expected 3", stray_events - strays_before);
+      failures++;
+    end
+    clean_bursts("clean bursts after early beats", 40'h00_0900_0000, 6, 7);
+  endtask
+
   initial begin
     failures = 0;
+    stray_events = 0;
+    ar_ready = 1'b1;
     next_tag = 0;
     held_cycles = 0;
     cycle = 0;
@@ -361,6 +407,7 @@ module tb_rob;
     odd_burst("late RLAST after an erroring last beat", 40'h00_0260_0000, 3, 6, 3);
     stray_beats();
     held_then_stray();
+    early_beats();
 
     if (held_cycles != 3) begin
       $error("read data held for %0d cycles, expected 3", held_cycles);

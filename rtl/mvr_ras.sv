@@ -4,7 +4,8 @@ module mvr_ras #(
     parameter int unsigned N_LOAD   = 1,
     parameter int unsigned N_RENDER = 4,
     parameter int unsigned N_WARP   = 1,
-    parameter int unsigned N_LOG    = 1
+    parameter int unsigned N_LOG    = 1,
+    parameter int unsigned COUNT_W  = 32
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -136,14 +137,24 @@ module mvr_ras #(
 
   // Per-stage counters, cleared when a job enters the stage
   // The outputs include this cycle's events, so that a job leaving its stage takes the
-  // events of its last cycle with it.
-  logic [31:0] corr_q  [3];
-  logic [31:0] uncorr_q[3];
+  // events of its last cycle with it. The counts stop at their largest value.
+  localparam int unsigned SUM_W = (COUNT_W > CNT_W ? COUNT_W : CNT_W) + 1;
+
+  logic [COUNT_W-1:0] corr_q     [3];
+  logic [COUNT_W-1:0] uncorr_q   [3];
+  logic [COUNT_W-1:0] corr_next  [3];
+  logic [COUNT_W-1:0] uncorr_next[3];
+  logic [  SUM_W-1:0] corr_sum   [3];
+  logic [  SUM_W-1:0] uncorr_sum [3];
 
   always_comb begin
     for (int s = 0; s < 3; s++) begin
-      corr_count_o[s]   = (stage_clear_i[s] ? '0 : corr_q[s]) + 32'(corr_n[s]);
-      uncorr_count_o[s] = (stage_clear_i[s] ? '0 : uncorr_q[s]) + 32'(uncorr_n[s]);
+      corr_sum[s] = SUM_W'(stage_clear_i[s] ? '0 : corr_q[s]) + SUM_W'(corr_n[s]);
+      uncorr_sum[s] = SUM_W'(stage_clear_i[s] ? '0 : uncorr_q[s]) + SUM_W'(uncorr_n[s]);
+      corr_next[s] = corr_sum[s][SUM_W-1:COUNT_W] != '0 ? '1 : corr_sum[s][COUNT_W-1:0];
+      uncorr_next[s] = uncorr_sum[s][SUM_W-1:COUNT_W] != '0 ? '1 : uncorr_sum[s][COUNT_W-1:0];
+      corr_count_o[s] = 32'(corr_next[s]);
+      uncorr_count_o[s] = 32'(uncorr_next[s]);
     end
   end
 
@@ -154,8 +165,8 @@ module mvr_ras #(
         uncorr_q[s] <= '0;
       end
     end else begin
-      corr_q   <= corr_count_o;
-      uncorr_q <= uncorr_count_o;
+      corr_q   <= corr_next;
+      uncorr_q <= uncorr_next;
     end
   end
 
@@ -348,6 +359,11 @@ module mvr_ras #(
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (COUNT_W >= 1 && COUNT_W <= 32)
+    else $fatal(1, "stage counts must be 1 to 32 bits wide");
+  end
+
   // Log pointers agree with the count
   a_log_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_count_q <= 5'(LOG_DEPTH));
@@ -365,6 +381,13 @@ module mvr_ras #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q |=> fatal_q && $stable(
       fatal_src_q
   ));
+
+  // Stage counts only grow within a job, up to their largest value
+  for (genvar s = 0; s < 3; s++) begin : g_count_check
+    a_count_grows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !stage_clear_i[s] |-> corr_next[s] >= corr_q[s] && uncorr_next[s] >= uncorr_q[s]);
+  end
 
   // One abort per render job
   a_one_abort :

@@ -130,6 +130,53 @@ module tb_ras;
       .irq_set_o     (irq_set)
   );
 
+  // Narrow-count copy on the same inputs, so that the counts reach their limit in a few cycles
+  localparam int unsigned NarrowW = 8;
+  localparam int unsigned NarrowMax = (1 << NarrowW) - 1;
+
+  logic [31:0] narrow_corr[NumStages];
+  logic [31:0] narrow_uncorr[NumStages];
+
+  mvr_ras #(
+      .N_LOAD  (NumLoad),
+      .N_RENDER(NumRender),
+      .N_WARP  (NumWarp),
+      .N_LOG   (NumLog),
+      .COUNT_W (NarrowW)
+  ) u_narrow (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .load_evt_i    (load_evt),
+      .render_evt_i  (render_evt),
+      .warp_evt_i    (warp_evt),
+      .log_evt_i     (log_evt),
+      .log_job_i     (log_job),
+      .load_job_i    (load_job),
+      .render_job_i  (render_job),
+      .warp_job_i    (warp_job),
+      .stage_clear_i (stage_clear),
+      .corr_count_o  (narrow_corr),
+      .uncorr_count_o(narrow_uncorr),
+      .abort_policy_i(abort_policy),
+      .wdog_limit_i  (wdog_limit),
+      .stage_busy_i  (stage_busy),
+      .strip_start_i (strip_start),
+      .drain_busy_i  (drain_busy),
+      .render_abort_o(),
+      .render_wdog_o (),
+      .tmo_vox0_i    (tmo_vox0),
+      .tmo_vox1_i    (tmo_vox1),
+      .tmo_shared_i  (tmo_shared),
+      .fatal_o       (),
+      .fatal_src_o   (),
+      .elog_pop_i    (elog_pop),
+      .elog_count_o  (),
+      .elog_info_o   (),
+      .elog_index_o  (),
+      .elog_lost_o   (),
+      .irq_set_o     ()
+  );
+
   // ---------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------
@@ -253,8 +300,12 @@ module tb_ras;
       events += int'(event_value.corrected) + int'(event_value.uncorrected);
       // Descriptor and record events are logged but counted for no stage
       if (source_stage(source) != StageLogOnly) begin
-        m_corr[source_stage(source)] += 32'(event_value.corrected);
-        m_uncorr[source_stage(source)] += 32'(event_value.uncorrected);
+        m_corr[source_stage(source)] = add_saturating(
+            m_corr[source_stage(source)], 32'(event_value.corrected)
+        );
+        m_uncorr[source_stage(source)] = add_saturating(
+            m_uncorr[source_stage(source)], 32'(event_value.uncorrected)
+        );
       end
       if (event_value.corrected != 0) any_corr = 1'b1;
       if (event_value.uncorrected != 0 && !is_axi(event_value.array_id)) any_uncorr = 1'b1;
@@ -850,6 +901,102 @@ module tb_ras;
     elog_pop = 1'b0;
   endtask
 
+  // Compare the narrow copy's counts, and the full counts, with values worked out by hand
+  task automatic expect_narrow(string what, int stage, int corr, int uncorr);
+    int limited_corr;
+    int limited_uncorr;
+    limited_corr   = corr > int'(NarrowMax) ? int'(NarrowMax) : corr;
+    limited_uncorr = uncorr > int'(NarrowMax) ? int'(NarrowMax) : uncorr;
+    expect_counts(what, stage, corr, uncorr);
+    if (narrow_corr[stage] !== 32'(limited_corr) || narrow_uncorr[stage] !== 32'(limited_uncorr))
+    begin
+      fail($sformatf("%s: stage %0d narrow counts %0d/%0d, expected %0d/%0d", what, stage,
+                     narrow_corr[stage], narrow_uncorr[stage], limited_corr, limited_uncorr),
+           "saturated counts");
+    end
+  endtask
+
+  // Counts at and past their limit, in the narrow copy, for every stage
+  task automatic test_count_limit();
+    int corr;
+    int uncorr;
+    int step_corr;
+    int step_uncorr;
+    $display("ras: stage counts at their limit (%0d-bit copy)", NarrowW);
+    for (int stage = 0; stage < int'(NumStages); stage++) begin
+      int source;
+      source = stage == 0 ? 0 : stage == 1 ? NumLoad + 1 : NumLoad + NumRender;
+      quiet_events();
+      stage_clear = 3'b111;
+      next_cycle();
+      stage_clear = '0;
+      corr   = 0;
+      uncorr = 0;
+
+      // Climb to one below the limit, then to it exactly
+      for (int step = 0; step < 4; step++) begin
+        step_corr   = step < 3 ? 84 : 1;
+        step_uncorr = step < 3 ? 80 : 14;
+        quiet_events();
+        set_source(source, make_event(step_corr, step_uncorr, ARR_SLICE, 'h60 + step));
+        corr += step_corr;
+        uncorr += step_uncorr;
+        expect_narrow("climb", stage, corr, uncorr);
+        next_cycle();
+      end
+      if (corr != int'(NarrowMax) - 2 || uncorr != int'(NarrowMax) - 1)
+        $fatal(1, "count limit test misses its steps: %0d/%0d", corr, uncorr);
+      quiet_events();
+      set_source(source, make_event(2, 1, ARR_SLICE, 'h64));
+      corr += 2;
+      uncorr += 1;
+      expect_narrow("at the limit", stage, corr, uncorr);
+      next_cycle();
+
+      // One more event, then a burst on every output of the stage
+      quiet_events();
+      set_source(source, make_event(1, 1, ARR_SLICE, 'h65));
+      corr += 1;
+      uncorr += 1;
+      expect_narrow("one past the limit", stage, corr, uncorr);
+      next_cycle();
+      repeat (3) begin
+        quiet_events();
+        if (stage == 1) begin
+          foreach (render_evt[lane]) begin
+            render_evt[lane] = make_event((1 << ECC_CNT_W) - 1, (1 << ECC_CNT_W) - 1,
+                                          array_id_e'(lane), 'h70 + lane);
+            corr += (1 << ECC_CNT_W) - 1;
+            uncorr += (1 << ECC_CNT_W) - 1;
+          end
+        end else begin
+          set_source(source, make_event((1 << ECC_CNT_W) - 1, (1 << ECC_CNT_W) - 1, ARR_SLICE,
+                                        'h66));
+          corr += (1 << ECC_CNT_W) - 1;
+          uncorr += (1 << ECC_CNT_W) - 1;
+        end
+        expect_narrow("burst past the limit", stage, corr, uncorr);
+        next_cycle();
+      end
+      quiet_events();
+      expect_narrow("held at the limit", stage, corr, uncorr);
+      next_cycle();
+
+      // The next job starts from its own events
+      stage_clear[stage] = 1'b1;
+      set_source(source, make_event(3, 2, ARR_SLICE, 'h67));
+      expect_narrow("next job", stage, 3, 2);
+      next_cycle();
+      stage_clear = '0;
+      quiet_events();
+      expect_narrow("next job held", stage, 3, 2);
+      next_cycle();
+      elog_pop = 1'b1;
+      wait_cycles(LogDepth + 2);
+      elog_pop = 1'b0;
+    end
+  endtask
+
   task automatic expect_lost(string what, int lost);
     #1;
     if (elog_lost !== 32'(lost)) begin
@@ -1091,6 +1238,7 @@ module tb_ras;
     test_leave_cycle();
     test_lost_events();
     test_strip_watchdog_edge();
+    test_count_limit();
 
     wait_cycles(4);
     $display("ras: %0d events logged, %0d dropped, %0d lost, %0d aborts, %0d fatal sources",

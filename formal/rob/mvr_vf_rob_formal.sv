@@ -150,11 +150,10 @@ module mvr_vf_rob_formal #(
   logic             r_kept;
   logic             r_wrong;
 
-  // Return any number of beats with RLAST anywhere, and beats of IDs with no burst
-  // The one beat excluded is a stray one on the ID of an address not yet accepted,
-  // which the buffer cannot tell from the burst's own first beat.
+  // Return any number of beats with RLAST anywhere, and beats of IDs with no burst, the
+  // ID of an address not yet accepted among them
   always_comb begin
-    if (r_valid_i) assume (rst_ni && r_ready && (flight_q[r_id_i] || !id_busy[r_id_i]));
+    if (r_valid_i) assume (rst_ni && r_ready);
   end
 
   assign r_stray = r_valid_i && !flight_q[r_id_i];
@@ -629,6 +628,8 @@ module mvr_vf_rob_formal #(
   cover property (@(posedge clk_i) rst_ni && r_valid_i && flight_q[r_id_i] && over_of_q[r_id_i]);
   cp_stray :
   cover property (@(posedge clk_i) rst_ni && r_stray);
+  cp_stray_waiting :
+  cover property (@(posedge clk_i) rst_ni && r_valid_i && ar_valid && r_id_i == ar_id);
   cp_held :
   cover property (@(posedge clk_i) rst_ni && !r_ready);
   cp_short_sent :

@@ -6,8 +6,9 @@
 # burst. A brick of the wrong length is poisoned and sent as zero beats without
 # a RAM read, beats past the last requested one are dropped, and every stray
 # beat, erroring beat and wrong length is reported once, one event a cycle.
-# The memory is assumed to honour r_ready and to send no stray beat on the ID
-# of an address that is valid but not yet accepted.
+# A beat on the ID of an address that is valid but not yet accepted, in the
+# cycle of its acceptance too, is a stray beat. The memory is assumed to honour
+# r_ready.
 # A brick with one tag, fixed but arbitrary, is picked at random, and so is a
 # beat, so every brick and beat is covered. The RAM wrapper is replaced by an
 # ideal RAM with the same latency and write forwarding, and data is 2 bits wide.
@@ -21,8 +22,8 @@
 # 8 beats), bounded to depth 10.
 # cover: depth 30, a full buffer, a tag wrap, a beat stored as another is read
 # or sent, an abort with every burst out, a dropped beat, a brick sent after an
-# abort, an early and a late RLAST, a stray beat, a held beat, and a brick of
-# the wrong length sent.
+# abort, an early and a late RLAST, a stray beat, one on the ID of a waiting
+# address, a held beat, and a brick of the wrong length sent.
 
 [tasks]
 prove

@@ -23,7 +23,8 @@ module mvr_vf_bmp_abort_formal #(
     input mvr_pkg::axi_id_t            id_next_i,
     input logic                        r_valid_i,
     input mvr_pkg::axi_id_t            r_id_i,
-    input logic                        r_err_i
+    input logic                        r_err_i,
+    input logic                        r_last_i
 );
 
   import mvr_pkg::*;
@@ -71,7 +72,7 @@ module mvr_vf_bmp_abort_formal #(
       .r_id_i       (r_id_i),
       .r_data_i     ('0),
       .r_err_i      (r_err_i),
-      .r_last_i     (1'b1),
+      .r_last_i     (r_last_i),
       .rsp_timeout_i(32'd0),
       .idle_o       (idle)
   );
@@ -80,12 +81,13 @@ module mvr_vf_bmp_abort_formal #(
   assign ar_shown = ar_valid && ar_grant_i && !ar_drop_i;
   assign ar_fire  = ar_valid && ar_ready;
 
-  // Memory: per ID, the one-beat line read in flight and its age
+  // Memory: per ID, the line read in flight and its age
   logic [  Ids-1:0]           flight_q;
   logic [  Ids-1:0][AgeW-1:0] age_q;
   logic [WaitW-1:0]           wait_q;
 
-  // Answer only reads in flight, each within the latency, and take an address in time
+  // Answer only reads in flight, ending each within the latency with RLAST on any beat, and
+  // take an address in time
   // The frontend keeps an assumption inside a loop for one pass only, so the IDs are
   // gathered into one condition first.
   logic                       in_time;
@@ -124,7 +126,7 @@ module mvr_vf_bmp_abort_formal #(
         flight_q[ar_id] <= 1'b1;
         age_q[ar_id]    <= '0;
       end
-      if (r_valid_i) flight_q[r_id_i] <= 1'b0;
+      if (r_valid_i && r_last_i) flight_q[r_id_i] <= 1'b0;
     end
   end
 

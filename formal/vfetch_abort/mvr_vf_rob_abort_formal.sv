@@ -26,6 +26,7 @@ module mvr_vf_rob_abort_formal #(
     input logic             r_valid_i,
     input logic [ ID_W-1:0] r_id_i,
     input logic             r_err_i,
+    input logic             r_last_i,
     input logic             out_ready_i
 );
 
@@ -35,7 +36,7 @@ module mvr_vf_rob_abort_formal #(
   logic             ar_valid;
   logic [ ID_W-1:0] ar_id;
   logic [BeatW-1:0] ar_len;
-  logic             r_last;
+  logic             r_ready;
   logic             idle;
   logic             ar_ready;
   logic             ar_shown;
@@ -73,11 +74,12 @@ module mvr_vf_rob_abort_formal #(
       .ar_addr_o    (),
       .ar_id_o      (ar_id),
       .ar_len_o     (ar_len),
+      .r_ready_o    (r_ready),
       .r_valid_i    (r_valid_i),
       .r_id_i       (r_id_i),
       .r_data_i     (1'b0),
       .r_err_i      (r_err_i),
-      .r_last_i     (r_last),
+      .r_last_i     (r_last_i),
       .out_valid_o  (),
       .out_ready_i  (out_ready_i),
       .out_data_o   (),
@@ -94,16 +96,20 @@ module mvr_vf_rob_abort_formal #(
   assign ar_shown = ar_valid && ar_grant_i && !ar_drop_i;
   assign ar_fire  = ar_valid && ar_ready;
 
-  // Memory: per ID, the burst in flight, its beats and its age
+  // Memory: per ID, the burst in flight, its beats up to the expected last, whether it has
+  // passed that beat, and its age
   logic [  Ids-1:0]            flight_q;
   logic [  Ids-1:0][BeatW-1:0] len_q;
   logic [  Ids-1:0][BeatW-1:0] beat_q;
+  logic [  Ids-1:0]            over_q;
   logic [  Ids-1:0][ AgeW-1:0] age_q;
   logic [WaitW-1:0]            wait_q;
+  logic                        r_burst;
 
-  assign r_last = beat_q[r_id_i] == len_q[r_id_i];
+  assign r_burst = r_valid_i && flight_q[r_id_i];
 
-  // Answer only bursts in flight, finish each within the latency, and take an address
+  // Return beats with RLAST anywhere and beats of IDs with no burst, the ID of an address
+  // not yet accepted among them, end each burst within the latency, and take an address
   // in time during an abort
   // The frontend keeps an assumption inside a loop for one pass only, so the IDs are
   // gathered into one condition first.
@@ -112,15 +118,12 @@ module mvr_vf_rob_abort_formal #(
   always_comb begin
     in_time = 1'b1;
     for (int id = 0; id < Ids; id++) begin
-      if (flight_q[id] && (beat_q[id] > len_q[id] ||
-                           32'(age_q[id]) + 32'(len_q[id]) - 32'(beat_q[id]) >= LATENCY)) begin
-        in_time = 1'b0;
-      end
+      if (flight_q[id] && 32'(age_q[id]) >= LATENCY) in_time = 1'b0;
     end
   end
 
   always_comb begin
-    if (r_valid_i) assume (rst_ni && flight_q[r_id_i]);
+    if (r_valid_i) assume (rst_ni && r_ready);
     assume (in_time);
     assume (32'(wait_q) < AR_WAIT);
   end
@@ -146,12 +149,14 @@ module mvr_vf_rob_abort_formal #(
         flight_q[ar_id] <= 1'b1;
         len_q[ar_id]    <= ar_len;
         beat_q[ar_id]   <= '0;
+        over_q[ar_id]   <= 1'b0;
         age_q[ar_id]    <= '0;
       end
-      if (r_valid_i) begin
+      if (r_burst && !over_q[r_id_i]) begin
         beat_q[r_id_i] <= beat_q[r_id_i] + 1'b1;
-        if (r_last) flight_q[r_id_i] <= 1'b0;
+        if (!r_last_i && beat_q[r_id_i] == len_q[r_id_i]) over_q[r_id_i] <= 1'b1;
       end
+      if (r_burst && r_last_i) flight_q[r_id_i] <= 1'b0;
     end
   end
 
@@ -177,10 +182,9 @@ module mvr_vf_rob_abort_formal #(
       dut.blank_q
   ));
 
-  // Bursts come back whole, so no burst is flagged for its length and no beat is held
-  ap_whole_bursts :
-  assert property (@(posedge clk_i)
-      !rst_ni || (dut.len_err_q == '0 && dut.over_q == '0 && dut.blank_q == '0 && dut.r_ready_o));
+  // A burst is past its expected last beat only while in flight
+  ap_over_flight :
+  assert property (@(posedge clk_i) !rst_ni || (dut.over_q & ~flight_q) == '0);
 
   ap_ar_entry :
   assert property (@(posedge clk_i)
@@ -191,6 +195,7 @@ module mvr_vf_rob_abort_formal #(
     ap_burst_count :
     assert property (@(posedge clk_i)
         !rst_ni || !flight_q[id] || (dut.beat_q[id] == beat_q[id] &&
+                                     dut.over_q[id] == over_q[id] &&
                                      dut.len_q[{dut.id_hi_q[id], ID_W'(id)}] == len_q[id]));
   end
   ap_queue_bound :
@@ -198,7 +203,8 @@ module mvr_vf_rob_abort_formal #(
   ap_queue_start :
   assert property (@(posedge clk_i) !rst_ni || dut.u_out_fifo.running || dut.queued_q == '0);
   ap_no_read :
-  assert property (@(posedge clk_i) !rst_ni || !flush_q || dut.u_ram.valid_q[0] == 1'b0);
+  assert property (@(posedge clk_i)
+      !rst_ni || !flush_q || (dut.u_ram.valid_q[0] == 1'b0 && dut.blank_q[0] == 1'b0));
 
   for (genvar id = 0; id < Ids; id++) begin : g_age
     ap_flight_age :
@@ -211,5 +217,11 @@ module mvr_vf_rob_abort_formal #(
   cover property (@(posedge clk_i) rst_ni && flush_i && !flush_q && $countones(flight_q) > 1);
   cp_late_idle :
   cover property (@(posedge clk_i) rst_ni && flush_i && idle && 32'(flush_age_q) > LATENCY);
+
+  // Reach a stray beat on the waiting address's ID and a burst of the wrong length in an abort
+  cp_stray_waiting :
+  cover property (@(posedge clk_i) rst_ni && flush_i && r_valid_i && ar_valid && r_id_i == ar_id);
+  cp_wrong_length :
+  cover property (@(posedge clk_i) rst_ni && flush_i && dut.len_err);
 
 endmodule

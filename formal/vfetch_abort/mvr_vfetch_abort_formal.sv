@@ -26,7 +26,8 @@ module mvr_vfetch_abort_formal #(
     input logic                [Ports-1:0]      ar_ready_i,
     input logic                [Ports-1:0]      r_valid_i,
     input mvr_pkg::axi_id_t    [Ports-1:0]      r_id_i,
-    input logic                [Ports-1:0][1:0] r_resp_i
+    input logic                [Ports-1:0][1:0] r_resp_i,
+    input logic                [Ports-1:0]      r_last_i
 );
 
   import mvr_pkg::*;
@@ -52,7 +53,7 @@ module mvr_vfetch_abort_formal #(
   logic         [Ports-1:0] ar_valid;
   logic         [Ports-1:0] ar_fire;
   axi_id_t      [Ports-1:0] ar_id;
-  logic         [Ports-1:0] r_last;
+  logic         [Ports-1:0] r_burst;
 
   // Start in reset
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -105,17 +106,19 @@ module mvr_vfetch_abort_formal #(
       .rob_ecc_o           ()
   );
 
-  // Memory: per port and ID, the burst in flight and its beats
+  // Memory: per port and ID, the burst in flight, its beats up to the expected last, and
+  // whether it has passed that beat
   logic [Ports-1:0][  Ids-1:0]      flight_q;
   logic [Ports-1:0][  Ids-1:0][2:0] len_q;
   logic [Ports-1:0][  Ids-1:0][2:0] beat_q;
+  logic [Ports-1:0][  Ids-1:0]      over_q;
   logic [Ports-1:0][WaitW-1:0]      wait_q;
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     assign ar_valid[port] = req[port].ar_valid;
     assign ar_fire[port] = req[port].ar_valid && ar_ready_i[port];
     assign ar_id[port] = req[port].ar.id;
-    assign r_last[port] = beat_q[port][r_id_i[port]] == len_q[port][r_id_i[port]];
+    assign r_burst[port] = r_valid_i[port] && flight_q[port][r_id_i[port]];
 
     always_comb begin
       rsp[port]          = '0;
@@ -123,12 +126,13 @@ module mvr_vfetch_abort_formal #(
       rsp[port].r_valid  = r_valid_i[port];
       rsp[port].r.id     = r_id_i[port];
       rsp[port].r.resp   = r_resp_i[port];
-      rsp[port].r.last   = r_last[port];
+      rsp[port].r.last   = r_last_i[port];
     end
 
-    // Answer only bursts in flight, and take an address in time during an abort
+    // Return beats with RLAST anywhere and beats of IDs with no burst, the ID of an address
+    // not yet accepted among them, and take an address in time during an abort
     always_comb begin
-      if (r_valid_i[port]) assume (rst_ni && flight_q[port][r_id_i[port]]);
+      if (r_valid_i[port]) assume (rst_ni && req[port].r_ready);
       assume (32'(wait_q[port]) < AR_WAIT);
     end
 
@@ -142,11 +146,15 @@ module mvr_vfetch_abort_formal #(
           flight_q[port][ar_id[port]] <= 1'b1;
           len_q[port][ar_id[port]] <= req[port].ar.len[2:0];
           beat_q[port][ar_id[port]] <= '0;
+          over_q[port][ar_id[port]] <= 1'b0;
         end
-        if (r_valid_i[port]) begin
+        if (r_burst[port] && !over_q[port][r_id_i[port]]) begin
           beat_q[port][r_id_i[port]] <= beat_q[port][r_id_i[port]] + 1'b1;
-          if (r_last[port]) flight_q[port][r_id_i[port]] <= 1'b0;
+          if (!r_last_i[port] && beat_q[port][r_id_i[port]] == len_q[port][r_id_i[port]]) begin
+            over_q[port][r_id_i[port]] <= 1'b1;
+          end
         end
+        if (r_burst[port] && r_last_i[port]) flight_q[port][r_id_i[port]] <= 1'b0;
       end
     end
   end
@@ -318,14 +326,21 @@ module mvr_vfetch_abort_formal #(
     ap_no_new_ar :
     assert property (@(posedge clk_i) !rst_ni || !aborting_q || !ar_valid[port] || ar_hold_q[port]);
     ap_beats_taken :
-    assert property (@(posedge clk_i) !rst_ni || !r_valid_i[port] || req[port].r_ready);
-
-    // Bursts come back whole, so no reorder buffer flags a length or holds a beat
-    ap_whole_bursts :
     assert property (@(posedge clk_i)
-        !rst_ni || (dut.g_port[port].u_rob.len_err_q == '0 &&
-                    dut.g_port[port].u_rob.over_q == '0 &&
-                    dut.g_port[port].u_rob.blank_q == '0 && dut.g_port[port].u_rob.r_ready_o));
+        !rst_ni || !dut.run_q || req[port].r_ready || dut.g_port[port].u_rob.err_held_q);
+
+    // A buffer's ID is in flight or its address waits, and its burst is past its expected
+    // last beat only while in flight
+    ap_busy_split :
+    assert property (@(posedge clk_i)
+        !rst_ni || (dut.g_port[port].u_rob.busy_q & ~flight_q[port]) == (
+        dut.g_port[port].u_rob.ar_valid_q ? Ids'(1) << dut.g_port[port].u_rob.ar_id_q : '0));
+    ap_over_flight :
+    assert property (@(posedge clk_i)
+        !rst_ni || (dut.g_port[port].u_rob.over_q & ~flight_q[port]) == '0);
+    ap_over_busy :
+    assert property (@(posedge clk_i)
+        !rst_ni || (dut.g_port[port].u_rob.over_q & ~dut.g_port[port].u_rob.busy_q) == '0);
 
     // Keep the buffers' burst counts in step with the memory, so that induction closes
     ap_ar_entry :
@@ -346,6 +361,7 @@ module mvr_vfetch_abort_formal #(
       assert property (@(posedge clk_i)
           !rst_ni || !flight_q[port][id] || !dut.g_port[port].u_rob.busy_q[id] || (
           dut.g_port[port].u_rob.beat_q[id] == beat_q[port][id] &&
+          dut.g_port[port].u_rob.over_q[id] == over_q[port][id] &&
           dut.g_port[port].u_rob.len_q[{dut.g_port[port].u_rob.id_hi_q[id], AXI_ID_W'(id)}] ==
           len_q[port][id]));
     end
@@ -365,5 +381,15 @@ module mvr_vfetch_abort_formal #(
                   flight_q[1] != '0);
   cp_done :
   cover property (@(posedge clk_i) rst_ni && abort_done && 32'(flush_age_q) > 8);
+
+  // Reach, in an abort, a stray beat on the ID of a waiting address and bursts of the wrong
+  // length at a buffer and at the bitmap lookup
+  cp_stray_waiting :
+  cover property (@(posedge clk_i) rst_ni && dut.flush && r_valid_i[1] && dut.rob_ar_valid[1] &&
+                  r_id_i[1] == dut.rob_ar_id[1]);
+  cp_wrong_length :
+  cover property (@(posedge clk_i) rst_ni && dut.flush && dut.g_port[0].u_rob.len_err);
+  cp_line_wrong_length :
+  cover property (@(posedge clk_i) rst_ni && dut.flush && dut.u_bmp.len_err);
 
 endmodule

@@ -6,8 +6,10 @@
 # buffer and the bitmap lookup is idle within 20 cycles of the abort, with no
 # burst of its own left in flight, for twice the address wait because port 0
 # serves two sources in turn.
-# The memory returns every burst whole and only on IDs in flight, so bursts of
-# the wrong length and stray beats are left to the reorder buffer proof.
+# The memory may put RLAST on any beat and may return stray beats on IDs with
+# no burst, the ID of an address not yet accepted among them, on either port.
+# It honours r_ready. The bitmap lookup gets beats of its own line reads only,
+# because the fetch sends every other beat of port 0 to the reorder buffer.
 # Datapath abstraction: the reorder-buffer RAM keeps its read timing but no
 # data, the bitmap occupancy bit and the address generator's request fields are
 # cut to free values, and the fetch runs with 2 outstanding bursts per port.

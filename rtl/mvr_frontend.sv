@@ -433,9 +433,12 @@ module mvr_frontend #(
 
   // Count stray voxel beats as the RAS counts the render stage's events
   // They are counted as errors but poison nothing, so the poisoned flag leaves them out.
-  // The total includes the current cycle, as the RAS count does.
-  assign render_stray = (stage_clear_q[StageRender] ? '0 : render_stray_q) +
-      32'(render_stray_i[0]) + 32'(render_stray_i[1]);
+  // The total includes the current cycle and stops at its largest value, as the RAS count
+  // does.
+  assign render_stray = add_saturating(
+      stage_clear_q[StageRender] ? '0 : render_stray_q,
+      32'(render_stray_i[0]) + 32'(render_stray_i[1])
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) render_stray_q <= '0;

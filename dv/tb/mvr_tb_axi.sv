@@ -310,6 +310,31 @@ class mvr_tb_axi_sub;
     return null;
   endfunction
 
+  // Put one stray beat on the read channel now, between edges, for the next edge to take
+  // The beat goes out only on an idle read channel, so the burst being returned is not cut.
+  // The loop of run() never saw it, so it drives the channel idle again after that edge.
+  function bit send_stray_now();
+    bit taken[16];
+    mvr_pkg::axi_rsp_t rsp;
+    if (stop || read_active != null || vif.rsp.r_valid) return 0;
+    foreach (taken[i]) taken[i] = 0;
+    foreach (reads[i]) taken[reads[i].id] = 1;
+    for (int id = 15; id >= 0; id--)
+      if (!taken[id]) begin
+        rsp = vif.rsp;
+        rsp.r_valid = 1;
+        rsp.r.id = AXI_ID_W'(id);
+        rsp.r.data = '0;
+        rsp.r.resp = 2'b00;
+        rsp.r.last = 1;
+        vif.rsp = rsp;
+        stray_id = AXI_ID_W'(id);
+        stray_cycle = cycle + 1;
+        return 1;
+      end
+    return 0;
+  endfunction
+
   function mvr_tb_axi_burst next_write_rsp();
     bit seen[16];
     foreach (seen[i]) seen[i] = 0;

@@ -44,7 +44,7 @@ package mvr_top_tests_pkg;
         "overlap_wait": overlap_wait();
         "stage_watchdogs": stage_watchdogs();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
-            "broken_bursts", "lost_events", "stage_exits", "last_beat_ecc":
+            "broken_bursts", "lost_events", "stage_exits", "stray_exit", "last_beat_ecc":
           error_cases(name);
         "skip_footprint": skip_footprint();
         "skip_errors": skip_errors();

@@ -738,6 +738,49 @@
       clean_job(8'h12);
     endtask
 
+    // A stray voxel beat reported in the exact cycle a job leaves the render stage counts for
+    // that job as an AXI error but poisons nothing, so record flag bit 1 stays clear
+    task stray_exit();
+      int signed m[3][4];
+      mvr_ref_desc victim, trailing;
+      string job = "stray beat in the render stage's exit cycle";
+      mvr_tb_views::oblique(25.0, -10.0, m);
+      if (env.loopback) return;
+      clean_job(8'h21);
+      env.host.write_ok(REG_ABORT_POLICY, 0);
+      env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
+      drain_elog();
+      victim = tight(env.make_job("noise", 12, 10, 8, FMT_U12, MODE_COMPOSITE, 0, m, 8'h21));
+      trailing = tight(env.make_job("ramp", 12, 10, 8, FMT_U12, MODE_COMPOSITE, 0, m, 8'h21));
+      env.submit(victim);
+      expect_status(ST_ERROR, 1, 1);
+      env.submit(trailing);
+
+      // Arm the frontend probe, which sends the beat on voxel port 0 before the exit
+      mvr_tb_stage_count::exit_port = env.vox[0];
+      mvr_tb_stage_count::exit_sent = 0;
+      mvr_tb_stage_count::exit_hits = 0;
+      mvr_tb_stage_count::exit_armed = 1;
+      run_jobs();
+      mvr_tb_stage_count::exit_armed = 0;
+
+      $display("[%s] %s: %0d beat sent with ID %0d, %0d exits with a stray beat, record flags %02h",
+               env.test_name, job, mvr_tb_stage_count::exit_sent, env.vox[0].stray_id,
+               mvr_tb_stage_count::exit_hits, record_of(victim.job_id).flags);
+      if (mvr_tb_stage_count::exit_sent != 1) env.fail(job, "the stray beat was never sent");
+      if (mvr_tb_stage_count::exit_hits != 1)
+        env.fail(job, "no exit cycle of the render stage carried the stray beat, the case was not reached");
+      check_uncorrected(job, victim.job_id, 1);
+      if (record_of(victim.job_id).flags[1])
+        env.fail(job, "record flag bit 1 expected 0 for a stray beat, actual 1");
+      if (record_of(trailing.job_id).uncorrected != 0)
+        env.fail(job, $sformatf("the next job counted %0d errors, expected 0",
+                                record_of(trailing.job_id).uncorrected));
+      check_irq(job, 9'h1 << IRQ_AXI_ERROR | 9'h1 << IRQ_JOB_ERROR);
+      expect_one_axi_entry(job, victim.job_id, ARR_AXI_VOX0, 0);
+      clean_job(8'h21);
+    endtask
+
     // An uncorrectable ECC error in the reorder buffer on the last voxel beat of a job while
     // the next descriptor is read, with the abort policy off and on
     task last_beat_ecc();
@@ -900,6 +943,7 @@
         "broken_bursts": broken_bursts();
         "lost_events": lost_events();
         "stage_exits": stage_exits();
+        "stray_exit": stray_exit();
         default: last_beat_ecc();
       endcase
     endtask

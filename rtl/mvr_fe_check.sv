@@ -372,28 +372,39 @@ module mvr_fe_check #(
     end
   end
 
-  // Latch the decoded descriptor and the checks that need raw words
+  // Latch the checks that need raw words
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_error_q <= 1'b0;
+      reserved_q   <= 1'b0;
+      high_bits_q  <= 1'b0;
+      matrix_bad_q <= 1'b0;
+    end else if (state_q == CHK_IDLE && in_valid_i) begin
+      desc_error_q <= in_error_i;
+      reserved_q   <= words[DW_CTRL][31:30] != '0 || words[DW_LUT][31:24] != '0;
+      high_bits_q  <= words[DW_VOL_HI][31:8] != '0 || words[DW_MAP_HI][31:8] != '0 ||
+          words[DW_LUTA_HI][31:8] != '0 || words[DW_BP_HI][31:8] != '0 ||
+          words[DW_IMG_HI][31:8] != '0;
+      matrix_bad_q <= 1'b0;
+      for (int unsigned row = 0; row < 3; row++) begin
+        for (int unsigned col = 0; col < 3; col++) begin
+          if (words[DW_MATRIX+4*row+col][31:23] != '0 && words[DW_MATRIX+4*row+col][31:23] != '1)
+            matrix_bad_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Latch the decoded descriptor
   always_ff @(posedge clk_i) begin
     if (state_q == CHK_IDLE && in_valid_i) begin
       desc_q <= decoded;
       bp_size_q <= words[DW_BP_SIZE];
       slot_q <= in_slot_i;
       index_q <= in_index_i;
-      desc_error_q <= in_error_i;
-      reserved_q <= words[DW_CTRL][31:30] != '0 || words[DW_LUT][31:24] != '0;
-      high_bits_q  <= words[DW_VOL_HI][31:8] != '0 || words[DW_MAP_HI][31:8] != '0 ||
-          words[DW_LUTA_HI][31:8] != '0 || words[DW_BP_HI][31:8] != '0 ||
-          words[DW_IMG_HI][31:8] != '0;
       for (int unsigned row = 0; row < 3; row++) begin
         for (int unsigned col = 0; col < 4; col++) begin
           matrix_q[row][col] <= words[DW_MATRIX+4*row+col];
-        end
-      end
-      matrix_bad_q <= 1'b0;
-      for (int unsigned row = 0; row < 3; row++) begin
-        for (int unsigned col = 0; col < 3; col++) begin
-          if (words[DW_MATRIX+4*row+col][31:23] != '0 && words[DW_MATRIX+4*row+col][31:23] != '1)
-            matrix_bad_q <= 1'b1;
         end
       end
     end

@@ -269,6 +269,9 @@ module mvr_fe_lutdma #(
       done_valid_q  <= 1'b0;
       done_loaded_q <= 1'b0;
       lut_we_q      <= 1'b0;
+      lut_kind_q    <= LUT_COLOR;
+      lut_index_q   <= '0;
+      lut_data_q    <= '0;
     end else begin
       done_valid_q <= 1'b0;
       lut_we_q     <= 1'b0;

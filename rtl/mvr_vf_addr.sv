@@ -266,13 +266,29 @@ module mvr_vf_addr (
     end
   end
 
+  // Step the brick position within the block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      px_q       <= '0;
+      py_q       <= '0;
+      pz_q       <= '0;
+      bx_first_q <= '0;
+      bx_last_q  <= '0;
+    end else begin
+      if (start) begin
+        px_q       <= cmd_i.bx_first;
+        py_q       <= cmd_i.brow;
+        pz_q       <= cmd_i.bz;
+        bx_first_q <= cmd_i.bx_first;
+        bx_last_q  <= cmd_i.bx_last;
+      end
+      if (row_done) px_q <= bx_first_q;
+      else if (load) px_q <= px_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start) begin
-      px_q          <= cmd_i.bx_first;
-      py_q          <= cmd_i.brow;
-      pz_q          <= cmd_i.bz;
-      bx_first_q    <= cmd_i.bx_first;
-      bx_last_q     <= cmd_i.bx_last;
       obj_x_q       <= cmd_x;
       obj_y_q       <= cmd_y;
       obj_z_q       <= cmd_z;
@@ -322,14 +338,12 @@ module mvr_vf_addr (
 
     // Return to the block's first brick for the next row
     if (row_done) begin
-      px_q <= bx_first_q;
       line_vox_q <= line_vox_start_q;
       line_map_q <= line_map_start_q;
       obj_x_q <= obj_x_start_q;
       obj_y_q <= obj_y_start_q;
       obj_z_q <= obj_z_start_q;
     end else if (load) begin
-      px_q <= px_q + 1'b1;
       line_vox_q <= line_vox_q + step_vox_q;
       line_map_q <= line_map_q + step_map_q;
       case (job_cfg_i.setup.major)

@@ -216,8 +216,13 @@ module mvr_vf_opq #(
       pending_q <= '0;
       started_q <= 1'b0;
       skip_q    <= '0;
-      opaque_q  <= '0;
-      slot_q    <= '0;
+      opaque_q    <= '0;
+      slot_q      <= '0;
+      v_q         <= '0;
+      v_last_q    <= '0;
+      col_low_q   <= '0;
+      col_high_q  <= '0;
+      rays_last_q <= '0;
     end else begin
       // Count answers due, also across an abort
       pending_q <= pending_q + PendW'(asked) - PendW'(rsp_valid_i);
@@ -274,10 +279,12 @@ module mvr_vf_opq #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      cmd_q   <= cmd_i;
-      slots_q <= SlotW'(cmd_i.bx_last - cmd_i.bx_first + 1'b1);
-    end
+    if (accept) cmd_q <= cmd_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slots_q <= '0;
+    else if (accept) slots_q <= SlotW'(cmd_i.bx_last - cmd_i.bx_first + 1'b1);
   end
 
   assign query_valid_o = asked;

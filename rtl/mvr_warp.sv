@@ -340,12 +340,18 @@ module mvr_warp #(
   end
 
   // Job and address registers
-  always_ff @(posedge clk_i) begin
-    if (state_q == WARP_IDLE && job_valid_i) begin
-      job_q       <= job_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_beats_q <= '0;
+      odd_width_q <= 1'b0;
+    end else if (state_q == WARP_IDLE && job_valid_i) begin
       row_beats_q <= row_beats_t'((14'(job_i.setup.bp_width) + 14'd1) >> 1);
       odd_width_q <= job_i.setup.bp_width[0];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == WARP_IDLE && job_valid_i) job_q <= job_i;
     if (start) begin
       expect_sig_q  <= bp_signature_i;
       ar_row_addr_q <= job_q.desc.bp_base;

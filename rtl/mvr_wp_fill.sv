@@ -188,11 +188,18 @@ module mvr_wp_fill #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == FILL_IDLE && box_valid_i) begin
+  // Take the box and its buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      box_q    <= '0;
+      buffer_q <= 1'b0;
+    end else if (state_q == FILL_IDLE && box_valid_i) begin
       box_q    <= box_i;
       buffer_q <= box_buffer_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (state_q == FILL_ROW && row_mul_valid) begin
       ar_row_addr_q <= job_i.desc.bp_base + AXI_ADDR_W'(row_offset);
       ar_addr_q <= job_i.desc.bp_base + AXI_ADDR_W'(row_offset) + AXI_ADDR_W'({beat_first, 4'h0});

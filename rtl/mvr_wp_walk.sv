@@ -331,33 +331,61 @@ module mvr_wp_walk #(
     end
   end
 
+  // Tile size, mode and counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_end_q     <= '0;
+      pixel_mode_q  <= 1'b0;
+      tile_w_log2_q <= '0;
+      tile_h_log2_q <= '0;
+      box_empty_q   <= 1'b0;
+      cols_q        <= '0;
+      rows_q        <= '0;
+    end else begin
+      if (state_q == WALK_SUM) col_end_q <= (17'(job_i.desc.img_width) + 17'd3) & ~17'd3;
+      if (state_q == WALK_FIT) begin
+        pixel_mode_q <= 1'b0;
+        if (fits(sum_u_q, 4) && fits(sum_v_q, 4)) begin
+          tile_w_log2_q <= 3'd4;
+          tile_h_log2_q <= 3'd4;
+        end else if (fits(sum_u_q, 3) && fits(sum_v_q, 3)) begin
+          tile_w_log2_q <= 3'd3;
+          tile_h_log2_q <= 3'd3;
+        end else if (fits(sum_u_q, 2) && fits(sum_v_q, 2)) begin
+          tile_w_log2_q <= 3'd2;
+          tile_h_log2_q <= 3'd2;
+        end else begin
+          // Each pixel fills its own box, four pixels a tile
+          pixel_mode_q  <= 1'b1;
+          tile_w_log2_q <= 3'd2;
+          tile_h_log2_q <= 3'd0;
+        end
+      end
+      if (ahead_state_q == AHEAD_CLIP) begin
+        box_empty_q <= low_iu > width_last || high_iu < 0 || low_iv > height_last || high_iv < 0;
+      end
+      if (state_q == WALK_PART) begin
+        if (pixel_mode_q) begin
+          cols_q <= 5'd1;
+          rows_q <= 5'd1;
+        end else begin
+          cols_q <= col_end_q - tile_i_q < (17'd1 << tile_w_log2_q) ? 5'(col_end_q - tile_i_q) :
+              5'(17'd1 << tile_w_log2_q);
+          rows_q <= 17'(job_i.desc.img_height) - tile_j_q < (17'd1 << tile_h_log2_q) ?
+              5'(17'(job_i.desc.img_height) - tile_j_q) : 5'(17'd1 << tile_h_log2_q);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    // Choose the tile size
+    // Take the scale sums and the first band
     if (state_q == WALK_SUM) begin
       sum_u_q <= magnitude(job_i.setup.warp_a00) + magnitude(job_i.setup.warp_a01);
       sum_v_q <= magnitude(job_i.setup.warp_a10) + magnitude(job_i.setup.warp_a11);
-      col_end_q <= (17'(job_i.desc.img_width) + 17'd3) & ~17'd3;
       band_u_q <= image_pos_t'(job_i.setup.warp_tx);
       band_v_q <= image_pos_t'(job_i.setup.warp_ty);
       band_addr_q <= job_i.desc.img_base;
-    end
-    if (state_q == WALK_FIT) begin
-      pixel_mode_q <= 1'b0;
-      if (fits(sum_u_q, 4) && fits(sum_v_q, 4)) begin
-        tile_w_log2_q <= 3'd4;
-        tile_h_log2_q <= 3'd4;
-      end else if (fits(sum_u_q, 3) && fits(sum_v_q, 3)) begin
-        tile_w_log2_q <= 3'd3;
-        tile_h_log2_q <= 3'd3;
-      end else if (fits(sum_u_q, 2) && fits(sum_v_q, 2)) begin
-        tile_w_log2_q <= 3'd2;
-        tile_h_log2_q <= 3'd2;
-      end else begin
-        // Each pixel fills its own box, four pixels a tile
-        pixel_mode_q  <= 1'b1;
-        tile_w_log2_q <= 3'd2;
-        tile_h_log2_q <= 3'd0;
-      end
     end
     if (state_q == WALK_SPAN) begin
       col_span_u_q  <= pixel_mode_q ? '0 : scaled(i00, tile_w_log2_q);
@@ -395,7 +423,6 @@ module mvr_wp_walk #(
       box_high_v_q <= ahead_part_v_q + high_v_q;
     end
     if (ahead_state_q == AHEAD_CLIP) begin
-      box_empty_q   <= low_iu > width_last || high_iu < 0 || low_iv > height_last || high_iv < 0;
       box_q.u_first <= bp_coord_t'(low_iu < 0 ? '0 : low_iu);
       box_q.u_last  <= bp_coord_t'(high_iu > width_last ? width_last : high_iu);
       box_q.v_first <= bp_coord_t'(low_iv < 0 ? '0 : low_iv);
@@ -422,22 +449,13 @@ module mvr_wp_walk #(
       end
     end
 
-    // Pixel counts and start of the part to resample
+    // Start of the part to resample
     if (state_q == WALK_PART) begin
       row_u_q <= part_u_q;
       row_v_q <= part_v_q;
       pix_u_q <= part_u_q;
       pix_v_q <= part_v_q;
       row_addr_q <= band_addr_q;
-      if (pixel_mode_q) begin
-        cols_q <= 5'd1;
-        rows_q <= 5'd1;
-      end else begin
-        cols_q <= col_end_q - tile_i_q < (17'd1 << tile_w_log2_q) ? 5'(col_end_q - tile_i_q) :
-            5'(17'd1 << tile_w_log2_q);
-        rows_q <= 17'(job_i.desc.img_height) - tile_j_q < (17'd1 << tile_h_log2_q) ?
-            5'(17'(job_i.desc.img_height) - tile_j_q) : 5'(17'd1 << tile_h_log2_q);
-      end
     end
 
     // Step pixels, parts and tiles

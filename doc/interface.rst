@@ -1227,11 +1227,16 @@ as after an error response, and the burst counts one AXI error. The later beats 
 including the beat with RLAST are accepted and dropped as for a brick. An error response
 on the first beat counts as well, in the same cycle, and ``r_ready`` stays high.
 
-An ID is in flight on a voxel port from the first cycle in which the engine presents its
-read address until the beat with RLAST. A read beat with an ID not in flight is accepted
-and dropped, whatever its response code and RLAST, and each such beat counts as one AXI
-error of the job in the render stage. With no job in the render stage it is logged and
-raises ``IRQ_AXI_ERROR``, but is counted in no record.
+An ID is in flight on a voxel port from the cycle after its read address is accepted
+(``ar_valid`` and ``ar_ready`` both high) until the beat with RLAST. A read beat with an
+ID not in flight is a stray beat. AXI forbids a read beat before its address is accepted,
+so a beat on the ID of an address that is presented but not yet accepted, or accepted in
+that same cycle, is a stray beat too, and the burst still expects its own first beat. A
+stray beat is accepted and dropped, whatever its response code and RLAST, and each one
+counts as one AXI error of the job in the render stage. With no job in the render stage
+it is logged and raises ``IRQ_AXI_ERROR``, but is counted in no record. A stray beat
+poisons nothing, so it does not set record flag bit 1, also when it arrives in the cycle
+the job leaves the render stage.
 
 Both are treated as AXI error responses by the abort policy, the interrupts and the
 error log. A job with any uncorrectable ECC event or AXI error response ends with
@@ -1400,6 +1405,62 @@ has not written since the reset, so a job after reset is bit-exact whatever the 
 held. A reset in the middle of traffic abandons all outstanding bursts. The memory
 system must be reset with the engine, because a response to a burst from before the reset
 must not arrive after it.
+
+Registers without reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below reset every register that steers control (states, valid bits, mode and
+tile flags, counters and pointers). The registers listed have no reset, because each is
+written before it is read and is read only while a reset valid bit, count or state says
+that it holds a value. Registers of one class are named by their role.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Unit
+     - Registers
+     - Qualified by
+   * - Common blocks
+     - FIFO entries, skid buffer data, operand and partial-product registers of the
+       multipliers, the dividers' and square root's stage data, the CRC unit's input
+       and data term registers, and the RAM wrappers' read address, read data, bypass
+       flag and codeword, and ECC index registers
+     - The blocks' valid bits, counts and read pipelines
+   * - ``mvr_ras``
+     - Error log entries
+     - The log count
+   * - ``mvr_axi_shared``
+     - Read and write address payloads
+     - Their valid bits
+   * - ``mvr_frontend``
+     - The job payload of each stage (descriptor, indices, counts, flags and posted
+       record data)
+     - The stage's valid bit and post strobe
+   * - ``mvr_fe_check``, ``mvr_fe_ring``, ``mvr_fe_recq``, ``mvr_fe_lutdma``
+     - Decoded descriptor, matrix, products, range ends, overlap results and rejection
+       record, descriptor words, the record being written with its slot, and the held
+       LUT beat
+     - The check and record-queue states, the ring buffer's full bit and the hold
+       valid bit
+   * - ``mvr_vfetch``, ``mvr_vf_*``
+     - Output brick, object coordinates, line and step addresses, request payload,
+       command copy, plane-edge products, waiting address with its ID, length and burst
+       index, read side-band pipeline, line data and numbers, and voxel assembly
+     - The address walk's state, the request, brick and address valid bits, the ID busy
+       bits, line pending bits and read pipeline valid bits
+   * - ``mvr_warp``, ``mvr_wp_*``
+     - Job copy, burst and row addresses, signature pipeline, fixed-point positions,
+       spans and steps, clipped box of the walk, tap metadata, filter pipeline, pixel
+       assembly and write address payload
+     - The warp, walk, fill and write states and the pipeline valid bits
+   * - ``mvr_classify``, ``mvr_cl_region``, ``mvr_illum``, ``mvr_il_light``
+     - Sample pipeline stages, scrub read address pipelines and fix data, the LUT DMA
+       pipeline and the classifier's copy of the job settings
+     - The stage valid bits and scrub read bits, and the copy is written every cycle
+   * - ``mvr_top``
+     - Row limit of the view setup, base-plane error index and render signature
+     - The limit ready bit, the write response and the render stage's completion
 
 Concurrent requests
 -------------------

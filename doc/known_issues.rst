@@ -126,7 +126,10 @@ Targets
        The record queue and the reorder buffer at reduced size are proved unbounded by
        k-induction at depth 6, and the voxel fetch's abort drain bounds (bitmap lookup,
        reorder buffers and the fetch with its opacity query) by k-induction at depth 4
-       to 12. The reorder buffer at its built size is bounded to depth 10. Many of the
+       to 12, with stray beats and bursts of any length from the memory. The reorder
+       buffer at its built size is bounded to depth 10. On the current design the nine
+       tasks of ``formal/rob`` and ``formal/vfetch_abort`` were run again and pass. The
+       other tasks read no file changed since their last run. Many of the
        proved properties need the harnesses' scoreboards and memory models and are not
        assertions that the simulator runs (see Weaknesses). The run is part of the test
        command.
@@ -202,7 +205,7 @@ Weaknesses
   by 0.51 ns, but across the units these paths miss by up to 4.14 ns in the timing report
   of ``make synth-top``.
 * Record flag bit 1 follows the uncorrected counts of the render and warp stages, less
-  voxel beats with an ID not in flight, rather than poisoned data that was used. An error
+  stray voxel beats, rather than poisoned data that was used. An error
   response to a tile read, CRC read-back, image write or base-plane write sets it, as does
   an error on a brick that no taken sample reads. A LUT load sets it when an erroring beat
   held entries, whether or not a sample used them.
@@ -213,9 +216,6 @@ Weaknesses
   unit tests report the lanes affected.
 * With ``skip_en`` an erroring bitmap beat is counted once per read, and the bitmap bits
   of neighbouring brick rows and layers are read again for each block.
-* A voxel read beat carrying the ID of an address that is presented but not yet accepted
-  is taken as that burst's first beat. The reorder buffer proof assumes no such beat, and
-  the abort proofs assume whole bursts.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and
@@ -231,7 +231,19 @@ Weaknesses
   (544 of 1,152 pixels of its MIP job).
 * The ``ELOG_LOST`` clear collision is checked for consistency at the top level, not for
   the exact cycle of the clear, and an ECC event timed exactly to a stage exit is tested
-  in the RAS unit test only.
+  in the RAS unit test only. ``top/stray_exit`` times a stray voxel beat to the render
+  stage's exit only for a job that leaves into an idle warp stage. Its probe predicts the
+  exit one cycle ahead, and the test fails when no exit carries the beat. An aborted job's
+  exit and an exit after waiting for the warp stage are not tested at the top level.
+* The RAS's saturating stage counts and the front end's saturating stray-beat count have
+  not been synthesized. They add a compare and a multiplexer to the count paths that
+  already miss the clock in the timing report of ``make synth-top``.
+* The reset audit of the control, fetch, warp, classify and illumination units and the
+  common blocks is by reading. No test starts them from random register values.
+* The abort proof of the whole voxel fetch does not tie the bitmap lookup's busy IDs to its
+  pending line reads. It rests on the lookup's own proof, whose memory returns beats only
+  on line reads in flight, because the fetch sends every other port 0 beat to the reorder
+  buffer.
 * With ``term_skip`` the fetch asks about a block only once the slice buffer has taken the
   block before it, so the decision is made about one block ahead of the compositor and
   small volumes skip few bricks. The dense job of ``top/term_skip`` takes 16,292 cycles
@@ -286,8 +298,6 @@ Weaknesses
   the specification fixes neither the plain job's voxel column window nor the liveness
   of a strip under opacity skipping. Only ``top/super_short_strict`` checks short tiles
   exactly.
-* The RAS's per-stage error counts wrap after 2^32 events of one stage. The front end
-  saturates only its sums of them.
 * Many properties that ``make formal`` proves are not simulator assertions, because they
   need a harness's scoreboard, memory model or time-bound assumptions: the FIFO's data
   order, the arbiter's starvation bound, every routing, data, exactly-once and order

@@ -615,20 +615,27 @@ Errors, ECC and the error log
      - ``vox0_r_error``, ``vox1_r_error``, ``vox_r_decerr``, ``error_descriptor``,
        ``error_lut``, ``error_partial``, ``error_tile``, ``error_crc``,
        ``error_bp_write``, ``error_image``, ``error_record``
-   * - Voxel bursts of the wrong length and beats of IDs not in flight
-     - ``top/broken_bursts``, ``unit/rob``, the proof in ``formal/rob/``
+   * - Voxel bursts of the wrong length and stray beats (IDs not in flight, the ID of an
+       address not yet accepted among them)
+     - ``top/broken_bursts``, ``unit/rob``, the proofs in ``formal/rob/`` and
+       ``formal/vfetch_abort/``
      - ``vox_rlast_early``, ``vox_rlast_late``, ``vox_stray_beat``
    * - An event counts for the job owning the data, also in the cycle it leaves its
        stage
-     - ``top/stage_exits``, ``top/last_beat_error``, ``top/last_beat_ecc``, ``unit/ras``
+     - ``top/stage_exits``, ``top/stray_exit``, ``top/last_beat_error``,
+       ``top/last_beat_ecc``, ``unit/ras``
+     -
+   * - Per-stage error counts saturate, as the record's counts do
+     - ``unit/ras`` (a copy with 8-bit counts, driven past its limit)
      -
    * - Log of 16 entries, first of several in a cycle, ``ELOG_LOST`` and its clear,
        overflow
      - ``top/lost_events``, ``unit/ras``
      - ``elog_full_read``, ``elog_lost_read``, ``elog_lost_clear``, ``elog_pop_write``,
        ``irq_elog_ovf``, ``elog_axi_vox0``, ``elog_axi_vox1``, ``elog_axi_shared``
-   * - Record flag bit 1 from poisoned samples, LUT entries and partial results
-     - ``top/errors``, ``top/skip_errors``, ``top/super_errors``
+   * - Record flag bit 1 from poisoned samples, LUT entries and partial results, not from
+       stray beats
+     - ``top/errors``, ``top/skip_errors``, ``top/super_errors``, ``top/stray_exit``
      - ``record_poisoned``
 
 Aborts, watchdogs and recovery

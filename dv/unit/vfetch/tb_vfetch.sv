@@ -45,6 +45,7 @@ module tb_vfetch;
   logic         [31:0] rsp_timeout;
   logic         [ 1:0] fatal;
   ecc_event_t   [ 1:0] axi_err;
+  logic         [ 1:0] axi_stray;
   ecc_event_t   [ 1:0] rob_ecc;
   logic                opq_query_valid;
   bp_coord_t           opq_query_v;
@@ -83,6 +84,7 @@ module tb_vfetch;
       .rsp_timeout_i(rsp_timeout),
       .fatal_o      (fatal),
       .axi_err_o    (axi_err),
+      .axi_stray_o  (axi_stray),
       .rob_ecc_o    (rob_ecc)
   );
 
@@ -113,6 +115,7 @@ module tb_vfetch;
   bit            strip_seen        [string];
   int            errors_expected   [2];
   int            errors_seen       [2];
+  int            strays_seen       [2] = '{0, 0};
   int            map_reads;
   int            map_error_bricks;
   int            map_errors_seen;
@@ -652,7 +655,9 @@ module tb_vfetch;
       if (dut.map_ar_drop || dut.rob_ar_drop[0]) dropped_addresses++;
       for (int port = 0; port < 2; port++) begin
         // Tell bitmap lines from bricks by the beat address in the index
-        if (axi_err[port].uncorrected && !stop_checks) begin
+        if (axi_err[port].uncorrected && !stop_checks && axi_stray[port]) begin
+          strays_seen[port]++;
+        end else if (axi_err[port].uncorrected && !stop_checks) begin
           if (port == 0 && line_error_index.exists(longint'(axi_err[port].index))) begin
             map_errors_seen++;
           end else if (brick_error_index.exists(longint'(axi_err[port].index))) begin
@@ -888,6 +893,26 @@ module tb_vfetch;
     // Bitmap lines of the wrong length poison their bricks as erroring lines do
     plan_job(FMT_U12, AXIS_Y, 40, 36, 24, 1'b1, 0, 70, 1'b1, 1'b0, 1'b0, 1'b1);
     finish_job("bitmap lengths");
+
+    // Beats on the ID of a waiting read address, of bitmap lines and of bricks, are dropped as
+    // stray beats, and every brick arrives whole
+    early_left = 200;
+    strays_seen = '{0, 0};
+    plan_job(FMT_U12, AXIS_Y, 40, 36, 24, 1'b1, 0, 70);
+    finish_job("early beats");
+    early_left = 0;
+    $display("[%0t] early beats: %0d on bitmap lines, %0d/%0d on bricks, %0d/%0d stray events",
+             $time, early_map_sent, early_brick_sent[0], early_brick_sent[1], strays_seen[0],
+             strays_seen[1]);
+    if (early_map_sent == 0 || early_brick_sent[0] == 0 || early_brick_sent[1] == 0) begin
+      $error("early beats: a kind of read got none, the case was not reached");
+      failures++;
+    end
+    if (strays_seen[0] != int'(early_map_sent + early_brick_sent[0]) ||
+        strays_seen[1] != int'(early_brick_sent[1])) begin
+      $error("early beats: stray events do not match the beats sent");
+      failures++;
+    end
 
     // A burst that never returns sets the fatal output
     rsp_timeout = 32'd300;

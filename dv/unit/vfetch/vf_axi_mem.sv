@@ -25,6 +25,7 @@ module vf_axi_mem #(
 
   burst_t bursts[$];
   int current;
+  bit early_q;
   longint cycle;
   int ar_count;
   int max_seen;
@@ -64,13 +65,16 @@ module vf_axi_mem #(
     if (!rst_ni) begin
       bursts.delete();
       current = -1;
+      early_q = 1'b0;
       cycle   = 0;
       rsp_o <= '0;
     end else begin
       cycle++;
 
-      // Take a beat
-      if (rsp_o.r_valid && req_i.r_ready) begin
+      // Take a beat, which belongs to no burst when sent early
+      if (rsp_o.r_valid && req_i.r_ready && early_q) begin
+        early_q = 1'b0;
+      end else if (rsp_o.r_valid && req_i.r_ready) begin
         bursts[current].beat++;
         if (bursts[current].beat > bursts[current].len + bursts[current].extra) begin
           bursts.delete(current);
@@ -107,10 +111,25 @@ module vf_axi_mem #(
         if (bursts.size() > max_seen) max_seen = bursts.size();
       end
 
-      // Present the next beat unless one is waiting
+      // Present the next beat unless one is waiting, now and then one on the ID of the
+      // waiting read address
+      // The address cannot be accepted before the next edge, so the beat comes too early
+      // for it whether or not that edge accepts it.
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
         if (current < 0) current = pick();
-        if (current >= 0 && (mem_mode == MEM_FIXED40 || $urandom_range(9, 0) != 0)) begin
+        if (early_left != 0 && req_i.ar_valid && !rsp_o.ar_ready && req_i.r_ready &&
+            $urandom_range(3, 0) == 0) begin
+          axi_r_t beat;
+          beat = '0;
+          beat.id = req_i.ar.id;
+          beat.last = 1'b1;
+          rsp_o.r <= beat;
+          rsp_o.r_valid <= 1'b1;
+          early_q = 1'b1;
+          early_left--;
+          if (is_map_addr(req_i.ar.addr)) early_map_sent++;
+          else early_brick_sent[PORT]++;
+        end else if (current >= 0 && (mem_mode == MEM_FIXED40 || $urandom_range(9, 0) != 0)) begin
           rsp_o.r <= make_beat(bursts[current]);
           rsp_o.r_valid <= 1'b1;
         end else begin

@@ -29,6 +29,12 @@ package vf_tb_pkg;
   // Burst that is never answered
   axi_addr_t dropped_addr = '1;
 
+  // Beats sent on the ID of a read address that is not yet accepted, while early_left is
+  // above 0, counted by the kind of read
+  int unsigned early_left = 0;
+  int unsigned early_map_sent = 0;
+  int unsigned early_brick_sent[2] = '{0, 0};
+
   // Voxel memory contents as a hash of the byte address
   function automatic byte unsigned volume_byte(axi_addr_t addr);
     logic [31:0] value;

@@ -617,8 +617,8 @@ Errors, ECC and the error log
        ``error_bp_write``, ``error_image``, ``error_record``
    * - Voxel bursts of the wrong length and stray beats (IDs not in flight, the ID of an
        address not yet accepted among them)
-     - ``top/broken_bursts``, ``unit/rob``, the proofs in ``formal/rob/`` and
-       ``formal/vfetch_abort/``
+     - ``top/broken_bursts``, ``unit/rob``, ``unit/vfetch``, the proofs in
+       ``formal/rob/`` and ``formal/vfetch_abort/``
      - ``vox_rlast_early``, ``vox_rlast_late``, ``vox_stray_beat``
    * - An event counts for the job owning the data, also in the cycle it leaves its
        stage

@@ -205,10 +205,10 @@ Weaknesses
   by 0.51 ns, but across the units these paths miss by up to 4.14 ns in the timing report
   of ``make synth-top``.
 * Record flag bit 1 follows the uncorrected counts of the render and warp stages, less
-  stray voxel beats, rather than poisoned data that was used. An error
-  response to a tile read, CRC read-back, image write or base-plane write sets it, as does
-  an error on a brick that no taken sample reads. A LUT load sets it when an erroring beat
-  held entries, whether or not a sample used them.
+  stray voxel beats, rather than poisoned data that was used. An error response to a tile
+  read, CRC read-back, image write or base-plane write sets it, as does an error on a
+  brick that no taken sample reads. A LUT load sets it when an erroring beat held entries,
+  whether or not a sample used them.
 * A sample is marked poisoned only from footprint bricks that have arrived when it issues.
   A poisoned brick in the brick row or layer after the sample's cell, or in the previous
   layer outside that layer's window, does not mark it. The per-sample flag does not reach

@@ -7,6 +7,9 @@ rtl/mvr_fe_check.sv
 rtl/mvr_fe_lutdma.sv
 rtl/mvr_fe_recq.sv
 rtl/mvr_frontend.sv
+rtl/mvr_tr_mac.sv
+rtl/mvr_tr_quot.sv
+rtl/mvr_tr_fit.sv
 rtl/mvr_tr_setup.sv
 rtl/mvr_tr_seq.sv
 rtl/mvr_traverse.sv

@@ -33,35 +33,24 @@ module mvr_tr_setup
   localparam int unsigned SUM_W = 96;
   localparam int unsigned CROSS_W = 48;
   localparam int unsigned SHEAR_N_W = 40;  // sx * Nz
-  localparam int unsigned DIV_N_W = 80;
-  localparam int unsigned DIV_D_W = 48;
-  localparam int unsigned DIV_Q_W = 48;
-  localparam int unsigned TAG_DEPTH = 4;
   localparam int unsigned TERM_IDX_W = 5;
   localparam int unsigned WARP_W = 32;
   localparam int unsigned WARP_T_W = 48;
-  localparam int unsigned TILE = CFG.max_dim;
-  localparam int unsigned TILE_LOG2 = $clog2(CFG.max_dim);
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_MAC_LOAD,
     S_MAC_RUN,
     S_MAC_DRAIN,
     S_ORIENT,
     S_PERMUTE,
-    S_DIV_LOAD,
-    S_DIV_START,
-    S_DIV_RUN,
+    S_DIVIDE,
     S_SHEAR,
     S_SPAN,
     S_ORIGIN,
     S_EXTENT,
     S_FIT,
-    S_TILE_PLANES,
-    S_TILE_SPAN,
-    S_TILE_ROWS,
-    S_TILE_CHECK,
+    S_TILES,
     S_DONE
   } state_e;
 
@@ -109,22 +98,6 @@ module mvr_tr_setup
     logic       last;
   } term_t;
 
-  typedef struct packed {
-    logic       negate;
-    logic [2:0] shift;
-  } tag_t;
-
-  typedef enum logic [2:0] {
-    DIV_SX,
-    DIV_SY,
-    DIV_W00,
-    DIV_W01,
-    DIV_W10,
-    DIV_W11,
-    DIV_TX,
-    DIV_TY
-  } div_op_e;
-
   // Terms of every sum the engine forms, in program order. Products are in units of
   // 2^-32 for the cross product, 2^-44 for c = A (X0, Y0) + m_z z_front + t and 2^-60
   // for the adjugate products n = adj(A) c.
@@ -162,10 +135,6 @@ module mvr_tr_setup
       default: t = '{XS_C1, YS_A00, 1'b0, 3'd6, 2'd2, 1'b1};
     endcase
     return t;
-  endfunction
-
-  function automatic logic [MAT_W-1:0] mat_abs(logic signed [MAT_W-1:0] value);
-    return value[MAT_W-1] ? MAT_W'(-value) : MAT_W'(value);
   endfunction
 
   state_e state_q;
@@ -228,29 +197,11 @@ module mvr_tr_setup
   bp_coord_t bh_q;
   logic fit_bad;
 
-  // Rows of each z tile's subvolume strips, for the ring check of supervolumes
-  dim_t tile_lo_q;
-  dim_t tile_hi_q;
-  pos_t edge_lo_q;
-  pos_t edge_hi_q;
+  // Tile fit of supervolumes
   pos_t fy_base;
   pos_t fy_end;
-  pos_t tile_step;
-  pos_t half_step;
-  dim_t y_last_org;
-  pos_t half_voxel;
-  pos_t y_end;
-  pos_t y_first_end;
-  pos_t fy_a_q;
-  pos_t fy_b_q;
-  pos_t fy_min_q;
-  pos_t fy_max_q;
-  logic signed [BP_COORD_W+2:0] rows_first_q;
-  logic signed [BP_COORD_W+2:0] rows_mid_q;
-  logic signed [BP_COORD_W+2:0] rows_last_q;
-  logic tile_last;
-  logic rows_bad;
-  logic tile_short_q;
+  logic fit_done;
+  logic tile_short;
 
   // Inverse warp
   logic signed [XSRC_W-1:0] c0_q;
@@ -263,44 +214,17 @@ module mvr_tr_setup
   // Multiply-accumulate
   logic [TERM_IDX_W-1:0] term_q;
   term_t term;
-  logic [2:0] limb_x_q;
-  logic [1:0] limb_y_q;
-  logic [XMAG_W-1:0] x_mag_q;
-  logic [YMAG_W-1:0] y_mag_q;
-  logic product_neg_q;
   logic signed [XSRC_W-1:0] x_src;
   logic signed [YSRC_W-1:0] y_src;
   logic signed [SUM_W-1:0] sum_q;
-  logic [SUM_W-1:0] addend;
-  logic [LIMB_W-1:0] mul_a;
-  logic [LIMB_W-1:0] mul_b;
-  logic mul_valid;
-  logic [2*LIMB_W-1:0] mul_p;
-  logic mul_p_valid;
   logic issue;
-  logic tag_ready;
-  logic tag_valid;
-  tag_t tag_in;
-  tag_t tag_out;
-  logic [$clog2(TAG_DEPTH+1)-1:0] tag_count;
   logic last_limb;
+  logic mac_drained;
 
   // Division
-  div_op_e div_op_q;
-  logic [DIV_N_W-1:0] div_num_q;
-  logic div_neg_q;
-  logic div_start;
-  logic div_busy;
-  logic div_done;
-  logic [DIV_Q_W-1:0] div_quotient;
-  // verilator lint_off UNUSEDSIGNAL
-  // The remainder is not needed, since every quotient truncates toward zero.
-  logic [DIV_D_W-1:0] div_remainder;
-  // verilator lint_on UNUSEDSIGNAL
-  logic div_overflow;
-  logic signed [DIV_Q_W-1:0] div_signed;
-  logic [DIV_N_W-1:0] div_num;
-  logic div_neg;
+  logic quot_start;
+  logic quot_done;
+  logic quot_reject;
 
   assign term = term_at(term_q);
 
@@ -353,123 +277,61 @@ module mvr_tr_setup
     endcase
   end
 
-  // Issue one 12x12 partial product a cycle
-  assign last_limb = (limb_x_q == term.x_limbs - 3'd1) && (limb_y_q == term.y_limbs - 2'd1);
-  assign issue = (state_q == S_MAC_RUN) && tag_ready;
-  assign mul_valid = issue;
-  always_comb begin
-    unique case (limb_x_q)
-      3'd0: mul_a = x_mag_q[0*LIMB_W+:LIMB_W];
-      3'd1: mul_a = x_mag_q[1*LIMB_W+:LIMB_W];
-      3'd2: mul_a = x_mag_q[2*LIMB_W+:LIMB_W];
-      3'd3: mul_a = x_mag_q[3*LIMB_W+:LIMB_W];
-      3'd4: mul_a = x_mag_q[4*LIMB_W+:LIMB_W];
-      default: mul_a = x_mag_q[5*LIMB_W+:LIMB_W];
-    endcase
-  end
-
-  assign mul_b  = limb_y_q[0] ? y_mag_q[LIMB_W+:LIMB_W] : y_mag_q[0+:LIMB_W];
-  assign tag_in = '{negate: product_neg_q, shift: limb_x_q + 3'(limb_y_q)};
-
-  mvr_mul #(
-      .A_W   (LIMB_W),
-      .B_W   (LIMB_W),
-      .SIGNED(1'b0)
-  ) u_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .a_i    (mul_a),
-      .b_i    (mul_b),
-      .valid_i(mul_valid),
-      .p_o    (mul_p),
-      .valid_o(mul_p_valid)
-  );
-
-  mvr_fifo #(
-      .T    (tag_t),
-      .DEPTH(TAG_DEPTH)
-  ) u_tag_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(issue),
-      .push_ready_o(tag_ready),
-      .push_data_i (tag_in),
-      .pop_valid_o (tag_valid),
-      .pop_ready_i (mul_p_valid),
-      .pop_data_o  (tag_out),
-      .count_o     (tag_count)
-  );
-
-  // Align each product to its limb position
-  assign addend = SUM_W'(mul_p) << (LIMB_W * tag_out.shift);
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_MAC_LOAD && (term_q == '0 || term_at(term_q - 1'b1).last)) begin
-      sum_q <= '0;
-    end else if (mul_p_valid) begin
-      sum_q <= tag_out.negate ? sum_q - $signed(addend) : sum_q + $signed(addend);
-    end
-  end
-
-  // Form the dividend of each division
-  always_comb begin
-    div_num = '0;
-    div_neg = 1'b0;
-    unique case (div_op_q)
-      DIV_SX: begin
-        div_num = DIV_N_W'(dx_abs_q) << SHEAR_FRAC;
-        div_neg = dx_neg_q;
-      end
-      DIV_SY: begin
-        div_num = DIV_N_W'(dy_abs_q) << SHEAR_FRAC;
-        div_neg = dy_neg_q;
-      end
-      DIV_W00: begin
-        div_num = DIV_N_W'(mat_abs(a11_q)) << (2 * MAT_FRAC);
-        div_neg = a11_q[MAT_W-1] ^ det_neg_q;
-      end
-      DIV_W01: begin
-        div_num = DIV_N_W'(mat_abs(a01_q)) << (2 * MAT_FRAC);
-        div_neg = !a01_q[MAT_W-1] ^ det_neg_q;
-      end
-      DIV_W10: begin
-        div_num = DIV_N_W'(mat_abs(a10_q)) << (2 * MAT_FRAC);
-        div_neg = !a10_q[MAT_W-1] ^ det_neg_q;
-      end
-      DIV_W11: begin
-        div_num = DIV_N_W'(mat_abs(a00_q)) << (2 * MAT_FRAC);
-        div_neg = a00_q[MAT_W-1] ^ det_neg_q;
-      end
-      DIV_TX: begin
-        div_num = DIV_N_W'((n0_q[SUM_W-1] ? -n0_q : n0_q) >> (POS_FRAC - MAT_FRAC));
-        div_neg = !(n0_q[SUM_W-1] ^ det_neg_q);
-      end
-      default: begin
-        div_num = DIV_N_W'((n1_q[SUM_W-1] ? -n1_q : n1_q) >> (POS_FRAC - MAT_FRAC));
-        div_neg = !(n1_q[SUM_W-1] ^ det_neg_q);
-      end
-    endcase
-  end
-
-  // Refuse quotients the divider cannot hold
-  assign div_overflow = DIV_D_W'(div_num_q[DIV_N_W-1:DIV_Q_W]) >= dz_abs_q;
-  assign div_start = (state_q == S_DIV_START) && !div_overflow;
-  assign div_signed = div_neg_q ? -$signed(div_quotient) : $signed(div_quotient);
-
-  mvr_div #(
-      .N_W(DIV_N_W),
-      .D_W(DIV_D_W),
-      .Q_W(DIV_Q_W)
-  ) u_div (
+  // Sum the terms 12x12 limbs at a time
+  mvr_tr_mac #(
+      .LIMB_W (LIMB_W),
+      .X_LIMBS(X_LIMBS),
+      .Y_LIMBS(Y_LIMBS),
+      .SUM_W  (SUM_W)
+  ) u_mac (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .start_i    (div_start),
-      .dividend_i (div_num_q),
-      .divisor_i  (dz_abs_q),
-      .busy_o     (div_busy),
-      .done_o     (div_done),
-      .quotient_o (div_quotient),
-      .remainder_o(div_remainder)
+      .load_i     (state_q == S_MAC_LOAD),
+      .clear_i    (state_q == S_MAC_LOAD && (term_q == '0 || term_at(term_q - 1'b1).last)),
+      .run_i      (state_q == S_MAC_RUN),
+      .x_i        (x_src),
+      .y_i        (y_src),
+      .negate_i   (term.negate),
+      .x_limbs_i  (term.x_limbs),
+      .y_limbs_i  (term.y_limbs),
+      .issue_o    (issue),
+      .last_limb_o(last_limb),
+      .drained_o  (mac_drained),
+      .sum_o      (sum_q)
+  );
+
+  // Divide for the shears, then after the last term for the inverse warp
+  assign quot_start = state_q == S_PERMUTE || (state_q == S_MAC_DRAIN && mac_drained && term_q == TERM_LAST);
+
+  mvr_tr_quot #(
+      .MAT_W   (MAT_W),
+      .CROSS_W (CROSS_W),
+      .SUM_W   (SUM_W),
+      .WARP_W  (WARP_W),
+      .WARP_T_W(WARP_T_W)
+  ) u_quot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (quot_start),
+      .warp_i   (state_q == S_MAC_DRAIN),
+      .dx_abs_i (dx_abs_q),
+      .dy_abs_i (dy_abs_q),
+      .dz_abs_i (dz_abs_q),
+      .dx_neg_i (dx_neg_q),
+      .dy_neg_i (dy_neg_q),
+      .det_neg_i(det_neg_q),
+      .a00_i    (a00_q),
+      .a01_i    (a01_q),
+      .a10_i    (a10_q),
+      .a11_i    (a11_q),
+      .n0_i     (n0_q),
+      .n1_i     (n1_q),
+      .done_o   (quot_done),
+      .reject_o (quot_reject),
+      .sx_o     (sx_q),
+      .sy_o     (sy_q),
+      .warp_o   (warp_q),
+      .warp_t_o (warp_t_q)
   );
 
   // Sequence the setup steps
@@ -478,9 +340,6 @@ module mvr_tr_setup
       state_q  <= S_IDLE;
       status_q <= ST_OK;
       term_q   <= '0;
-      limb_x_q <= '0;
-      limb_y_q <= '0;
-      div_op_q <= DIV_SX;
     end else begin
       unique case (state_q)
         S_IDLE: begin
@@ -494,39 +353,25 @@ module mvr_tr_setup
           end
         end
 
-        S_MAC_LOAD: begin
-          limb_x_q <= '0;
-          limb_y_q <= '0;
-          state_q  <= S_MAC_RUN;
-        end
+        S_MAC_LOAD: state_q <= S_MAC_RUN;
 
         S_MAC_RUN: begin
-          if (issue) begin
-            if (last_limb) begin
-              state_q <= term.last ? S_MAC_DRAIN : S_MAC_LOAD;
-              if (!term.last) begin
-                term_q <= term_q + 1'b1;
-              end
-            end else if (limb_y_q == term.y_limbs - 2'd1) begin
-              limb_y_q <= '0;
-              limb_x_q <= limb_x_q + 1'b1;
-            end else begin
-              limb_y_q <= limb_y_q + 1'b1;
+          if (issue && last_limb) begin
+            state_q <= term.last ? S_MAC_DRAIN : S_MAC_LOAD;
+            if (!term.last) begin
+              term_q <= term_q + 1'b1;
             end
           end
         end
 
         S_MAC_DRAIN: begin
-          if (tag_count == '0) begin
+          if (mac_drained) begin
             term_q <= term_q + 1'b1;
             unique case (term_q)
-              TERM_S:   state_q <= S_ORIENT;
+              TERM_S: state_q <= S_ORIENT;
               TERM_SYN: state_q <= S_SPAN;
-              TERM_LAST: begin
-                div_op_q <= DIV_W00;
-                state_q  <= S_DIV_LOAD;
-              end
-              default:  state_q <= S_MAC_LOAD;
+              TERM_LAST: state_q <= S_DIVIDE;
+              default: state_q <= S_MAC_LOAD;
             endcase
           end
         end
@@ -540,55 +385,15 @@ module mvr_tr_setup
           end
         end
 
-        S_PERMUTE: begin
-          div_op_q <= DIV_SX;
-          state_q  <= S_DIV_LOAD;
-        end
+        S_PERMUTE: state_q <= S_DIVIDE;
 
-        S_DIV_LOAD: state_q <= S_DIV_START;
-
-        S_DIV_START: begin
-          if (div_overflow) begin
+        S_DIVIDE: begin
+          if (quot_done && quot_reject) begin
             status_q <= ST_REJ_VIEW;
             state_q  <= S_DONE;
-          end else begin
-            state_q <= S_DIV_RUN;
-          end
-        end
-
-        S_DIV_RUN: begin
-          if (div_done) begin
-            unique case (div_op_q)
-              DIV_SX: begin
-                div_op_q <= DIV_SY;
-                state_q  <= S_DIV_LOAD;
-              end
-              DIV_SY: state_q <= S_SHEAR;
-              DIV_W00, DIV_W01, DIV_W10, DIV_W11: begin
-                if (div_quotient >= DIV_Q_W'(64'd1 << (WARP_W - 1))) begin
-                  status_q <= ST_REJ_VIEW;
-                  state_q  <= S_DONE;
-                end else begin
-                  div_op_q <= div_op_e'(div_op_q + 3'd1);
-                  state_q  <= S_DIV_LOAD;
-                end
-              end
-              DIV_TX: begin
-                if (div_quotient[WARP_T_W-1]) begin
-                  status_q <= ST_REJ_VIEW;
-                  state_q  <= S_DONE;
-                end else begin
-                  div_op_q <= DIV_TY;
-                  state_q  <= S_DIV_LOAD;
-                end
-              end
-              default: begin
-                if (div_quotient[WARP_T_W-1]) begin
-                  status_q <= ST_REJ_VIEW;
-                end
-                state_q <= S_DONE;
-              end
-            endcase
+          end else if (quot_done) begin
+            // The term index has passed the last term only after the warp divisions
+            state_q <= (term_q > TERM_LAST) ? S_DONE : S_SHEAR;
           end
         end
 
@@ -608,25 +413,17 @@ module mvr_tr_setup
             status_q <= ST_REJ_FIT;
             state_q  <= S_DONE;
           end else if (super_q) begin
-            state_q <= S_TILE_PLANES;
+            state_q <= S_TILES;
           end else begin
             term_q  <= TERM_C0;
             state_q <= S_MAC_LOAD;
           end
         end
 
-        S_TILE_PLANES: state_q <= S_TILE_SPAN;
-
-        S_TILE_SPAN: state_q <= S_TILE_ROWS;
-
-        S_TILE_ROWS: state_q <= S_TILE_CHECK;
-
-        S_TILE_CHECK: begin
-          if (rows_bad || tile_last) begin
+        S_TILES: begin
+          if (fit_done) begin
             term_q  <= TERM_C0;
             state_q <= S_MAC_LOAD;
-          end else begin
-            state_q <= S_TILE_PLANES;
           end
         end
 
@@ -655,18 +452,9 @@ module mvr_tr_setup
     end
   end
 
-  // Load term magnitudes
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_MAC_LOAD) begin
-      x_mag_q <= XMAG_W'(x_src[XSRC_W-1] ? -x_src : x_src);
-      y_mag_q <= YMAG_W'(y_src[YSRC_W-1] ? -y_src : y_src);
-      product_neg_q <= x_src[XSRC_W-1] ^ y_src[YSRC_W-1] ^ term.negate;
-    end
-  end
-
   // Store each finished sum
   always_ff @(posedge clk_i) begin
-    if (state_q == S_MAC_DRAIN && tag_count == '0) begin
+    if (state_q == S_MAC_DRAIN && mac_drained) begin
       unique case (term_q)
         5'd1: cross_q[0] <= CROSS_W'(sum_q);
         5'd3: cross_q[1] <= CROSS_W'(sum_q);
@@ -764,28 +552,8 @@ module mvr_tr_setup
         end
       endcase
     end
-    if (state_q == S_DIV_START) begin
+    if (state_q == S_DIVIDE) begin
       z_front_q <= dir_neg_q ? pz_q - 1'b1 : '0;
-    end
-  end
-
-  // Register the dividend, then store the signed quotient
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_DIV_LOAD) begin
-      div_num_q <= div_num;
-      div_neg_q <= div_neg;
-    end
-    if (state_q == S_DIV_RUN && div_done) begin
-      unique case (div_op_q)
-        DIV_SX:  sx_q <= SHEAR_W'(div_signed);
-        DIV_SY:  sy_q <= SHEAR_W'(div_signed);
-        DIV_W00: warp_q[0] <= WARP_W'(div_signed);
-        DIV_W01: warp_q[1] <= WARP_W'(div_signed);
-        DIV_W10: warp_q[2] <= WARP_W'(div_signed);
-        DIV_W11: warp_q[3] <= WARP_W'(div_signed);
-        DIV_TX:  warp_t_q[0] <= WARP_T_W'(div_signed);
-        default: warp_t_q[1] <= WARP_T_W'(div_signed);
-      endcase
     end
   end
 
@@ -819,95 +587,28 @@ module mvr_tr_setup
 
   assign fit_bad = 32'(bw_q) > bp_w_max_q || 32'(bh_q) > bp_h_max_q;
 
-  // Walk the z tiles of a supervolume and bound the rows of their subvolume strips
-  // The first y tile also owns cell -1 and the front z tile the planes ahead of its first
-  // slice, so near 45 degrees at SS 2 or 4 a strip of full tiles can need one row more than
-  // the ring's 2 * MAX_DIM. The job then gets short tiles, which always fit.
+  // Bound the rows of every subvolume strip of a supervolume
   assign fy_base = y0_q + ay0_q;
-  assign fy_end = fy_base + (POS_W'(syn_q) <<< (POS_FRAC - SHEAR_FRAC));
-  assign tile_step = POS_W'(sy_q) <<< (POS_FRAC - SHEAR_FRAC + TILE_LOG2);
-  assign half_step = (ss_log2_q == 2'd0) ? '0 : POS_W'(sy_q) <<< (POS_FRAC - SHEAR_FRAC - 1);
-  assign y_last_org = ((py_q - 1'b1) >> TILE_LOG2) << TILE_LOG2;
-  assign half_voxel = POS_W'(1) <<< (POS_FRAC - 1);
-  assign y_end = $signed(POS_W'(py_q) <<< POS_FRAC) - half_voxel;
-  assign y_first_end = (py_q > DIM_W'(TILE)) ? $signed(POS_W'(TILE) <<< POS_FRAC) : y_end;
-  assign tile_last = dir_neg_q ? (tile_lo_q == '0) : (tile_hi_q == pz_q);
+  assign fy_end  = fy_base + (POS_W'(syn_q) <<< (POS_FRAC - SHEAR_FRAC));
 
-  // Tile edges G(w) = Fy(SS * w), from the front for dz > 0 and from the back for dz < 0
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_FIT) begin
-      if (dir_neg_q) begin
-        tile_hi_q <= pz_q;
-        edge_hi_q <= fy_end;
-        tile_lo_q <= (pz_q > DIM_W'(TILE)) ? pz_q - DIM_W'(TILE) : '0;
-        edge_lo_q <= (pz_q > DIM_W'(TILE)) ? fy_end - tile_step : fy_base;
-      end else begin
-        tile_lo_q <= '0;
-        edge_lo_q <= fy_base;
-        tile_hi_q <= (pz_q > DIM_W'(TILE)) ? DIM_W'(TILE) : pz_q;
-        edge_hi_q <= (pz_q > DIM_W'(TILE)) ? fy_base + tile_step : fy_end;
-      end
-    end else if (state_q == S_TILE_CHECK) begin
-      if (dir_neg_q) begin
-        tile_hi_q <= tile_lo_q;
-        edge_hi_q <= edge_lo_q;
-        tile_lo_q <= (tile_lo_q > DIM_W'(TILE)) ? tile_lo_q - DIM_W'(TILE) : '0;
-        edge_lo_q <= (tile_lo_q > DIM_W'(TILE)) ? edge_lo_q - tile_step : fy_base;
-      end else begin
-        tile_lo_q <= tile_hi_q;
-        edge_lo_q <= edge_hi_q;
-        tile_hi_q <= (pz_q - tile_hi_q > DIM_W'(TILE)) ? tile_hi_q + DIM_W'(TILE) : pz_q;
-        edge_hi_q <= (pz_q - tile_hi_q > DIM_W'(TILE)) ? edge_hi_q + tile_step : fy_end;
-      end
-    end
-  end
-
-  // Fy at the tile's first and last owned plane, then the rows of its y tiles
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_TILE_PLANES) begin
-      fy_a_q <= (tile_lo_q == '0) ? fy_base : edge_lo_q + half_step;
-      fy_b_q <= (tile_hi_q == pz_q) ? fy_end - day_q : edge_hi_q + half_step - day_q;
-    end
-    if (state_q == S_TILE_SPAN) begin
-      fy_min_q <= (fy_a_q < fy_b_q) ? fy_a_q : fy_b_q;
-      fy_max_q <= (fy_a_q < fy_b_q) ? fy_b_q : fy_a_q;
-    end
-    if (state_q == S_TILE_ROWS) begin
-      rows_first_q <= -$signed(
-          (BP_COORD_W + 3)'((fy_min_q - y_first_end) >>> POS_FRAC)
-      ) + $signed(
-          (BP_COORD_W + 3)'((fy_max_q + half_voxel) >>> POS_FRAC)
-      );
-      rows_mid_q <= $signed(
-          (BP_COORD_W + 3)'(TILE)
-      ) + $signed(
-          (BP_COORD_W + 3)'(fy_max_q >>> POS_FRAC)
-      ) - $signed(
-          (BP_COORD_W + 3)'(fy_min_q >>> POS_FRAC)
-      );
-      rows_last_q <= -$signed(
-          (BP_COORD_W + 3)'((fy_min_q - y_end) >>> POS_FRAC)
-      ) - $signed(
-          (BP_COORD_W + 3)'(y_last_org)
-      ) + $signed(
-          (BP_COORD_W + 3)'(fy_max_q >>> POS_FRAC)
-      );
-    end
-  end
-
-  // Cut the tiles short once a strip overflows
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_IDLE && setup_valid_i) tile_short_q <= 1'b0;
-    if (state_q == S_TILE_CHECK && rows_bad) tile_short_q <= 1'b1;
-  end
-
-  assign rows_bad = rows_first_q > $signed(
-      (BP_COORD_W + 3)'(2 * TILE)
-  ) || (py_q > DIM_W'(TILE) && rows_last_q > $signed(
-      (BP_COORD_W + 3)'(2 * TILE)
-  )) || (py_q > DIM_W'(2 * TILE) && rows_mid_q > $signed(
-      (BP_COORD_W + 3)'(2 * TILE)
-  ));
+  mvr_tr_fit #(
+      .CFG(CFG)
+  ) u_fit (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (state_q == S_IDLE && setup_valid_i),
+      .start_i  (state_q == S_FIT && !fit_bad && super_q),
+      .dir_neg_i(dir_neg_q),
+      .ss_log2_i(ss_log2_q),
+      .py_i     (py_q),
+      .pz_i     (pz_q),
+      .sy_i     (sy_q),
+      .fy_base_i(fy_base),
+      .fy_end_i (fy_end),
+      .day_i    (day_q),
+      .done_o   (fit_done),
+      .short_o  (tile_short)
+  );
 
   assign bw_q = BP_COORD_W'(px_q) + extent_x_q;
   assign bh_q = BP_COORD_W'(py_q) + extent_y_q;
@@ -934,7 +635,7 @@ module mvr_tr_setup
     setup_o.day = day_q;
     setup_o.bp_width = bw_q;
     setup_o.bp_height = bh_q;
-    setup_o.tile_short = tile_short_q;
+    setup_o.tile_short = tile_short;
     setup_o.warp_a00 = warp_q[0];
     setup_o.warp_a01 = warp_q[1];
     setup_o.warp_a10 = warp_q[2];
@@ -952,12 +653,6 @@ module mvr_tr_setup
 
   done_is_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) setup_done_o |=> !setup_done_o);
-
-  product_has_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_p_valid |-> tag_valid);
-
-  divider_idle_at_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy);
 
   shear_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,6 +4,7 @@ module mvr_tr_search
   import mvr_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
+    parameter int unsigned RING_ROWS = 2 * CFG.max_dim,
     parameter int unsigned WIN_W = 16,
     parameter type tile_t = logic
 ) (
@@ -49,8 +50,6 @@ module mvr_tr_search
 
   typedef logic signed [RAY_W-1:0] ray_t;
   typedef logic [PRODUCT_IDX_W-1:0] product_idx_t;
-
-  localparam ray_t RING_ROWS = ray_t'(2 * TILE);
 
   typedef enum logic [2:0] {
     T_IDLE,
@@ -347,7 +346,7 @@ module mvr_tr_search
   rows_fit_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_q == T_DECIDE && super_i && !search_step |->
-      v_hi_q - v_lo_q < RING_ROWS);
+      v_hi_q - v_lo_q < ray_t'(RING_ROWS));
 `endif
 
 endmodule

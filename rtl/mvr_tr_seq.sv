@@ -3,7 +3,8 @@
 module mvr_tr_seq
   import mvr_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_DEFAULT
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter int unsigned RING_ROWS = 2 * CFG.max_dim
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -328,9 +329,10 @@ module mvr_tr_seq
   // The search runs one subvolume ahead of the walk, so the last strip of a subvolume knows
   // whether another subvolume with samples follows.
   mvr_tr_search #(
-      .CFG   (CFG),
-      .WIN_W (WIN_W),
-      .tile_t(tile_t)
+      .CFG      (CFG),
+      .RING_ROWS(RING_ROWS),
+      .WIN_W    (WIN_W),
+      .tile_t   (tile_t)
   ) u_search (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

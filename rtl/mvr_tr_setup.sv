@@ -3,7 +3,8 @@
 module mvr_tr_setup
   import mvr_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_DEFAULT
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter int unsigned RING_ROWS = 2 * CFG.max_dim
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -201,6 +202,7 @@ module mvr_tr_setup
   pos_t fy_base;
   pos_t fy_end;
   logic fit_done;
+  logic fit_reject;
   logic tile_short;
 
   // Inverse warp
@@ -421,7 +423,10 @@ module mvr_tr_setup
         end
 
         S_TILES: begin
-          if (fit_done) begin
+          if (fit_done && fit_reject) begin
+            status_q <= ST_REJ_FIT;
+            state_q  <= S_DONE;
+          end else if (fit_done) begin
             term_q  <= TERM_C0;
             state_q <= S_MAC_LOAD;
           end
@@ -592,7 +597,8 @@ module mvr_tr_setup
   assign fy_end  = fy_base + (POS_W'(syn_q) <<< (POS_FRAC - SHEAR_FRAC));
 
   mvr_tr_fit #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .RING_ROWS(RING_ROWS)
   ) u_fit (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -607,7 +613,8 @@ module mvr_tr_setup
       .fy_end_i (fy_end),
       .day_i    (day_q),
       .done_o   (fit_done),
-      .short_o  (tile_short)
+      .short_o  (tile_short),
+      .reject_o (fit_reject)
   );
 
   assign bw_q = BP_COORD_W'(px_q) + extent_x_q;

@@ -4,7 +4,8 @@ module mvr_traverse
   import mvr_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
-    parameter int unsigned SB_FIFO_DEPTH = 8
+    parameter int unsigned SB_FIFO_DEPTH = 8,
+    parameter int unsigned RING_ROWS = 2 * CFG.max_dim
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -91,7 +92,8 @@ module mvr_traverse
   logic has_planes;
 
   mvr_tr_setup #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .RING_ROWS(RING_ROWS)
   ) u_setup (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -107,7 +109,8 @@ module mvr_traverse
   );
 
   mvr_tr_seq #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .RING_ROWS(RING_ROWS)
   ) u_seq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

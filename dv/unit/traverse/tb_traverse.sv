@@ -3,7 +3,8 @@
 module tb_traverse
   import mvr_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_DEFAULT
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter int unsigned RING_ROWS = 2 * CFG.max_dim
 );
 
   localparam int W = CFG.strip_w;
@@ -47,7 +48,8 @@ module tb_traverse
   int pc_ready_pct = 70;
 
   mvr_traverse #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .RING_ROWS(RING_ROWS)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -164,12 +166,11 @@ module tb_traverse
     return v < 0 ? -v : v;
   endfunction
 
-  // Full tiles fit when no subvolume strip has more rows than the ring
-  function automatic bit full_tiles_fit(job_setup_t s, int ss_log2);
-    int md = CFG.max_dim;
+  // Tiles fit when no subvolume strip has more rows than the ring
+  function automatic bit tiles_fit(job_setup_t s, int ss_log2, bit short_tiles);
     int ny = s.py;
     int nz = s.pz;
-    s.tile_short = 1'b0;
+    s.tile_short = short_tiles;
     for (int zi = 0; zi < tile_count(nz, z_front_end(s)); zi++) begin
       int tw0, tw1;
       tile_at(nz, z_front_end(s), zi, tw0, tw1);
@@ -177,10 +178,14 @@ module tb_traverse
         int ty0, ty1, v_first, v_last;
         tile_at(ny, y_first_end(s), ty, ty0, ty1);
         rows_of(s, ss_log2, ty0, ty1, tw0, tw1, v_first, v_last);
-        if (v_last - v_first + 1 > 2 * md) return 0;
+        if (v_last - v_first + 1 > int'(RING_ROWS)) return 0;
       end
     end
     return 1;
+  endfunction
+
+  function automatic bit full_tiles_fit(job_setup_t s, int ss_log2);
+    return tiles_fit(s, ss_log2, 1'b0);
   endfunction
 
   // Owned planes of a z tile
@@ -267,6 +272,10 @@ module tb_traverse
       return;
     end
     s.tile_short = tiled && !full_tiles_fit(s, ss_log2);
+    if (s.tile_short && !tiles_fit(s, ss_log2, 1'b1)) begin
+      status = ST_REJ_FIT;
+      return;
+    end
     a00 = entry(mat, 0, perm[0]);
     a01 = entry(mat, 0, perm[1]);
     a10 = entry(mat, 1, perm[0]);
@@ -363,6 +372,7 @@ module tb_traverse
 
   int setup_count = 0;
   int setup_reject_count = 0;
+  int tiling_reject_count = 0;
 
   // Run one setup and compare it with the model
   task automatic run_setup(string name, view_matrix_t mat, int nx, int ny, int nz, int ss_log2,
@@ -395,6 +405,7 @@ module tb_traverse
     status = setup_status;
     setup_count++;
     if (status != ST_OK) setup_reject_count++;
+    if (status == ST_REJ_FIT && w_max >= 100000) tiling_reject_count++;
     if (status != expected_status) begin
       fail($sformatf("setup %s: status %s, expected %s", name, status.name(), expected_status.name()
            ));
@@ -973,8 +984,14 @@ module tb_traverse
     int pc_m;
     bit in_block = 0;
 
-    // Cut the tiles short where full tiles overflow the ring, as the setup does
+    // Cut the tiles short where full tiles overflow the ring, as the setup does, and walk
+    // no job that the setup refuses
     if (tiled) s.tile_short = !full_tiles_fit(s, ss_log2);
+    if (s.tile_short && !tiles_fit(s, ss_log2, 1'b1)) begin
+      $display("[%0t] job %s: short tiles overflow the ring of %0d rows, not walked", $time, name,
+               RING_ROWS);
+      return;
+    end
     if (s.tile_short) short_jobs++;
     model_blocks(s, ss_log2, strip_seq_next, tiled, name);
     job_cfg = '0;
@@ -1296,6 +1313,7 @@ module tb_traverse
 
   // Supervolume setups up to 2,048 per axis, and the tiling rule
   task automatic large_setup_tests(int random_count);
+    bit full_ring = RING_ROWS == 2 * CFG.max_dim;
     job_setup_t s;
     status_e st;
     real c45;
@@ -1312,12 +1330,14 @@ module tb_traverse
     for (int ss_log2 = 0; ss_log2 < 3; ss_log2++) begin
       run_setup($sformatf("45 deg y-z SS %0d", 1 << ss_log2), m, 100, 2048, 2048, ss_log2, 8192,
                 8192, s, st, 1'b1);
-      if (st != ST_OK) fail($sformatf("45 deg y-z SS %0d: rejected", 1 << ss_log2));
-      if (ss_log2 == 0 && s.tile_short) fail("45 deg y-z SS 1: short tiles");
+      if (st != ST_OK && full_ring) fail($sformatf("45 deg y-z SS %0d: rejected", 1 << ss_log2));
+      if (ss_log2 == 0 && s.tile_short && full_ring) fail("45 deg y-z SS 1: short tiles");
       for (int c = 0; c < 3; c++) m[2][c] = -m[2][c];
       run_setup($sformatf("45 deg y-z reversed SS %0d", 1 << ss_log2), m, 100, 2048, 2048, ss_log2,
                 8192, 8192, s, st, 1'b1);
-      if (st != ST_OK) fail($sformatf("45 deg y-z reversed SS %0d: rejected", 1 << ss_log2));
+      if (st != ST_OK && full_ring) begin
+        fail($sformatf("45 deg y-z reversed SS %0d: rejected", 1 << ss_log2));
+      end
       for (int c = 0; c < 3; c++) m[2][c] = -m[2][c];
     end
     run_setup("45 deg y-z SS 4 plain flag", m, 100, 2048, 2048, 2, 8192, 8192, s, st, 1'b0);
@@ -1372,6 +1392,15 @@ module tb_traverse
     $display("[%0t] %0d setups (%0d rejected), %0d blocks, %0d brick fetches, %0d refetched",
              $time, setup_count, setup_reject_count, total_blocks, total_fetch, total_refetch);
     $display("[%0t] %0d jobs walked in short tiles", $time, short_jobs);
+    $display("[%0t] ring of %0d rows: %0d supervolume setups refused for their tiling", $time,
+             RING_ROWS, tiling_reject_count);
+    // Short tiles always fit the ring of 2 * MAX_DIM rows, and a smaller ring must refuse some
+    if (RING_ROWS == 2 * CFG.max_dim && tiling_reject_count != 0) begin
+      fail("a supervolume setup was refused for its tiling");
+    end
+    if (RING_ROWS < 2 * CFG.max_dim && tiling_reject_count == 0) begin
+      fail("no supervolume setup overflowed the smaller ring");
+    end
     if (errors != 0) $fatal(1, "traversal test: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -124,31 +124,48 @@ module mvr_tr_fit
     end
   end
 
-  // Tile edges G(w) = Fy(SS * w), from the front for dz > 0 and from the back for dz < 0
-  always_ff @(posedge clk_i) begin
-    if (init) begin
+  // Step the z tile, from the front for dz > 0 and from the back for dz < 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backward_q <= 1'b0;
+      tile_lo_q  <= '0;
+      tile_hi_q  <= '0;
+    end else if (init) begin
       backward_q <= backward;
       if (backward) begin
         tile_hi_q <= pz_i;
-        edge_hi_q <= fy_end_i;
         tile_lo_q <= (pz_i > DIM_W'(TILE)) ? pz_i - DIM_W'(TILE) : '0;
-        edge_lo_q <= (pz_i > DIM_W'(TILE)) ? fy_end_i - tile_step : fy_base_i;
       end else begin
         tile_lo_q <= '0;
-        edge_lo_q <= fy_base_i;
         tile_hi_q <= (pz_i > DIM_W'(TILE)) ? first_end : pz_i;
-        edge_hi_q <= (pz_i > DIM_W'(TILE)) ? first_edge : fy_end_i;
       end
     end else if (state_q == F_CHECK) begin
       if (backward_q) begin
         tile_hi_q <= tile_lo_q;
-        edge_hi_q <= edge_lo_q;
         tile_lo_q <= (tile_lo_q > DIM_W'(TILE)) ? tile_lo_q - DIM_W'(TILE) : '0;
-        edge_lo_q <= (tile_lo_q > DIM_W'(TILE)) ? edge_lo_q - tile_step : fy_base_i;
       end else begin
         tile_lo_q <= tile_hi_q;
-        edge_lo_q <= edge_hi_q;
         tile_hi_q <= (pz_i - tile_hi_q > DIM_W'(TILE)) ? tile_hi_q + DIM_W'(TILE) : pz_i;
+      end
+    end
+  end
+
+  // Tile edges G(w) = Fy(SS * w)
+  always_ff @(posedge clk_i) begin
+    if (init) begin
+      if (backward) begin
+        edge_hi_q <= fy_end_i;
+        edge_lo_q <= (pz_i > DIM_W'(TILE)) ? fy_end_i - tile_step : fy_base_i;
+      end else begin
+        edge_lo_q <= fy_base_i;
+        edge_hi_q <= (pz_i > DIM_W'(TILE)) ? first_edge : fy_end_i;
+      end
+    end else if (state_q == F_CHECK) begin
+      if (backward_q) begin
+        edge_hi_q <= edge_lo_q;
+        edge_lo_q <= (tile_lo_q > DIM_W'(TILE)) ? edge_lo_q - tile_step : fy_base_i;
+      end else begin
+        edge_lo_q <= edge_hi_q;
         edge_hi_q <= (pz_i - tile_hi_q > DIM_W'(TILE)) ? edge_hi_q + tile_step : fy_end_i;
       end
     end

@@ -178,8 +178,13 @@ module mvr_tr_search
   end
 
   // Move to the next candidate
-  always_ff @(posedge clk_i) begin
-    if (prep_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_x_q  <= '0;
+      cand_y_q  <= '0;
+      cand_z0_q <= '0;
+      cand_z1_q <= '0;
+    end else if (prep_i) begin
       cand_x_q  <= cols_left_i ? x_last_org_i : '0;
       cand_y_q  <= rows_up_i ? y_last_org_i : '0;
       cand_z0_q <= '0;

@@ -267,17 +267,32 @@ module mvr_tr_seq
     end
   end
 
+  // Capture the job's mode and walk directions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ss_log2_q   <= '0;
+      super_q     <= 1'b0;
+      dir_neg_q   <= 1'b0;
+      rows_up_q   <= 1'b0;
+      cols_left_q <= 1'b0;
+      short_z_q   <= 1'b0;
+    end else if (state_q == S_IDLE && start_i) begin
+      ss_log2_q <= cfg_i.desc.ss_log2;
+      super_q <= cfg_i.desc.supervolume;
+      dir_neg_q <= cfg_i.setup.dir_neg;
+      rows_up_q <= cfg_i.setup.sy[SHEAR_W-1];
+      cols_left_q <= cfg_i.setup.sx[SHEAR_W-1];
+      short_z_q <= cfg_i.setup.tile_short && cfg_i.setup.pz > DIM_W'(TILE) &&
+          (!cfg_i.setup.dir_neg || cfg_i.setup.pz[TILE_LOG2-1:0] == '0);
+    end
+  end
+
   // Capture the job geometry
   always_ff @(posedge clk_i) begin
     if (state_q == S_IDLE && start_i) begin
       px_q <= cfg_i.setup.px;
       py_q <= cfg_i.setup.py;
       pz_q <= cfg_i.setup.pz;
-      ss_log2_q <= cfg_i.desc.ss_log2;
-      super_q <= cfg_i.desc.supervolume;
-      dir_neg_q <= cfg_i.setup.dir_neg;
-      rows_up_q <= cfg_i.setup.sy[SHEAR_W-1];
-      cols_left_q <= cfg_i.setup.sx[SHEAR_W-1];
       sx_q <= cfg_i.setup.sx;
       sy_q <= cfg_i.setup.sy;
       bw_q <= cfg_i.setup.bp_width;
@@ -293,8 +308,6 @@ module mvr_tr_seq
         y_last_org_q  <= ((cfg_i.setup.py - 1'b1) >> TILE_LOG2) << TILE_LOG2;
         y_first_end_q <= DIM_W'(TILE);
       end
-      short_z_q <= cfg_i.setup.tile_short && cfg_i.setup.pz > DIM_W'(TILE) &&
-          (!cfg_i.setup.dir_neg || cfg_i.setup.pz[TILE_LOG2-1:0] == '0);
       fx_base_q <= cfg_i.setup.x0 + cfg_i.setup.ax0;
       fy_base_q <= cfg_i.setup.y0 + cfg_i.setup.ay0;
       slice_step_q <= POS_W'(cfg_i.setup.sx) <<< (POS_FRAC - SHEAR_FRAC);
@@ -379,6 +392,13 @@ module mvr_tr_seq
   always_ff @(posedge clk_i) begin
     if (state_q == S_STRIP) begin
       u_last_q <= (u_last_next >= WIN_W'(bw_q)) ? bw_q - 1'b1 : BP_COORD_W'(u_last_next);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_strip_q <= 1'b0;
+    end else if (state_q == S_STRIP) begin
       last_strip_q <= (strip_q == tile_q.strip_last);
     end
   end
@@ -386,19 +406,30 @@ module mvr_tr_seq
   // Step the layer
   // The slice positions accumulate exactly in Q.28, so the window matches a direct
   // evaluation of X0 + Ax(m) at the layer's end planes.
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_STRIP) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bz_q <= '0;
+      w_lo_q <= '0;
+      w_hi_q <= '0;
+      w_span_q <= '0;
+    end else if (state_q == S_STRIP) begin
       bz_q <= tile_q.bz_first;
       w_lo_q <= tile_q.w_first;
       w_hi_q <= tile_q.w_first_end;
       w_span_q <= 2'(tile_q.w_first_end - tile_q.w_first);
-      fx_slice_q <= tile_q.fx_start;
-    end
-    if (state_q == S_BLOCK && handshake && layer_done && !last_layer) begin
+    end else if (state_q == S_BLOCK && handshake && layer_done && !last_layer) begin
       bz_q <= dir_neg_q ? bz_q - 1'b1 : bz_q + 1'b1;
       w_lo_q <= w_hi_q + 1'b1;
       w_hi_q <= (pz_q - w_hi_q > 12'd4) ? w_hi_q + 12'd4 : pz_q - 1'b1;
       w_span_q <= (pz_q - w_hi_q > 12'd4) ? 2'd3 : 2'(pz_q - w_hi_q - 12'd2);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_STRIP) begin
+      fx_slice_q <= tile_q.fx_start;
+    end
+    if (state_q == S_BLOCK && handshake && layer_done && !last_layer) begin
       fx_slice_q <= fx_next_q;
     end
   end
@@ -423,7 +454,6 @@ module mvr_tr_seq
       col_hi_q <= WIN_W'(u_last_q) + ((floor_first > floor_last) ? floor_first : floor_last) + WIN_W'(2);
     end
     if (state_q == S_LAYER_CLAMP) begin
-      empty_q <= (tile_hi < 0) || (tile_lo > col_max) || (tile_hi < tile_lo);
       if ((tile_hi < 0) || (tile_lo > col_max) || (tile_hi < tile_lo)) begin
         bx_first_q <= '0;
         bx_last_q  <= '0;
@@ -431,6 +461,14 @@ module mvr_tr_seq
         bx_first_q <= (tile_lo < 0) ? '0 : BRICK_IDX_W'(tile_lo >>> 2);
         bx_last_q <= (tile_hi > col_max) ? BRICK_IDX_W'(col_max >>> 2) : BRICK_IDX_W'(tile_hi >>> 2);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b0;
+    end else if (state_q == S_LAYER_CLAMP) begin
+      empty_q <= (tile_hi < 0) || (tile_lo > col_max) || (tile_hi < tile_lo);
     end
   end
 

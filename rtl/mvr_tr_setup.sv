@@ -450,8 +450,6 @@ module mvr_tr_setup
       dim_q[0]   <= setup_desc_i.nx;
       dim_q[1]   <= setup_desc_i.ny;
       dim_q[2]   <= setup_desc_i.nz;
-      ss_log2_q  <= setup_desc_i.ss_log2;
-      super_q    <= setup_desc_i.supervolume;
       bp_w_max_q <= setup_bp_w_max_i;
       bp_h_max_q <= setup_bp_h_max_i;
     end
@@ -482,8 +480,28 @@ module mvr_tr_setup
         cross_abs_q[k] <= cross_q[k][CROSS_W-1] ? CROSS_W'(-cross_q[k]) : CROSS_W'(cross_q[k]);
       end
     end
-    if (state_q == S_PERMUTE) begin
-      major_q <= major;
+  end
+
+  // Keep the job's mode and view flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ss_log2_q <= '0;
+      super_q   <= 1'b0;
+      major_q   <= AXIS_Z;
+      dir_neg_q <= 1'b0;
+    end else begin
+      if (state_q == S_IDLE && setup_valid_i) begin
+        ss_log2_q <= setup_desc_i.ss_log2;
+        super_q   <= setup_desc_i.supervolume;
+      end
+      if (state_q == S_PERMUTE) begin
+        major_q <= major;
+        unique case (major)
+          AXIS_X:  dir_neg_q <= cross_q[0][CROSS_W-1] ^ flip_q;
+          AXIS_Y:  dir_neg_q <= cross_q[1][CROSS_W-1] ^ flip_q;
+          default: dir_neg_q <= cross_q[2][CROSS_W-1] ^ flip_q;
+        endcase
+      end
     end
   end
 
@@ -508,7 +526,6 @@ module mvr_tr_setup
           dx_neg_q <= cross_q[1][CROSS_W-1] ^ flip_q;
           dy_neg_q <= cross_q[2][CROSS_W-1] ^ flip_q;
           det_neg_q <= cross_q[0][CROSS_W-1];
-          dir_neg_q <= cross_q[0][CROSS_W-1] ^ flip_q;
           a00_q <= mat_q[0][1];
           a01_q <= mat_q[0][2];
           a10_q <= mat_q[1][1];
@@ -526,7 +543,6 @@ module mvr_tr_setup
           dx_neg_q <= cross_q[2][CROSS_W-1] ^ flip_q;
           dy_neg_q <= cross_q[0][CROSS_W-1] ^ flip_q;
           det_neg_q <= cross_q[1][CROSS_W-1];
-          dir_neg_q <= cross_q[1][CROSS_W-1] ^ flip_q;
           a00_q <= mat_q[0][2];
           a01_q <= mat_q[0][0];
           a10_q <= mat_q[1][2];
@@ -544,7 +560,6 @@ module mvr_tr_setup
           dx_neg_q <= cross_q[0][CROSS_W-1] ^ flip_q;
           dy_neg_q <= cross_q[1][CROSS_W-1] ^ flip_q;
           det_neg_q <= cross_q[2][CROSS_W-1];
-          dir_neg_q <= cross_q[2][CROSS_W-1] ^ flip_q;
           a00_q <= mat_q[0][0];
           a01_q <= mat_q[0][1];
           a10_q <= mat_q[1][0];

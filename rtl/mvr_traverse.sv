@@ -175,11 +175,20 @@ module mvr_traverse
         2'd1: plane0_wz_q <= -(POS_W'(1) <<< (POS_FRAC - 2));
         default: plane0_wz_q <= -(POS_W'(3) <<< (POS_FRAC - 3));
       endcase
-      leap_m_q  <= plane_idx_t'(4) << job_cfg_i.desc.ss_log2;
-      leap2_m_q <= plane_idx_t'(8) << job_cfg_i.desc.ss_log2;
       leap_fx_q <= job_cfg_i.setup.dax <<< (2 + job_cfg_i.desc.ss_log2);
       leap_fy_q <= job_cfg_i.setup.day <<< (2 + job_cfg_i.desc.ss_log2);
       leap_wz_q <= POS_W'(4) <<< POS_FRAC;
+    end
+  end
+
+  // Plane counts of a leap, one and two layers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leap_m_q  <= '0;
+      leap2_m_q <= '0;
+    end else if (render_start_i) begin
+      leap_m_q  <= plane_idx_t'(4) << job_cfg_i.desc.ss_log2;
+      leap2_m_q <= plane_idx_t'(8) << job_cfg_i.desc.ss_log2;
     end
   end
 
@@ -216,16 +225,21 @@ module mvr_traverse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_valid_q <= 1'b0;
-    end else if (render_start_i || abort_i) begin
-      mark_valid_q <= 1'b0;
-    end else if (gen_state_q == G_SEEK && cur_m_q == blk_q.pm_first && blk_q.first_layer) begin
-      mark_valid_q <= 1'b1;
+      mark_m_q <= '0;
+    end else begin
+      if (render_start_i || abort_i) begin
+        mark_valid_q <= 1'b0;
+      end else if (gen_state_q == G_SEEK && cur_m_q == blk_q.pm_first && blk_q.first_layer) begin
+        mark_valid_q <= 1'b1;
+      end
+      if (gen_state_q == G_SEEK && cur_m_q == blk_q.pm_first && blk_q.first_layer) begin
+        mark_m_q <= cur_m_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (gen_state_q == G_SEEK && cur_m_q == blk_q.pm_first && blk_q.first_layer) begin
-      mark_m_q  <= cur_m_q;
       mark_fx_q <= cur_fx_q;
       mark_fy_q <= cur_fy_q;
       mark_wz_q <= cur_wz_q;
@@ -233,40 +247,55 @@ module mvr_traverse
   end
 
   // Restart each block at its layer's checkpoint, or for a new strip at the mark or plane 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leap_q <= 1'b0;
+      cur_m_q <= '0;
+      check_m_q <= '0;
+    end else begin
+      if (gen_state_q == G_IDLE && fifo_valid && !aborting_q) begin
+        leap_q <= fifo_blk.pm_first - start_m >= leap_m_q;
+        if (fifo_blk.first_layer && use_mark) cur_m_q <= mark_m_q;
+        else if (fifo_blk.first_layer) cur_m_q <= '0;
+        else cur_m_q <= check_m_q;
+      end else if (leap) begin
+        leap_q  <= blk_q.pm_first - cur_m_q >= leap2_m_q;
+        cur_m_q <= cur_m_q + leap_m_q;
+      end else if (step) begin
+        cur_m_q <= cur_m_q + 1'b1;
+      end
+      if (gen_state_q == G_SEEK && cur_m_q == blk_q.pm_first) begin
+        check_m_q <= cur_m_q;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (gen_state_q == G_IDLE && fifo_valid && !aborting_q) begin
-      blk_q  <= fifo_blk;
-      leap_q <= fifo_blk.pm_first - start_m >= leap_m_q;
+      blk_q <= fifo_blk;
       if (fifo_blk.first_layer && use_mark) begin
-        cur_m_q  <= mark_m_q;
         cur_fx_q <= mark_fx_q;
         cur_fy_q <= mark_fy_q;
         cur_wz_q <= mark_wz_q;
       end else if (fifo_blk.first_layer) begin
-        cur_m_q  <= '0;
         cur_fx_q <= plane0_fx_q;
         cur_fy_q <= plane0_fy_q;
         cur_wz_q <= plane0_wz_q;
       end else begin
-        cur_m_q  <= check_m_q;
         cur_fx_q <= check_fx_q;
         cur_fy_q <= check_fy_q;
         cur_wz_q <= check_wz_q;
       end
     end else if (leap) begin
-      leap_q   <= blk_q.pm_first - cur_m_q >= leap2_m_q;
-      cur_m_q  <= cur_m_q + leap_m_q;
       cur_fx_q <= cur_fx_q + leap_fx_q;
       cur_fy_q <= cur_fy_q + leap_fy_q;
       cur_wz_q <= cur_wz_q + leap_wz_q;
     end else if (step) begin
-      cur_m_q  <= cur_m_q + 1'b1;
       cur_fx_q <= cur_fx_q + step_fx_q;
       cur_fy_q <= cur_fy_q + step_fy_q;
       cur_wz_q <= cur_wz_q + step_wz_q;
     end
     if (gen_state_q == G_SEEK && cur_m_q == blk_q.pm_first) begin
-      check_m_q  <= cur_m_q;
       check_fx_q <= cur_fx_q;
       check_fy_q <= cur_fy_q;
       check_wz_q <= cur_wz_q;

@@ -42,6 +42,7 @@ endclass
 class mvr_ref_model;
   mvr_ref_lut_state luts;
   int unsigned max_dim;
+  int unsigned ring_rows;
   longint unsigned win_base;
   longint unsigned win_limit;
 
@@ -53,6 +54,7 @@ class mvr_ref_model;
   function new(int unsigned max_dim_value = MAX_DIM_MAX);
     luts = new();
     max_dim = max_dim_value;
+    ring_rows = 2 * max_dim_value;
     win_base = 0;
     win_limit = 64'd1 << AXI_ADDR_W;
   endfunction
@@ -92,40 +94,59 @@ class mvr_ref_model;
     return 0;
   endfunction
 
-  // Full tiles fit when every pair of a y tile and a z tile fits its rows v_first .. v_last in
-  // the 2 * MAX_DIM rows of the accumulator ring. A supervolume job whose full tiles do not
-  // fit is cut into short tiles, which always fit.
-  function bit full_tiles_fit(mvr_ref_view v);
-    int unsigned y_tiles = (v.p[1] + max_dim - 1) / max_dim;
-    int unsigned z_tiles = (v.p[2] + max_dim - 1) / max_dim;
+  // Tile starts along an axis of n cells or steps whose first tile ends at first, then n
+  function void tile_cuts(int n, int first, ref int cuts[$]);
+    cuts.delete();
+    cuts.push_back(0);
+    for (int c = first; c < n; c += max_dim) cuts.push_back(c);
+    cuts.push_back(n);
+  endfunction
+
+  // Most rows v_first .. v_last of any pair of a y tile and a z tile, in full or short tiles.
+  // Short tiles cut the y tiles 4 cells earlier when Ny exceeds MAX_DIM, and move the z cuts
+  // 4 steps toward the front slice when the front z tile would hold MAX_DIM steps and is not
+  // the only one.
+  function int ring_rows_needed(mvr_ref_view v, bit short_tiles);
     longint signed half = 64'sd1 << (POS_FRAC - 1);
-    for (int tz = 0; tz < z_tiles; tz++) begin
-      int step_first, step_end, m_lo, m_hi;
+    int y_cuts[$], z_cuts[$];
+    int y_first, z_front;
+    int widest = 0;
+    y_first = (short_tiles && v.p[1] > max_dim) ? max_dim - 4 : max_dim;
+    z_front = v.dir_neg ? (v.p[2] - 1) % max_dim + 1 : ((v.p[2] < max_dim) ? v.p[2] : max_dim);
+    if (short_tiles && v.p[2] > max_dim && z_front == max_dim) z_front = max_dim - 4;
+    tile_cuts(v.p[1], y_first, y_cuts);
+    tile_cuts(v.p[2], z_front, z_cuts);
+    for (int tz = 0; tz + 1 < z_cuts.size(); tz++) begin
+      int m_lo, m_hi;
       longint signed fy_lo, fy_hi, fy_min, fy_max;
-      if (!v.dir_neg) begin
-        step_first = tz * max_dim;
-        step_end = ((tz + 1) * max_dim < v.p[2]) ? (tz + 1) * max_dim : v.p[2];
-      end else begin
-        step_first = v.p[2] - (((tz + 1) * max_dim < v.p[2]) ? (tz + 1) * max_dim : v.p[2]);
-        step_end = v.p[2] - tz * max_dim;
-      end
-      m_lo = (step_first > 0) ? v.ss * step_first + v.ss / 2 : 0;
-      m_hi = (step_end < v.p[2]) ? v.ss * step_end + v.ss / 2 - 1 : v.planes() - 1;
+      m_lo = (z_cuts[tz] > 0) ? v.ss * z_cuts[tz] + v.ss / 2 : 0;
+      m_hi = (z_cuts[tz+1] < v.p[2]) ? v.ss * z_cuts[tz+1] + v.ss / 2 - 1 : v.planes() - 1;
       fy_lo = v.y0 + v.shear_offset(v.sy, m_lo);
       fy_hi = v.y0 + v.shear_offset(v.sy, m_hi);
       fy_min = (fy_lo < fy_hi) ? fy_lo : fy_hi;
       fy_max = (fy_lo < fy_hi) ? fy_hi : fy_lo;
-      for (int ty = 0; ty < y_tiles; ty++) begin
+      for (int ty = 0; ty + 1 < y_cuts.size(); ty++) begin
         longint signed y_lo, y_hi, v_first, v_last;
-        y_lo = (ty == 0) ? -half : longint'(ty * max_dim) <<< POS_FRAC;
-        y_hi = (ty == y_tiles - 1) ? (longint'(v.p[1]) <<< POS_FRAC) - half :
-            longint'((ty + 1) * max_dim) <<< POS_FRAC;
+        y_lo = (ty == 0) ? -half : longint'(y_cuts[ty]) <<< POS_FRAC;
+        y_hi = (y_cuts[ty+1] == v.p[1]) ? (longint'(v.p[1]) <<< POS_FRAC) - half :
+            longint'(y_cuts[ty+1]) <<< POS_FRAC;
         v_first = -((fy_max - y_lo) >>> POS_FRAC);
         v_last = -((fy_min - y_hi) >>> POS_FRAC) - 1;
-        if (v_last - v_first + 1 > 2 * max_dim) return 0;
+        if (v_last - v_first + 1 > widest) widest = int'(v_last - v_first + 1);
       end
     end
-    return 1;
+    return widest;
+  endfunction
+
+  // Full tiles fit when every pair of a y tile and a z tile fits its rows in the ring. A
+  // supervolume job whose full tiles do not fit is cut into short tiles, and a job whose
+  // short tiles do not fit either is rejected with ST_REJ_FIT.
+  function bit tiles_fit(mvr_ref_view v, bit short_tiles);
+    return ring_rows_needed(v, short_tiles) <= int'(ring_rows);
+  endfunction
+
+  function bit full_tiles_fit(mvr_ref_view v);
+    return tiles_fit(v, 1'b0);
   endfunction
 
   static function void note(ref status_e list[$], input status_e value);
@@ -188,6 +209,7 @@ class mvr_ref_model;
       if (!in_range(d.bp_base, bp_used, win_base, win_limit)) note(definite, ST_REJ_RANGE);
       if (d.bp_pitch < 8 * v.bw || bp_used > d.bp_size) note(definite, ST_REJ_FIT);
       if (d.bp_pitch * v.bh > d.bp_size) note(possible, ST_REJ_FIT);
+      if (d.supervolume && !tiles_fit(v, 1'b0) && !tiles_fit(v, 1'b1)) note(definite, ST_REJ_FIT);
     end
     if (d.img_pitch < 4 * d.img_width) note(definite, ST_REJ_FIT);
     if (!in_range(d.img_base, d.img_pitch * d.img_height, win_base, win_limit))

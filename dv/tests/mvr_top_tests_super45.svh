@@ -14,6 +14,7 @@
         "super_45_ss2": super_45(1);
         "super_45_ss4": super_45(2);
         "super_45_near": super_45_near();
+        "super_fit_edge": super_fit_edge();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
       if (env.shr.order_violations != 0)
@@ -74,3 +75,47 @@
       super_45_submit(super_job("ramp", 12, 40, 64, FMT_U8, MODE_MIP, 2, m, 8'h01), 1);
       super_run();
     endtask
+
+    // Submit a job whose short tiles need the given number of ring rows, and expect it to be
+    // rejected exactly when they do not fit the ring
+    function void super_fit_submit(mvr_ref_desc d, int rows);
+      mvr_ref_view view = new();
+      int full_rows, short_rows;
+      bit refused;
+      view.compute(d);
+      full_rows = env.model.ring_rows_needed(view, 1'b0);
+      short_rows = env.model.ring_rows_needed(view, 1'b1);
+      $display("[%s] job %04h: full tiles need %0d ring rows, short tiles %0d, ring of %0d",
+               env.test_name, d.job_id, full_rows, short_rows, env.model.ring_rows);
+      if (short_rows != rows)
+        env.fail("fit edge", $sformatf("job %04h: short tiles need %0d ring rows, expected %0d",
+                                       d.job_id, short_rows, rows));
+      super_submit(d);
+      refused = full_rows > int'(env.model.ring_rows) && short_rows > int'(env.model.ring_rows);
+      $display("[%s] job %04h: model predicts %s", env.test_name, d.job_id,
+               env.expected[$].status.name());
+      if (refused != (env.expected[$].status == ST_REJ_FIT))
+        env.fail("fit edge", $sformatf("job %04h: model predicts %s", d.job_id,
+                                       env.expected[$].status.name()));
+    endfunction
+
+    // Jobs at exactly 45 degrees whose short tiles need 2 * MAX_DIM - 1 and 2 * MAX_DIM ring
+    // rows. With the specified ring every job renders. A build that defines
+    // MVR_TEST_RING_ROWS gives the traversal's fit check a smaller ring, and the second job
+    // must then be rejected with ST_REJ_FIT between two jobs that render.
+    task super_fit_edge();
+      int signed m[3][4];
+      int dim = env.cfg.max_dim;
+`ifdef MVR_TEST_RING_ROWS
+      env.model.ring_rows = `MVR_TEST_RING_ROWS;
+`endif
+      diagonal_y(1, 1, m);
+      super_fit_submit(super_job("sphere", 12, 60, 33, FMT_U12, MODE_COMPOSITE, 2, m),
+                       2 * dim - 1);
+      super_fit_submit(super_job("ramp", 12, 61, 33, FMT_U12, MODE_MIP, 2, m, 8'h01), 2 * dim);
+      diagonal_y(-1, 1, m);
+      super_fit_submit(super_job("noise", 12, 60, 34, FMT_U16, MODE_COMPOSITE, 2, m),
+                       2 * dim - 1);
+      super_run();
+    endtask
+

@@ -66,6 +66,11 @@ module tb_top;
       .irq_o     (irq)
   );
 
+`ifdef MVR_TEST_RING_ROWS
+  // Test build whose traversal checks the tiles against a smaller accumulator ring
+  defparam u_dut.u_traverse.RING_ROWS = `MVR_TEST_RING_ROWS;
+`endif
+
   mvr_tb_backdoor u_backdoor ();
 
   // Cycle watchdog

@@ -136,6 +136,27 @@ def row_bound(view, tiling, ty, tz):
     return math.ceil(extent)
 
 
+def ring_rows(view, tiling):
+    """Most rows v_first .. v_last of any pair of a y tile and a z tile, samples or not."""
+    widest = 0
+    for tz in range(len(tiling.z) - 1):
+        m_lo, m_hi = owned_planes(view, tiling, tz)
+        fy_min, fy_max = sorted((view.fy(m_lo), view.fy(m_hi)))
+        for ty in range(len(tiling.y) - 1):
+            y_lo, y_hi = Tiling.span(tiling.y, ty)
+            widest = max(widest, ceil_div(y_hi - fy_min, ONE) - ceil_div(y_lo - fy_max, ONE))
+    return widest
+
+
+def tiling_decision(view, size, ring):
+    """Full tiles where they fit the ring, else short tiles, else a rejection with ST_REJ_FIT."""
+    if ring_rows(view, Tiling(view, size, False)) <= ring:
+        return "full"
+    if ring_rows(view, Tiling(view, size, True)) <= ring:
+        return "short"
+    return "rejected"
+
+
 def check_job(view, tiling):
     """Return a list of rule violations and the largest ring span of the job."""
     faults = tiling.faults()
@@ -304,6 +325,7 @@ def main():
     checked = 0
     short_jobs = {}
     widest_seen = {}
+    decisions = {}
     for index, (m, n, ss, size) in enumerate(cases):
         view = Setup(m, n, ss)
         if not view.valid:
@@ -323,6 +345,13 @@ def main():
             short_jobs[(size, ss)] = short_jobs.get((size, ss), 0) + 1
             key = (size, ss, True)
             widest_seen[key] = max(widest_seen.get(key, 0), widest)
+
+        # Decide the tiling at the specified ring and at a ring one row smaller
+        for ring_name, ring in (("2 * MAX_DIM", 2 * size), ("2 * MAX_DIM - 1", 2 * size - 1)):
+            decision = tiling_decision(view, size, ring)
+            decisions[(ring_name, decision)] = decisions.get((ring_name, decision), 0) + 1
+            if ring == 2 * size and decision == "rejected":
+                faults.append(f"rejected for its tiling at the ring of {ring} rows")
         checked += 1
         if faults:
             failures += 1
@@ -338,7 +367,14 @@ def main():
         print(f"MAX_DIM {size}, SS {ss}, {tiles}: widest strip {widest} rows of {2 * size}")
     for (size, ss), count in sorted(short_jobs.items()):
         print(f"MAX_DIM {size}, SS {ss}: {count} jobs cut short")
+    for (ring_name, decision), count in sorted(decisions.items()):
+        print(f"ring of {ring_name} rows: {count} jobs {decision}")
     print(f"{checked} views checked, {sum(short_jobs.values())} with short tiles")
+
+    # The smaller ring must reach the rejection rule, or the rule goes untested
+    if decisions.get(("2 * MAX_DIM - 1", "rejected"), 0) == 0:
+        failures += 1
+        print("FAIL no job is rejected at the ring of 2 * MAX_DIM - 1 rows")
     print(f"{checked - failures} passed, {failures} failed")
     return 1 if failures else 0
 

@@ -358,7 +358,8 @@ Order  Status                  Rejected when
                                (magnitude 128 or more), the view direction is zero, or the
                                inverse warp does not fit its format (see `View setup`_)
 9      ``ST_REJ_FIT``          The base-plane pitch is below 16 * ceil(BW / 2), or pitch * BH
-                               exceeds the base-plane size
+                               exceeds the base-plane size, or a supervolume job overflows
+                               the accumulator ring in short tiles (see `Short tiles`_)
 10     ``ST_REJ_DIMS``         The image width or height is 0
 11     ``ST_REJ_FIT``          4 * width exceeds the image pitch
 12     ``ST_REJ_RANGE``        The image lies partly or wholly outside the window
@@ -950,14 +951,19 @@ degrees in y), a strip of full tiles can therefore need 2 * MAX_DIM + 1 rows.
 
 The check stage computes v_last - v_first + 1 of the full tiles for every pair of a y
 tile and a z tile, with v_first and v_last as defined above (whether or not the
-subvolume holds samples). When any pair exceeds 2 * MAX_DIM, the job is rendered in
-short tiles (see `Tiles`_). A first y tile then spans at most MAX_DIM - 7/2 and a front
-z tile that is not the only one at most MAX_DIM - 1/2 - 1/SS, so every strip fits the
-ring at any view. At SS 1 full tiles always fit, and plain jobs are never tiled.
+subvolume holds samples). When any pair exceeds 2 * MAX_DIM, it computes the same for
+every pair of the short tiles (see `Tiles`_), with their own cuts, owned planes and
+spans. The job is rendered in short tiles when no pair of them exceeds 2 * MAX_DIM.
+Otherwise it is rejected with ``ST_REJ_FIT`` by check 9, and its record gives BW and BH.
+
+A short first y tile spans at most MAX_DIM - 7/2, every other y tile at most MAX_DIM,
+and a front z tile that is not the only one at most MAX_DIM - 1/2 - 1/SS, so a strip of
+short tiles needs at most 2 * MAX_DIM rows at any view. No job is therefore rejected for
+its tiling, but the check is still made, so that a strip can never overwrite live rows
+of the ring. At SS 1 full tiles always fit, and plain jobs are never tiled.
 
 Short tiles do not change the result, which is bit-exact with the untiled volume, but
-they can add one y tile and one z tile, with their apron reads. No supervolume job is
-rejected for its tiling.
+they can add one y tile and one z tile, with their apron reads.
 
 Warp
 ~~~~
@@ -1400,6 +1406,46 @@ has not written since the reset, so a job after reset is bit-exact whatever the 
 held. A reset in the middle of traffic abandons all outstanding bursts. The memory
 system must be reset with the engine, because a response to a burst from before the reset
 must not arrive after it.
+
+Registers without reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register that steers control (states, valid bits, mode and tile flags, counters
+and pointers) has a reset. The registers below have none, because each job writes them
+before it reads them, so no output and no decision depends on their value after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Unit
+     - Registers
+     - Written before use by
+   * - Traversal sequencer
+     - View setup: the captured matrix, translation, dimensions and base-plane limits,
+       the cross product and its magnitudes, the permuted direction, matrix and
+       dimensions, the shears, plane offsets, base-plane origin and extents, the sums of
+       the setup terms and the inverse warp
+     - The setup step that computes each of them, which the job's steps run in a fixed
+       order after ``setup_valid_i``. The check stage reads the results only with
+       ``setup_done_o``.
+   * -
+     - Setup multiply-accumulate and divisions: term magnitudes, product sign, sum,
+       dividend and its sign, quotients
+     - The load step of every term and division. The sum is cleared at the first term of
+       each sum.
+   * -
+     - Tile fit check: tile edges, Fy at the owned planes, row counts of the y tiles
+     - The steps of the z tile walk, which start from ``start_i``
+   * -
+     - Block sequencer and subvolume search: job geometry, candidate bounds, plane
+       products and positions, ray and row ranges, the found and current subvolume,
+       the strip's last ray, the layer's planes, positions and window
+     - The capture at ``start_i`` and the state before each read
+   * -
+     - Plane generator: the plane-0 constants and steps, the current block, and the
+       positions of the current plane, its checkpoint and its mark
+     - ``render_start_i``, and the load of each block from the queue before its seek
 
 Concurrent requests
 -------------------

@@ -276,10 +276,18 @@ Weaknesses
   fetched brick reaches the slice buffer, which costs ``top/super_cycles`` about
   70 cycles.
 * Short supervolume tiles are chosen only when full tiles would overflow the accumulator
-  ring. Their fit is shown by ``top/super_tiling`` on 696 views and checked in
-  simulation by an assertion in the traversal sequencer. The hardware does not check
-  it. A job in short tiles can have one more y tile and one more z tile, and its render
+  ring. A job in short tiles can have one more y tile and one more z tile, and its render
   time against full tiles has not been measured.
+* Short tiles always fit the ring of 2 * MAX_DIM rows, so the view setup's rejection of a
+  job whose short tiles overflow it is reached only in test builds whose traversal checks
+  against a ring one row smaller (``unit/traverse_ring``, ``top/super_fit_ring``). In
+  ``top/super_fit_ring`` the compositor keeps its ring of 2 * MAX_DIM rows.
+* The fit check of short tiles walks every z tile a second time, at four cycles a tile,
+  so a job cut short takes up to about 260 more cycles of view setup at MAX_DIM 32 and
+  2,048 slices (``unit/traverse_small``). The setup runs while the previous job renders.
+* The view setup decides check 9 (the base-plane fit and the tiling) before the inverse
+  warp part of check 8, so a job that fails both is rejected with ``ST_REJ_FIT`` rather
+  than ``ST_REJ_VIEW``. No test has such a job.
 * The strict traffic check of ``top/super_rand`` and ``top/super_empty_strict`` accepts
   all or none of a strip's loads where the tile and apron hold occupied bricks but no
   owned sample lies in one, and for every strip of a job with ``term_skip``, because

@@ -370,6 +370,12 @@ Descriptor fields and checks
      - ``unit/frontend``, ``top/reject`` (the testbench compares the record's base-plane
        size with the model's for checks 9, 11 and 12, and 0 for earlier checks)
      - ``reject_fit``, ``reject_range``
+   * - Check 9 for supervolumes: a job whose short tiles overflow the accumulator ring
+       is rejected with ``ST_REJ_FIT`` and its base-plane size
+     - ``unit/traverse_ring`` and ``top/super_fit_ring`` (the traversal's ring one row
+       short of 2 * MAX_DIM, the job between two that render), ``top/super_tiling``
+       (the decision at both ring sizes)
+     - ``reject_fit``
 
 Traversal, view setup and sampling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -491,7 +497,8 @@ Supervolumes
    * - A job whose full tiles would overflow the accumulator ring is rendered in short
        tiles, and no supervolume job is rejected for its tiling
      - ``top/super_45_ss2``, ``top/super_45_ss4``, ``top/super_45_near``,
-       ``top/super_modes``, ``top/super_rand``, ``top/super_tiling``
+       ``top/super_fit_edge`` (jobs that need exactly 2 * MAX_DIM - 1 and 2 * MAX_DIM
+       rows), ``top/super_modes``, ``top/super_rand``, ``top/super_tiling``
      - ``ok_super_ss2``, ``ok_super_ss4``
    * - A subvolume strip whose blocks are all skipped neither reads nor writes
      - ``top/super_empty`` and ``top/super_empty_strict`` (partial-result reads checked

@@ -250,7 +250,9 @@ Weaknesses
   so such a job's signature never matches. It ends in ``ST_ERROR``, which takes
   precedence over ``ST_INTEGRITY``.
 * The subvolume search and the short tiles grew the traversal unit from 518,000 to
-  743,000 µm² (``make synth``), and plain jobs now start about 15 cycles later. The
+  743,000 µm². With the fit check of short tiles it takes 740,000 µm² and meets the
+  layout estimate with 0.82 ns to spare (``make synth``). Plain jobs now start about
+  15 cycles later. The
   slice buffer holds MAX_DIM / 4 + 2 brick rows in every build, two more than a plain
   job needs.
 * The slice buffer's column clamp for tiled strips and its first-layer lag-slice skip are

@@ -112,7 +112,6 @@ module mvr_tr_search
   logic signed [PRODUCT_W-1:0] mul_p;
   pos_t mul_scaled;
 
-
   // The search runs one subvolume ahead of the walk, so the last strip of a subvolume knows
   // whether another subvolume with samples follows. Subvolumes without samples are passed
   // over here.

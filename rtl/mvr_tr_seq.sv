@@ -339,8 +339,6 @@ module mvr_tr_seq
   end
 
   // Find the next subvolume with samples
-  // The search runs one subvolume ahead of the walk, so the last strip of a subvolume knows
-  // whether another subvolume with samples follows.
   mvr_tr_search #(
       .CFG      (CFG),
       .RING_ROWS(RING_ROWS),

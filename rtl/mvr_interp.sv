@@ -35,15 +35,15 @@ module mvr_interp #(
     logic [LANES-1:0][3:0] flags;
   } z_side_t;
 
-  logic [4*LANES-1:0][15:0] x_a;
-  logic [4*LANES-1:0][15:0] x_b;
-  logic [4*LANES-1:0][15:0] x_r;
-  logic [2*LANES-1:0][15:0] y_a;
-  logic [2*LANES-1:0][15:0] y_b;
-  logic [2*LANES-1:0][15:0] y_r;
-  logic [LANES-1:0][15:0] z_a;
-  logic [LANES-1:0][15:0] z_b;
-  logic [LANES-1:0][15:0] z_r;
+  logic [4*LANES-1:0][VOXEL_W-1:0] x_a;
+  logic [4*LANES-1:0][VOXEL_W-1:0] x_b;
+  logic [4*LANES-1:0][FINE_W-1:0] x_r;
+  logic [2*LANES-1:0][FINE_W-1:0] y_a;
+  logic [2*LANES-1:0][FINE_W-1:0] y_b;
+  logic [2*LANES-1:0][FINE_W-1:0] y_r;
+  logic [LANES-1:0][FINE_W-1:0] z_a;
+  logic [LANES-1:0][FINE_W-1:0] z_b;
+  logic [LANES-1:0][FINE_W-1:0] z_r;
   x_side_t x_side_in;
   x_side_t x_side_out;
   y_side_t y_side_in;
@@ -74,8 +74,10 @@ module mvr_interp #(
   end
 
   mvr_ip_lerp #(
-      .N     (4 * LANES),
-      .side_t(x_side_t)
+      .N      (4 * LANES),
+      .IN_W   (VOXEL_W),
+      .IN_FRAC(0),
+      .side_t (x_side_t)
   ) u_lerp_x (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -103,8 +105,10 @@ module mvr_interp #(
   end
 
   mvr_ip_lerp #(
-      .N     (2 * LANES),
-      .side_t(y_side_t)
+      .N      (2 * LANES),
+      .IN_W   (FINE_W),
+      .IN_FRAC(SAMPLE_FRAC),
+      .side_t (y_side_t)
   ) u_lerp_y (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -129,8 +133,10 @@ module mvr_interp #(
   end
 
   mvr_ip_lerp #(
-      .N     (LANES),
-      .side_t(z_side_t)
+      .N      (LANES),
+      .IN_W   (FINE_W),
+      .IN_FRAC(SAMPLE_FRAC),
+      .side_t (z_side_t)
   ) u_lerp_z (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -154,14 +160,13 @@ module mvr_interp #(
       out_lane_o[lane].exists   = z_side_out.flags[lane][2];
       out_lane_o[lane].skipped  = z_side_out.flags[lane][1];
       out_lane_o[lane].poisoned = z_side_out.flags[lane][0];
-      out_lane_o[lane].value    = z_r[lane];
+      out_lane_o[lane].value    = z_r[lane][FINE_W-1-:VOXEL_W];
+      out_lane_o[lane].frac     = z_r[lane][SAMPLE_FRAC-1:0];
     end
   end
 
 `ifndef SYNTHESIS
-  localparam int unsigned StageLatency = mul_latency(17, WEIGHT_W + 1, 1'b1) + 1;
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##(3 * StageLatency)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##(ip_latency())
                    out_valid_o)
   else $error("interpolation pipeline lost a bundle");
 

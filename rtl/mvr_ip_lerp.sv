@@ -1,59 +1,78 @@
 // Linear interpolation stage
 
 module mvr_ip_lerp #(
-    parameter int unsigned N = 4,
-    parameter type side_t = logic
+    parameter  int unsigned N       = 4,
+    parameter  int unsigned IN_W    = mvr_pkg::FINE_W,
+    parameter  int unsigned IN_FRAC = mvr_pkg::SAMPLE_FRAC,
+    parameter  type         side_t  = logic,
+    localparam int unsigned OUT_W   = mvr_pkg::FINE_W
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           valid_i,
-    input  logic             [N-1:0][15:0] a_i,
-    input  logic             [N-1:0][15:0] b_i,
-    input  mvr_pkg::weight_t               f_i,
-    input  side_t                          side_i,
-    output logic                           valid_o,
-    output logic             [N-1:0][15:0] r_o,
-    output side_t                          side_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            valid_i,
+    input  logic             [N-1:0][ IN_W-1:0] a_i,
+    input  logic             [N-1:0][ IN_W-1:0] b_i,
+    input  mvr_pkg::weight_t                f_i,
+    input  side_t                           side_i,
+    output logic                            valid_o,
+    output logic             [N-1:0][OUT_W-1:0] r_o,
+    output side_t                           side_o
 );
 
-  localparam int unsigned DiffW = 17;
-  localparam int unsigned WeightW = mvr_pkg::WEIGHT_W + 1;
-  localparam int unsigned ProductW = DiffW + WeightW;
-  localparam int unsigned MulLatency = mvr_pkg::mul_latency(DiffW, WeightW, 1'b1);
-  localparam logic signed [ProductW:0] Half = (ProductW + 1)'(2048);
+  localparam int unsigned WeightW = mvr_pkg::WEIGHT_W;
+  localparam int unsigned ProductW = IN_W + WeightW;
+  localparam int unsigned SumW = ProductW + 2;
+  localparam int unsigned Lift = mvr_pkg::SAMPLE_FRAC - IN_FRAC;
+  localparam int unsigned Shift = WeightW - Lift;
+  localparam int unsigned MulLatency = mvr_pkg::mul_latency(IN_W, WeightW, 1'b0);
+  localparam logic [SumW-1:0] Half = SumW'(1) << (Shift - 1);
 
+  logic [N-1:0] negative;
+  logic [N-1:0][IN_W-1:0] distance;
   logic [N-1:0] mul_valid;
   logic [N-1:0][ProductW-1:0] product;
-  logic [N-1:0][15:0] a_delay[MulLatency];
+  logic [N-1:0][IN_W-1:0] a_delay[MulLatency];
+  logic [N-1:0] negative_delay[MulLatency];
   side_t side_delay[MulLatency];
   logic valid_q;
-  logic [N-1:0][15:0] result_q;
+  logic [N-1:0][OUT_W-1:0] result_q;
   side_t side_q;
+
+  // Split each difference into sign and size
+  // The multipliers then take unsigned operands, so the 12-bit weight stays one digit.
+  always_comb begin
+    for (int unsigned lane = 0; lane < N; lane++) begin
+      negative[lane] = b_i[lane] < a_i[lane];
+      distance[lane] = negative[lane] ? a_i[lane] - b_i[lane] : b_i[lane] - a_i[lane];
+    end
+  end
 
   // Multiply the differences by the weight
   for (genvar lane = 0; lane < N; lane++) begin : g_mul
     mvr_mul #(
-        .A_W   (DiffW),
+        .A_W   (IN_W),
         .B_W   (WeightW),
-        .SIGNED(1'b1)
+        .SIGNED(1'b0)
     ) u_mul (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(valid_i),
-        .a_i    (DiffW'({1'b0, b_i[lane]}) - DiffW'({1'b0, a_i[lane]})),
-        .b_i    ({1'b0, f_i}),
+        .a_i    (distance[lane]),
+        .b_i    (f_i),
         .valid_o(mul_valid[lane]),
         .p_o    (product[lane])
     );
   end
 
-  // Carry the start values and side data alongside
+  // Carry the start values, signs and side data alongside
   always_ff @(posedge clk_i) begin
-    a_delay[0]    <= a_i;
-    side_delay[0] <= side_i;
+    a_delay[0]        <= a_i;
+    negative_delay[0] <= negative;
+    side_delay[0]     <= side_i;
     for (int unsigned step = 1; step < MulLatency; step++) begin
-      a_delay[step]    <= a_delay[step-1];
-      side_delay[step] <= side_delay[step-1];
+      a_delay[step]        <= a_delay[step-1];
+      negative_delay[step] <= negative_delay[step-1];
+      side_delay[step]     <= side_delay[step-1];
     end
   end
 
@@ -67,8 +86,12 @@ module mvr_ip_lerp #(
     if (mul_valid[0]) begin
       side_q <= side_delay[MulLatency-1];
       for (int unsigned lane = 0; lane < N; lane++) begin
-        result_q[lane] <= 16'(($signed({1'b0, a_delay[MulLatency-1][lane]}) +
-                               (($signed(product[lane]) + Half) >>> mvr_pkg::WEIGHT_W)));
+        logic [SumW-1:0] biased;
+        logic [OUT_W-1:0] start;
+        biased = negative_delay[MulLatency-1][lane] ? ~SumW'(product[lane]) + Half + SumW'(1) :
+            SumW'(product[lane]) + Half;
+        start = OUT_W'(a_delay[MulLatency-1][lane]) << Lift;
+        result_q[lane] <= OUT_W'($signed({1'b0, start}) + ($signed(biased) >>> Shift));
       end
     end
   end

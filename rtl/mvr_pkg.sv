@@ -320,7 +320,9 @@ package mvr_pkg;
   localparam int unsigned POS_W = 42;
   localparam int unsigned WEIGHT_W = 12;  // trilinear weights, 0 to 4095/4096
   localparam int unsigned VOXEL_W = 16;  // normalised voxel and sample
-  localparam int unsigned GRAD_W = 20;  // signed gradient components
+  localparam int unsigned SAMPLE_FRAC = 8;  // fraction bits of the fine sample
+  localparam int unsigned FINE_W = VOXEL_W + SAMPLE_FRAC;  // fine sample, Q16.8
+  localparam int unsigned GRAD_W = 28;  // signed gradient components, Q.8
   localparam int unsigned MAG_W = 20;
   localparam int unsigned INDEX_W = 12;  // windowed classification index
   localparam int unsigned CHAN_W = 12;  // colour, alpha and LUT factors
@@ -342,6 +344,7 @@ package mvr_pkg;
   typedef logic [WEIGHT_W-1:0] weight_t;
   typedef logic [VOXEL_W-1:0] voxel_t;
   typedef logic [VOXEL_W-1:0] sample_t;
+  typedef logic [FINE_W-1:0] fine_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [CHAN_W-1:0] chan_t;
@@ -718,16 +721,14 @@ package mvr_pkg;
     logic    owned;     // sample belongs to the current subvolume, always 1 without tiling
     logic    exists;    // sample position inside the volume
     logic    skipped;   // footprint meets an empty brick (skip_en)
-    logic    poisoned;  // footprint meets a poisoned brick
-    sample_t value;
+    logic                   poisoned;  // footprint meets a poisoned brick
+    sample_t                value;     // top bits of the fine sample
+    logic [SAMPLE_FRAC-1:0] frac;
   } lane_sample_t;
 
   // Per-lane output of the gradient unit
   typedef struct packed {
     lane_sample_t s;
-    grad_t        gx;        // object axes
-    grad_t        gy;
-    grad_t        gz;
     logic [7:0]   gm_index;
     logic [2:0]   face;
     cube_q_t      qa;
@@ -995,13 +996,14 @@ package mvr_pkg;
   } sb_plane_t;
 
   // Gradient lane: differences, shear removal, magnitude and cube-map coordinates
-  localparam int unsigned GR_DIFF_W = VOXEL_W + 1;
+  localparam int unsigned GR_DIFF_W = FINE_W + 1;
   localparam int unsigned GR_ABS_W = GRAD_W - 1;
-  localparam int unsigned GR_SQ_SUM_W = 2 * GR_ABS_W + 2;
+  localparam int unsigned GR_STEP_W = VOXEL_W + 3;  // component rounded to whole steps
+  localparam int unsigned GR_SQ_SUM_W = 2 * GR_STEP_W + 2;
 
   typedef struct packed {
-    logic    exists;
-    sample_t value;
+    logic  exists;
+    fine_t fine;
   } gr_neighbour_t;
 
   // Centre sample and its six neighbours, in permuted axes
@@ -1017,7 +1019,7 @@ package mvr_pkg;
 
   // Cycles from a stencil to its lane_grad_t
   function automatic int unsigned gr_lane_latency();
-    return 3 + mul_latency(SHEAR_W, GR_DIFF_W, 1'b1) + mul_latency(GR_ABS_W, GR_ABS_W, 1'b0) +
+    return 3 + mul_latency(SHEAR_W, GR_DIFF_W, 1'b1) + mul_latency(GR_STEP_W, GR_STEP_W, 1'b0) +
         sqrt_latency(GR_SQ_SUM_W) + 2;
   endfunction
 
@@ -1066,7 +1068,7 @@ package mvr_pkg;
 
   // Cycles from an issue bundle to its interpolated samples (three lerp stages)
   function automatic int unsigned ip_latency();
-    return 3 * (mul_latency(VOXEL_W + 1, WEIGHT_W + 1, 1'b1) + 1);
+    return 3 * (mul_latency(FINE_W, WEIGHT_W, 1'b0) + 1);
   endfunction
 
 endpackage

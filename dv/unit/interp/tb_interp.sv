@@ -46,11 +46,13 @@ module tb_interp;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // Rounded lerp as the rendering rules give it
-  function automatic int lerp(int a, int b, int f);
-    longint product;
-    product = longint'(b - a) * f + 2048;
-    return a + int'(product >>> 12);
+  // Rounded lerps as the rendering rules give them, voxels to Q16.8 and Q16.8 to Q16.8
+  function automatic longint first(longint a, longint b, longint f);
+    return (a <<< 8) + (((b - a) * f + 8) >>> 4);
+  endfunction
+
+  function automatic longint lerp(longint a, longint b, longint f);
+    return a + (((b - a) * f + 2048) >>> 12);
   endfunction
 
   function automatic int corner_value();
@@ -84,9 +86,10 @@ module tb_interp;
     in_weights.fz = weight_t'(weight_value());
     item.meta = in_meta;
     for (int lane = 0; lane < LANES; lane++) begin
-      int c [8];
-      int cy[4];
-      int cz[2];
+      longint c [8];
+      longint cy[4];
+      longint cz[2];
+      longint fine;
       for (int index = 0; index < 8; index++) begin
         c[index] = corner_value();
         in_lane[lane].voxels[index] = 16'(c[index]);
@@ -96,9 +99,11 @@ module tb_interp;
       in_lane[lane].skipped  = $urandom_range(1, 0);
       in_lane[lane].poisoned = $urandom_range(1, 0);
       for (int pair = 0; pair < 4; pair++)
-      cy[pair] = lerp(c[2*pair], c[2*pair+1], int'(in_weights.fx));
-      for (int z = 0; z < 2; z++) cz[z] = lerp(cy[2*z], cy[2*z+1], int'(in_weights.fy));
-      item.lanes[lane].value    = sample_t'(lerp(cz[0], cz[1], int'(in_weights.fz)));
+      cy[pair] = first(c[2*pair], c[2*pair+1], longint'(in_weights.fx));
+      for (int z = 0; z < 2; z++) cz[z] = lerp(cy[2*z], cy[2*z+1], longint'(in_weights.fy));
+      fine                      = lerp(cz[0], cz[1], longint'(in_weights.fz));
+      item.lanes[lane].value    = sample_t'(fine >>> SAMPLE_FRAC);
+      item.lanes[lane].frac     = SAMPLE_FRAC'(fine);
       item.lanes[lane].owned    = in_lane[lane].owned;
       item.lanes[lane].exists   = in_lane[lane].exists;
       item.lanes[lane].skipped  = in_lane[lane].skipped;

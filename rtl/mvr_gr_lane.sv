@@ -17,20 +17,23 @@ module mvr_gr_lane #(
   localparam int unsigned DiffW = GR_DIFF_W;
   localparam int unsigned WideW = GR_DIFF_W + 2;
   localparam int unsigned AbsW = GR_ABS_W;
+  localparam int unsigned StepW = GR_STEP_W;
   localparam int unsigned SumW = GR_SQ_SUM_W;
   localparam int unsigned RootW = (SumW + 1) / 2;
   localparam int unsigned ShearProductW = SHEAR_W + DiffW;
   localparam int unsigned NumeratorW = AbsW + 1 + 9;
   localparam int unsigned ShearLatency = mul_latency(SHEAR_W, DiffW, 1'b1);
-  localparam int unsigned SquareLatency = mul_latency(AbsW, AbsW, 1'b0);
+  localparam int unsigned SquareLatency = mul_latency(StepW, StepW, 1'b0);
   localparam int unsigned SqrtLatency = sqrt_latency(SumW);
   localparam int unsigned DivLatency = div_pipe_latency(CUBE_Q_W);
   localparam int unsigned MagnitudePath = SquareLatency + 1 + SqrtLatency + 1;
   localparam logic signed [ShearProductW-1:0] ShearHalf = ShearProductW'(1) <<< (SHEAR_FRAC - 1);
+  localparam logic [AbsW-1:0] StepHalf = AbsW'(1) << (SAMPLE_FRAC - 1);
 
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [WideW-1:0] wide_t;
   typedef logic [AbsW-1:0] abs_t;
+  typedef logic [StepW-1:0] step_t;
 
   typedef struct packed {
     lane_sample_t centre;
@@ -41,9 +44,6 @@ module mvr_gr_lane #(
 
   typedef struct packed {
     lane_sample_t centre;
-    grad_t        gx;
-    grad_t        gy;
-    grad_t        gz;
     logic [2:0]   face;
     logic         zero;
   } object_stage_t;
@@ -51,13 +51,13 @@ module mvr_gr_lane #(
   // Differences
   logic                              valid1_q;
   diff_stage_t                       diff1_q;
-  sample_t                           centre_value;
-  sample_t                           x_low;
-  sample_t                           x_high;
-  sample_t                           y_low;
-  sample_t                           y_high;
-  sample_t                           w_low;
-  sample_t                           w_high;
+  fine_t                             centre_fine;
+  fine_t                             x_low;
+  fine_t                             x_high;
+  fine_t                             y_low;
+  fine_t                             y_high;
+  fine_t                             w_low;
+  fine_t                             w_high;
   diff_t                             w_diff;
 
   // Shear removal
@@ -76,7 +76,7 @@ module mvr_gr_lane #(
   // Object axes and major component
   logic                              valid4_q;
   object_stage_t                     object4_q;
-  abs_t                              abs4_q         [3];
+  step_t                             step4_q        [3];
   logic          [   NumeratorW-1:0] numerator_a4_q;
   logic          [   NumeratorW-1:0] numerator_b4_q;
   abs_t                              major4_q;
@@ -90,7 +90,7 @@ module mvr_gr_lane #(
 
   // Magnitude and cube map
   logic          [              2:0] square_valid;
-  logic          [       2*AbsW-1:0] square         [3];
+  logic          [      2*StepW-1:0] square         [3];
   logic                              valid6_q;
   logic          [         SumW-1:0] sum6_q;
   logic                              root_valid;
@@ -105,13 +105,13 @@ module mvr_gr_lane #(
   logic          [        RootW-1:0] scaled;
 
   // Replace missing neighbours by the centre
-  assign centre_value = stencil_i.centre.value;
-  assign x_low = stencil_i.x_low.exists ? stencil_i.x_low.value : centre_value;
-  assign x_high = stencil_i.x_high.exists ? stencil_i.x_high.value : centre_value;
-  assign y_low = stencil_i.y_low.exists ? stencil_i.y_low.value : centre_value;
-  assign y_high = stencil_i.y_high.exists ? stencil_i.y_high.value : centre_value;
-  assign w_low = stencil_i.w_low.exists ? stencil_i.w_low.value : centre_value;
-  assign w_high = stencil_i.w_high.exists ? stencil_i.w_high.value : centre_value;
+  assign centre_fine = {stencil_i.centre.value, stencil_i.centre.frac};
+  assign x_low = stencil_i.x_low.exists ? stencil_i.x_low.fine : centre_fine;
+  assign x_high = stencil_i.x_high.exists ? stencil_i.x_high.fine : centre_fine;
+  assign y_low = stencil_i.y_low.exists ? stencil_i.y_low.fine : centre_fine;
+  assign y_high = stencil_i.y_high.exists ? stencil_i.y_high.fine : centre_fine;
+  assign w_low = stencil_i.w_low.exists ? stencil_i.w_low.fine : centre_fine;
+  assign w_high = stencil_i.w_high.exists ? stencil_i.w_high.fine : centre_fine;
   assign w_diff = diff_t'({1'b0, w_high}) - diff_t'({1'b0, w_low});
 
   // Take central differences
@@ -248,30 +248,29 @@ module mvr_gr_lane #(
   always_ff @(posedge clk_i) begin
     if (valid3_q) begin
       object4_q.centre <= centre3_q;
-      object4_q.gx     <= object_grad[0];
-      object4_q.gy     <= object_grad[1];
-      object4_q.gz     <= object_grad[2];
       object4_q.face   <= {major_axis, major_grad[GRAD_W-1]};
       object4_q.zero   <= major_abs == '0;
-      for (int unsigned axis = 0; axis < 3; axis++) abs4_q[axis] <= object_abs[axis];
+      for (int unsigned axis = 0; axis < 3; axis++) begin
+        step4_q[axis] <= StepW'((object_abs[axis] + StepHalf) >> SAMPLE_FRAC);
+      end
       major4_q       <= major_abs;
       numerator_a4_q <= NumeratorW'(GRAD_W'(minor_a) + GRAD_W'(major_abs)) << 9;
       numerator_b4_q <= NumeratorW'(GRAD_W'(minor_b) + GRAD_W'(major_abs)) << 9;
     end
   end
 
-  // Square and sum for the magnitude
+  // Square and sum the components rounded to whole steps
   for (genvar axis = 0; axis < 3; axis++) begin : g_square
     mvr_mul #(
-        .A_W   (AbsW),
-        .B_W   (AbsW),
+        .A_W   (StepW),
+        .B_W   (StepW),
         .SIGNED(1'b0)
     ) u_square (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(valid4_q),
-        .a_i    (abs4_q[axis]),
-        .b_i    (abs4_q[axis]),
+        .a_i    (step4_q[axis]),
+        .b_i    (step4_q[axis]),
         .valid_o(square_valid[axis]),
         .p_o    (square[axis])
     );
@@ -356,9 +355,6 @@ module mvr_gr_lane #(
   always_ff @(posedge clk_i) begin
     if (root_valid) begin
       grad8_q.s <= object_aligned.centre;
-      grad8_q.gx <= object_aligned.gx;
-      grad8_q.gy <= object_aligned.gy;
-      grad8_q.gz <= object_aligned.gz;
       grad8_q.gm_index <= scaled > RootW'(255) ? 8'd255 : 8'(scaled);
       grad8_q.face <= object_aligned.face;
       grad8_q.qa <= object_aligned.zero ? CUBE_Q_W'(512) : cube_aligned[2*CUBE_Q_W-1-:CUBE_Q_W];

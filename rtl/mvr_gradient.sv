@@ -476,7 +476,10 @@ module mvr_gradient #(
 
       // Use an uncorrectable word's samples as 0; the poison flag follows them
       if (read_poison[index]) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) read_entry[index].lanes[lane].value = '0;
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          read_entry[index].lanes[lane].value = '0;
+          read_entry[index].lanes[lane].frac  = '0;
+        end
       end
     end
   end
@@ -511,17 +514,17 @@ module mvr_gradient #(
         if (index >= 2 && near_real[index] && read_poison[index-1]) centre.poisoned = 1'b1;
       end
       stencil[lane].centre = centre;
-      stencil[lane].x_low  = '{exists: near[0].exists, value: near[0].value};
-      stencil[lane].x_high = '{exists: near[1].exists, value: near[1].value};
+      stencil[lane].x_low  = '{exists: near[0].exists, fine: {near[0].value, near[0].frac}};
+      stencil[lane].x_high = '{exists: near[1].exists, fine: {near[1].value, near[1].frac}};
       if (delta > 0) begin
-        stencil[lane].y_low  = '{exists: near[2].exists, value: near[2].value};
-        stencil[lane].y_high = '{exists: near[3].exists, value: near[3].value};
+        stencil[lane].y_low  = '{exists: near[2].exists, fine: {near[2].value, near[2].frac}};
+        stencil[lane].y_high = '{exists: near[3].exists, fine: {near[3].value, near[3].frac}};
       end else begin
-        stencil[lane].y_low  = '{exists: near[3].exists, value: near[3].value};
-        stencil[lane].y_high = '{exists: near[2].exists, value: near[2].value};
+        stencil[lane].y_low  = '{exists: near[3].exists, fine: {near[3].value, near[3].frac}};
+        stencil[lane].y_high = '{exists: near[2].exists, fine: {near[2].value, near[2].frac}};
       end
-      stencil[lane].w_low  = '{exists: near[4].exists, value: near[4].value};
-      stencil[lane].w_high = '{exists: near[5].exists, value: near[5].value};
+      stencil[lane].w_low  = '{exists: near[4].exists, fine: {near[4].value, near[4].frac}};
+      stencil[lane].w_high = '{exists: near[5].exists, fine: {near[5].value, near[5].frac}};
     end
   end
 

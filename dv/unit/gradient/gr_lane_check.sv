@@ -34,21 +34,23 @@ module gr_lane_check (
       .grad_o   (grad)
   );
 
-  function automatic sample_t random_value(int flat);
+  // Fine samples: equal to a shared level, a few fraction steps off it, or extreme
+  function automatic fine_t random_value(int flat);
     case ($urandom_range(
-        5, 0
+        6, 0
     ))
-      0: return sample_t'(flat);
-      1: return 16'hFFFF;
-      2: return 16'h0000;
-      default: return sample_t'($urandom());
+      0: return fine_t'(flat);
+      1: return fine_t'(flat) + fine_t'($urandom_range(3, 0));
+      2: return '1;
+      3: return '0;
+      default: return fine_t'($urandom());
     endcase
   endfunction
 
   function automatic gr_neighbour_t random_neighbour(int flat);
     gr_neighbour_t result;
     result.exists = $urandom_range(5, 0) != 0;
-    result.value  = random_value(flat);
+    result.fine   = random_value(flat);
     return result;
   endfunction
 
@@ -110,7 +112,7 @@ module gr_lane_check (
         in_valid = $urandom_range(3, 0) != 0;
         if (in_valid) begin
           flat = $urandom();
-          stencil.centre.value = random_value(flat);
+          {stencil.centre.value, stencil.centre.frac} = random_value(flat);
           stencil.centre.exists = $urandom_range(1, 0);
           stencil.centre.skipped = $urandom_range(1, 0);
           stencil.centre.poisoned = $urandom_range(1, 0);

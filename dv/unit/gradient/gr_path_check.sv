@@ -491,30 +491,19 @@ module gr_path_check #(
     brick = brick_queue.size() > 0 ? brick_queue[0] : '0;
   end
 
-  // Trilinear sample from the cell, x first, then y, then z
-  function automatic int lerp(int a, int b, int f);
-    return a + ((((b - a) * f) + 2048) >>> 12);
-  endfunction
-
   task automatic expected_sample(input longint u, input longint v, input int m,
                                  output lane_sample_t sample);
     sample_cell_t lane_cell;
-    int fx, fy, fz, c00, c10, c01, c11, c0, c1;
+    longint fx, fy, fz;
     expected_cell(u, v, m, lane_cell);
-    fx = int'((shear_x(m) >>> 16) & 12'hFFF);
-    fy = int'((shear_y(m) >>> 16) & 12'hFFF);
+    fx = (shear_x(m) >>> 16) & 12'hFFF;
+    fy = (shear_y(m) >>> 16) & 12'hFFF;
     fz = step_weight(m);
-    c00 = lerp(lane_cell.voxels[0], lane_cell.voxels[1], fx);
-    c10 = lerp(lane_cell.voxels[2], lane_cell.voxels[3], fx);
-    c01 = lerp(lane_cell.voxels[4], lane_cell.voxels[5], fx);
-    c11 = lerp(lane_cell.voxels[6], lane_cell.voxels[7], fx);
-    c0 = lerp(c00, c10, fy);
-    c1 = lerp(c01, c11, fy);
     sample.owned = lane_cell.owned;
     sample.exists = lane_cell.exists;
     sample.skipped = lane_cell.skipped;
     sample.poisoned = lane_cell.poisoned;
-    sample.value = sample_t'(lerp(c0, c1, fz));
+    {sample.value, sample.frac} = fine_t'(fine_sample(lane_cell.voxels, fx, fy, fz));
   endtask
 
   // Gradient of one sample from its six neighbours; flags are the centre's
@@ -536,12 +525,12 @@ module gr_path_check #(
         missing_neighbours++;
       end
     end
-    stencil.x_low  = '{exists: near[0].exists, value: near[0].value};
-    stencil.x_high = '{exists: near[1].exists, value: near[1].value};
-    stencil.y_low  = '{exists: near[2].exists, value: near[2].value};
-    stencil.y_high = '{exists: near[3].exists, value: near[3].value};
-    stencil.w_low  = '{exists: near[4].exists, value: near[4].value};
-    stencil.w_high = '{exists: near[5].exists, value: near[5].value};
+    stencil.x_low  = '{exists: near[0].exists, fine: {near[0].value, near[0].frac}};
+    stencil.x_high = '{exists: near[1].exists, fine: {near[1].value, near[1].frac}};
+    stencil.y_low  = '{exists: near[2].exists, fine: {near[2].value, near[2].frac}};
+    stencil.y_high = '{exists: near[3].exists, fine: {near[3].value, near[3].frac}};
+    stencil.w_low  = '{exists: near[4].exists, fine: {near[4].value, near[4].frac}};
+    stencil.w_high = '{exists: near[5].exists, fine: {near[5].value, near[5].frac}};
     if (stencil.centre.skipped || stencil.centre.poisoned) flagged_lanes++;
     grad = model(stencil, job_cfg);
   endtask

@@ -1417,6 +1417,69 @@ held. A reset in the middle of traffic abandons all outstanding bursts. The memo
 system must be reset with the engine, because a response to a burst from before the reset
 must not arrive after it.
 
+Registers without reset
+-----------------------
+
+Every register that steers control is reset. The registers below have no reset on
+purpose. Each holds data that is read only while a reset valid flag beside it is set, and
+that flag is loaded in the same cycle as the data, so a value from before the reset is
+never used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Unit
+     - Registers
+     - Read only while
+   * - ``mvr_interp``
+     - Start values, difference signs, side data and results of each lerp stage
+       (``a_delay``, ``negative_delay``, ``side_delay``, ``side_q``, ``result_q`` of
+       ``mvr_ip_lerp``)
+     - The multipliers' valid chain and ``valid_q`` are set
+   * - ``mvr_slicebuf``
+     - Neighbour bits taken with the staging reads (``near_read_q``)
+     - The select stage's ``wait_valid_q`` is set
+   * -
+     - Write pipeline of the fill (``slot_q``, ``addr_q``, ``slice_read_q``,
+       ``beam_read_q``, ``last_q``, ``lines_q`` of ``mvr_sb_fill``)
+     - ``pipe_valid_q`` is set at that stage
+   * -
+     - Slot outputs of the issue stage (``slot_meta_o`` .. ``slot_col_hi_o`` of
+       ``mvr_sb_issue``)
+     - ``slot_valid_o`` is set
+   * -
+     - Plane register and its rounded offsets (``in_q``, ``in_x_round_q`` ..
+       ``in_y_back_q`` of ``mvr_sb_plane``)
+     - ``in_valid_q`` is set
+   * -
+     - Waiting plane (``pending_q``)
+     - ``pending_valid_q`` is set
+   * -
+     - Last taken plane and the next plane's offsets (``last_m_q``, ``last_x_round_q``,
+       ``last_y_round_q``, ``last_x_floor_q``, ``last_y_floor_q``, ``extra_fx_q`` ..
+       ``extra_y_round_q``)
+     - ``extra_q`` marks the trigger-only plane
+   * -
+     - Slot, line and issue registers of the select stage (``slot_q``, ``lines_*_q``,
+       ``slot_skipped_q``, ``slot_poisoned_q``, ``issue_meta_o``, ``issue_weights_o``,
+       ``issue_lane_o`` of ``mvr_sb_select``)
+     - ``wait_valid_q``, ``lines_valid_q`` or ``issue_valid_o`` is set at that stage
+   * - ``mvr_gradient``
+     - Slot, plane and read registers (``meta1_q``, ``lanes1_q``, ``fx1_q``, ``fy1_q``,
+       ``meta2_q``, ``lanes2_q``, ``plane2_q``, ``tail2_q``, ``meta_read_q``, ``read_q``,
+       ``meta5_q``, ``stencil5_q``)
+     - ``valid1_q``, ``valid2_q``, ``valid_read_q``, ``emit_read_q`` or ``valid5_q`` is
+       set at that stage. The store write enables include ``valid2_q``
+   * -
+     - Stage registers of each lane (``diff1_q``, ``centre3_q``, ``gx3_q`` .. ``gz3_q``,
+       ``object4_q``, ``step4_q``, ``major4_q``, ``numerator_a4_q``, ``numerator_b4_q``,
+       ``sum6_q``, ``grad8_q`` of ``mvr_gr_lane``)
+     - The lane's valid of that stage is set
+   * -
+     - Delay lines of metadata, quotients and lane data (``stage_q`` of ``mvr_gr_delay``)
+     - ``valid_line_q`` or the lane's valid chain is set at the line's end
+
 Concurrent requests
 -------------------
 

@@ -222,30 +222,48 @@ module mvr_sb_fill #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept_block) begin
-      brow_q <= block_i.brow;
-      row_parity_q <= row_index[0];
-      bz_q <= block_i.bz;
-      bx_first_q <= block_i.bx_first;
-      count_q <= CountW'(block_i.bx_last - block_i.bx_first + 1'b1);
-      half_count_q[half_next_q] <= block_has_bricks ?
-          CountW'(block_i.bx_last - block_i.bx_first + 1'b1) : '0;
-      forward_q <= !job_cfg_i.setup.sy[SHEAR_W-1];
-      if (!block_i.flush && block_i.first_brow) begin
-        cur_first_q  <= block_i.bx_first;
-        cur_last_q   <= block_i.bx_last;
-        prev_first_q <= cur_first_q;
-        prev_last_q  <= cur_last_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      brow_q       <= '0;
+      row_parity_q <= 1'b0;
+      bz_q         <= '0;
+      bx_first_q   <= '0;
+      count_q      <= '0;
+      half_count_q <= '{default: '0};
+      forward_q    <= 1'b0;
+      cur_first_q  <= '0;
+      cur_last_q   <= '0;
+      prev_first_q <= '0;
+      prev_last_q  <= '0;
+      row_base_q   <= '0;
+    end else begin
+      if (accept_block) begin
+        brow_q <= block_i.brow;
+        row_parity_q <= row_index[0];
+        bz_q <= block_i.bz;
+        bx_first_q <= block_i.bx_first;
+        count_q <= CountW'(block_i.bx_last - block_i.bx_first + 1'b1);
+        half_count_q[half_next_q] <= block_has_bricks ?
+            CountW'(block_i.bx_last - block_i.bx_first + 1'b1) : '0;
+        forward_q <= !job_cfg_i.setup.sy[SHEAR_W-1];
+        if (!block_i.flush && block_i.first_brow) begin
+          cur_first_q  <= block_i.bx_first;
+          cur_last_q   <= block_i.bx_last;
+          prev_first_q <= cur_first_q;
+          prev_last_q  <= cur_last_q;
+        end
       end
+      if (base_valid) row_base_q <= SliceAddrW'(base_product);
     end
-    if (base_valid) row_base_q <= SliceAddrW'(base_product);
   end
 
   // Step the slice buffer address with the brick index
   // Keeping the address a brick ahead takes the wrap decision off the path to the macros.
-  always_ff @(posedge clk_i) begin
-    if (base_valid) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_slot_q <= '0;
+      read_addr_q <= '0;
+    end else if (base_valid) begin
       read_slot_q <= phys_base_q;
       read_addr_q <= SliceAddrW'(base_product) + SliceAddrW'(phys_base_q);
     end else if (accept_brick) begin

@@ -155,18 +155,32 @@ module mvr_sb_plane #(
   assign forward = forward_q;
   assign plane_count = plane_count_q;
 
-  always_ff @(posedge clk_i) begin
-    nx_last_q       <= nx - 1;
-    ny_last_q       <= ny - 1;
-    nz_last_q       <= nz - 1;
-    pad_q           <= pad;
-    forward_q       <= !job_cfg_i.setup.sy[SHEAR_W-1];
-    ss_log2_q       <= job_cfg_i.desc.ss_log2;
-    plane_count_q   <= plane_idx_t'(job_cfg_i.setup.pz) << job_cfg_i.desc.ss_log2;
-    dax_q           <= job_cfg_i.setup.dax;
-    day_q           <= job_cfg_i.setup.day;
-    half_plus_dax_q <= Half + job_cfg_i.setup.dax;
-    half_plus_day_q <= Half + job_cfg_i.setup.day;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nx_last_q       <= '0;
+      ny_last_q       <= '0;
+      nz_last_q       <= '0;
+      pad_q           <= '0;
+      forward_q       <= 1'b0;
+      ss_log2_q       <= '0;
+      plane_count_q   <= '0;
+      dax_q           <= '0;
+      day_q           <= '0;
+      half_plus_dax_q <= '0;
+      half_plus_day_q <= '0;
+    end else begin
+      nx_last_q       <= nx - 1;
+      ny_last_q       <= ny - 1;
+      nz_last_q       <= nz - 1;
+      pad_q           <= pad;
+      forward_q       <= !job_cfg_i.setup.sy[SHEAR_W-1];
+      ss_log2_q       <= job_cfg_i.desc.ss_log2;
+      plane_count_q   <= plane_idx_t'(job_cfg_i.setup.pz) << job_cfg_i.desc.ss_log2;
+      dax_q           <= job_cfg_i.setup.dax;
+      day_q           <= job_cfg_i.setup.day;
+      half_plus_dax_q <= Half + job_cfg_i.setup.dax;
+      half_plus_day_q <= Half + job_cfg_i.setup.day;
+    end
   end
 
   // Register each plane with its rounded offsets

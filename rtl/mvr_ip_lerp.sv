@@ -7,16 +7,16 @@ module mvr_ip_lerp #(
     parameter  type         side_t  = logic,
     localparam int unsigned OUT_W   = mvr_pkg::FINE_W
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            valid_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                valid_i,
     input  logic             [N-1:0][ IN_W-1:0] a_i,
     input  logic             [N-1:0][ IN_W-1:0] b_i,
-    input  mvr_pkg::weight_t                f_i,
-    input  side_t                           side_i,
-    output logic                            valid_o,
+    input  mvr_pkg::weight_t                    f_i,
+    input  side_t                               side_i,
+    output logic                                valid_o,
     output logic             [N-1:0][OUT_W-1:0] r_o,
-    output side_t                           side_o
+    output side_t                               side_o
 );
 
   localparam int unsigned WeightW = mvr_pkg::WEIGHT_W;
@@ -86,7 +86,7 @@ module mvr_ip_lerp #(
     if (mul_valid[0]) begin
       side_q <= side_delay[MulLatency-1];
       for (int unsigned lane = 0; lane < N; lane++) begin
-        logic [SumW-1:0] biased;
+        logic [ SumW-1:0] biased;
         logic [OUT_W-1:0] start;
         biased = negative_delay[MulLatency-1][lane] ? ~SumW'(product[lane]) + Half + SumW'(1) :
             SumW'(product[lane]) + Half;

@@ -86,7 +86,7 @@ module tb_interp;
     in_weights.fz = weight_t'(weight_value());
     item.meta = in_meta;
     for (int lane = 0; lane < LANES; lane++) begin
-      longint c [8];
+      longint c[8];
       longint cy[4];
       longint cz[2];
       longint fine;

@@ -138,4 +138,4 @@ Findings
      - Reading the nearest reflectance entry could not meet the 16-LSB accuracy limit, because a sign change of a small gradient component jumps across a bin boundary.
      - Serious
      - The reflectance table holds 17x17 grid points per face and is read with bilinear weights.
-     - ``unit/illum``: bilinear reflectance against the model. ``dv/model/mvr_accuracy.py`` on the reference model: every phantom meets the limits with gradient-magnitude modulation; the sphere with flat-region lighting does not (see the known issues). ``top/accuracy`` on the design's base planes gives the same figures.
+     - ``unit/illum``: bilinear reflectance against the model. ``dv/model/mvr_accuracy.py`` on the reference model: every phantom meets the limits with either GM table, the sphere with flat-region lighting since the gradients take Q16.8 fine samples. ``top/accuracy`` on the design's base planes gives the same figures.

@@ -15,20 +15,7 @@ Every feature of the interface specification is built.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top/accuracy`` seed 1
-     - On the design's base planes, which are bit-exact with the model, the sphere with a
-       GM table that lights flat regions at full strength reaches 199 LSB at SS 1 and
-       77 LSB at SS 4, against 16 LSB. Next to the sphere's flat core the fixed-point
-       gradient rounds to exactly zero and is lit from face 4 (+Z), while the float
-       gradient there is small and can point along -Z (face 5, unlit). With a GM table
-       whose diffuse and specular factors rise from zero with the gradient magnitude,
-       every phantom meets the limits.
+No test fails on the design as it stands.
 
 Targets
 -------
@@ -80,12 +67,16 @@ Targets
        array kind with the specified status, count, log entry and interrupts under both
        abort policies. It passes.
    * - Accuracy against the float renderer
-     - 10 of 12 cases
-     - Measured by ``make test`` (``top/accuracy``) on the design's base planes: sphere
-       30x27x22 u12, ramp 26x21x18 u16 and noise 20x18x15 u8, each at SS 1 and 4 with
-       both GM tables. Ramp and noise reach 100% within 4 LSB with at most 2.94 LSB. The
-       modulated sphere reaches at least 99.875% with at most 12.27 LSB. The flat-lit
-       sphere misses (see above).
+     - 12 of 12 cases
+     - Met. Measured by ``make test`` (``top/accuracy``) on the design's base planes:
+       sphere 30x27x22 u12, ramp 26x21x18 u16 and noise 20x18x15 u8, each at SS 1 and 4
+       with both GM tables. Ramp and noise reach 100% within 4 LSB with at most
+       2.94 LSB. The sphere reaches at least 99.875% within 4 LSB with at most 12.27 LSB
+       with either table, and the flat-lit sphere at SS 1 reaches 100% with at most
+       2.87 LSB. With 16-bit samples in the gradients the flat-lit sphere had reached
+       199 LSB at SS 1 and 77 LSB at SS 4, because next to its flat core the gradient
+       rounded to zero and was lit from face 4 (+Z) where the float gradient pointed
+       along -Z.
    * - 256-cubed 12-bit frame rate (38 frames per second implied)
      - 43.4 frames per second
      - Met. Measured by ``make perf`` (``top/frame_256``): one oblique 256-cubed 12-bit
@@ -181,8 +172,15 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``ELOG_LOST``. This is the second attempt, so the miss is listed here with its
        best figure.
    * - Gradient sample stores
-     - 1.19 Mbit in dual-port macros at the default configuration, about twice the
-       architecture's plane and beam buffers.
+     - 1.61 Mbit in dual-port macros at the default configuration, about 2.7 times the
+       architecture's plane and beam buffers. A word holds a 27-bit tag and ten lanes of
+       four flags and a 24-bit fine sample (307 bits, 317 with SECDED). By the RAM
+       wrapper's macro choice the 16 block banks (64 words) take ten 64x32 macros each
+       and the 8 layer banks (528 words) ten 1024x32 macros each, 240 macros of
+       29.6 mm² (34.4 mm² with halos). With 16-bit samples they took 192 macros of
+       23.6 mm² (27.5 mm² with halos), so the eight fraction bits cost 48 macros and
+       5.9 mm². The whole-design figures above predate this change. The tag is read
+       only by a simulation check, yet it is stored in every word.
    * - Warp tile cache and LUT DMA buffer
      - The tile cache holds two tiles in 16 single-port 256x48 macros (1.13 mm² of
        macros, against 0.57 mm² for one tile), so that fills overlap resampling. The LUT
@@ -225,6 +223,15 @@ Weaknesses
   128-cubed.
 * After an uncorrectable gradient-store word, a sample at the volume edge can be marked
   poisoned although the neighbour taken from that word lies outside the volume.
+* The gradient follows the float gradient's direction down to 1/256 of a sample step. A
+  smaller float gradient, as next to a flat region where a voxel one step lower enters a
+  sample with a small weight, still gives a zero gradient that is lit from face 4 (+Z).
+  With a GM table that lights flat regions at full strength, another phantom can
+  therefore miss the accuracy limits. The rendering rules have no rule for near-zero
+  gradients.
+* The gradient magnitude is taken from components rounded to whole sample steps, so it
+  can differ from the float magnitude by about one step. This moves the GM index only
+  when ``gm_shift`` is small.
 * The fetch-once check of the testbench cannot always tell jobs apart when consecutive
   jobs share one volume, as in the throughput runs, so it is weaker there. The float skip
   check of ``top/skip_footprint`` leaves out rays within a rounding error of a voxel edge

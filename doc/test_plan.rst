@@ -392,11 +392,14 @@ Traversal, view setup and sampling
    * - Odd and thin dimensions, one voxel per axis, sizes off the brick and strip grid
      - ``top/dims``, ``top/dims_p8_w64``, ``top/random``
      - Job covergroup (dimension classes)
-   * - Trilinear interpolation with clamping
+   * - Trilinear interpolation with clamping to the Q16.8 fine sample, whose top 16 bits
+       are classified
      - ``unit/interp``, every top-level job against the model
      -
-   * - Gradients, magnitude and GM index
-     - ``unit/gradient``, every top-level job
+   * - Gradients of fine samples, magnitude from components rounded to whole steps, GM
+       index, and the cube-map index of gradients smaller than one step
+     - ``unit/gradient`` (neighbours a few fraction steps apart in the lane check),
+       ``top/accuracy``, every top-level job
      -
    * - Bilinear reflectance from the cube map, lighting with saturation
      - ``unit/illum``, ``unit/classify``
@@ -710,7 +713,7 @@ Performance and accuracy
      - ``top/render_warp``
      - ``render_during_warp``
    * - Accuracy within 4 LSB on 99% and 16 LSB on every pixel
-     - ``top/accuracy`` (fails for the flat-lit sphere, see the known issues)
+     - ``top/accuracy``, ``top/model_accuracy``
      -
    * - 256-cubed frame rate
      - ``top/frame_256`` (``make perf``)

@@ -66,6 +66,10 @@ module mvr_gr_lane #(
   logic          [ShearProductW-1:0] shear_x;
   logic          [ShearProductW-1:0] shear_y;
   diff_stage_t                       diff2;
+  logic                              round_valid_q;
+  diff_stage_t                       round_q;
+  grad_t                             shear_x_round_q;
+  grad_t                             shear_y_round_q;
   logic                              valid3_q;
   lane_sample_t                      centre3_q;
   grad_t                             gx3_q;
@@ -76,12 +80,12 @@ module mvr_gr_lane #(
   // Object axes and major component
   logic                              valid4_q;
   object_stage_t                     object4_q;
-  step_t                             step4_q        [3];
+  step_t                             step4_q         [3];
   logic          [   NumeratorW-1:0] numerator_a4_q;
   logic          [   NumeratorW-1:0] numerator_b4_q;
   abs_t                              major4_q;
-  grad_t                             object_grad    [3];
-  abs_t                              object_abs     [3];
+  grad_t                             object_grad     [3];
+  abs_t                              object_abs      [3];
   logic          [              1:0] major_axis;
   grad_t                             major_grad;
   abs_t                              major_abs;
@@ -90,7 +94,7 @@ module mvr_gr_lane #(
 
   // Magnitude and cube map
   logic          [              2:0] square_valid;
-  logic          [      2*StepW-1:0] square         [3];
+  logic          [      2*StepW-1:0] square          [3];
   logic                              valid6_q;
   logic          [         SumW-1:0] sum6_q;
   logic                              root_valid;
@@ -167,23 +171,38 @@ module mvr_gr_lane #(
       .data_o(diff2)
   );
 
+  // Round the shear terms
+  // They take a cycle of their own, because the 28-bit differences left too little time
+  // for rounding, both subtractions and the sign in one cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) round_valid_q <= 1'b0;
+    else round_valid_q <= shear_valid_x;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (shear_valid_x) begin
+      round_q         <= diff2;
+      shear_x_round_q <= grad_t'(($signed(shear_x) + ShearHalf) >>> SHEAR_FRAC);
+      shear_y_round_q <= grad_t'(($signed(shear_y) + ShearHalf) >>> SHEAR_FRAC);
+    end
+  end
+
   // Remove the shear from the step difference
   always_comb begin
-    gz_removed = grad_t'(diff2.gw) - grad_t'(($signed(shear_x) + ShearHalf) >>> SHEAR_FRAC) -
-        grad_t'(($signed(shear_y) + ShearHalf) >>> SHEAR_FRAC);
+    gz_removed = grad_t'(round_q.gw) - shear_x_round_q - shear_y_round_q;
     if (job_cfg_i.setup.dir_neg) gz_removed = -gz_removed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid3_q <= 1'b0;
-    else valid3_q <= shear_valid_x;
+    else valid3_q <= round_valid_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (shear_valid_x) begin
-      centre3_q <= diff2.centre;
-      gx3_q     <= grad_t'(diff2.gx);
-      gy3_q     <= grad_t'(diff2.gy);
+    if (round_valid_q) begin
+      centre3_q <= round_q.centre;
+      gx3_q     <= grad_t'(round_q.gx);
+      gy3_q     <= grad_t'(round_q.gy);
       gz3_q     <= gz_removed;
     end
   end

@@ -84,6 +84,7 @@ module mvr_gradient #(
   } plane_info_t;
 
   // Input stage
+  job_cfg_t                      job_q;
   logic         [     DropW-1:0] drop_q;
   logic                          accept;
   logic                          valid1_q;
@@ -158,13 +159,21 @@ module mvr_gradient #(
   lane_meta_t                    meta_out;
   logic                          valid_out;
 
+  // Copy the job configuration
+  // A job's first slot reaches this unit many cycles after its configuration changes, so
+  // a copy one cycle late is never stale when read. It keeps the ports off the address paths.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_q <= '0;
+    else job_q <= job_cfg_i;
+  end
+
   // Read the job geometry
-  assign delta = job_cfg_i.setup.sy[SHEAR_W-1] ? wide_t'(-1) : wide_t'(1);
-  assign nx = wide_t'(job_cfg_i.setup.px);
-  assign ny = wide_t'(job_cfg_i.setup.py);
-  assign nz = wide_t'(job_cfg_i.setup.pz);
-  assign plane_count = nz <<< job_cfg_i.desc.ss_log2;
-  assign pad = job_cfg_i.setup.dir_neg ? wide_t'((-nz) & wide_t'(BRICK_W - 1)) : '0;
+  assign delta = job_q.setup.sy[SHEAR_W-1] ? wide_t'(-1) : wide_t'(1);
+  assign nx = wide_t'(job_q.setup.px);
+  assign ny = wide_t'(job_q.setup.py);
+  assign nz = wide_t'(job_q.setup.pz);
+  assign plane_count = nz <<< job_q.desc.ss_log2;
+  assign pad = job_q.setup.dir_neg ? wide_t'((-nz) & wide_t'(BRICK_W - 1)) : '0;
   assign last_layer = ((nz + wide_t'(3)) >>> 2) - wide_t'(1);
 
   // Drop the aborted job's bundles still in the interpolator
@@ -188,10 +197,10 @@ module mvr_gradient #(
       lanes1_q <= in_lane_i;
       fx1_q[2] <= in_meta_i.fx_exact;
       fy1_q[2] <= in_meta_i.fy_exact;
-      fx1_q[1] <= in_meta_i.fx_exact - job_cfg_i.setup.dax;
-      fy1_q[1] <= in_meta_i.fy_exact - job_cfg_i.setup.day;
-      fx1_q[0] <= in_meta_i.fx_exact - (job_cfg_i.setup.dax <<< 1);
-      fy1_q[0] <= in_meta_i.fy_exact - (job_cfg_i.setup.day <<< 1);
+      fx1_q[1] <= in_meta_i.fx_exact - job_q.setup.dax;
+      fy1_q[1] <= in_meta_i.fy_exact - job_q.setup.day;
+      fx1_q[0] <= in_meta_i.fx_exact - (job_q.setup.dax <<< 1);
+      fy1_q[0] <= in_meta_i.fy_exact - (job_q.setup.day <<< 1);
     end
   end
 
@@ -199,8 +208,8 @@ module mvr_gradient #(
   always_comb begin
     u_first = wide_t'(meta1_q.u0) - (wide_t'(meta1_q.group) <<< $clog2(NPIPE));
     u_last  = u_first + wide_t'(CFG.strip_w - 1);
-    if (u_last > wide_t'(job_cfg_i.setup.bp_width) - wide_t'(1))
-      u_last = wide_t'(job_cfg_i.setup.bp_width) - wide_t'(1);
+    if (u_last > wide_t'(job_q.setup.bp_width) - wide_t'(1))
+      u_last = wide_t'(job_q.setup.bp_width) - wide_t'(1);
   end
 
   // Place the three planes in their layers
@@ -226,15 +235,15 @@ module mvr_gradient #(
           u0 + wide_t'(NPIPE - 1) + x_round >= 0;
 
       // Count layers as the plane stage does, with the last layer taking every later plane
-      step = ((plane_m <<< 1) + wide_t'(1) - (wide_t'(1) <<< job_cfg_i.desc.ss_log2)) >>>
-          (job_cfg_i.desc.ss_log2 + 1'b1);
+      step = ((plane_m <<< 1) + wide_t'(1) - (wide_t'(1) <<< job_q.desc.ss_log2)) >>>
+          (job_q.desc.ss_log2 + 1'b1);
       layer = (step + wide_t'(1) + pad) >>> 2;
       if (layer > last_layer) layer = last_layer;
       plane_now[index].layer = BRICK_IDX_W'(layer);
 
       // Mark the last two planes of a layer that another layer follows
-      next_step = ((plane_m <<< 1) + wide_t'(5) - (wide_t'(1) <<< job_cfg_i.desc.ss_log2)) >>>
-          (job_cfg_i.desc.ss_log2 + 1'b1);
+      next_step = ((plane_m <<< 1) + wide_t'(5) - (wide_t'(1) <<< job_q.desc.ss_log2)) >>>
+          (job_q.desc.ss_log2 + 1'b1);
       if (index == 2)
         tail_now = ((next_step + wide_t'(1) + pad) >>> 2) != layer && layer < last_layer;
     end
@@ -534,8 +543,8 @@ module mvr_gradient #(
     centre_meta             = meta_read_q[StData];
     centre_meta.m           = meta_read_q[StData].m - 1'b1;
     centre_meta.v           = bp_coord_t'(wide_t'($signed(meta_read_q[StData].v)) - delta);
-    centre_meta.fx_exact    = meta_read_q[StData].fx_exact - job_cfg_i.setup.dax;
-    centre_meta.fy_exact    = meta_read_q[StData].fy_exact - job_cfg_i.setup.day;
+    centre_meta.fx_exact    = meta_read_q[StData].fx_exact - job_q.setup.dax;
+    centre_meta.fy_exact    = meta_read_q[StData].fy_exact - job_q.setup.day;
     centre_meta.first_plane = centre_meta.m == '0;
     centre_meta.last_plane  = wide_t'(centre_meta.m) == plane_count - wide_t'(1);
     row                     = wide_t'(meta_read_q[StData].acc_row) - delta;
@@ -566,7 +575,7 @@ module mvr_gradient #(
     mvr_gr_lane u_lane (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .job_cfg_i(job_cfg_i),
+        .job_cfg_i(job_q),
         .valid_i  (emit5_q),
         .stencil_i(stencil5_q[lane]),
         .valid_o  (lane_valid[lane]),

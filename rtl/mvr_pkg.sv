@@ -1019,7 +1019,7 @@ package mvr_pkg;
 
   // Cycles from a stencil to its lane_grad_t
   function automatic int unsigned gr_lane_latency();
-    return 3 + mul_latency(SHEAR_W, GR_DIFF_W, 1'b1) + mul_latency(GR_STEP_W, GR_STEP_W, 1'b0) +
+    return 4 + mul_latency(SHEAR_W, GR_DIFF_W, 1'b1) + mul_latency(GR_STEP_W, GR_STEP_W, 1'b0) +
         sqrt_latency(GR_SQ_SUM_W) + 2;
   endfunction
 

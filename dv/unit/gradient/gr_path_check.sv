@@ -885,9 +885,13 @@ module gr_path_check #(
             $display("[%0t] config %0d uncorrectable read after %0d of %0d gradients", $time, ID,
                      samples_seen, samples_expected);
             // Leave time, at times, for gradients that use the poisoned word to come out
+            // Cut the wait short near the job's end, so the abort still meets the job
             if ($urandom_range(1, 0) != 0) abort_delay = $urandom_range(8, 1);
             else abort_delay = $urandom_range(400, 100);
-            repeat (abort_delay) @(posedge clk);
+            for (int cycle = 0; cycle < abort_delay; cycle++) begin
+              if (samples_seen + 16 * NPIPE >= samples_expected) break;
+              @(posedge clk);
+            end
             abort_pulse <= 1'b1;
             @(posedge clk);
             abort_pulse <= 1'b0;

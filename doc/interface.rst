@@ -1472,7 +1472,8 @@ never used.
      - ``valid1_q``, ``valid2_q``, ``valid_read_q``, ``emit_read_q`` or ``valid5_q`` is
        set at that stage. The store write enables include ``valid2_q``
    * -
-     - Stage registers of each lane (``diff1_q``, ``centre3_q``, ``gx3_q`` .. ``gz3_q``,
+     - Stage registers of each lane (``diff1_q``, ``round_q``, ``shear_x_round_q``,
+       ``shear_y_round_q``, ``centre3_q``, ``gx3_q`` .. ``gz3_q``,
        ``object4_q``, ``step4_q``, ``major4_q``, ``numerator_a4_q``, ``numerator_b4_q``,
        ``sum6_q``, ``grad8_q`` of ``mvr_gr_lane``)
      - The lane's valid of that stage is set

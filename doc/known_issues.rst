@@ -154,7 +154,25 @@ the clock with at least 0.5 ns of setup slack left for routing.
        worst ``mvr_gradient`` (-3.24 ns at macro pins), ``mvr_composite`` (-3.01) and
        ``mvr_slicebuf`` (-2.50), so routing may not keep the estimate's margin. ``make synth`` exits with an error
        when ``make synth-top`` has run in the same build folder, because it then also
-       lists the whole design, which misses.
+       lists the whole design, which misses. With Q16.8 fine samples ``make synth`` gives the
+       figures below, against the same run on the design with 16-bit samples. The lerp
+       multipliers take the weight as one 12-bit digit, which halves their partial
+       products, but the sign and size of each difference cost more than that saves.
+       The timing report of ``mvr_interp`` now shows -1.90 ns (-0.83 before), from a
+       lerp result through the next stage's sign choice into its multiplier operand,
+       and that of ``mvr_gradient`` -3.81 ns (-3.24 before) at the macro pins. The
+       gradient unit registers its copy of the job configuration and rounds the shear
+       terms in a cycle of their own, which kept its estimate above the margin.
+
+       ==================  =======================  =================  ================
+       Unit                Area (µm²)               Registers          Estimate slack
+       ==================  =======================  =================  ================
+       ``mvr_interp``      1,804,640 (1,728,651)    16,350 (18,025)    0.56 (1.28) ns
+       ``mvr_gr_lane``     503,794 (473,949)        5,899 (6,268)      0.65 (0.67) ns
+       ``mvr_gradient``    7,641,851 (6,110,906)    87,434 (75,883)    0.54 (0.58) ns
+       ==================  =======================  =================  ================
+
+       The ``mvr_gradient`` area leaves out its macros.
    * - Full design
      - ``make synth-top`` synthesizes ``mvr_top`` at the default configuration with the
        multiplier, the SECDED coders and the lane modules kept apart, because a flat run
@@ -174,9 +192,9 @@ the clock with at least 0.5 ns of setup slack left for routing.
    * - Gradient sample stores
      - 1.61 Mbit in dual-port macros at the default configuration, about 2.7 times the
        architecture's plane and beam buffers. A word holds a 27-bit tag and ten lanes of
-       four flags and a 24-bit fine sample (307 bits, 317 with SECDED). By the RAM
-       wrapper's macro choice the 16 block banks (64 words) take ten 64x32 macros each
-       and the 8 layer banks (528 words) ten 1024x32 macros each, 240 macros of
+       four flags and a 24-bit fine sample (307 bits, 317 with SECDED). ``make synth``
+       of ``mvr_gradient`` maps the 16 block banks (64 words) to ten 64x32 macros each
+       and the 8 layer banks (528 words) to ten 1024x32 macros each, 240 macros of
        29.6 mm² (34.4 mm² with halos). With 16-bit samples they took 192 macros of
        23.6 mm² (27.5 mm² with halos), so the eight fraction bits cost 48 macros and
        5.9 mm². The whole-design figures above predate this change. The tag is read

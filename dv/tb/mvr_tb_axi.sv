@@ -61,6 +61,15 @@ class mvr_tb_axi_sub;
   int rlast_shift;
   longint unsigned rlast_cycle;
 
+  // With follow_broken set, a broken burst is returned only when another burst is due, and
+  // that burst's first beat is presented in the cycle after the broken burst's last beat.
+  // The request of that cycle is kept in rlast_next_valid and rlast_next_ready.
+  bit follow_broken = 0;
+  bit follow_now = 0;
+  bit rlast_watch = 0;
+  bit rlast_next_valid;
+  bit rlast_next_ready;
+
   // Once stray_armed is set and no burst is being returned, one beat goes out with an ID
   // that no accepted burst holds
   bit stray_armed = 0;
@@ -99,6 +108,7 @@ class mvr_tb_axi_sub;
   longint unsigned r_error_addr[$];
   int beats_read;
   int beats_written;
+  int r_ready_stalls;
   int bank_conflicts;
 
   // Last beats of read bursts, with the cycle of their handshake
@@ -279,6 +289,12 @@ class mvr_tb_axi_sub;
       if (!reorder) break;
     end
     if (candidates.size() == 0) return null;
+
+    // Keep a lone broken burst back until another burst can follow it
+    if (follow_broken && candidates.size() == 1 &&
+        reads[candidates[0]].delivered != reads[candidates[0]].len &&
+        cycle < reads[candidates[0]].ready_at + 2000)
+      return null;
     begin
       int pick = reorder ? candidates[$urandom_range(candidates.size()-1, 0)] : candidates[0];
       mvr_tb_axi_burst burst = reads[pick];
@@ -351,6 +367,14 @@ class mvr_tb_axi_sub;
         continue;
       end
 
+      // Request in the cycle after a broken burst's last beat
+      if (rlast_watch && cycle == rlast_cycle + 1) begin
+        rlast_next_valid = rsp.r_valid;
+        rlast_next_ready = req.r_ready;
+        rlast_watch = 0;
+      end
+      if (rsp.r_valid && !req.r_ready) r_ready_stalls++;
+
       // Transfers completed at this edge
       if (req.ar_valid && rsp.ar_ready) accept_read(req.ar);
       if (req.aw_valid && rsp.aw_ready) accept_write(req.aw);
@@ -363,7 +387,11 @@ class mvr_tb_axi_sub;
         read_active.beat++;
         beats_read++;
         if (read_active.beat == read_active.delivered) begin
-          if (read_active.delivered != read_active.len) rlast_cycle = cycle;
+          if (read_active.delivered != read_active.len) begin
+            rlast_cycle = cycle;
+            rlast_watch = 1;
+            follow_now  = follow_broken;
+          end
           if (read_active.stray) stray_cycle = cycle;
           r_last_addr.push_back(read_active.addr);
           r_last_cycle.push_back(cycle);
@@ -388,13 +416,14 @@ class mvr_tb_axi_sub;
         rsp.r_valid = 0;
         if (read_active == null && !stop && stray_armed) read_active = stray_beat();
         if (read_active == null && !stop) read_active = next_read();
-        if (read_active != null && !stop && chance(valid_pct)) begin
+        if (read_active != null && !stop && (chance(valid_pct) || follow_now)) begin
           rsp.r_valid = 1;
           rsp.r.id = read_active.id;
           rsp.r.data = mem.rd_beat(read_active.addr + 16 * read_active.beat);
           rsp.r.resp = read_active.beat_resp[read_active.beat];
           rsp.r.last = (read_active.beat + 1 == read_active.delivered);
         end
+        follow_now = 0;
       end
       if (!(rsp.b_valid && !req.b_ready)) begin
         rsp.b_valid = 0;

@@ -43,6 +43,9 @@ package mvr_top_tests_pkg;
         "image_write_errors": image_write_errors();
         "overlap_wait": overlap_wait();
         "stage_watchdogs": stage_watchdogs();
+        "drain_watchdog": drain_watchdog();
+        "record_errors": record_errors();
+        "ready_stall": ready_stall();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "last_beat_ecc":
           error_cases(name);
@@ -860,5 +863,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_super.svh"
 `include "mvr_top_tests_super_rand.svh"
 `include "mvr_top_tests_plan.svh"
+`include "mvr_top_tests_cover.svh"
   endclass
 endpackage

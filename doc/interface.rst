@@ -624,37 +624,53 @@ of a poisoned brick reads as 0.
 Trilinear interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-::
+Interpolation keeps 8 fraction bits. The fine sample Sf (unsigned Q16.8, 24 bits) feeds
+the gradients, and the sample S, its top 16 bits, feeds classification::
 
     ix = x >> 28      fx = (x >> 16) & 0xFFF
     iy = y >> 28      fy = (y >> 16) & 0xFFF
     iw = w >> 28      fw = (w >> 16) & 0xFFF
     V(a, b, c) = normalised voxel at permuted (ix + a, iy + b, z_front + sgn * (iw + c)),
                  each object coordinate clamped to [0, N - 1] of its axis
-    lerp(p, q, f) = p + (((q - p) * f + 2048) >> 12)
-    c00 = lerp(V(0,0,0), V(1,0,0), fx)     c10 = lerp(V(0,1,0), V(1,1,0), fx)
-    c01 = lerp(V(0,0,1), V(1,0,1), fx)     c11 = lerp(V(0,1,1), V(1,1,1), fx)
+    first(p, q, f) = (p << 8) + (((q - p) * f + 8) >> 4)
+    lerp(p, q, f)  = p + (((q - p) * f + 2048) >> 12)
+    c00 = first(V(0,0,0), V(1,0,0), fx)    c10 = first(V(0,1,0), V(1,1,0), fx)
+    c01 = first(V(0,0,1), V(1,0,1), fx)    c11 = first(V(0,1,1), V(1,1,1), fx)
     c0  = lerp(c00, c10, fy)               c1  = lerp(c01, c11, fy)
-    S   = lerp(c0, c1, fw)                 16 bits
+    Sf  = lerp(c0, c1, fw)                 Q16.8, 0 .. 2^24 - 256
+    S   = Sf >> 8                          16 bits
+
+The voxels in ``first`` are 16-bit integers, and c00 .. c11, c0, c1 and Sf are Q16.8
+values in 24 bits. Every intermediate value lies between the two values it interpolates,
+so none leaves that range. Note that S is truncated, not rounded.
 
 Gradients
 ~~~~~~~~~
 
-Gradients are central differences of samples, and each component is twice the
-derivative. Let S(u, v, m) be the sample of ray (u, v) on plane m. A neighbour that does
-not exist, including plane -1 and plane P, is replaced by the centre sample S(u, v, m).
-Neighbours are used whatever their crop, cut, skip or threshold state::
+Gradients are central differences of fine samples, and each component is twice the
+derivative in units of 1/256 of a sample step (Q.8). Let Sf(u, v, m) be the fine sample
+of ray (u, v) on plane m. A neighbour that does not exist, including plane -1 and
+plane P, is replaced by the centre's Sf(u, v, m). Neighbours are used whatever their
+crop, cut, skip or threshold state::
 
-    gx = S(u+1, v, m) - S(u-1, v, m)
-    gy = S(u, v+1, m) - S(u, v-1, m)
-    gw = (S(u, v, m+1) - S(u, v, m-1)) * SS
+    gx = Sf(u+1, v, m) - Sf(u-1, v, m)                     25 bits signed
+    gy = Sf(u, v+1, m) - Sf(u, v-1, m)
+    gw = (Sf(u, v, m+1) - Sf(u, v, m-1)) * SS              27 bits signed
     gz = gw - ((sx * gx + 2^23) >> 24) - ((sy * gy + 2^23) >> 24)
-    if dir_neg:  gz = -gz
+    if dir_neg:  gz = -gz                                  28 bits signed
 
-Undoing the permutation gives (gX, gY, gZ) in object axes. Then::
+Planes lie 1/SS of a step apart, so the factor SS gives gw the scale of gx and gy.
+Undoing the permutation gives (gX, gY, gZ) in object axes, each of magnitude below
+3 * 2\ :sup:`25`. The magnitude is taken from the components rounded to whole sample
+steps::
 
-    mag      = floor(sqrt(gX^2 + gY^2 + gZ^2))
+    hK       = (|gK| + 128) >> 8          for K in X, Y, Z, 19 bits unsigned
+    mag      = floor(sqrt(hX^2 + hY^2 + hZ^2))
     gm_index = min(255, mag >> gm_shift)
+
+The cube-map index of `Reflectance`_ takes the Q.8 components (gX, gY, gZ) themselves,
+so the face and the quotients follow a gradient of less than one sample step. A gradient
+is zero only when all three Q.8 components are 0.
 
 Reflectance
 ~~~~~~~~~~~

@@ -18,8 +18,8 @@ class mvr_ref_render;
   bit brick_poison[];
   int unsigned poisoned_bricks;
 
-  // Samples of every plane, [m][v][u]
-  int unsigned sample[];
+  // Fine samples (Q16.8) of every plane, [m][v][u]
+  int unsigned fine[];
   bit exists[];
 
   // Footprint offsets around the sample's voxel; only a what-if run changes them
@@ -96,17 +96,23 @@ class mvr_ref_render;
     return voxel[obj[0]+n[0]*(obj[1]+n[1]*obj[2])];
   endfunction
 
-  static function int unsigned lerp(int unsigned a, int unsigned b, int unsigned f);
-    return int'(a) + ((((int'(b) - int'(a)) * int'(f)) + 2048) >>> 12);
+  // First step along x, from 16-bit voxels to Q16.8
+  static function int unsigned first(int unsigned a, int unsigned b, int unsigned f);
+    return (int'(a) << 8) + ((((int'(b) - int'(a)) * int'(f)) + 8) >>> 4);
   endfunction
 
+  static function int unsigned lerp(int unsigned a, int unsigned b, int unsigned f);
+    return int'(longint'(a) + (((longint'(b) - longint'(a)) * longint'(f) + 2048) >>> 12));
+  endfunction
+
+  // Fine sample Sf in Q16.8
   function int unsigned trilinear(int ix, int iy, int iw, int unsigned fx, int unsigned fy,
                                   int unsigned fw);
     int unsigned c00, c10, c01, c11, c0, c1;
-    c00 = lerp(voxel_at(ix, iy, iw), voxel_at(ix + 1, iy, iw), fx);
-    c10 = lerp(voxel_at(ix, iy + 1, iw), voxel_at(ix + 1, iy + 1, iw), fx);
-    c01 = lerp(voxel_at(ix, iy, iw + 1), voxel_at(ix + 1, iy, iw + 1), fx);
-    c11 = lerp(voxel_at(ix, iy + 1, iw + 1), voxel_at(ix + 1, iy + 1, iw + 1), fx);
+    c00 = first(voxel_at(ix, iy, iw), voxel_at(ix + 1, iy, iw), fx);
+    c10 = first(voxel_at(ix, iy + 1, iw), voxel_at(ix + 1, iy + 1, iw), fx);
+    c01 = first(voxel_at(ix, iy, iw + 1), voxel_at(ix + 1, iy, iw + 1), fx);
+    c11 = first(voxel_at(ix, iy + 1, iw + 1), voxel_at(ix + 1, iy + 1, iw + 1), fx);
     c0  = lerp(c00, c10, fy);
     c1  = lerp(c01, c11, fy);
     return lerp(c0, c1, fw);
@@ -145,7 +151,7 @@ class mvr_ref_render;
 
   // Sample every plane
   function void sample_planes();
-    sample = new[planes * bh * bw];
+    fine = new[planes * bh * bw];
     exists = new[planes * bh * bw];
     for (int m = 0; m < planes; m++) begin
       longint signed fxm = view.x0 + view.shear_offset(view.sx, m);
@@ -164,7 +170,7 @@ class mvr_ref_render;
           bit in_x = (x >= -HALF) && (x < (longint'(view.p[0]) <<< POS_FRAC) - HALF);
           int i = sidx(m, v, u);
           exists[i] = in_x && in_y;
-          sample[i] = exists[i] ? trilinear(int'(x >>> POS_FRAC), iy, iw, fx, fy, fw) : 0;
+          fine[i] = exists[i] ? trilinear(int'(x >>> POS_FRAC), iy, iw, fx, fy, fw) : 0;
         end
       end
     end
@@ -173,7 +179,7 @@ class mvr_ref_render;
   function int signed neighbour(int m, int v, int u, int signed centre);
     if (m < 0 || m >= planes || v < 0 || v >= bh || u < 0 || u >= bw) return centre;
     if (!exists[sidx(m, v, u)]) return centre;
-    return int'(sample[sidx(m, v, u)]);
+    return int'(fine[sidx(m, v, u)]);
   endfunction
 
   static function longint unsigned isqrt(longint unsigned value);
@@ -279,14 +285,15 @@ class mvr_ref_render;
 
     for (int m = 0; m < planes; m++) begin
       int i = sidx(m, v, u);
-      int signed s;
+      int signed s, centre;
       longint signed gp[3], g[3], pos[3];
       longint signed x, y, wm;
       bit empty, poison;
       int unsigned index;
 
       if (!exists[i]) continue;
-      s  = int'(sample[i]);
+      centre = int'(fine[i]);
+      s = centre >>> 8;
       x  = (longint'(u) <<< POS_FRAC) + view.x0 + view.shear_offset(view.sx, m);
       y  = (longint'(v) <<< POS_FRAC) + view.y0 + view.shear_offset(view.sy, m);
       wm = view.step_pos(m);
@@ -322,20 +329,23 @@ class mvr_ref_render;
         continue;
       end
 
-      // Gradient in plane axes, shear removed
-      gp[0] = neighbour(m, v, u + 1, s) - neighbour(m, v, u - 1, s);
-      gp[1] = neighbour(m, v + 1, u, s) - neighbour(m, v - 1, u, s);
-      gp[2] = (neighbour(m + 1, v, u, s) - neighbour(m - 1, v, u, s)) * ss;
+      // Gradient in plane axes from fine samples (Q.8), shear removed
+      gp[0] = neighbour(m, v, u + 1, centre) - neighbour(m, v, u - 1, centre);
+      gp[1] = neighbour(m, v + 1, u, centre) - neighbour(m, v - 1, u, centre);
+      gp[2] = (neighbour(m + 1, v, u, centre) - neighbour(m - 1, v, u, centre)) * ss;
       gp[2] = gp[2] - ((view.sx * gp[0] + (64'sd1 <<< 23)) >>> 24) -
           ((view.sy * gp[1] + (64'sd1 <<< 23)) >>> 24);
       if (view.dir_neg) gp[2] = -gp[2];
       for (int k = 0; k < 3; k++) g[view.perm[k]] = gp[k];
 
       begin
-        longint unsigned mag;
+        longint unsigned mag, whole[3];
         int unsigned gm_index, face, qa, qb, id, is, alpha, dg, f, sg, sp, lit[3], t, wa;
         bit [35:0] colour, gm;
-        mag = isqrt(longint'(g[0] * g[0] + g[1] * g[1] + g[2] * g[2]));
+
+        // Magnitude from components rounded to whole sample steps
+        for (int k = 0; k < 3; k++) whole[k] = (((g[k] < 0) ? -g[k] : g[k]) + 128) >> 8;
+        mag = isqrt(whole[0] * whole[0] + whole[1] * whole[1] + whole[2] * whole[2]);
         gm_index = ((mag >> desc.gm_shift) > 255) ? 255 : int'(mag >> desc.gm_shift);
         cube_index(g, face, qa, qb);
         refl_poison_read = 0;

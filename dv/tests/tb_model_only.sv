@@ -130,6 +130,35 @@ module tb_model_only;
     end
   endtask
 
+  // Accuracy phantoms of top/accuracy, with the flat and the modulated GM table
+  string accuracy_phantoms[3] = '{"sphere", "ramp", "noise"};
+  int unsigned accuracy_sizes[3][3] = '{'{30, 27, 22}, '{26, 21, 18}, '{20, 18, 15}};
+  bit [1:0] accuracy_formats[3] = '{FMT_U12, FMT_U16, FMT_U8};
+  real accuracy_views[3][2] = '{'{205.0, 25.0}, '{35.0, -30.0}, '{120.0, 50.0}};
+
+  function automatic string accuracy_name(int phantom, int modulate, int ss_log2);
+    return $sformatf("%s%s_ss%0d", accuracy_phantoms[phantom], modulate ? "_mod" : "",
+                     1 << ss_log2);
+  endfunction
+
+  // List the accuracy cases for the float comparison
+  task automatic list_cases();
+    int fd;
+    if (dump_dir == "") return;
+    fd = $fopen({dump_dir, "/cases.txt"}, "w");
+    if (fd == 0) begin
+      $error("cannot write %s/cases.txt", dump_dir);
+      failures++;
+      return;
+    end
+    foreach (accuracy_phantoms[p])
+      for (int modulate = 0; modulate < 2; modulate++)
+        for (int ss_log2 = 0; ss_log2 <= 2; ss_log2 += 2)
+          $fwrite(fd, "%s %s %0d %s\n", accuracy_name(p, modulate, ss_log2), accuracy_phantoms[p],
+                  1 << ss_log2, modulate ? "modulated" : "flat");
+    $fclose(fd);
+  endtask
+
   // Stop a hung run
   initial begin
     repeat (200_000) @(posedge selfcheck.clk);
@@ -142,16 +171,13 @@ module tb_model_only;
     void'($value$plusargs("trace_u=%d", trace_u));
     void'($value$plusargs("trace_v=%d", trace_v));
     $display("reference model run%s", (dump_dir == "") ? "" : {", dumps in ", dump_dir});
-    run_case("sphere_ss1", "sphere", 30, 27, 22, FMT_U12, 0, MODE_COMPOSITE, 0, 205.0, 25.0, 0);
-    run_case("sphere_ss4", "sphere", 30, 27, 22, FMT_U12, 2, MODE_COMPOSITE, 0, 205.0, 25.0, 0);
-    run_case("sphere_mod_ss1", "sphere", 30, 27, 22, FMT_U12, 0, MODE_COMPOSITE, 0, 205.0, 25.0, 0,
-             1);
-    run_case("sphere_mod_ss4", "sphere", 30, 27, 22, FMT_U12, 2, MODE_COMPOSITE, 0, 205.0, 25.0, 0,
-             1);
-    run_case("ramp_ss1", "ramp", 26, 21, 18, FMT_U16, 0, MODE_COMPOSITE, 0, 35.0, -30.0, 0);
-    run_case("ramp_ss4", "ramp", 26, 21, 18, FMT_U16, 2, MODE_COMPOSITE, 0, 35.0, -30.0, 0);
-    run_case("noise_ss1", "noise", 20, 18, 15, FMT_U8, 0, MODE_COMPOSITE, 0, 120.0, 50.0, 0);
-    run_case("noise_ss4", "noise", 20, 18, 15, FMT_U8, 2, MODE_COMPOSITE, 0, 120.0, 50.0, 0);
+    list_cases();
+    foreach (accuracy_phantoms[p])
+      for (int modulate = 0; modulate < 2; modulate++)
+        for (int ss_log2 = 0; ss_log2 <= 2; ss_log2 += 2)
+          run_case(accuracy_name(p, modulate, ss_log2), accuracy_phantoms[p], accuracy_sizes[p][0],
+                   accuracy_sizes[p][1], accuracy_sizes[p][2], accuracy_formats[p], ss_log2,
+                   MODE_COMPOSITE, 0, accuracy_views[p][0], accuracy_views[p][1], 0, 1'(modulate));
     run_case("sphere_mip", "sphere", 22, 19, 17, FMT_U12, 1, MODE_MIP, 0, 160.0, 10.0, 1);
     run_case("sphere_skip", "sphere", 25, 21, 19, FMT_U12, 0, MODE_COMPOSITE, 2, 1, -1, 1);
     run_loopback();

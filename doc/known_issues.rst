@@ -103,8 +103,8 @@ Targets
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches, and the test plan's cover points
      - Not measured in full
-     - ``make coverage`` scores every RTL file under Verilator from the unit tests and 21
-       top-level tests (20 in the default build and ``super_abort`` in the CFG_SMALL
+     - ``make coverage`` scores every RTL file under Verilator from the unit tests and 24
+       top-level tests (23 in the default build and ``super_abort`` in the CFG_SMALL
        build), and counts the 174 cover points of ``dv/tb/mvr_cover_points.sv``. It fails
        below 90% of lines or branches, on a failed or timed-out build or run, and on a
        cover point that no run hits. Under coverage only, the slice-buffer unit test runs
@@ -115,7 +115,8 @@ Targets
        ``mvr_fe_lutdma`` (81.5% of branches) the lowest, and 81 of the cover points of an
        earlier version of the bind file. The unit tests were not run under Verilator in
        that attempt. In the logs of one ``make test`` run the top-level tests hit 170 of
-       the 174 points (see Weaknesses). Under Verilator ``top/skip_ecc`` records no corrected read, so
+       the 174 points, and ``top/drain_watchdog``, ``top/record_errors`` and
+       ``top/ready_stall``, added since, hit the other four. Under Verilator ``top/skip_ecc`` records no corrected read, so
        it is left out of the set, and the cause is not known. The gradient unit test's
        Verilator build did not finish compiling within 50 minutes. The run is not part
        of CI.
@@ -296,12 +297,8 @@ Weaknesses
   does check the FIFO's count and handshakes, the arbiter's one-hot grant, the reorder
   buffer's brick order, count, ID reuse and queue room, the record queue's ring order
   and overflow, and the invariants that the proofs added to the RTL.
-* Four test-plan cover points are hit by no top-level test of ``make test``:
-  ``fatal_wdog_drain`` (only ``unit/ras`` expires the render drain watchdog),
-  ``error_record`` (only ``unit/frontend`` answers a record write with an error), and
-  ``vox0_r_stall`` and ``vox1_r_stall`` (no run sees the engine hold a voxel port's read
-  ready low). Twenty points read front-end registers through a bind and are listed as
-  fragile in ``doc/test_plan.rst``.
+* Twenty test-plan cover points read front-end registers through a bind and are listed
+  as fragile in ``doc/test_plan.rst``.
 * The top-level testbench memory returns each read burst whole and takes write data only
   behind its address, so interleaved read data and early write data are checked only by
   ``unit/axi_shared`` and ``unit/rob``.

@@ -23,7 +23,8 @@ compared. The model also runs alone (``top/model_only``) and against three indep
 checks: ``dv/model/mvr_shear_check.py`` (a plain object-space ray caster for views against
 the object axis), ``dv/model/mvr_tile_check.py`` (tiling against the untiled rules,
 ``top/super_tiling``) and ``dv/model/mvr_accuracy.py`` (a float64 renderer,
-``top/accuracy``).
+``top/model_accuracy`` on the model's own base planes and ``top/accuracy`` on the
+design's).
 
 Unit and top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -50,7 +51,9 @@ Errors, resets and random start state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The memory answers SLVERR or DECERR on chosen address ranges, returns voxel bursts of the
-wrong length and beats of unknown IDs, and can stop answering altogether. The RAM backdoor
+wrong length and beats of unknown IDs, and can stop answering altogether. A burst of the
+wrong length can be held back until another burst is due, which the memory then presents
+in the very next cycle. The RAM backdoor
 (``dv/tb/mvr_tb_backdoor.sv`` and ``dv/tb/mvr_tb_flip.sv``) flips one or two bits in any
 array behind the RAM wrappers and counts the corrected and uncorrectable reads at the
 wrappers, so that the record counts can be checked exactly. Resets are applied during
@@ -244,8 +247,9 @@ Ports and APB transfers
      -
    * - ``r_ready`` held low by the engine, ``b_ready`` high out of reset, responses in any
        order
-     - Every top-level run, ``unit/axi_shared``, ``unit/warp`` (backpressure on every
-       channel)
+     - Every top-level run, ``top/ready_stall`` (``r_ready`` low in the cycle after a voxel
+       beat with both an error response and the wrong RLAST, on each port),
+       ``unit/axi_shared``, ``unit/warp`` (backpressure on every channel)
      - ``vox0_r_stall``, ``vox1_r_stall``, ``shr_r_stall``
    * - Backpressure on the address and write channels
      - Every top-level run but the throughput runs
@@ -328,7 +332,8 @@ Descriptor ring and record ring
      - ``shr_record_write``, ``record_queue_full``
    * - An error response on a record write is logged, raises ``IRQ_AXI_ERROR`` and the
        tail still advances
-     - ``unit/frontend``
+     - ``top/record_errors`` (under both abort policies, with the next job rendering),
+       ``unit/frontend``
      - ``error_record``
    * - Slot reuse, head moved backwards, overlapping rings
      - None. The specification leaves these undefined and the engine does not detect them.
@@ -611,12 +616,13 @@ Errors, ECC and the error log
    * - Error responses on every read and write client, counted per beat or response
      - ``top/errors``, ``top/bp_write_errors``, ``top/image_write_errors``,
        ``top/stage_exits``, ``top/last_beat_error``, ``top/skip_errors``,
-       ``top/super_errors``
+       ``top/super_errors``, ``top/record_errors``
      - ``vox0_r_error``, ``vox1_r_error``, ``vox_r_decerr``, ``error_descriptor``,
        ``error_lut``, ``error_partial``, ``error_tile``, ``error_crc``,
        ``error_bp_write``, ``error_image``, ``error_record``
    * - Voxel bursts of the wrong length and beats of IDs not in flight
-     - ``top/broken_bursts``, ``unit/rob``, the proof in ``formal/rob/``
+     - ``top/broken_bursts``, ``top/ready_stall`` (wrong length and SLVERR on one beat,
+       counted twice), ``unit/rob``, the proof in ``formal/rob/``
      - ``vox_rlast_early``, ``vox_rlast_late``, ``vox_stray_beat``
    * - An event counts for the job owning the data, also in the cycle it leaves its
        stage
@@ -668,8 +674,9 @@ Aborts, watchdogs and recovery
      - ``fatal_tmo_vox0``, ``fatal_tmo_vox1``, ``fatal_tmo_shared``,
        ``status_fatal_read``, ``irq_fatal``
    * - Stage watchdogs (check, load, warp, render drain) are fatal, lowest code first
-     - ``top/stage_watchdogs`` (check, load and warp), ``unit/ras`` (all four, and two
-       in one cycle)
+     - ``top/stage_watchdogs`` (check, load and warp), ``top/drain_watchdog`` (render drain
+       after an abort, with no record written and late read data dropped), ``unit/ras``
+       (all four, and two in one cycle)
      - ``fatal_wdog_check``, ``fatal_wdog_load``, ``fatal_wdog_warp``,
        ``fatal_wdog_drain``
 
@@ -710,7 +717,9 @@ Performance and accuracy
      - ``top/render_warp``
      - ``render_during_warp``
    * - Accuracy within 4 LSB on 99% and 16 LSB on every pixel
-     - ``top/accuracy`` (fails for the flat-lit sphere, see the known issues)
+     - ``top/accuracy`` on the design's base planes (fails for the flat-lit sphere, see
+       the known issues), ``top/model_accuracy`` on the model's base planes of the same
+       twelve cases
      -
    * - 256-cubed frame rate
      - ``top/frame_256`` (``make perf``)
@@ -728,15 +737,10 @@ Rules that no test checks
   overlap the outputs of an earlier job in flight.
 * The exact cycle count of a record, and a descriptor slot edited after its read.
 * ``BUILD`` and ``BUILD_DIM`` in the configurations other than ``CFG_DEFAULT``.
-* The render drain watchdog at the top level. Only ``unit/ras`` expires it.
-* Error responses to record writes at the top level. Only ``unit/frontend`` answers them
-  with an error.
 * Read data of different IDs interleaved, and write data ahead of its address, at the top
   level. The testbench memory returns each read burst whole and takes write data only
   behind its address, so only ``unit/axi_shared`` and ``unit/rob`` reach these cases.
 * The throughput target at NPIPE 4 and 16.
-* ``r_ready`` held low on a voxel port after a beat that carries both an error response
-  and the wrong RLAST.
 
 Cover points the top-level tests miss
 -------------------------------------
@@ -754,9 +758,12 @@ are ``ecc_corr_*`` (``top/ecc``), ``ecc_uncorr_*``, ``policy_abort_ecc`` and
 ``abort_render_ecc`` (``top/ecc_double``), and the fatal timeouts (``top/errors``).
 
 Over every top-level test of one ``make test`` run, only ``fatal_wdog_drain``,
-``error_record``, ``vox0_r_stall`` and ``vox1_r_stall`` stay unhit. ``top/skip_errors`` hits
-``elog_axi_vox1``, and ``top/super_empty``, ``top/super_empty_strict``,
-``top/super_rand`` and ``top/super_short_strict`` hit ``ok_super_skip_en``.
+``error_record``, ``vox0_r_stall`` and ``vox1_r_stall`` stayed unhit. The tests added
+since hit them: ``top/drain_watchdog`` hits ``fatal_wdog_drain``, ``top/record_errors``
+hits ``error_record``, and ``top/ready_stall`` hits ``vox0_r_stall`` and ``vox1_r_stall``.
+``top/skip_errors`` hits ``elog_axi_vox1``, and ``top/super_empty``,
+``top/super_empty_strict``, ``top/super_rand`` and ``top/super_short_strict`` hit
+``ok_super_skip_en``.
 
 .. list-table::
    :header-rows: 1
@@ -764,18 +771,6 @@ Over every top-level test of one ``make test`` run, only ``fatal_wdog_drain``,
 
    * - Point
      - Reason
-   * - ``fatal_wdog_drain``
-     - The render stage's final drain lasts only until the outstanding reads return, so
-       no top-level test keeps it busy for 16 * ``WDOG_LIMIT`` cycles. ``unit/ras``
-       expires it.
-   * - ``error_record``
-     - The testbench reads every record back from memory, and a record write that
-       answers an error leaves its slot undefined. ``unit/frontend`` answers a record
-       write with an error.
-   * - ``vox0_r_stall``, ``vox1_r_stall``
-     - No run saw the engine hold a voxel port's ``r_ready`` low. The specification
-       requires it in the cycle after a beat that carries both an error response and the
-       wrong RLAST, and ``top/broken_bursts`` returns the two faults on separate bursts.
    * - ``ok_super_skip_en``
      - Only ``top/super_empty``, ``top/super_empty_strict`` and ``top/super_rand`` run
        supervolume jobs with ``skip_en``.

@@ -151,7 +151,7 @@ class mvr_ref_render;
 
   // Sample every plane
   function void sample_planes();
-    fine = new[planes * bh * bw];
+    fine   = new[planes * bh * bw];
     exists = new[planes * bh * bw];
     for (int m = 0; m < planes; m++) begin
       longint signed fxm = view.x0 + view.shear_offset(view.sx, m);
@@ -170,7 +170,7 @@ class mvr_ref_render;
           bit in_x = (x >= -HALF) && (x < (longint'(view.p[0]) <<< POS_FRAC) - HALF);
           int i = sidx(m, v, u);
           exists[i] = in_x && in_y;
-          fine[i] = exists[i] ? trilinear(int'(x >>> POS_FRAC), iy, iw, fx, fy, fw) : 0;
+          fine[i]   = exists[i] ? trilinear(int'(x >>> POS_FRAC), iy, iw, fx, fy, fw) : 0;
         end
       end
     end
@@ -294,8 +294,8 @@ class mvr_ref_render;
       if (!exists[i]) continue;
       centre = int'(fine[i]);
       s = centre >>> 8;
-      x  = (longint'(u) <<< POS_FRAC) + view.x0 + view.shear_offset(view.sx, m);
-      y  = (longint'(v) <<< POS_FRAC) + view.y0 + view.shear_offset(view.sy, m);
+      x = (longint'(u) <<< POS_FRAC) + view.x0 + view.shear_offset(view.sx, m);
+      y = (longint'(v) <<< POS_FRAC) + view.y0 + view.shear_offset(view.sy, m);
       wm = view.step_pos(m);
 
       // Skip on empty bricks, note poison

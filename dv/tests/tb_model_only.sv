@@ -137,8 +137,8 @@ module tb_model_only;
   real accuracy_views[3][2] = '{'{205.0, 25.0}, '{35.0, -30.0}, '{120.0, 50.0}};
 
   function automatic string accuracy_name(int phantom, int modulate, int ss_log2);
-    return $sformatf("%s%s_ss%0d", accuracy_phantoms[phantom], modulate ? "_mod" : "",
-                     1 << ss_log2);
+    string suffix = modulate ? "_mod" : "";
+    return $sformatf("%s%s_ss%0d", accuracy_phantoms[phantom], suffix, 1 << ss_log2);
   endfunction
 
   // List the accuracy cases for the float comparison
@@ -151,11 +151,15 @@ module tb_model_only;
       failures++;
       return;
     end
-    foreach (accuracy_phantoms[p])
-      for (int modulate = 0; modulate < 2; modulate++)
-        for (int ss_log2 = 0; ss_log2 <= 2; ss_log2 += 2)
-          $fwrite(fd, "%s %s %0d %s\n", accuracy_name(p, modulate, ss_log2), accuracy_phantoms[p],
-                  1 << ss_log2, modulate ? "modulated" : "flat");
+    foreach (accuracy_phantoms[p]) begin
+      for (int modulate = 0; modulate < 2; modulate++) begin
+        for (int ss_log2 = 0; ss_log2 <= 2; ss_log2 += 2) begin
+          string name = accuracy_name(p, modulate, ss_log2);
+          string gm_table = modulate ? "modulated" : "flat";
+          $fwrite(fd, "%s %s %0d %s\n", name, accuracy_phantoms[p], 1 << ss_log2, gm_table);
+        end
+      end
+    end
     $fclose(fd);
   endtask
 
@@ -172,12 +176,15 @@ module tb_model_only;
     void'($value$plusargs("trace_v=%d", trace_v));
     $display("reference model run%s", (dump_dir == "") ? "" : {", dumps in ", dump_dir});
     list_cases();
-    foreach (accuracy_phantoms[p])
-      for (int modulate = 0; modulate < 2; modulate++)
-        for (int ss_log2 = 0; ss_log2 <= 2; ss_log2 += 2)
+    foreach (accuracy_phantoms[p]) begin
+      for (int modulate = 0; modulate < 2; modulate++) begin
+        for (int ss_log2 = 0; ss_log2 <= 2; ss_log2 += 2) begin
           run_case(accuracy_name(p, modulate, ss_log2), accuracy_phantoms[p], accuracy_sizes[p][0],
                    accuracy_sizes[p][1], accuracy_sizes[p][2], accuracy_formats[p], ss_log2,
                    MODE_COMPOSITE, 0, accuracy_views[p][0], accuracy_views[p][1], 0, 1'(modulate));
+        end
+      end
+    end
     run_case("sphere_mip", "sphere", 22, 19, 17, FMT_U12, 1, MODE_MIP, 0, 160.0, 10.0, 1);
     run_case("sphere_skip", "sphere", 25, 21, 19, FMT_U12, 0, MODE_COMPOSITE, 2, 1, -1, 1);
     run_loopback();

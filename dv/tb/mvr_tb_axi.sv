@@ -367,7 +367,7 @@ class mvr_tb_axi_sub;
         continue;
       end
 
-      // Request in the cycle after a broken burst's last beat
+      // Note the request in the cycle after a broken burst's last beat
       if (rlast_watch && cycle == rlast_cycle + 1) begin
         rlast_next_valid = rsp.r_valid;
         rlast_next_ready = req.r_ready;

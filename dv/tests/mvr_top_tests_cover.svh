@@ -83,13 +83,14 @@
         env.fail(job, $sformatf("IRQ_STATUS expected %03h, actual %03h", 9'h1 << IRQ_FATAL,
                                 value[8:0]));
 
-      // Nothing is requested and no record is written after the fatal error
+      // Check that nothing is requested and no record is written after the fatal error
       requests = requests_seen();
       wait_cycles(2000);
       if (requests_seen() != requests)
         env.fail(job, $sformatf("%0d requests after the fatal error", requests_seen() - requests));
 
-      // Late read data is still taken; only an address already presented may be accepted
+      // Restart the port and check that the late read data is taken. Only an address that
+      // was presented before the fatal error may still be accepted.
       pending = env.vox[0].vif.req.ar_valid;
       requests = requests_seen();
       env.vox[0].stop = 0;
@@ -147,7 +148,7 @@
         run_jobs();
         env.mem.clear_errors();
 
-        // The record went out once as a 2-beat burst with ID 7, and erred
+        // Check the record's single 2-beat burst with ID 7 and its error response
         foreach (env.shr.aw_log_addr[i])
           if (env.shr.aw_log_addr[i] == record_addr) begin
             writes++;
@@ -162,20 +163,20 @@
           error_at = 0;
         end else error_at = env.shr.b_error_cycle[0];
 
-        // The error met the second job's render stage
+        // Check that the error met the second job's render stage
         render_end = env.shr.last_write_response(second.bp_base, second.bp_size);
         $display("[%s] %s: error response at cycle %0d, second job's last base-plane write at %0d",
                  env.test_name, job, error_at, render_end);
         if (error_at == 0 || render_end <= error_at)
           env.fail(job, "the record write error came after the second job's render stage");
 
-        // The first job's base plane is exact
+        // Compare the first job's base plane with the model
         if (predicted.status != ST_OK)
           env.fail(job, $sformatf("model status %s, expected ST_OK", predicted.status.name()));
         check_pixels(job, predicted);
         env.jobs_checked++;
 
-        // Tail, count and interrupts
+        // Check the record count and the interrupts
         env.host.read_ok(REG_JOBS_DONE, value);
         if (value != done + 2)
           env.fail(job, $sformatf("JOBS_DONE expected %0d, actual %0d", done + 2, value));
@@ -185,7 +186,7 @@
                                   9'h1 << IRQ_JOB_DONE | 9'h1 << IRQ_AXI_ERROR, value[8:0]));
         env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
 
-        // One log entry with the record's address, nothing lost
+        // Check the single log entry and the lost count
         expect_one_axi_entry(job, first.job_id, ARR_AXI_SHARED, 32'(record_addr >> 4));
         env.host.read_ok(REG_ELOG_LOST, value);
         if (value != 0) env.fail(job, $sformatf("ELOG_LOST expected 0, actual %0d", value));
@@ -240,7 +241,7 @@
           env.mem.clear_errors();
           sub.follow_broken = 0;
 
-          // The broken brick was read once, and r_ready was low in the next cycle
+          // Check the single read of the brick and r_ready in the next cycle
           foreach (sub.ar_log_addr[i]) if (sub.ar_log_addr[i] == addr) reads++;
           if (sub.rlast_armed || reads != 1) begin
             env.fail(job, $sformatf("the broken brick was read %0d times, expected once", reads));
@@ -255,7 +256,7 @@
               env.fail(job, "r_ready was high in the cycle after the beat with both events");
           end
 
-          // Two events: the error response and the wrong length
+          // Count both events, the error response and the wrong length
           check_uncorrected(job, d.job_id, 2);
           check_irq(job, 9'h1 << IRQ_AXI_ERROR | 9'h1 << (policy ? IRQ_JOB_ABORT : IRQ_JOB_ERROR));
           read_elog(infos, indices);

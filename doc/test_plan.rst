@@ -397,11 +397,14 @@ Traversal, view setup and sampling
    * - Odd and thin dimensions, one voxel per axis, sizes off the brick and strip grid
      - ``top/dims``, ``top/dims_p8_w64``, ``top/random``
      - Job covergroup (dimension classes)
-   * - Trilinear interpolation with clamping
+   * - Trilinear interpolation with clamping, to the Q16.8 fine sample and its truncated
+       16-bit sample
      - ``unit/interp``, every top-level job against the model
      -
-   * - Gradients, magnitude and GM index
-     - ``unit/gradient``, every top-level job
+   * - Gradients of fine samples, magnitude of the rounded components and GM index,
+       cube-map index of the Q.8 components
+     - ``unit/gradient``, every top-level job, ``top/accuracy`` and ``top/model_accuracy``
+       (the sphere's flat core lit by its small gradient)
      -
    * - Bilinear reflectance from the cube map, lighting with saturation
      - ``unit/illum``, ``unit/classify``

@@ -5,6 +5,9 @@ class mvr_tb_apb_host;
   int timeout = 1000;
   int errors;
 
+  // Idle cycles before each transfer, drawn up to this many
+  int idle_max = 0;
+
   function new(virtual mvr_tb_apb_if vif_value);
     vif = vif_value;
     errors = 0;
@@ -26,6 +29,7 @@ class mvr_tb_apb_host;
     mvr_pkg::apb_req_t req = '0;
     mvr_pkg::apb_rsp_t rsp;
     int waited = 0;
+    if (!skip_wait && idle_max > 0) repeat ($urandom_range(idle_max, 0)) @(posedge vif.clk_i);
     if (!skip_wait) @(posedge vif.clk_i);
     req.psel   = 1;
     req.paddr  = addr;

@@ -36,6 +36,16 @@ class mvr_tb_axi_sub;
   // Extra random wait, up to this many cycles, before each write response
   int b_delay_max = 0;
 
+  // Read data of up to interleave_max bursts of different IDs is interleaved beat by beat.
+  // Before each beat the current burst is set aside with a chance of interleave_pct.
+  int interleave_pct = 0;
+  int interleave_max = 4;
+
+  // Up to early_w_beats write beats are taken before their address, and the write address
+  // channel has its own ready chance when aw_ready_pct is not negative
+  int early_w_beats = 0;
+  int aw_ready_pct = -1;
+
   // A read with ID order_read_id must not be accepted while a write with ID order_write_id
   // waits for its response; -1 turns the check off
   int order_read_id = -1;
@@ -73,6 +83,8 @@ class mvr_tb_axi_sub;
   mvr_tb_axi_burst writes[$];
   mvr_tb_axi_burst write_rsp[$];
   mvr_tb_axi_burst read_active;
+  mvr_tb_axi_burst read_open[$];
+  mvr_pkg::axi_w_t w_early[$];
   mvr_tb_axi_burst b_active;
   longint unsigned bank_free[8];
   int errors;
@@ -100,6 +112,10 @@ class mvr_tb_axi_sub;
   int beats_read;
   int beats_written;
   int bank_conflicts;
+
+  // Read beats returned while another burst was open, and write beats taken early
+  int beats_interleaved;
+  int beats_early;
 
   // Last beats of read bursts, with the cycle of their handshake
   longint unsigned r_last_addr[$];
@@ -177,12 +193,15 @@ class mvr_tb_axi_sub;
     writes.delete();
     write_rsp.delete();
     read_active = null;
+    read_open.delete();
+    w_early.delete();
     b_active = null;
     foreach (bank_free[i]) bank_free[i] = 0;
   endfunction
 
   function int outstanding();
-    return reads.size() + writes.size() + write_rsp.size() + (read_active != null);
+    return reads.size() + writes.size() + write_rsp.size() + (read_active != null) +
+        read_open.size();
   endfunction
 
   // Accept a read; the bank is the low three bits of the 128-byte slot
@@ -246,13 +265,27 @@ class mvr_tb_axi_sub;
     aw_log_id.push_back(aw.id);
   endfunction
 
+  // Take a write beat into the oldest burst whose address has arrived, or hold it
   function void accept_beat(mvr_pkg::axi_w_t w);
-    mvr_tb_axi_burst burst;
-    if (writes.size() == 0) begin
-      protocol_error("write data before its address");
+    if (writes.size() == 0 || w_early.size() != 0) begin
+      if (early_w_beats == 0) begin
+        protocol_error("write data before its address");
+        return;
+      end
+      w_early.push_back(w);
+      beats_early++;
       return;
     end
-    burst = writes[0];
+    write_beat(w);
+  endfunction
+
+  // Apply early beats once their addresses have arrived
+  function void drain_early();
+    while (w_early.size() != 0 && writes.size() != 0) write_beat(w_early.pop_front());
+  endfunction
+
+  function void write_beat(mvr_pkg::axi_w_t w);
+    mvr_tb_axi_burst burst = writes[0];
     if (burst.resp == 2'b00) mem.wr_beat(burst.addr + 16 * burst.beat, w.data, w.strb);
     burst.beat++;
     beats_written++;
@@ -272,6 +305,10 @@ class mvr_tb_axi_sub;
     int candidates[$];
     bit seen[16];
     foreach (seen[i]) seen[i] = 0;
+
+    // An ID with an open burst returns nothing else until that burst ends
+    foreach (read_open[i]) seen[read_open[i].id] = 1;
+    if (read_active != null) seen[read_active.id] = 1;
     foreach (reads[i]) begin
       if (!seen[reads[i].id] && reads[i].ready_at <= cycle && !(hold && reads[i].addr == hold_addr))
         candidates.push_back(i);
@@ -287,12 +324,30 @@ class mvr_tb_axi_sub;
     end
   endfunction
 
+  // Set the current burst aside with a chance, then go on with an open burst or a new
+  // one of another ID
+  function void switch_read();
+    int pick;
+    if (read_active != null && !chance(interleave_pct)) return;
+    if (read_active != null) read_open.push_back(read_active);
+    read_active = null;
+    if (read_open.size() != 0 && (read_open.size() >= interleave_max || chance(50))) begin
+      pick = $urandom_range(read_open.size() - 1, 0);
+      read_active = read_open[pick];
+      read_open.delete(pick);
+      return;
+    end
+    read_active = next_read();
+    if (read_active == null && read_open.size() != 0) read_active = read_open.pop_front();
+  endfunction
+
   // A one-beat burst with an ID free of accepted bursts, or null while all are taken
   function mvr_tb_axi_burst stray_beat();
     bit taken[16];
     mvr_tb_axi_burst burst;
     foreach (taken[i]) taken[i] = 0;
     foreach (reads[i]) taken[reads[i].id] = 1;
+    foreach (read_open[i]) taken[read_open[i].id] = 1;
     for (int id = 15; id >= 0; id--)
       if (!taken[id]) begin
         burst = new();
@@ -354,6 +409,7 @@ class mvr_tb_axi_sub;
       // Transfers completed at this edge
       if (req.ar_valid && rsp.ar_ready) accept_read(req.ar);
       if (req.aw_valid && rsp.aw_ready) accept_write(req.aw);
+      if (w_early.size() != 0) drain_early();
       if (req.w_valid && rsp.w_ready) accept_beat(req.w);
       if (rsp.r_valid && req.r_ready) begin
         if (rsp.r.resp != 2'b00) begin
@@ -362,6 +418,7 @@ class mvr_tb_axi_sub;
         end
         read_active.beat++;
         beats_read++;
+        if (read_open.size() != 0) beats_interleaved++;
         if (read_active.beat == read_active.delivered) begin
           if (read_active.delivered != read_active.len) rlast_cycle = cycle;
           if (read_active.stray) stray_cycle = cycle;
@@ -382,11 +439,15 @@ class mvr_tb_axi_sub;
 
       // Next outputs
       rsp.ar_ready = !stop && outstanding() < max_outstanding && chance(ready_pct);
-      rsp.aw_ready = !stop && write_allowed && outstanding() < max_outstanding && chance(ready_pct);
-      rsp.w_ready = !stop && writes.size() != 0 && chance(ready_pct);
+      rsp.aw_ready = !stop && write_allowed && outstanding() < max_outstanding &&
+          chance(aw_ready_pct >= 0 ? aw_ready_pct : ready_pct);
+      rsp.w_ready = !stop && (writes.size() != 0 || w_early.size() < early_w_beats) &&
+          chance(ready_pct);
       if (!(rsp.r_valid && !req.r_ready)) begin
         rsp.r_valid = 0;
-        if (read_active == null && !stop && stray_armed) read_active = stray_beat();
+        if (interleave_pct > 0 && !stop) switch_read();
+        if (read_active == null && !stop && stray_armed && read_open.size() == 0)
+          read_active = stray_beat();
         if (read_active == null && !stop) read_active = next_read();
         if (read_active != null && !stop && chance(valid_pct)) begin
           rsp.r_valid = 1;
@@ -433,7 +494,7 @@ class mvr_tb_axi_sub;
   // True when the held burst is due and no other read data waits to be returned
   function bit holding();
     bit due = 0;
-    if (!hold || read_active != null) return 0;
+    if (!hold || read_active != null || read_open.size() != 0) return 0;
     foreach (reads[i])
     if (reads[i].addr == hold_addr) due |= reads[i].ready_at <= cycle;
     else if (reads[i].ready_at <= cycle) return 0;

@@ -95,6 +95,16 @@ module tb_top;
     if ($test$plusargs("throughput")) env.set_throughput();
     if ($test$plusargs("loopback")) env.loopback = 1;
     void'($value$plusargs("bresp_delay=%d", env.shr.b_delay_max));
+
+    // Interleaved read data and early write data on every port, for any test
+    begin
+      int percent, beats;
+      if ($value$plusargs("axi_interleave=%d", percent)) begin
+        foreach (env.vox[p]) env.vox[p].interleave_pct = percent;
+        env.shr.interleave_pct = percent;
+      end
+      if ($value$plusargs("axi_early_w=%d", beats)) env.shr.early_w_beats = beats;
+    end
     env.flipper = u_backdoor.handle();
     void'($value$plusargs("dump_dir=%s", env.dump_dir));
     env.start();

@@ -24,6 +24,7 @@ class mvr_ref_result;
   bit need_corrected;
   bit need_uncorrected;
   bit allow_corrected;
+  bit loose_poison_flag;
 
   function bit allows(status_e value);
     foreach (allowed[i]) if (allowed[i] == value) return 1;
@@ -189,6 +190,7 @@ class mvr_ref_model;
       if (d.bp_pitch < 8 * v.bw || bp_used > d.bp_size) note(definite, ST_REJ_FIT);
       if (d.bp_pitch * v.bh > d.bp_size) note(possible, ST_REJ_FIT);
     end
+    if (d.img_width == 0 || d.img_height == 0) note(definite, ST_REJ_DIMS);
     if (d.img_pitch < 4 * d.img_width) note(definite, ST_REJ_FIT);
     if (!in_range(d.img_base, d.img_pitch * d.img_height, win_base, win_limit))
       note(definite, ST_REJ_RANGE);

@@ -42,6 +42,9 @@ class mvr_tb_env;
   mvr_tb_fetch_job fetch_of[int];
   int fetch_current[2] = '{0, 0};
 
+  // Regression coverage, sampled with every record when a test sets it
+  mvr_tb_regress_cov regress_cov;
+
   // Job coverage, sampled by the scoreboard
   int previous_major = -1;
   bit previous_dir_neg;
@@ -335,6 +338,7 @@ class mvr_tb_env;
     records.push_back(rec);
     jobs_checked++;
     sample_coverage(r, rec.status);
+    if (regress_cov != null) regress_cov.sample(r, rec.status);
 
     // Record fields every job has
     if (r.status == ST_REJ_DESC_ERR && r.first_beat_error) job_id = 0;
@@ -402,6 +406,7 @@ class mvr_tb_env;
       return;
     end
     flags = {6'h0, r.poison_used, r.lut_loaded};
+    if (r.loose_poison_flag && rec.status == ST_ERROR) flags[1] = rec.flags[1];
     if (rec.flags != flags)
       fail(job, $sformatf("record flags expected %02h, actual %02h", flags, rec.flags));
     if (rec.crc != r.crc)

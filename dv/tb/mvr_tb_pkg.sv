@@ -20,6 +20,9 @@ package mvr_tb_pkg;
   `include "mvr_tb_build.sv"
   `include "mvr_tb_axi.sv"
   `include "mvr_tb_apb.sv"
+  `include "mvr_tb_policy.sv"
+  `include "mvr_tb_job_item.sv"
+  `include "mvr_tb_regress_cov.sv"
   `include "mvr_tb_env.sv"
   `include "mvr_tb_stage_count.sv"
 endpackage

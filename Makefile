@@ -15,7 +15,7 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all lint test elab perf clean versions synth synth-top pnr equiv mutants coverage formal
+.PHONY: all lint test elab perf regress clean versions synth synth-top pnr equiv mutants coverage formal
 
 all: lint test elab
 
@@ -31,6 +31,13 @@ lint:
 test:
 	@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
 	  --out $(BUILD)/test --timeout 1800 --filter '$(FILTER)'
+
+# Random regression on more seeds, outside CI
+SEEDS ?= 20
+regress:
+	@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
+	  --out $(BUILD)/regress --manifest dv/tests/manifest_regress.txt --timeout 1800 \
+	  --filter '^top/' --seeds $(SEEDS)
 
 # Long top-level measurements, outside CI
 perf:

@@ -49,9 +49,10 @@ def unit_tests():
     return tests
 
 
-def manifest_tests(manifest):
+def manifest_tests(manifest, seed_list=None):
     """Top-level tests: name, top, file list, seeds (comma list), plusargs, and after a
-    bar an optional post-check (a Python script and its arguments)."""
+    bar an optional post-check (a Python script and its arguments). A seed list given
+    here replaces the seeds of every line."""
     tests = []
     if not manifest.is_file():
         raise SystemExit(f"manifest not found: {manifest}")
@@ -64,7 +65,7 @@ def manifest_tests(manifest):
         args, _, post = args.partition("|")
         cfiles = sorted(str(p.relative_to(ROOT))
                         for p in (ROOT / filelist).parent.glob("*.c"))
-        for seed in seeds.split(","):
+        for seed in (seed_list or seeds.split(",")):
             tests.append({
                 "name": f"top/{name}/{seed}",
                 "filelist": filelist,
@@ -150,11 +151,16 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--manifest", default="dv/tests/manifest.txt",
                         help="top-level test list, relative to the repository")
+    parser.add_argument("--seeds", type=int, default=0,
+                        help="run every top-level test on this many seeds instead of its own")
+    parser.add_argument("--seed-base", type=int, default=100,
+                        help="the seeds of --seeds follow this number")
     opts = parser.parse_args()
+    seed_list = [str(opts.seed_base + i) for i in range(1, opts.seeds + 1)] if opts.seeds > 0 else None
 
     outdir = ROOT / opts.out
     outdir.mkdir(parents=True, exist_ok=True)
-    tests = unit_tests() + manifest_tests(ROOT / opts.manifest)
+    tests = unit_tests() + manifest_tests(ROOT / opts.manifest, seed_list)
     if opts.filter:
         tests = [t for t in tests if re.search(opts.filter, t["name"])]
     if not tests:

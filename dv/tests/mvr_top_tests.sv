@@ -43,6 +43,7 @@ package mvr_top_tests_pkg;
         "image_write_errors": image_write_errors();
         "overlap_wait": overlap_wait();
         "stage_watchdogs": stage_watchdogs();
+        "regress": regress();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "last_beat_ecc":
           error_cases(name);
@@ -860,5 +861,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_super.svh"
 `include "mvr_top_tests_super_rand.svh"
 `include "mvr_top_tests_plan.svh"
+`include "mvr_top_tests_regress.svh"
   endclass
 endpackage

@@ -302,6 +302,14 @@ Weaknesses
   ``vox0_r_stall`` and ``vox1_r_stall`` (no run sees the engine hold a voxel port's read
   ready low). Twenty points read front-end registers through a bind and are listed as
   fragile in ``doc/test_plan.rst``.
-* The top-level testbench memory returns each read burst whole and takes write data only
-  behind its address, so interleaved read data and early write data are checked only by
-  ``unit/axi_shared`` and ``unit/rob``.
+* Interleaved read data and write data ahead of its address reach the top level only in
+  ``top/regress``, ``top/regress_small`` and ``make regress``, and in any test run with
+  ``+axi_interleave`` or ``+axi_early_w``. The other tests keep the memory's default of
+  whole bursts and write data behind its address.
+* ``top/regress`` does not compare flag bit 1 of an ``ST_ERROR`` record, because the
+  design sets it for error responses that no taken sample meets (see above). Once it has
+  flipped a RAM bit it allows corrected reads in every later job, so it does not check
+  that a job without a flip counts none. A host abort may end any job of its batch, and
+  the jobs of a batch cut by a reset are not checked.
+* ``top/regress`` never produces ``ST_WATCHDOG`` or ``ST_INTEGRITY``, and its error
+  responses fall only on voxel and LUT reads.

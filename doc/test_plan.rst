@@ -40,8 +40,12 @@ Memory model and backpressure
 
 The testbench memory (``dv/tb/mvr_tb_axi.sv``) answers every burst after 2 to 60
 cycles, drops each ready signal with a probability of 30%, and returns bursts of
-different IDs out of order, each burst whole. ``+bresp_delay=N`` holds each write response
-back by up to N more cycles. The throughput runs (``+throughput``) switch to a fixed
+different IDs out of order. By default each burst is returned whole and write data is
+taken only behind its address. ``+bresp_delay=N`` holds each write response back by up to
+N more cycles. ``+axi_interleave=P`` interleaves the read data of up to four bursts of
+different IDs, setting the current burst aside before each beat with a chance of P
+percent, and ``+axi_early_w=N`` takes up to N write beats on the shared port before
+their address. Any test can be run with them, and ``top/regress`` draws them per batch. The throughput runs (``+throughput``) switch to a fixed
 40-cycle latency with full ready, as the performance targets define. Every top-level run
 checks the handshake rules of the ports with concurrent assertions in ``tb_top``, and
 counts brick reads per strip at the memory to check the fetch-once rule.
@@ -55,6 +59,40 @@ wrong length and beats of unknown IDs, and can stop answering altogether. The RA
 array behind the RAM wrappers and counts the corrected and uncorrectable reads at the
 wrappers, so that the record counts can be checked exactly. Resets are applied during
 traffic, and ``top/reset_random`` starts from RAMs filled with random words.
+
+Random regression
+~~~~~~~~~~~~~~~~~
+
+``top/regress`` draws its stimulus with ``randomize()`` from plain classes. A job
+(``mvr_tb_job_item`` in ``dv/tb/mvr_tb_job_item.sv``) has a voxel format, a mode, SS 1, 2
+or 4, an axis-aligned, 45-degree or oblique view that turns away from the previous job's
+view in three draws of four, dimensions from one voxel upwards and off the brick grid,
+a crop slab (one in four leaves no sample), cut planes, a LUT set of four with reloads,
+``skip_en`` and ``term_skip``, and in ``CFG_SMALL`` supervolumes whose long axis crosses
+one or two tile seams. One job in three is broken for one of the thirteen reject checks
+of the specification, and gets a LUT set that no other job loads. Every other job that
+renders is drawn with an inline constraint that aims it at a cross bin not yet hit
+(axis-aligned views give the major axis and direction of a bin directly). The bus policies of
+``dv/tb/mvr_tb_policy.sv`` draw each port's latency, ready and valid chances, read
+reordering and interleaving, early write beats, write-response delay and bank conflicts,
+and the APB host's idle cycles between transfers.
+
+The test runs in batches of two to five jobs. Each batch may plant an SLVERR or DECERR on
+one beat or every beat of a brick read, with or without the AXI abort policy, or on one
+beat of a LUT image. It may edit a LUT image in place, flip single bits in random RAM
+words through the backdoor, write ``CTRL.abort`` or reset the engine while the jobs run.
+Every record is checked against the model as in the other top-level tests, with these
+allowances: once a bit has been flipped any job may count corrected reads, any job of a
+batch with an abort may end in ``ST_ABORTED``, the jobs of a batch cut by a reset are not
+checked, and flag bit 1 of an ``ST_ERROR`` record is not compared (see
+``doc/known_issues.rst``).
+
+``top/regress`` runs on seeds 1 and 2 in ``CFG_DEFAULT`` and ``top/regress_small`` on
+seed 3 in ``CFG_SMALL``, eight batches each. ``make regress SEEDS=N`` runs both on N
+further seeds. At the end each run prints the hit count of every bin of its covergroups,
+counted by the testbench, as ``bin <name> hit|missed <count>``. The crosses are mode by
+format by SS, major axis by direction by SS, and mode by major axis by direction, over
+the jobs that render, and the status of every record is a coverpoint of its own.
 
 Formal proofs and mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -186,6 +224,7 @@ Command                     What it runs
 ``make formal``             The proofs under ``formal/``
 ``make mutants``            The mutant table against the unit tests
 ``make perf``               The long measurements (``top/frame_256``)
+``make regress SEEDS=N``    The random regression on N more seeds
 ==========================  ===============================================================
 
 Features, tests and cover points
@@ -252,9 +291,11 @@ Ports and APB transfers
      - ``vox0_ar_stall``, ``vox1_ar_stall``, ``shr_ar_stall``, ``shr_aw_stall``,
        ``shr_w_stall``
    * - Write data may lead its address, image writes strobe only the row's bytes
-     - ``unit/axi_shared``, ``unit/warp``. The testbench memory of the top level takes
-       write data only behind its address.
+     - ``unit/axi_shared``, ``unit/warp``, ``top/regress``, ``top/regress_small``
      - ``shr_w_partial_strobe``
+   * - Read data of different IDs interleaved on every port
+     - ``unit/axi_shared``, ``unit/rob``, ``top/regress``, ``top/regress_small``
+     -
    * - Response timing does not change the image, CRC or record
      - ``top/common`` (four configurations), ``top/super_bdelay`` (seed 2), every random
        run against the model
@@ -731,9 +772,6 @@ Rules that no test checks
 * The render drain watchdog at the top level. Only ``unit/ras`` expires it.
 * Error responses to record writes at the top level. Only ``unit/frontend`` answers them
   with an error.
-* Read data of different IDs interleaved, and write data ahead of its address, at the top
-  level. The testbench memory returns each read burst whole and takes write data only
-  behind its address, so only ``unit/axi_shared`` and ``unit/rob`` reach these cases.
 * The throughput target at NPIPE 4 and 16.
 * ``r_ready`` held low on a voxel port after a beat that carries both an error response
   and the wrong RLAST.

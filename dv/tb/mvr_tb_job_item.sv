@@ -68,26 +68,45 @@ class mvr_tb_job_item;
   }
 
   constraint c_view {
-    view dist {VIEW_AXIS := 1, VIEW_DIAGONAL := 1, VIEW_OBLIQUE := 2};
+    view dist {
+      VIEW_AXIS := 1,
+      VIEW_DIAGONAL := 1,
+      VIEW_OBLIQUE := 2
+    };
     view_axis inside {[0 : 2]};
     yaw inside {[0 : 359]};
     pitch inside {[-60 : 60]};
   }
 
-  // Turn the base plane from one job to the next: another axis or the other direction
+  // Turn the base plane to another axis or direction from one job to the next
   constraint c_flip {
-    flip dist {1 := 3, 0 := 1};
+    flip dist {
+      1 := 3,
+      0 := 1
+    };
     (flip && previous_axis >= 0 && view != VIEW_OBLIQUE) ->
-        (view_axis != previous_axis || back != previous_back);
+    (view_axis != previous_axis || back != previous_back);
   }
 
   // One voxel, thin and odd sizes next to sizes on the brick grid
   constraint c_dims {
     super_axis inside {[0 : 2]};
     if (!supervolume) {
-      nx dist {1 := 1, [2 : 3] :/ 1, [4 : dim_limit] :/ 4};
-      ny dist {1 := 1, [2 : 3] :/ 1, [4 : dim_limit] :/ 4};
-      nz dist {1 := 1, [2 : 3] :/ 1, [4 : depth_limit] :/ 4};
+      nx dist {
+        1 := 1,
+        [2 : 3] :/ 1,
+        [4 : dim_limit] :/ 4
+      };
+      ny dist {
+        1 := 1,
+        [2 : 3] :/ 1,
+        [4 : dim_limit] :/ 4
+      };
+      nz dist {
+        1 := 1,
+        [2 : 3] :/ 1,
+        [4 : depth_limit] :/ 4
+      };
     } else {
       nx inside {[5 : 16]};
       ny inside {[5 : 16]};
@@ -97,31 +116,57 @@ class mvr_tb_job_item;
 
   // Supervolumes only where MAX_DIM is small enough to tile a short job
   constraint c_super {
-    supervolume dist {0 := 3, 1 := 1};
+    supervolume dist {
+      0 := 3,
+      1 := 1
+    };
     !super_allowed -> !supervolume;
     supervolume -> !broken;
   }
 
   constraint c_clip {
-    crop dist {0 := 3, CROP_INSIDE := 1, CROP_OUTSIDE := 1};
-    crop_everything dist {0 := 3, 1 := 1};
-    cut dist {0 := 3, CUT_BETWEEN := 1, CUT_OUTSIDE := 1};
+    crop dist {
+      0 := 3,
+      CROP_INSIDE := 1,
+      CROP_OUTSIDE := 1
+    };
+    crop_everything dist {
+      0 := 3,
+      1 := 1
+    };
+    cut dist {
+      0 := 3,
+      CUT_BETWEEN := 1,
+      CUT_OUTSIDE := 1
+    };
   }
 
   constraint c_lut {
     lut_set inside {[1 : 4]};
-    reload dist {0 := 5, 1 := 1};
+    reload dist {
+      0 := 5,
+      1 := 1
+    };
   }
 
   constraint c_skip {
-    skip_en dist {0 := 2, 1 := 1};
-    term_skip dist {0 := 3, 1 := 1};
+    skip_en dist {
+      0 := 2,
+      1 := 1
+    };
+    term_skip dist {
+      0 := 3,
+      1 := 1
+    };
     term_skip -> mode == MODE_COMPOSITE;
   }
 
   // About one job in five is broken, each reject status alike
   constraint c_reject {
-    broken dist {0 := 4, 1 := 1};
+    broken dist {
+      0 := 4,
+      1 := 1
+    };
     broken -> reject inside {[REJ_DESC_ERR : REJ_OVERLAP]};
     !broken -> reject == REJ_NONE;
   }
@@ -145,14 +190,31 @@ class mvr_tb_job_item;
   endfunction
 
   function string describe();
-    string views[3] = '{"axis", "45 degrees", "oblique"};
-    string modes[3] = '{"composite", "MIP", "MinIP"};
+    string views  [3] = '{"axis", "45 degrees", "oblique"};
+    string modes  [3] = '{"composite", "MIP", "MinIP"};
     string formats[3] = '{"u8", "u12", "u16"};
     return $sformatf(
         "%0dx%0dx%0d %s %s SS %0d, %s view (axis %0d%s, yaw %0d, pitch %0d), crop %0d%s, cut %0d, set %0d%s%s%s%s%s",
-        nx, ny, nz, formats[format], modes[mode], 1 << ss_log2, views[view], view_axis,
-        back ? " back" : "", yaw, pitch, crop, crop_everything ? " empty" : "", cut, lut_set,
-        reload ? " reload" : "", skip_en ? " skip" : "", term_skip ? " term_skip" : "",
-        supervolume ? " supervolume" : "", (reject != REJ_NONE) ? {" ", reject.name()} : "");
+        nx,
+        ny,
+        nz,
+        formats[format],
+        modes[mode],
+        1 << ss_log2,
+        views[view],
+        view_axis,
+        back ? " back" : "",
+        yaw,
+        pitch,
+        crop,
+        crop_everything ? " empty" : "",
+        cut,
+        lut_set,
+        reload ? " reload" : "",
+        skip_en ? " skip" : "",
+        term_skip ? " term_skip" : "",
+        supervolume ? " supervolume" : "",
+        (reject != REJ_NONE) ? {" ", reject.name()} : ""
+    );
   endfunction
 endclass

@@ -12,12 +12,12 @@ class mvr_tb_regress_cov;
   string bin_names[$];
   string status_bins[$];
 
+  // Cross and values of every cross bin, in the order of bin_names
+  int bin_cross[$];
+  int bin_value[$][3];
+
   covergroup render_cg with function sample (
-      bit [1:0] mode,
-      bit [1:0] format,
-      int major,
-      bit dir_neg,
-      bit [1:0] ss_log2
+      bit [1:0] mode, bit [1:0] format, int major, bit dir_neg, bit [1:0] ss_log2
   );
     cp_mode: coverpoint mode {
       bins composite = {MODE_COMPOSITE}; bins mip = {MODE_MIP}; bins minip = {MODE_MINIP};
@@ -57,19 +57,60 @@ class mvr_tb_regress_cov;
 
     // List every bin, so that the report also names the bins never hit
     foreach (mode_names[m])
-    foreach (format_names[f])
-    foreach (ss_names[s]) bin_names.push_back({"mode_format_ss.", mode_names[m], ".", format_names[f], ".", ss_names[s]});
+      foreach (format_names[f])
+        foreach (ss_names[s])
+          add_cross_bin({"mode_format_ss.", mode_names[m], ".", format_names[f], ".", ss_names[s]},
+                        1, m, f, s);
     foreach (axis_names[a])
-    foreach (direction_names[d])
-    foreach (ss_names[s]) bin_names.push_back({"major_direction_ss.", axis_names[a], ".", direction_names[d], ".", ss_names[s]});
+      foreach (direction_names[d])
+        foreach (ss_names[s])
+          add_cross_bin(
+              {"major_direction_ss.", axis_names[a], ".", direction_names[d], ".", ss_names[s]}, 2,
+              a, d, s);
     foreach (mode_names[m])
-    foreach (axis_names[a])
-    foreach (direction_names[d]) bin_names.push_back({"mode_major_direction.", mode_names[m], ".", axis_names[a], ".", direction_names[d]});
-    status_bins = '{"ok", "error", "aborted", "watchdog", "integrity", "rej_dims", "rej_format",
-                    "rej_ss", "rej_align", "rej_range", "rej_view", "rej_fit", "rej_reserved",
-                    "rej_desc_err", "rej_overlap"};
+      foreach (axis_names[a])
+        foreach (direction_names[d])
+          add_cross_bin(
+              {"mode_major_direction.", mode_names[m], ".", axis_names[a], ".", direction_names[d]},
+              3, m, a, d);
+    status_bins = '{
+        "ok",
+        "error",
+        "aborted",
+        "watchdog",
+        "integrity",
+        "rej_dims",
+        "rej_format",
+        "rej_ss",
+        "rej_align",
+        "rej_range",
+        "rej_view",
+        "rej_fit",
+        "rej_reserved",
+        "rej_desc_err",
+        "rej_overlap"
+    };
     foreach (status_bins[i]) bin_names.push_back({"status.", status_bins[i]});
     foreach (bin_names[i]) hits[bin_names[i]] = 0;
+  endfunction
+
+  function void add_cross_bin(string name, int cross_id, int first, int second, int third);
+    bin_names.push_back(name);
+    bin_cross.push_back(cross_id);
+    bin_value.push_back('{first, second, third});
+  endfunction
+
+  // Pick a cross bin not hit yet for the next draw to aim at, or return 0 when all are hit
+  function int pick_missed(output int first, output int second, output int third);
+    int missed[$];
+    int pick;
+    foreach (bin_cross[i]) if (hits[bin_names[i]] == 0) missed.push_back(i);
+    if (missed.size() == 0) return 0;
+    pick   = missed[$urandom_range(missed.size()-1, 0)];
+    first  = bin_value[pick][0];
+    second = bin_value[pick][1];
+    third  = bin_value[pick][2];
+    return bin_cross[pick];
   endfunction
 
   static function string status_bin(bit [7:0] status);
@@ -98,19 +139,37 @@ class mvr_tb_regress_cov;
   endfunction
 
   // Every record samples its status, and a rendered job its mode, format and view
-  function void sample(mvr_ref_result r, bit [7:0] status);
+  function void sample (mvr_ref_result r, bit [7:0] status);
     string bin = status_bin(status);
     status_cg.sample(status);
     if (bin != "") count({"status.", bin});
     if (status >= ST_REJ_DIMS || r.view == null || !r.view.valid) return;
     if (r.desc.mode > 2 || r.desc.format > 2 || r.desc.ss_log2 > 2) return;
     render_cg.sample(r.desc.mode, r.desc.format, r.view.major, r.view.dir_neg, r.desc.ss_log2);
-    count({"mode_format_ss.", mode_names[r.desc.mode], ".", format_names[r.desc.format], ".",
-           ss_names[r.desc.ss_log2]});
-    count({"major_direction_ss.", axis_names[r.view.major], ".", direction_names[r.view.dir_neg],
-           ".", ss_names[r.desc.ss_log2]});
-    count({"mode_major_direction.", mode_names[r.desc.mode], ".", axis_names[r.view.major], ".",
-           direction_names[r.view.dir_neg]});
+    count({
+          "mode_format_ss.",
+          mode_names[r.desc.mode],
+          ".",
+          format_names[r.desc.format],
+          ".",
+          ss_names[r.desc.ss_log2]
+          });
+    count({
+          "major_direction_ss.",
+          axis_names[r.view.major],
+          ".",
+          direction_names[r.view.dir_neg],
+          ".",
+          ss_names[r.desc.ss_log2]
+          });
+    count({
+          "mode_major_direction.",
+          mode_names[r.desc.mode],
+          ".",
+          axis_names[r.view.major],
+          ".",
+          direction_names[r.view.dir_neg]
+          });
   endfunction
 
   // Print the bins hit and the bins missed, one line each
@@ -119,7 +178,12 @@ class mvr_tb_regress_cov;
     foreach (bin_names[i]) if (hits[bin_names[i]] != 0) hit++;
     $display("[%s] regression coverage: %0d of %0d bins hit", test_name, hit, bin_names.size());
     foreach (bin_names[i])
-    $display("[%s] bin %s %s %0d", test_name, bin_names[i], (hits[bin_names[i]] != 0) ? "hit" : "missed",
-             hits[bin_names[i]]);
+    $display(
+        "[%s] bin %s %s %0d",
+        test_name,
+        bin_names[i],
+        (hits[bin_names[i]] != 0) ? "hit" : "missed",
+        hits[bin_names[i]]
+    );
   endfunction
 endclass

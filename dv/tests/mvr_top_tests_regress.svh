@@ -91,16 +91,28 @@
         regress_note("LUT image edited");
       end
 
-      // Draw and submit the jobs; the first job takes the batch's planted error
+      // Draw and submit the jobs, the first of them with the batch's planted error
       if (regress_fault.target != mvr_tb_axi_error::ERR_NONE) error_job = 0;
       for (int j = 0; j < regress_plan.jobs; j++) begin
         mvr_ref_desc d;
-        bit broken = (j != error_job) && $urandom_range(4, 0) == 0;
-        ok = regress_item.randomize() with {
-          broken == local::broken;
-          (j == error_job) -> !supervolume;
-          (regress_fault.target == mvr_tb_axi_error::ERR_LUT && j == error_job) -> lut_set == 4;
-        };
+        bit want_broken = (j != error_job) && $urandom_range(2, 0) == 0;
+        int aim = 0, aim_a, aim_b, aim_c;
+
+        // Every other rendered job aims at a cross bin that no job has hit yet. Axis
+        // views give the major axis and direction of a bin directly.
+        if (!want_broken && $urandom_range(1, 0)) aim = env.regress_cov.pick_missed(aim_a, aim_b, aim_c);
+        for (int attempt = 0; attempt < 2; attempt++) begin
+          ok = regress_item.randomize() with {
+            broken == want_broken;
+            (j == error_job) -> !supervolume;
+            (regress_fault.target == mvr_tb_axi_error::ERR_LUT && j == error_job) -> lut_set == 4;
+            (aim == 1) -> (mode == aim_a && format == aim_b && ss_log2 == aim_c);
+            (aim == 2) -> (view == VIEW_AXIS && view_axis == aim_a && back == aim_b && ss_log2 == aim_c);
+            (aim == 3) -> (mode == aim_a && view == VIEW_AXIS && view_axis == aim_b && back == aim_c);
+          };
+          if (ok) break;
+          aim = 0;
+        end
         if (!ok) begin
           env.fail("regress", "job draw failed");
           continue;
@@ -135,7 +147,7 @@
       env.mem.clear_errors();
     endtask
 
-    // Flips, the host abort and the reset, in time order after the doorbell
+    // Apply the flips, the host abort and the reset in time order after the doorbell
     task regress_events_in_flight(int batch);
       int unsigned elapsed = 0;
       int unsigned abort_at = regress_plan.host_abort ? regress_plan.abort_delay : 0;

@@ -156,6 +156,8 @@ Three kinds of coverage are collected:
   mode, SS, major axis, direction, shear signs, base-plane flips, dimension classes and
   outcome of every checked job. Each run prints it on its ``coverage:`` line.
 * The cover points of this plan, in ``dv/tb/mvr_cover_points.sv``.
+* The regression covergroups (``dv/tb/mvr_tb_regress_cov.sv``), whose bins
+  ``top/regress`` counts and prints itself.
 
 Cover points
 ------------

@@ -113,6 +113,16 @@ class mvr_tb_regress_cov;
     return bin_cross[pick];
   endfunction
 
+  // Pick a rejection status bin not hit yet, or return an empty name when all are hit
+  function string pick_missed_rejection();
+    string missed[$];
+    foreach (status_bins[i])
+    if (status_bins[i].substr(0, 3) == "rej_" && hits[{"status.", status_bins[i]}] == 0)
+      missed.push_back(status_bins[i]);
+    if (missed.size() == 0) return "";
+    return missed[$urandom_range(missed.size()-1, 0)];
+  endfunction
+
   static function string status_bin(bit [7:0] status);
     case (status)
       ST_OK: return "ok";

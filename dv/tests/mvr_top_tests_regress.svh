@@ -97,10 +97,14 @@
         mvr_ref_desc d;
         bit want_broken = (j != error_job) && $urandom_range(2, 0) == 0;
         int aim = 0, aim_a, aim_b, aim_c;
+        mvr_tb_job_item::reject_e aim_reject = mvr_tb_job_item::REJ_NONE;
 
         // Every other rendered job aims at a cross bin that no job has hit yet. Axis
         // views give the major axis and direction of a bin directly.
         if (!want_broken && $urandom_range(1, 0)) aim = env.regress_cov.pick_missed(aim_a, aim_b, aim_c);
+
+        // A broken job aims at a rejection status that no record has shown yet
+        if (want_broken) aim_reject = regress_reject_for(env.regress_cov.pick_missed_rejection());
         for (int attempt = 0; attempt < 2; attempt++) begin
           ok = regress_item.randomize() with {
             broken == want_broken;
@@ -109,9 +113,11 @@
             (aim == 1) -> (mode == aim_a && format == aim_b && ss_log2 == aim_c);
             (aim == 2) -> (view == VIEW_AXIS && view_axis == aim_a && back == aim_b && ss_log2 == aim_c);
             (aim == 3) -> (mode == aim_a && view == VIEW_AXIS && view_axis == aim_b && back == aim_c);
+            (aim_reject != REJ_NONE) -> reject == aim_reject;
           };
           if (ok) break;
           aim = 0;
+          aim_reject = mvr_tb_job_item::REJ_NONE;
         end
         if (!ok) begin
           env.fail("regress", "job draw failed");
@@ -248,6 +254,23 @@
 
       if (item.reject != mvr_tb_job_item::REJ_NONE) regress_reject(d, item.reject);
       return d;
+    endfunction
+
+    // The fault that gives a rejection status bin, drawn where two checks give it
+    function mvr_tb_job_item::reject_e regress_reject_for(string bin);
+      case (bin)
+        "rej_dims": return $urandom_range(1, 0) ? mvr_tb_job_item::REJ_DIMS : mvr_tb_job_item::REJ_IMG_DIMS;
+        "rej_format": return mvr_tb_job_item::REJ_FORMAT;
+        "rej_ss": return mvr_tb_job_item::REJ_SS;
+        "rej_align": return mvr_tb_job_item::REJ_ALIGN;
+        "rej_range": return $urandom_range(1, 0) ? mvr_tb_job_item::REJ_RANGE : mvr_tb_job_item::REJ_IMG_RANGE;
+        "rej_view": return mvr_tb_job_item::REJ_VIEW;
+        "rej_fit": return $urandom_range(1, 0) ? mvr_tb_job_item::REJ_FIT : mvr_tb_job_item::REJ_IMG_FIT;
+        "rej_reserved": return mvr_tb_job_item::REJ_RESERVED;
+        "rej_desc_err": return mvr_tb_job_item::REJ_DESC_ERR;
+        "rej_overlap": return mvr_tb_job_item::REJ_OVERLAP;
+        default: return mvr_tb_job_item::REJ_NONE;
+      endcase
     endfunction
 
     // Break the descriptor for one reject status, and give it a LUT set no other job loads

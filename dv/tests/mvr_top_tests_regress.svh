@@ -27,7 +27,7 @@
       regress_fault = new();
       regress_plan = new();
 
-      // Partial-result reads wait for the base-plane writes before them
+      // Check that partial-result reads wait for the base-plane writes before them
       if (regress_item.super_allowed) begin
         env.shr.order_read_id  = 3;
         env.shr.order_write_id = 2;
@@ -35,7 +35,7 @@
 
       for (int batch = 0; batch < batches; batch++) regress_batch(batch);
 
-      // Summary of the run
+      // Print the bins, the events and the traffic of the run
       env.regress_cov.report(env.test_name);
       foreach (regress_events[name])
         $display("[%s] events: %s %0d", env.test_name, name, regress_events[name]);
@@ -69,11 +69,10 @@
     endfunction
 
     task regress_batch(int batch);
-      mvr_ref_desc jobs[$];
       int error_job = -1;
       bit ok;
 
-      // Batch events and bus timing
+      // Draw the batch's events and bus timing
       ok = regress_plan.randomize() with {batch == 0 -> !reset && !host_abort;};
       if (!ok) env.fail("regress", "batch plan draw failed");
       if (batch == 0 || regress_plan.new_timing) regress_draw_timing();
@@ -131,7 +130,6 @@
           env.mem.add_error(env.ring_base + DESC_BYTES * env.head + 16 * $urandom_range(DESC_BEATS - 1, 0),
                             16, AXI_RESP_SLVERR);
         env.submit(d);
-        jobs.push_back(d);
         if (j == error_job && regress_fault.abort_policy) regress_expect_abort();
         if (regress_item.reject != mvr_tb_job_item::REJ_NONE) regress_note({"reject ", regress_item.reject.name()});
         if (regress_item.supervolume) regress_note("supervolume");
@@ -225,7 +223,7 @@
       d.threshold = 12'($urandom_range(4095, 2048));
       d.gm_shift = 4'($urandom_range(12, 6));
 
-      // Crop slab, random or one that leaves no sample
+      // Set a crop slab, random or one that leaves no sample
       if (item.crop != 0) begin
         d.crop = item.crop;
         if (item.crop_everything) begin
@@ -242,7 +240,7 @@
           end
       end
 
-      // Cut planes through the volume
+      // Set cut planes through the volume
       if (item.cut != 0) begin
         d.cut = item.cut;
         d.cut_a = 16'($urandom_range(16'h4000, 0)) - 16'sh2000;

@@ -764,6 +764,30 @@ Performance and accuracy
        images.
      -
 
+Regression bins the CI seeds miss
+---------------------------------
+
+Over ``top/regress`` seeds 1 and 2 and ``top/regress_small`` seed 3, 70 of the 78 bins
+are hit. The bins below are missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bin
+     - Reason
+   * - ``mode_format_ss.composite.u8.ss2``, ``mode_format_ss.mip.u8.ss1``,
+       ``mode_format_ss.mip.u8.ss2``, ``mode_format_ss.minip.u12.ss4``,
+       ``mode_format_ss.minip.u16.ss4``, ``mode_major_direction.minip.z.reversed``
+     - Not drawn in the 70 jobs of the three seeds. ``top/modes``, ``top/dims`` and
+       ``top/views`` render other combinations of these modes, formats and views.
+   * - ``status.watchdog``
+     - The regression leaves ``WDOG_LIMIT`` at its reset value, which no job reaches.
+       ``top/strip_watchdog`` produces the status.
+   * - ``status.integrity``
+     - The regression never changes a base plane between its write and its read-back.
+       ``top/integrity`` produces the status.
+
 Rules that no test checks
 -------------------------
 

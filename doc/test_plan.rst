@@ -45,8 +45,9 @@ taken only behind its address. ``+bresp_delay=N`` holds each write response back
 N more cycles. ``+axi_interleave=P`` interleaves the read data of up to four bursts of
 different IDs, setting the current burst aside before each beat with a chance of P
 percent, and ``+axi_early_w=N`` takes up to N write beats on the shared port before
-their address. Any test can be run with them, and ``top/regress`` draws them per batch. The throughput runs (``+throughput``) switch to a fixed
-40-cycle latency with full ready, as the performance targets define. Every top-level run
+their address. Any test can be run with them, and ``top/regress`` draws them per batch.
+The throughput runs (``+throughput``) switch to a fixed 40-cycle latency with full ready,
+as the performance targets define. Every top-level run
 checks the handshake rules of the ports with concurrent assertions in ``tb_top``, and
 counts brick reads per strip at the memory to check the fetch-once rule.
 

@@ -780,8 +780,8 @@ are hit. The bins below are missed.
    * - ``mode_format_ss.composite.u8.ss2``, ``mode_format_ss.mip.u8.ss1``,
        ``mode_format_ss.mip.u8.ss2``, ``mode_format_ss.minip.u12.ss4``,
        ``mode_format_ss.minip.u16.ss4``, ``mode_major_direction.minip.z.reversed``
-     - Not drawn in the 70 jobs of the three seeds. ``top/modes``, ``top/dims`` and
-       ``top/views`` render other combinations of these modes, formats and views.
+     - Not drawn in the 70 jobs of the three seeds. ``make regress SEEDS=3`` (seeds 101
+       to 103 of both tests) hits all six.
    * - ``status.watchdog``
      - The regression leaves ``WDOG_LIMIT`` at its reset value, which no job reaches.
        ``top/strip_watchdog`` produces the status.

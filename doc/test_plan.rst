@@ -71,10 +71,10 @@ view in three draws of four, dimensions from one voxel upwards and off the brick
 a crop slab (one in four leaves no sample), cut planes, a LUT set of four with reloads,
 ``skip_en`` and ``term_skip``, and in ``CFG_SMALL`` supervolumes whose long axis crosses
 one or two tile seams. One job in three is broken for one of the thirteen reject checks
-of the specification, and gets a LUT set that no other job loads. Every other job that
-renders is drawn with an inline constraint that aims it at a cross bin not yet hit
-(axis-aligned views give the major axis and direction of a bin directly), and each broken
-job aims at a rejection status that no record has shown yet. The bus policies of
+of the specification, and once the model rejects it, it gets a LUT set that no other job
+loads. Every other job that renders is drawn with an inline constraint that aims it at a
+cross bin not yet hit (axis-aligned views give the major axis and direction of a bin
+directly), and each broken job aims at a rejection status that no record has shown yet. The bus policies of
 ``dv/tb/mvr_tb_policy.sv`` draw each port's latency, ready and valid chances, read
 reordering and interleaving, early write beats, write-response delay and bank conflicts,
 and the APB host's idle cycles between transfers.

@@ -271,10 +271,9 @@
       endcase
     endfunction
 
-    // Break the descriptor for one reject status, and give it a LUT set no other job loads
+    // Break the descriptor for one reject status
     function void regress_reject(mvr_ref_desc d, mvr_tb_job_item::reject_e reject);
-      d.lut_set = 8'hEE;
-      d.lut_base = env.lut_image(8'hEE);
+      mvr_ref_result check = new();
       case (reject)
         mvr_tb_job_item::REJ_RESERVED:
           if ($urandom_range(1, 0)) d.reserved0 = 2'b10;
@@ -300,7 +299,7 @@
         mvr_tb_job_item::REJ_VIEW:
           if ($urandom_range(1, 0)) d.m[2][1] = 32'sh0080_0000;
           else for (int c = 0; c < 4; c++) d.m[0][c] = d.m[1][c];
-        mvr_tb_job_item::REJ_FIT: d.bp_size = 64;
+        mvr_tb_job_item::REJ_FIT: d.bp_size -= 16;
         mvr_tb_job_item::REJ_IMG_DIMS:
           if ($urandom_range(1, 0)) d.img_width = 0;
           else d.img_height = 0;
@@ -312,6 +311,16 @@
         mvr_tb_job_item::REJ_OVERLAP: d.img_base = d.bp_base;
         default: ;
       endcase
+
+      // Give a job that the model rejects a LUT set that no other job loads, because the
+      // scoreboard counts any read of a rejected job's LUT image against it
+      check.desc = d;
+      check.view = new();
+      check.view.compute(d);
+      env.model.check(check, reject == mvr_tb_job_item::REJ_DESC_ERR, 1);
+      if (check.status == ST_OK) return;
+      d.lut_set  = 8'hEE;
+      d.lut_base = env.lut_image(8'hEE);
     endfunction
 
     // Plant the batch's error response in a brick or a LUT beat of the job

@@ -768,7 +768,7 @@ Performance and accuracy
 Regression bins the CI seeds miss
 ---------------------------------
 
-Over ``top/regress`` seeds 1 and 2 and ``top/regress_small`` seed 3, 70 of the 78 bins
+Over ``top/regress`` seeds 1 and 2 and ``top/regress_small`` seed 3, 72 of the 78 bins
 are hit. The bins below are missed.
 
 .. list-table::
@@ -777,11 +777,11 @@ are hit. The bins below are missed.
 
    * - Bin
      - Reason
-   * - ``mode_format_ss.composite.u8.ss2``, ``mode_format_ss.mip.u8.ss1``,
-       ``mode_format_ss.mip.u8.ss2``, ``mode_format_ss.minip.u12.ss4``,
-       ``mode_format_ss.minip.u16.ss4``, ``mode_major_direction.minip.z.reversed``
-     - Not drawn in the 70 jobs of the three seeds. ``make regress SEEDS=3`` (seeds 101
-       to 103 of both tests) hits all six.
+   * - ``mode_format_ss.composite.u8.ss2``, ``mode_format_ss.composite.u8.ss4``,
+       ``mode_format_ss.mip.u8.ss4``, ``major_direction_ss.z.reversed.ss4``
+     - Not drawn in the 70 jobs of the three seeds. Runs of ``make regress`` on seeds 101
+       to 103 and 201 to 203 of both tests, made before the last change to the draw
+       (which moved every seed's stream), hit every cross bin.
    * - ``status.watchdog``
      - The regression leaves ``WDOG_LIMIT`` at its reset value, which no job reaches.
        ``top/strip_watchdog`` produces the status.

@@ -46,6 +46,7 @@ package mvr_top_tests_pkg;
         "drain_watchdog": drain_watchdog();
         "record_errors": record_errors();
         "ready_stall": ready_stall();
+        "regress": regress();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "stray_exit", "last_beat_ecc":
           error_cases(name);
@@ -864,5 +865,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_super_rand.svh"
 `include "mvr_top_tests_plan.svh"
 `include "mvr_top_tests_cover.svh"
+`include "mvr_top_tests_regress.svh"
   endclass
 endpackage

@@ -15,21 +15,35 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all lint test elab perf clean versions synth synth-top pnr equiv mutants coverage formal
+.PHONY: all ci lint test elab perf clean versions synth synth-top pnr equiv mutants coverage formal
 
 all: lint test elab
 
+# The test command with its targets side by side. They share JOBS cores through make's
+# job server, and the lines of different targets interleave, each kept whole.
+CI_TARGETS ?= lint test elab mutants formal
+
+ci:
+	+@$(MAKE) --no-print-directory --output-sync=line -j$(JOBS) $(CI_TARGETS)
+
+# Builds side by side, one make target each, unless an outer make already runs in parallel
+LINT_TOPS := $(foreach build,$(LINT_BUILDS),$(firstword $(subst :, ,$(build))))
+list_of = $(word 2,$(subst :, ,$(filter $(1):%,$(LINT_BUILDS))))
+SUB_MAKE = $(MAKE) --no-print-directory --output-sync=target \
+  $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 lint:
-	@set -e; for build in $(LINT_BUILDS); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
-	  echo "lint: $$top (Verilator)"; \
-	  $(VERILATOR_LINT) -f $$list -f rtl/models.f --top-module $$top; \
-	  echo "lint: $$top (slang)"; \
-	  $(SLANG_LINT) -f $$list -f rtl/models.f --top $$top -q; \
-	done; echo "lint: clean"
+	+@$(SUB_MAKE) $(addprefix lint-,$(LINT_TOPS))
+	@echo "lint: clean"
+
+lint-%:
+	@echo "lint: $* (Verilator)"
+	@$(VERILATOR_LINT) -f $(call list_of,$*) -f rtl/models.f --top-module $*
+	@echo "lint: $* (slang)"
+	@$(SLANG_LINT) -f $(call list_of,$*) -f rtl/models.f --top $* -q
 
 test:
-	@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
+	+@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
 	  --out $(BUILD)/test --timeout 1800 --filter '$(FILTER)'
 
 # Long top-level measurements, outside CI
@@ -44,13 +58,14 @@ $(BUILD)/blackbox.sv: $(wildcard rtl/models/RM_*.sv)
 	@awk '/^module/,/^\);/ { print } /^\);/ { print "endmodule" }' $^ > $@
 
 elab: $(BUILD)/blackbox.sv
-	@set -e; for build in $(LINT_BUILDS); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
-	  echo "elab: $$top"; \
-	  $(call elab_cmd,$$top,$(BUILD)/blackbox.sv,$$list) > $(BUILD)/elab_$$top.log 2>&1 \
-	    || { cat $(BUILD)/elab_$$top.log; exit 1; }; \
-	  tail -n 3 $(BUILD)/elab_$$top.log; \
-	done; echo "elab: clean"
+	+@$(SUB_MAKE) $(addprefix elab-,$(LINT_TOPS))
+	@echo "elab: clean"
+
+elab-%: $(BUILD)/blackbox.sv
+	@echo "elab: $*"
+	@$(call elab_cmd,$*,$(BUILD)/blackbox.sv,$(call list_of,$*)) > $(BUILD)/elab_$*.log 2>&1 \
+	  || { cat $(BUILD)/elab_$*.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab_$*.log
 
 # Line and branch coverage of the unit tests against the 90% target
 coverage:
@@ -58,14 +73,14 @@ coverage:
 
 # Every formal/*/*.sby task; fails on a failed, undecided or broken proof
 formal:
-	@$(PYTHON) formal/run.py --jobs 4 --out $(BUILD)/formal
+	+@$(PYTHON) formal/run.py --jobs $(JOBS) --out $(BUILD)/formal
 
 # Units whose mutants run, added when their own tests first pass
 MUTANT_UNITS ?= regs ras axi_shared frontend warp traverse vfetch interp slicebuf composite illum fifo skid rr_arb \
   mul div div_pipe sqrt crc32 secded ram
 
 mutants:
-	@$(PYTHON) dv/mutants/run.py --template '$(SIM_TEMPLATE)' \
+	+@$(PYTHON) dv/mutants/run.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
 	  --build-template '$(SIM_BUILD_TEMPLATE)' --units '$(MUTANT_UNITS)'
 
 # Unit synthesis and timing at the slow corner

@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import json
+import math
 import os
 import re
 import shlex
@@ -12,10 +14,12 @@ import sys
 import time
 from pathlib import Path
 
-from runproc import run_in_group
+from runproc import Slots, run_measured
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
+TIMES_TABLE = ROOT / "dv" / "tests" / "run_times.txt"
+TIMES_FILE = "times.json"
 
 
 def read_lines(path):
@@ -113,17 +117,18 @@ def post_check(test, run, timeout):
     return verdict, f"$ {shlex.join(command[1:])}\n{output}"
 
 
-def run_one(test, template, outdir, timeout):
+def run_one(test, template, outdir, timeout, threads):
     run = run_folder(test, outdir)
     command = template.format(filelist=test["filelist"],
                               cfiles=" ".join(test["cfiles"]),
                               top=test["top"],
                               seed=test["seed"],
+                              threads=threads,
                               args=test["args"].replace("{run}", run))
     log = outdir / (test["name"].replace("/", "__") + ".log")
     start = time.time()
     post_output = ""
-    code, output = run_in_group(command, ROOT, timeout, shell=True)
+    code, output, cpu = run_measured(command, ROOT, timeout, shell=True)
     if code is None:
         output += f"\n[runner] wall-clock limit of {timeout} s reached\n"
         verdict = "FAIL"
@@ -137,19 +142,69 @@ def run_one(test, template, outdir, timeout):
         verdict, post_output = post_check(test, run, timeout)
         output += f"\n[runner] post-check\n{post_output}"
     log.write_text(f"$ {command}\n{output}")
-    return test["name"], verdict, time.time() - start, log, post_output
+    return test["name"], verdict, time.time() - start, cpu, log, post_output
+
+
+def read_times(outdir):
+    """CPU seconds of each test: the committed table, overridden by the last run here."""
+    times = {}
+    if TIMES_TABLE.is_file():
+        for line in read_lines(TIMES_TABLE):
+            name, _, seconds = line.partition(" ")
+            times[name] = float(seconds)
+    last = outdir / TIMES_FILE
+    if last.is_file():
+        times.update({name: row["cpu"] for name, row in json.loads(last.read_text()).items()})
+    return times
+
+
+def guess_seconds(test):
+    """Rough CPU seconds of a test with no recorded time, for ordering only."""
+    if test["name"].startswith("unit/"):
+        return 30.0
+    match = re.search(r"\+max_cycles=(\d+)", test["args"])
+    return 100.0 + (int(match.group(1)) / 10_000 if match else 0.0)
+
+
+def plan_threads(tests, expected, jobs, max_threads):
+    """Give a test more simulator threads when it alone would outlast the rest of the run.
+
+    A test's threads also count against the job limit, so the cores are never
+    oversubscribed. With few cores every test runs on one thread.
+    """
+    total = sum(expected[t["name"]] for t in tests)
+    share = total / jobs
+    plan = {}
+    for test in tests:
+        need = math.ceil(expected[test["name"]] / share) if share > 0 else 1
+        plan[test["name"]] = max(1, min(need, max_threads, jobs))
+    return plan
+
+
+def write_times(path, results, previous):
+    """Keep the wall and CPU seconds of this run's tests beside those of earlier runs."""
+    times = dict(previous)
+    for name, (_, wall, cpu, threads) in results.items():
+        times[name] = {"wall": round(wall, 1), "cpu": round(cpu, 1), "threads": threads}
+    path.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--template", required=True,
-                        help="simulator command with {filelist} {cfiles} {top} {seed} {args}")
+                        help="simulator command with {filelist} {cfiles} {top} {seed} {args}"
+                             " and optionally {threads}")
     parser.add_argument("--filter", default="", help="regular expression on test names")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="cores to use; a test on several threads takes several")
+    parser.add_argument("--max-threads", type=int, default=4,
+                        help="most simulator threads of one test")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--manifest", default="dv/tests/manifest.txt",
                         help="top-level test list, relative to the repository")
+    parser.add_argument("--save-times", action="store_true",
+                        help="write this run's CPU seconds to " + str(TIMES_TABLE.relative_to(ROOT)))
     opts = parser.parse_args()
 
     outdir = ROOT / opts.out
@@ -162,25 +217,70 @@ def main():
         print("0 passed, 1 failed")
         return 1
     known = known_failures()
-    print(f"running {len(tests)} tests on {opts.jobs} jobs", flush=True)
+    jobs = max(1, opts.jobs)
 
+    # Start the longest tests first, by recorded times where there are any
+    recorded = read_times(outdir)
+    expected = {t["name"]: recorded.get(t["name"], guess_seconds(t)) for t in tests}
+    tests.sort(key=lambda t: -expected[t["name"]])
+    threads = plan_threads(tests, expected, jobs, max(1, opts.max_threads))
+    wide = sum(1 for t in tests if threads[t["name"]] > 1)
+    print(f"running {len(tests)} tests on {jobs} jobs, longest first"
+          + (f", {wide} of them on more than one thread" if wide else ""), flush=True)
+
+    # Keep the threads of the running tests within the job limit, and within make's when
+    # make runs other targets beside this one
+    slots = Slots(jobs)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run_one, t, opts.template, outdir, opts.timeout) for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            name, verdict, seconds, log, post_output = future.result()
-            results[name] = verdict
-            note = ""
-            if verdict == "FAIL":
-                note = f"  (known issue: {known[name]})" if name in known else f"  see {log.relative_to(ROOT)}"
-            print(f"{verdict} {name} {seconds:.1f} s{note}", flush=True)
-            for line in post_output.splitlines()[1:]:
-                print(f"    {line}", flush=True)
+    begin = time.time()
+    free = jobs
+    pending = list(tests)
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while pending or running:
+            while pending and threads[pending[0]["name"]] <= free:
+                test = pending.pop(0)
+                count = threads[test["name"]]
+                free -= count
+                held = slots.acquire(count)
+                future = pool.submit(run_one, test, opts.template, outdir, opts.timeout, count)
+                future.add_done_callback(lambda _, held=held: slots.release(held))
+                running[future] = count
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                free += running.pop(future)
+                name, verdict, seconds, cpu, log, post_output = future.result()
+                results[name] = (verdict, seconds, cpu, threads[name])
+                note = ""
+                if verdict == "FAIL":
+                    note = f"  (known issue: {known[name]})" if name in known else f"  see {log.relative_to(ROOT)}"
+                print(f"{verdict} {name} {seconds:.1f} s, {cpu:.1f} s CPU{note}", flush=True)
+                for line in post_output.splitlines()[1:]:
+                    print(f"    {line}", flush=True)
 
-    passed = sum(1 for v in results.values() if v == "PASS")
-    expected_fail = [n for n, v in results.items() if v == "FAIL" and n in known]
-    failed = [n for n, v in results.items() if v == "FAIL" and n not in known]
-    fixed = [n for n, v in results.items() if v == "PASS" and n in known]
+    # Record the times for the next run's order
+    times_path = outdir / TIMES_FILE
+    previous = json.loads(times_path.read_text()) if times_path.is_file() else {}
+    write_times(times_path, results, previous)
+    if opts.save_times:
+        TIMES_TABLE.write_text(
+            "# CPU seconds of each test in one full run, written by dv/run_tests.py --save-times.\n"
+            "# The runner starts the longest tests first and gives the longest more threads.\n"
+            + "".join(f"{name} {results[name][2]:.0f}\n" for name in sorted(results)))
+        print(f"times written to {TIMES_TABLE.relative_to(ROOT)}")
+
+    wall = time.time() - begin
+    cpu_total = sum(r[2] for r in results.values())
+    longest = max(results, key=lambda n: results[n][1])
+    print(f"run took {wall:.0f} s on {jobs} jobs, {cpu_total:.0f} s CPU over all tests;"
+          f" longest test {longest} {results[longest][1]:.0f} s"
+          f" ({results[longest][2]:.0f} s CPU, {results[longest][3]} threads)")
+
+    verdicts = {name: r[0] for name, r in results.items()}
+    passed = sum(1 for v in verdicts.values() if v == "PASS")
+    expected_fail = [n for n, v in verdicts.items() if v == "FAIL" and n in known]
+    failed = [n for n, v in verdicts.items() if v == "FAIL" and n not in known]
+    fixed = [n for n, v in verdicts.items() if v == "PASS" and n in known]
     for name in sorted(expected_fail):
         print(f"known failure: {name}: {known[name]}")
     for name in sorted(fixed):

@@ -14,7 +14,7 @@ ROOT = Path(__file__).resolve().parent.parent
 FORMAL = ROOT / "formal"
 
 sys.path.insert(0, str(ROOT / "dv"))
-from runproc import run_in_group  # noqa: E402
+from runproc import Slots, run_measured  # noqa: E402
 
 
 def log(message):
@@ -73,16 +73,20 @@ def label_of(task):
 
 
 # Run one task in its own folder under the build tree
-def run(task, outdir, timeout):
+def run(task, outdir, timeout, slots):
     proof = task["file"].parent.name
     label = label_of(task)
     workdir = outdir / (f"{proof}_{task['file'].stem}" + (f"_{task['task']}" if task["task"] else ""))
     command = ["sby", "-f", task["file"].name, "-d", str(workdir)]
     if task["task"]:
         command.append(task["task"])
-    start = time.time()
     logfile = outdir / (workdir.name + ".log")
-    code, output = run_in_group(command, task["file"].parent, timeout)
+    held = slots.acquire()
+    start = time.time()
+    try:
+        code, output, cpu = run_measured(command, task["file"].parent, timeout)
+    finally:
+        slots.release(held)
     if code is None:
         output += f"\n[formal] wall-clock limit of {timeout} s reached\n"
         verdict = "UNDECIDED"
@@ -95,7 +99,7 @@ def run(task, outdir, timeout):
     else:
         verdict = "ERROR"
     logfile.write_text("$ " + " ".join(command) + "\n" + output)
-    return label, task, verdict, time.time() - start, logfile
+    return label, task, verdict, time.time() - start, cpu, logfile
 
 
 def main():
@@ -125,12 +129,15 @@ def main():
     found.sort(key=lambda t: (-last.get(label_of(t), 1e9), t["mode"] != "prove"))
     results = []
     begin = time.time()
+    slots = Slots(opts.jobs)
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run, task, outdir, opts.timeout) for task in found]
+        futures = [pool.submit(run, task, outdir, opts.timeout, slots) for task in found]
         for future in concurrent.futures.as_completed(futures):
-            label, task, verdict, seconds, logfile = future.result()
+            label, task, verdict, seconds, cpu, logfile = future.result()
+            cpu_total += cpu
             note = "" if verdict == "PASS" else f", see {logfile.relative_to(ROOT)}"
-            log(f"{verdict} {label} ({seconds:.0f} s{note})")
+            log(f"formal: {verdict} {label} ({seconds:.0f} s{note})")
             results.append((label, task, verdict, seconds))
 
     # Summarise with mode and depth
@@ -145,7 +152,7 @@ def main():
     times_file.write_text(json.dumps(last, indent=1, sort_keys=True))
     failed = [label for label, _, verdict, _ in results if verdict != "PASS"]
     log(f"formal: {len(results) - len(failed)} passed, {len(failed)} failed or undecided"
-        f" in {time.time() - begin:.0f} s")
+        f" in {time.time() - begin:.0f} s, {cpu_total:.0f} s CPU")
     return 1 if failed else 0
 
 

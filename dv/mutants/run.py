@@ -2,9 +2,12 @@
 """Mutant runs on copies of the RTL"""
 
 import argparse
+import concurrent.futures
+import os
 import re
 import shutil
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -12,12 +15,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import draw  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from runproc import run_in_group  # noqa: E402
+from runproc import Slots, run_measured  # noqa: E402
 
 ROOT = draw.ROOT
 OUT = ROOT / "build" / "mutants"
 PASS_MARK = "TEST PASSED"
 MAX_WAIVED = 2
+CPU_SECONDS = [0.0]
+CPU_LOCK = threading.Lock()
+SLOTS = [None]
 
 
 def locate(lines, row):
@@ -61,12 +67,18 @@ def fill(template, row, seed):
     folder = ROOT / "dv" / "unit" / unit
     cfiles = " ".join(sorted(str(p.relative_to(ROOT)) for p in folder.glob("*.c")))
     return template.format(filelist=f"dv/unit/{unit}/test.f", cfiles=cfiles,
-                           top=f"tb_{unit}", seed=seed, args="")
+                           top=f"tb_{unit}", seed=seed, threads=1, args="")
 
 
 def run_command(command, folder, log, timeout):
     """Return the exit code and output, or None for the code after a time-out."""
-    code, output = run_in_group(command, folder, timeout, shell=True)
+    held = SLOTS[0].acquire()
+    try:
+        code, output, cpu = run_measured(command, folder, timeout, shell=True)
+    finally:
+        SLOTS[0].release(held)
+    with CPU_LOCK:
+        CPU_SECONDS[0] += cpu
     if code is None:
         output += f"\n[mutants] wall-clock limit of {timeout} s reached\n"
     with log.open("a") as handle:
@@ -151,6 +163,36 @@ def baseline(unit, seeds, opts):
     return True
 
 
+def expected_seconds(row):
+    """CPU seconds of the row's unit test over its seeds, from the committed table."""
+    table = ROOT / "dv" / "tests" / "run_times.txt"
+    times = {}
+    if table.is_file():
+        for raw in table.read_text().splitlines():
+            words = raw.split("#", 1)[0].split()
+            if len(words) == 2:
+                times[words[0]] = float(words[1])
+    return sum(times.get(f"{row['Test']}/{seed}", 30.0) for seed in row["Seeds"].split())
+
+
+def judge_row(row, opts, healthy, proofs, waivers):
+    """Run one row, prove or waive a survivor; return its verdict, note and seconds."""
+    start = time.time()
+    if healthy.get(row["Unit"], True):
+        verdict, note = run_row(row, opts, OUT / row["ID"])
+    else:
+        verdict, note = "not-run", "the unit test fails without a fault"
+    if verdict == "survived" and row["ID"] in proofs:
+        print(f"{row['ID']}: survived, proving it equivalent", flush=True)
+        if prove_equivalent(row, proofs[row["ID"]], OUT / row["ID"], opts.timeout):
+            verdict, note = "equivalent", f"proved by {proofs[row['ID']]}"
+        else:
+            note += f", and {proofs[row['ID']]} did not pass"
+    if verdict == "survived" and row["ID"] in waivers:
+        verdict, note = "waived", waivers[row["ID"]]
+    return row["ID"], verdict, note, time.time() - start
+
+
 def main():
     parser = argparse.ArgumentParser(description="Apply mutants to copies and run their tests")
     parser.add_argument("ids", nargs="*", help="row IDs (default: every row of --units)")
@@ -161,6 +203,8 @@ def main():
     parser.add_argument("--units", default="", help="comma list of enabled units")
     parser.add_argument("--table", default=str(draw.TABLE))
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run, s")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="rows run side by side")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the unchanged run of each unit")
     opts = parser.parse_args()
@@ -186,30 +230,37 @@ def main():
         return 1
     print(f"mutants: {len(rows)} rows", flush=True)
 
-    # Check each unit unchanged first
+    # Check each unit unchanged, and start its rows once it passes, slowest first
+    jobs = max(1, opts.jobs)
+    SLOTS[0] = Slots(jobs)
+    begin = time.time()
+    units = sorted({r["Unit"] for r in rows},
+                   key=lambda u: -max(expected_seconds(r) for r in rows if r["Unit"] == u))
     healthy = {}
-    if not opts.no_baseline:
-        for unit in sorted({r["Unit"] for r in rows}):
-            seeds = next(r["Seeds"] for r in rows if r["Unit"] == unit)
-            healthy[unit] = baseline(unit, seeds, opts)
+    finished = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        runs = []
 
-    results = []
-    for row in rows:
-        start = time.time()
-        if healthy.get(row["Unit"], True):
-            verdict, note = run_row(row, opts, OUT / row["ID"])
+        def start_rows(unit):
+            for row in sorted(rows, key=lambda r: -expected_seconds(r)):
+                if row["Unit"] == unit:
+                    runs.append(pool.submit(judge_row, row, opts, healthy, proofs, waivers))
+
+        if opts.no_baseline:
+            for unit in units:
+                start_rows(unit)
         else:
-            verdict, note = "not-run", "the unit test fails without a fault"
-        if verdict == "survived" and row["ID"] in proofs:
-            print(f"{row['ID']}: survived, proving it equivalent", flush=True)
-            if prove_equivalent(row, proofs[row["ID"]], OUT / row["ID"], opts.timeout):
-                verdict, note = "equivalent", f"proved by {proofs[row['ID']]}"
-            else:
-                note += f", and {proofs[row['ID']]} did not pass"
-        if verdict == "survived" and row["ID"] in waivers:
-            verdict, note = "waived", waivers[row["ID"]]
-        results.append((row["ID"], verdict, note))
-        print(f"{row['ID']}: {verdict} ({note}) {time.time() - start:.1f} s", flush=True)
+            checks = {pool.submit(baseline, unit,
+                                  next(r["Seeds"] for r in rows if r["Unit"] == unit),
+                                  opts): unit for unit in units}
+            for check in concurrent.futures.as_completed(checks):
+                healthy[checks[check]] = check.result()
+                start_rows(checks[check])
+        for future in concurrent.futures.as_completed(runs):
+            ident, verdict, note, seconds = future.result()
+            finished[ident] = (verdict, note)
+            print(f"{ident}: {verdict} ({note}) {seconds:.1f} s", flush=True)
+    results = [(r["ID"], *finished[r["ID"]]) for r in rows]
 
     summary = OUT / "summary.txt"
     summary.parent.mkdir(parents=True, exist_ok=True)
@@ -218,6 +269,8 @@ def main():
     for _, verdict, _ in results:
         counts[verdict] = counts.get(verdict, 0) + 1
     print("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())))
+    print(f"mutants: {time.time() - begin:.0f} s on {jobs} jobs, {CPU_SECONDS[0]:.0f} s CPU",
+          flush=True)
     for ident, verdict, note in results:
         if verdict in ("no-build", "line-gone"):
             print(f"mutants: {ident} {verdict}: the row leaves the table")

@@ -1,7 +1,7 @@
 # Tool commands for the make targets
 
-# Simulation: one test build and run
-SIM_TEMPLATE := poppy sim -f {filelist} {cfiles} --top {top} --seed {seed} {args}
+# Simulation: one test build and run, on the threads the runner gives it
+SIM_TEMPLATE := poppy sim --threads {threads} -f {filelist} {cfiles} --top {top} --seed {seed} {args}
 
 # Elaboration check of the synthesizable design
 ELAB_TOOL := gatesyn

@@ -15,7 +15,7 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all ci lint test elab perf clean versions synth synth-top pnr equiv mutants coverage formal
+.PHONY: all ci lint test times elab perf clean versions synth synth-top pnr equiv mutants coverage formal
 
 all: lint test elab
 
@@ -45,6 +45,10 @@ lint-%:
 test:
 	+@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
 	  --out $(BUILD)/test --timeout 1800 --filter '$(FILTER)'
+
+# Typical test times for a fresh checkout's order, from the last full make test
+times:
+	@$(PYTHON) dv/run_tests.py --save-times --out $(BUILD)/test
 
 # Long top-level measurements, outside CI
 perf:

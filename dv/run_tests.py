@@ -189,9 +189,28 @@ def write_times(path, results, previous):
     path.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
 
+def save_times(tests, outdir):
+    """Write the table of typical CPU seconds from the last run's times."""
+    path = outdir / TIMES_FILE
+    last = json.loads(path.read_text()) if path.is_file() else {}
+    missing = [t["name"] for t in tests if t["name"] not in last]
+    if missing:
+        print(f"no time recorded in {path.relative_to(ROOT)} for {len(missing)} tests,"
+              f" such as {missing[0]}")
+        return 1
+    TIMES_TABLE.write_text(
+        "# CPU seconds of each test in one full run of make test, written by\n"
+        "# dv/run_tests.py --save-times (make times). The runner orders a fresh\n"
+        "# checkout's tests by them.\n"
+        + "".join(f"{t['name']} {last[t['name']]['cpu']:.0f}\n"
+                  for t in sorted(tests, key=lambda t: t["name"])))
+    print(f"times of {len(tests)} tests written to {TIMES_TABLE.relative_to(ROOT)}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--template", required=True,
+    parser.add_argument("--template", default="",
                         help="simulator command with {filelist} {cfiles} {top} {seed} {args}"
                              " and optionally {threads}")
     parser.add_argument("--filter", default="", help="regular expression on test names")
@@ -204,12 +223,17 @@ def main():
     parser.add_argument("--manifest", default="dv/tests/manifest.txt",
                         help="top-level test list, relative to the repository")
     parser.add_argument("--save-times", action="store_true",
-                        help="write this run's CPU seconds to " + str(TIMES_TABLE.relative_to(ROOT)))
+                        help="copy the CPU seconds of the last run to "
+                             + str(TIMES_TABLE.relative_to(ROOT)) + " and run nothing")
     opts = parser.parse_args()
 
     outdir = ROOT / opts.out
     outdir.mkdir(parents=True, exist_ok=True)
     tests = unit_tests() + manifest_tests(ROOT / opts.manifest)
+    if opts.save_times:
+        return save_times(tests, outdir)
+    if not opts.template:
+        parser.error("--template is required")
     if opts.filter:
         tests = [t for t in tests if re.search(opts.filter, t["name"])]
     if not tests:
@@ -262,13 +286,6 @@ def main():
     times_path = outdir / TIMES_FILE
     previous = json.loads(times_path.read_text()) if times_path.is_file() else {}
     write_times(times_path, results, previous)
-    if opts.save_times:
-        TIMES_TABLE.write_text(
-            "# CPU seconds of each test in one full run, written by dv/run_tests.py --save-times.\n"
-            "# The runner starts the longest tests first and gives the longest more threads.\n"
-            + "".join(f"{name} {results[name][2]:.0f}\n" for name in sorted(results)))
-        print(f"times written to {TIMES_TABLE.relative_to(ROOT)}")
-
     wall = time.time() - begin
     cpu_total = sum(r[2] for r in results.values())
     longest = max(results, key=lambda n: results[n][1])

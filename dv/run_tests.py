@@ -9,7 +9,6 @@ import os
 import re
 import shlex
 import shutil
-import subprocess
 import sys
 import time
 from pathlib import Path
@@ -103,18 +102,13 @@ def run_folder(test, outdir):
 
 
 def post_check(test, run, timeout):
-    """Run the post-check in the repository root; return its verdict and output."""
+    """Run the post-check in the repository root; return its verdict, output and CPU time."""
     command = [sys.executable] + shlex.split(test["post"].replace("{run}", run))
-    try:
-        proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, timeout=timeout, text=True,
-                              errors="replace")
-        verdict = "PASS" if proc.returncode == 0 else "FAIL"
-        output = proc.stdout
-    except subprocess.TimeoutExpired:
-        verdict = "FAIL"
-        output = f"[runner] post-check wall-clock limit of {timeout} s reached\n"
-    return verdict, f"$ {shlex.join(command[1:])}\n{output}"
+    code, output, cpu = run_measured(command, ROOT, timeout)
+    verdict = "PASS" if code == 0 else "FAIL"
+    if code is None:
+        output += f"[runner] post-check wall-clock limit of {timeout} s reached\n"
+    return verdict, f"$ {shlex.join(command[1:])}\n{output}", cpu
 
 
 def run_one(test, template, outdir, timeout, threads):
@@ -139,7 +133,8 @@ def run_one(test, template, outdir, timeout, threads):
 
     # Judge the simulation's outputs once it has passed
     if verdict == "PASS" and test["post"]:
-        verdict, post_output = post_check(test, run, timeout)
+        verdict, post_output, post_cpu = post_check(test, run, timeout)
+        cpu += post_cpu
         output += f"\n[runner] post-check\n{post_output}"
     log.write_text(f"$ {command}\n{output}")
     return test["name"], verdict, time.time() - start, cpu, log, post_output

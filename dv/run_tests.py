@@ -184,6 +184,15 @@ def write_times(path, results, previous):
     path.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
 
+def schedule_length(seconds, cores):
+    """Length of a longest-first schedule of the given CPU seconds on a number of cores."""
+    finish = [0.0] * cores
+    for value in sorted(seconds, reverse=True):
+        slot = finish.index(min(finish))
+        finish[slot] += value
+    return max(finish)
+
+
 def save_times(tests, outdir):
     """Write the table of typical CPU seconds from the last run's times."""
     path = outdir / TIMES_FILE
@@ -287,6 +296,12 @@ def main():
     print(f"run took {wall:.0f} s on {jobs} jobs, {cpu_total:.0f} s CPU over all tests;"
           f" longest test {longest} {results[longest][1]:.0f} s"
           f" ({results[longest][2]:.0f} s CPU, {results[longest][3]} threads)")
+
+    # Tell what the run would take on an idle machine, one thread per test
+    cpu_list = [r[2] for r in results.values()]
+    estimates = ", ".join(f"{schedule_length(cpu_list, cores) / 60:.0f} min on {cores} cores"
+                          for cores in sorted({jobs, 2}, reverse=True))
+    print(f"from the CPU times, longest first on an idle machine: {estimates}")
 
     verdicts = {name: r[0] for name, r in results.items()}
     passed = sum(1 for v in verdicts.values() if v == "PASS")

@@ -179,6 +179,8 @@ Running the plan
 ==========================  ===============================================================
 Command                     What it runs
 ==========================  ===============================================================
+``make ci``                 ``lint``, ``test``, ``elab``, ``mutants`` and ``formal`` side by
+                            side within ``JOBS`` cores, as CI runs them
 ``make test``               Every unit test and every top-level test of the manifest, with
                             assertions on
 ``make test FILTER=RE``     The tests whose names match the regular expression

@@ -302,6 +302,13 @@ Weaknesses
   ``vox0_r_stall`` and ``vox1_r_stall`` (no run sees the engine hold a voxel port's read
   ready low). Twenty points read front-end registers through a bind and are listed as
   fragile in ``doc/test_plan.rst``.
+* The cover-point module bound into ``mvr_top`` takes about a third of the simulator's
+  CPU time in a short top-level test. ``top/registers`` took 66 CPU seconds with it and
+  41 without it, on one simulator thread. Most of the difference goes with its clocked
+  block that pairs shared-port write addresses with their data and keeps each
+  descriptor's first beat. Removing the cover properties alone saves nothing, and moving
+  the block's queues and maps into a package class did not help. The cause is not known,
+  and the points stay as they are because the coverage run reads them.
 * The top-level testbench memory returns each read burst whole and takes write data only
   behind its address, so interleaved read data and early write data are checked only by
   ``unit/axi_shared`` and ``unit/rob``.

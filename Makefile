@@ -7,6 +7,7 @@ include syn/top.mk
 BUILD     := build
 JOBS      ?= $(shell nproc)
 FILTER    ?=
+FORMAL_FILTER ?=
 PYTHON    ?= python3
 
 # Shipped builds: top module and its file list
@@ -77,7 +78,7 @@ coverage:
 
 # Every formal/*/*.sby task; fails on a failed, undecided or broken proof
 formal:
-	+@$(PYTHON) formal/run.py --jobs $(JOBS) --out $(BUILD)/formal
+	+@$(PYTHON) formal/run.py --jobs $(JOBS) --out $(BUILD)/formal --filter '$(FORMAL_FILTER)'
 
 # Units whose mutants run, added when their own tests first pass
 MUTANT_UNITS ?= regs ras axi_shared frontend warp traverse vfetch interp slicebuf composite illum fifo skid rr_arb \

@@ -131,6 +131,25 @@ Targets
        assertions that the simulator runs (see Weaknesses). The run is part of the test
        command.
 
+   * - CI run within half an hour
+     - Not measured in full
+     - ``make ci`` runs lint, test, elab, mutants and formal side by side within ``JOBS``
+       cores. A full ``make test`` with ``JOBS=8`` on a machine shared with other work
+       (load average near 100 on 8 cores) was stopped after 42 minutes with 36 of the
+       166 tests done, all passing. These were the first 36 in the runner's order and
+       took 7,913 CPU seconds on one simulator thread each, with ``top/render_warp`` the
+       longest at 674 s (``top/throughput_skip`` 525 s, ``top/throughput`` 412 s,
+       ``top/ecc_double`` 410 s). Longest first on an idle machine these 36 alone take
+       about 17 minutes on 8 cores and 66 minutes on 2, by the estimate that ``make test``
+       prints at the end of a run. ``make lint`` took 87 CPU seconds and ``make elab`` 7. The other
+       130 tests, the mutants and the formal proofs have not been timed in this form.
+       With the remaining top-level tests near the 60 to 200 CPU seconds seen so far,
+       the whole run is expected to miss half an hour on 8 cores, and on 2 cores to come
+       near or past CI's limit of two hours. The largest known share is the cover-point module
+       (see Weaknesses). ``dv/tests/run_times.txt`` does not exist yet, so a fresh
+       checkout orders its tests by their cycle limits until ``make times`` is run after
+       a full ``make test``.
+
 Synthesis and area
 ------------------
 

@@ -1,17 +1,15 @@
 // Shared manager routing and order checks
 
 module mvr_axi_shared_check #(
-    parameter type axi_req_t = mvr_pkg::axi_req_t,
-    parameter type axi_rsp_t = mvr_pkg::axi_rsp_t,
     parameter int unsigned NCLIENT = 8,
     localparam int unsigned IdxW = $clog2(NCLIENT)
 ) (
     input logic     clk_i,
     input logic     rst_ni,
-    input axi_req_t client_req_i[NCLIENT],
-    input axi_rsp_t client_rsp_o[NCLIENT],
-    input axi_req_t mgr_req_o,
-    input axi_rsp_t mgr_rsp_i
+    input mvr_pkg::axi_req_t client_req_i[NCLIENT],
+    input mvr_pkg::axi_rsp_t client_rsp_o[NCLIENT],
+    input mvr_pkg::axi_req_t mgr_req_o,
+    input mvr_pkg::axi_rsp_t mgr_rsp_i
 );
 
   import mvr_pkg::*;
@@ -180,8 +178,6 @@ module mvr_axi_shared_check #(
 endmodule
 
 bind mvr_axi_shared mvr_axi_shared_check #(
-    .axi_req_t(axi_req_t),
-    .axi_rsp_t(axi_rsp_t),
     .NCLIENT  (NCLIENT)
 ) u_axi_shared_check (
     .clk_i       (clk_i),

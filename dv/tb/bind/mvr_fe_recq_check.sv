@@ -2,8 +2,6 @@
 
 module mvr_fe_recq_check #(
     parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
-    parameter type axi_req_t = mvr_pkg::axi_req_t,
-    parameter type axi_rsp_t = mvr_pkg::axi_rsp_t,
     parameter int unsigned NUM_POST = 4,
     localparam int unsigned Depth = CFG.rec_depth,
     localparam int unsigned PtrW = Depth > 1 ? $clog2(Depth) : 1
@@ -17,8 +15,8 @@ module mvr_fe_recq_check #(
     input mvr_pkg::rec_idx_t        alloc_index_o,
     input logic                     post_valid_i  [NUM_POST],
     input mvr_pkg::fe_done_t        post_i        [NUM_POST],
-    input axi_req_t                 axi_req_o,
-    input axi_rsp_t                 axi_rsp_i,
+    input mvr_pkg::axi_req_t                 axi_req_o,
+    input mvr_pkg::axi_rsp_t                 axi_rsp_i,
     input logic              [ 3:0] count_o,
     input logic                     record_written_o,
     input logic                     entry_read,
@@ -137,8 +135,6 @@ endmodule
 
 bind mvr_fe_recq mvr_fe_recq_check #(
     .CFG      (CFG),
-    .axi_req_t(axi_req_t),
-    .axi_rsp_t(axi_rsp_t),
     .NUM_POST (NUM_POST)
 ) u_recq_check (
     .clk_i           (clk_i),

@@ -1,7 +1,7 @@
 // FIFO order and room checks
 
 module mvr_fifo_check #(
-    parameter type T = logic [7:0],
+    parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4,
     localparam int unsigned PtrW = DEPTH > 1 ? $clog2(DEPTH) : 1,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
@@ -10,15 +10,17 @@ module mvr_fifo_check #(
     input logic              rst_ni,
     input logic              push_valid_i,
     input logic              push_ready_o,
-    input T                  push_data_i,
+    input logic [ WIDTH-1:0] push_data_i,
     input logic              pop_valid_o,
     input logic              pop_ready_i,
-    input T                  pop_data_o,
+    input logic [ WIDTH-1:0] pop_data_o,
     input logic [CountW-1:0] count_o
 );
 
+  typedef logic [WIDTH-1:0] word_t;
+
   // Shadow copy of the entries, filled from the handshakes alone
-  T                  shadow_q   [DEPTH];
+  word_t             shadow_q   [DEPTH];
   logic [  PtrW-1:0] shadow_wr_q;
   logic [  PtrW-1:0] shadow_rd_q;
   logic [CountW-1:0] held_q;
@@ -72,7 +74,7 @@ module mvr_fifo_check #(
 endmodule
 
 bind mvr_fifo mvr_fifo_check #(
-    .T    (T),
+    .WIDTH($bits(T)),
     .DEPTH(DEPTH)
 ) u_fifo_check (
     .clk_i       (clk_i),

@@ -73,6 +73,14 @@ module mvr_vf_rob_check #(
   logic [ BeatW-1:0] wait_len_q;
   logic [  TagW-1:0] wait_tag_q;
 
+  // Bricks by tag: length, beats stored, error, wrong length, valid for the scoreboard
+  logic [BeatW-1:0]  brick_len_q  [DEPTH];
+  logic [DATA_W-1:0] brick_data_q [DEPTH][BEATS];
+  logic [DEPTH-1:0]  brick_err_q;
+  logic [DEPTH-1:0]  brick_wrong_q;
+  logic [DEPTH-1:0]  brick_done_q;
+  logic [DEPTH-1:0]  brick_live_q;
+
   // Memory side: per ID, the burst in flight, its brick and beats up to the expected last
   logic [  Ids-1:0]            flight_q;
   logic [  Ids-1:0]            over_of_q;
@@ -88,14 +96,6 @@ module mvr_vf_rob_check #(
   assign r_stray = r_valid_i && !flight_q[r_id_i];
   assign r_kept  = r_valid_i && flight_q[r_id_i] && !over_of_q[r_id_i];
   assign r_wrong = r_kept && r_last_i != (beat_of_q[r_id_i] == brick_len_q[r_tag]);
-
-  // Bricks by tag: length, beats stored, error, wrong length, valid for the scoreboard
-  logic [BeatW-1:0]  brick_len_q  [DEPTH];
-  logic [DATA_W-1:0] brick_data_q [DEPTH][BEATS];
-  logic [DEPTH-1:0]  brick_err_q;
-  logic [DEPTH-1:0]  brick_wrong_q;
-  logic [DEPTH-1:0]  brick_done_q;
-  logic [DEPTH-1:0]  brick_live_q;
 
   // Read and send pointers of the bricks in request order
   logic [ TagW-1:0] read_tag_q;

@@ -7,6 +7,8 @@ module mvr_vf_rob_check #(
     parameter int unsigned DATA_W = 128,
     parameter int unsigned ADDR_W = 32,
     parameter int unsigned BEATS = 8,
+    parameter int unsigned FAST_LATENCY = 12,
+    parameter int unsigned FAST_BOUND = 20,
     parameter int unsigned LATENCY = 168,
     parameter int unsigned AR_WAIT = 6,
     parameter int unsigned BOUND = 176,
@@ -271,12 +273,16 @@ module mvr_vf_rob_check #(
   logic              flush_q;
   logic              idle_q;
   logic              ar_hold_q;
+  logic              late_q;
   logic              slow_q;
+  logic              late;
   logic              slow;
 
   always_comb begin
+    late = 32'(ar_age_q) >= AR_WAIT;
     slow = 32'(ar_age_q) >= AR_WAIT;
     for (int id = 0; id < Ids; id++) begin
+      if (flight_q[id] && 32'(age_of_q[id]) >= FAST_LATENCY) late = 1'b1;
       if (flight_q[id] && 32'(age_of_q[id]) >= LATENCY) slow = 1'b1;
     end
   end
@@ -288,6 +294,7 @@ module mvr_vf_rob_check #(
       flush_q     <= 1'b0;
       idle_q      <= 1'b0;
       ar_hold_q   <= 1'b0;
+      late_q      <= 1'b0;
       slow_q      <= 1'b0;
     end else begin
       flush_q   <= flush_i;
@@ -297,20 +304,29 @@ module mvr_vf_rob_check #(
       else if (32'(ar_age_q) <= AR_WAIT) ar_age_q <= ar_age_q + 1'b1;
       if (!flush_i) begin
         flush_age_q <= '0;
+        late_q      <= 1'b0;
         slow_q      <= 1'b0;
       end else begin
         if (32'(flush_age_q) <= BOUND) flush_age_q <= flush_age_q + 1'b1;
+        if (late) late_q <= 1'b1;
         if (slow) slow_q <= 1'b1;
       end
     end
   end
 
   // Report idle within the bound while the memory accepts an address within AR_WAIT cycles
-  // and ends every burst within LATENCY cycles of its address, as the proof assumes
+  // and ends every burst within the latency of its address, as the proofs assume
+  a_drain_fast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i && !idle_o && !late_q && !late |-> 32'(flush_age_q) < FAST_BOUND)
+  else $error("reorder buffer not idle %0d cycles into an abort with a %0d-cycle memory",
+              FAST_BOUND, FAST_LATENCY);
+
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i && !idle_o && !slow_q && !slow |-> 32'(flush_age_q) < BOUND)
-  else $error("reorder buffer not idle %0d cycles into an abort with a memory in time", BOUND);
+  else $error("reorder buffer not idle %0d cycles into an abort with a %0d-cycle memory",
+              BOUND, LATENCY);
 
   a_stays_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q && idle_q && flush_i |-> idle_o)
@@ -324,6 +340,28 @@ module mvr_vf_rob_check #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_q && ar_valid_o && !ar_drop_i |-> ar_hold_q)
   else $error("new voxel address during an abort");
+
+  // Count the drains and those the memory's pace let the bounds check
+  int drains;
+  int fast_checked;
+  int slow_checked;
+  int longest;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && flush_q && !flush_i) begin
+      drains++;
+      if (!late_q) fast_checked++;
+      if (!slow_q) slow_checked++;
+    end
+    if (rst_ni && flush_i && !idle_o && 32'(flush_age_q) + 1 > longest) longest = 32'(flush_age_q) + 1;
+  end
+
+  final begin
+    if (drains != 0) begin
+      $display("[%m] %0d aborts, longest drain %0d cycles, %0d checked at %0d cycles and %0d at %0d",
+               drains, longest, fast_checked, FAST_BOUND, slow_checked, BOUND);
+    end
+  end
 
 endmodule
 

@@ -1,5 +1,12 @@
 -f rtl/mvr_top.f
 -f rtl/models.f
+dv/tb/bind/mvr_fifo_check.sv
+dv/tb/bind/mvr_rr_arb_check.sv
+dv/tb/bind/mvr_axi_shared_check.sv
+dv/tb/bind/mvr_fe_recq_check.sv
+dv/tb/bind/mvr_vf_rob_check.sv
+dv/tb/bind/mvr_vf_bmp_check.sv
+dv/tb/bind/mvr_vfetch_check.sv
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/mvr_tb_if.sv

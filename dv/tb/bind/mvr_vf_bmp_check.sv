@@ -20,34 +20,39 @@ module mvr_vf_bmp_check #(
     input logic                    idle_o
 );
 
-  localparam int unsigned AgeW = $clog2(LATENCY + 2);
   localparam int unsigned WaitW = $clog2(AR_WAIT + 2);
   localparam int unsigned FlushW = $clog2(BOUND + 2);
 
   // Line reads in flight and their age
   logic [Ids-1:0]           flight_q;
-  logic [Ids-1:0][AgeW-1:0] age_q;
+  int unsigned              issued_q [Ids];
+  int unsigned              now_q;
   logic [WaitW-1:0]         ar_age_q;
   logic [FlushW-1:0]        flush_age_q;
   logic                     flush_q;
   logic                     idle_q;
   logic                     ar_hold_q;
   logic                     slow_q;
-  logic                     slow;
   logic                     ar_fire;
 
   assign ar_fire = ar_valid_o && ar_ready_i;
 
-  always_comb begin
-    slow = 32'(ar_age_q) >= AR_WAIT;
+  // Find a line read in flight for at least the latency
+  // Only a failing bound calls it, so the drain check costs little per cycle. The state
+  // comes in as arguments, because an assertion samples those but not the variables that
+  // a function reads.
+  function automatic logic behind(input logic [Ids-1:0] flight, input int unsigned issued[Ids],
+                                  input int unsigned now);
     for (int id = 0; id < Ids; id++) begin
-      if (flight_q[id] && 32'(age_q[id]) >= LATENCY) slow = 1'b1;
+      if (flight[id] && now - issued[id] >= LATENCY) return 1'b1;
     end
-  end
+    return 1'b0;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q    <= '0;
+      now_q       <= 0;
       ar_age_q    <= '0;
       flush_age_q <= '0;
       flush_q     <= 1'b0;
@@ -59,13 +64,12 @@ module mvr_vf_bmp_check #(
       idle_q    <= idle_o;
       ar_hold_q <= ar_valid_o && !ar_ready_i && !ar_drop_i;
 
+      now_q     <= now_q + 1;
+
       // Follow each line read from its address to its last beat
-      for (int id = 0; id < Ids; id++) begin
-        if (flight_q[id] && 32'(age_q[id]) <= LATENCY) age_q[id] <= age_q[id] + 1'b1;
-      end
       if (ar_fire) begin
         flight_q[ar_id_o] <= 1'b1;
-        age_q[ar_id_o]    <= '0;
+        issued_q[ar_id_o] <= now_q;
       end
       if (r_valid_i && r_last_i) flight_q[r_id_i] <= 1'b0;
 
@@ -76,7 +80,10 @@ module mvr_vf_bmp_check #(
         slow_q      <= 1'b0;
       end else begin
         if (32'(flush_age_q) <= BOUND) flush_age_q <= flush_age_q + 1'b1;
-        if (slow) slow_q <= 1'b1;
+        if (32'(ar_age_q) >= AR_WAIT) slow_q <= 1'b1;
+        if (r_valid_i && r_last_i && flight_q[r_id_i] && now_q - issued_q[r_id_i] >= LATENCY) begin
+          slow_q <= 1'b1;
+        end
       end
     end
   end
@@ -85,7 +92,8 @@ module mvr_vf_bmp_check #(
   // and ends every line read within LATENCY cycles of its address, as the proof assumes
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_i && !idle_o && !slow_q && !slow |-> 32'(flush_age_q) < BOUND)
+      flush_i && !idle_o && 32'(flush_age_q) >= BOUND |->
+      slow_q || 32'(ar_age_q) >= AR_WAIT || behind(flight_q, issued_q, now_q))
   else $error("bitmap lookup not idle %0d cycles into an abort with a memory in time", BOUND);
 
   a_stays_idle :

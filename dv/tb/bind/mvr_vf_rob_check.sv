@@ -57,7 +57,6 @@ module mvr_vf_rob_check #(
     input logic [     DEPTH-1:0] len_err
 );
 
-  localparam int unsigned AgeW = $clog2(LATENCY + 2);
   localparam int unsigned WaitW = $clog2(AR_WAIT + 2);
   localparam int unsigned FlushW = $clog2(BOUND + 2);
 
@@ -88,7 +87,8 @@ module mvr_vf_rob_check #(
   logic [  Ids-1:0]            over_of_q;
   logic [  Ids-1:0][ TagW-1:0] tag_of_q;
   logic [  Ids-1:0][BeatW-1:0] beat_of_q;
-  logic [  Ids-1:0][ AgeW-1:0] age_of_q;
+  int unsigned                 issued_q  [Ids];
+  int unsigned                 now_q;
   logic                        r_stray;
   logic                        r_kept;
   logic                        r_wrong;
@@ -122,7 +122,9 @@ module mvr_vf_rob_check #(
       send_tag_q    <= '0;
       send_beat_q   <= '0;
       owed_q        <= '0;
+      now_q         <= 0;
     end else begin
+      now_q  <= now_q + 1;
       owed_q <= owed_q + 3'(r_stray) + 3'(r_kept && r_err_i) + 3'(r_wrong) - 3'(axi_err_o);
 
       // Request a brick
@@ -139,15 +141,12 @@ module mvr_vf_rob_check #(
       ar_wait_q <= ar_wait_q + 2'(alloc_fire) - 2'(ar_fire) - 2'(ar_drop_i);
 
       // Issue its address
-      for (int id = 0; id < Ids; id++) begin
-        if (flight_q[id] && 32'(age_of_q[id]) <= LATENCY) age_of_q[id] <= age_of_q[id] + 1'b1;
-      end
       if (ar_fire) begin
         flight_q[ar_id_o]  <= 1'b1;
         over_of_q[ar_id_o] <= 1'b0;
         tag_of_q[ar_id_o]  <= wait_tag_q;
         beat_of_q[ar_id_o] <= '0;
-        age_of_q[ar_id_o]  <= '0;
+        issued_q[ar_id_o]  <= now_q;
       end
 
       // Store its beats as the memory returns them, up to the expected last
@@ -275,17 +274,18 @@ module mvr_vf_rob_check #(
   logic              ar_hold_q;
   logic              late_q;
   logic              slow_q;
-  logic              late;
-  logic              slow;
 
-  always_comb begin
-    late = 32'(ar_age_q) >= AR_WAIT;
-    slow = 32'(ar_age_q) >= AR_WAIT;
+  // Find a burst in flight for at least the latency
+  // Only a failing bound calls it, so the drain checks cost little per cycle. The state
+  // comes in as arguments, because an assertion samples those but not the variables that
+  // a function reads.
+  function automatic logic behind(input logic [Ids-1:0] flight, input int unsigned issued[Ids],
+                                  input int unsigned now, input int unsigned latency);
     for (int id = 0; id < Ids; id++) begin
-      if (flight_q[id] && 32'(age_of_q[id]) >= FAST_LATENCY) late = 1'b1;
-      if (flight_q[id] && 32'(age_of_q[id]) >= LATENCY) slow = 1'b1;
+      if (flight[id] && now - issued[id] >= latency) return 1'b1;
     end
-  end
+    return 1'b0;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,8 +308,14 @@ module mvr_vf_rob_check #(
         slow_q      <= 1'b0;
       end else begin
         if (32'(flush_age_q) <= BOUND) flush_age_q <= flush_age_q + 1'b1;
-        if (late) late_q <= 1'b1;
-        if (slow) slow_q <= 1'b1;
+        if (32'(ar_age_q) >= AR_WAIT) begin
+          late_q <= 1'b1;
+          slow_q <= 1'b1;
+        end
+        if (r_valid_i && r_last_i && flight_q[r_id_i]) begin
+          if (now_q - issued_q[r_id_i] >= FAST_LATENCY) late_q <= 1'b1;
+          if (now_q - issued_q[r_id_i] >= LATENCY) slow_q <= 1'b1;
+        end
       end
     end
   end
@@ -318,13 +324,15 @@ module mvr_vf_rob_check #(
   // and ends every burst within the latency of its address, as the proofs assume
   a_drain_fast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_i && !idle_o && !late_q && !late |-> 32'(flush_age_q) < FAST_BOUND)
+      flush_i && !idle_o && 32'(flush_age_q) >= FAST_BOUND |->
+      late_q || 32'(ar_age_q) >= AR_WAIT || behind(flight_q, issued_q, now_q, FAST_LATENCY))
   else $error("reorder buffer not idle %0d cycles into an abort with a %0d-cycle memory",
               FAST_BOUND, FAST_LATENCY);
 
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_i && !idle_o && !slow_q && !slow |-> 32'(flush_age_q) < BOUND)
+      flush_i && !idle_o && 32'(flush_age_q) >= BOUND |->
+      slow_q || 32'(ar_age_q) >= AR_WAIT || behind(flight_q, issued_q, now_q, LATENCY))
   else $error("reorder buffer not idle %0d cycles into an abort with a %0d-cycle memory",
               BOUND, LATENCY);
 

@@ -21,7 +21,6 @@ module mvr_vfetch_check #(
     input logic              aborting
 );
 
-  localparam int unsigned AgeW = $clog2(LATENCY + 2);
   localparam int unsigned WaitW = $clog2(AR_WAIT + 2);
   localparam int unsigned AbortW = $clog2(BOUND + 2);
 
@@ -33,40 +32,53 @@ module mvr_vfetch_check #(
 
   // Bursts in flight on each port and their age, and the address wait during the abort
   logic [Ports-1:0][Ids-1:0]           flight_q;
-  logic [Ports-1:0][Ids-1:0][AgeW-1:0] age_q;
+  int unsigned                         issued_q [Ports][Ids];
+  int unsigned                         now_q;
   logic [Ports-1:0][WaitW-1:0]         wait_q;
-  logic                                late;
-  logic                                slow;
+  logic [Ports-1:0]                    r_last;
+  logic                                waited;
 
-  always_comb begin
-    late = 1'b0;
-    slow = 1'b0;
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    assign r_last[port] = rsp[port].r_valid && req[port].r_ready && rsp[port].r.last &&
+        flight_q[port][rsp[port].r.id];
+  end
+
+  assign waited = 32'(wait_q[0]) >= AR_WAIT || 32'(wait_q[1]) >= AR_WAIT;
+
+  // Find a burst in flight for at least the latency
+  // Only a failing bound calls it, so the abort checks cost little per cycle. The state
+  // comes in as arguments, because an assertion samples those but not the variables that
+  // a function reads.
+  function automatic logic behind(input logic [Ports-1:0][Ids-1:0] flight,
+                                  input int unsigned issued[Ports][Ids], input int unsigned now,
+                                  input int unsigned latency);
     for (int port = 0; port < Ports; port++) begin
-      if (32'(wait_q[port]) >= AR_WAIT) begin
-        late = 1'b1;
-        slow = 1'b1;
-      end
       for (int id = 0; id < Ids; id++) begin
-        if (flight_q[port][id] && 32'(age_q[port][id]) >= FAST_LATENCY) late = 1'b1;
-        if (flight_q[port][id] && 32'(age_q[port][id]) >= LATENCY) slow = 1'b1;
+        if (flight[port][id] && now - issued[port][id] >= latency) return 1'b1;
       end
     end
-  end
+    return 1'b0;
+  endfunction
+
+  // Find a burst that ended at least the latency after its address
+  function automatic logic ended_behind(input int unsigned latency);
+    for (int port = 0; port < Ports; port++) begin
+      if (r_last[port] && now_q - issued_q[port][rsp[port].r.id] >= latency) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q <= '0;
       wait_q   <= '0;
+      now_q    <= 0;
     end else begin
+      now_q <= now_q + 1;
       for (int port = 0; port < Ports; port++) begin
-        for (int id = 0; id < Ids; id++) begin
-          if (flight_q[port][id] && 32'(age_q[port][id]) <= LATENCY) begin
-            age_q[port][id] <= age_q[port][id] + 1'b1;
-          end
-        end
         if (req[port].ar_valid && rsp[port].ar_ready) begin
           flight_q[port][req[port].ar.id] <= 1'b1;
-          age_q[port][req[port].ar.id]    <= '0;
+          issued_q[port][req[port].ar.id] <= now_q;
         end
         if (rsp[port].r_valid && req[port].r_ready && rsp[port].r.last) begin
           flight_q[port][rsp[port].r.id] <= 1'b0;
@@ -96,12 +108,12 @@ module mvr_vfetch_check #(
       if (abort_done_o || !asked_q) asked_q <= abort_i;
       if (!aborting) begin
         abort_age_q <= AbortW'(1);
-        late_q      <= late;
-        slow_q      <= slow;
+        late_q      <= 1'b0;
+        slow_q      <= 1'b0;
       end else begin
         if (32'(abort_age_q) <= BOUND) abort_age_q <= abort_age_q + 1'b1;
-        if (late) late_q <= 1'b1;
-        if (slow) slow_q <= 1'b1;
+        if (waited || (r_last != '0 && ended_behind(FAST_LATENCY))) late_q <= 1'b1;
+        if (waited || (r_last != '0 && ended_behind(LATENCY))) slow_q <= 1'b1;
       end
     end
   end
@@ -111,13 +123,13 @@ module mvr_vfetch_check #(
   // assume
   a_abort_fast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aborting && !late_q && !late |-> 32'(abort_age_q) < FAST_BOUND)
+      aborting && 32'(abort_age_q) >= FAST_BOUND |-> late_q || waited || behind(flight_q, issued_q, now_q, FAST_LATENCY))
   else $error("voxel fetch abort not done within %0d cycles with a %0d-cycle memory",
               FAST_BOUND, FAST_LATENCY);
 
   a_abort_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aborting && !slow_q && !slow |-> 32'(abort_age_q) < BOUND)
+      aborting && 32'(abort_age_q) >= BOUND |-> slow_q || waited || behind(flight_q, issued_q, now_q, LATENCY))
   else $error("voxel fetch abort not done within %0d cycles with a %0d-cycle memory",
               BOUND, LATENCY);
 

@@ -53,18 +53,13 @@ module mvr_fifo_check #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o |-> pop_data_o == shadow_q[shadow_rd_q])
   else $error("FIFO head is not the oldest entry pushed");
 
-  // Nothing is held back or invented
-  a_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_q) <= DEPTH)
-  else $error("FIFO holds more entries than its depth");
-
+  // Hold nothing back and invent nothing
+  // The count, valid and depth checks share one assertion, because every FIFO of the
+  // top level carries them and each assertion costs simulation time.
   a_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o == held_q)
-  else $error("FIFO count differs from pushes less pops");
-
-  a_pop_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o == (held_q != '0))
-  else $error("FIFO pop valid differs from the entries held");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_o == held_q && pop_valid_o == (held_q != '0) && 32'(held_q) <= DEPTH)
+  else $error("FIFO count or valid differs from pushes less pops");
 
   // Take a push whenever there is room, from the second cycle after reset
   a_room :

@@ -129,10 +129,9 @@ Targets
        to 12, with stray beats and bursts of any length from the memory. The reorder
        buffer at its built size is bounded to depth 10. On the current design the nine
        tasks of ``formal/rob`` and ``formal/vfetch_abort`` were run again and pass. The
-       other tasks read no file changed since their last run. Many of the
-       proved properties need the harnesses' scoreboards and memory models and are not
-       assertions that the simulator runs (see Weaknesses). The run is part of the test
-       command.
+       other tasks read no file changed since their last run. Every proved property
+       except the harnesses' link assertions also runs in the simulator through the
+       binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
 
 Synthesis and area
 ------------------
@@ -298,14 +297,20 @@ Weaknesses
   the specification fixes neither the plain job's voxel column window nor the liveness
   of a strip under opacity skipping. Only ``top/super_short_strict`` checks short tiles
   exactly.
-* Many properties that ``make formal`` proves are not simulator assertions, because they
-  need a harness's scoreboard, memory model or time-bound assumptions: the FIFO's data
-  order, the arbiter's starvation bound, every routing, data, exactly-once and order
-  check of the shared manager, the record queue's payload and write checks, the
-  reorder buffer's tracked brick and beat checks, and every drain bound. The simulator
-  does check the FIFO's count and handshakes, the arbiter's one-hot grant, the reorder
-  buffer's brick order, count, ID reuse and queue room, the record queue's ring order
-  and overflow, and the invariants that the proofs added to the RTL.
+* The link assertions of the proof harnesses, which tie a harness's own trackers (its
+  watched tag, memory model and entry numbers) to design registers only to close the
+  induction, have no simulator twin. The fetch harness's check that each unit's address
+  waits fewer than 6 cycles during an abort has none either.
+* The simulator checks a drain bound only in an abort where the testbench memory kept the
+  proofs' pace (every address taken within 6 cycles, 3 at the fetch, and every burst ended
+  within 12 or 168 cycles of its address). The memory of the top-level tests drops its
+  ready signals at random, so few aborts there qualify. In ``top/broken_bursts`` one of
+  its three reorder-buffer drains was checked against the 168-cycle bound, and none of the
+  fetch's aborts. In ``unit/vfetch`` (seed 1) every reorder-buffer drain and every fetch
+  abort was checked against the 168-cycle bounds, and no bitmap drain, whose only proved
+  bound assumes a 12-cycle memory. The binds report these counts at the end of each run.
+* The bind checks add about 7% to the simulator's CPU time of ``top/smoke`` (65.3 s
+  against 61.3 s, both runs on the same loaded machine at once).
 * Four test-plan cover points are hit by no top-level test of ``make test``:
   ``fatal_wdog_drain`` (only ``unit/ras`` expires the render drain watchdog),
   ``error_record`` (only ``unit/frontend`` answers a record write with an error), and

@@ -101,8 +101,46 @@ and a failed, undecided or broken task fails the run.
      - Depth 16 to 40
 
 Invariants that need only design state are also assertions in the RTL, so the simulator
-runs them. Properties that need a harness's scoreboard or memory model are checked by
-the proofs alone, and the known issues list them.
+runs them. Every property of the table also runs in the simulator as a concurrent
+assertion in a bind module under ``dv/tb/bind/``, which holds the tracking the property
+needs next to it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bind
+     - Tracking and checks
+   * - ``mvr_fifo_check``
+     - A shadow copy of the entries. Order, count, valid and room.
+   * - ``mvr_rr_arb_check``
+     - Grants that pass over each waiting requester. Service within N grants, one-hot
+       grant to a requester, grant index.
+   * - ``mvr_axi_shared_check``
+     - Addresses taken from each client and the grant order of write bursts. Each address
+       issued once with its client's ID and payload, write data in grant order, responses
+       routed by ID and taken at exactly one client.
+   * - ``mvr_fe_recq_check``
+     - Slots, posted job IDs and allocation order of the entries. Record address and job
+       ID, posting before the write, one address and two beats per record, count and room.
+   * - ``mvr_vf_rob_check``
+     - A scoreboard of every brick's address, length, beats, error and length fault.
+       Address order, head reads, error flags, and every beat sent with its own tag, last
+       flag, poison and data. Event count, distinct IDs, nothing sent or taken during an
+       abort, and the drain bounds.
+   * - ``mvr_vf_bmp_check``, ``mvr_vfetch_check``
+     - Line reads and bursts in flight with their issue cycle. The drain bounds of the
+       bitmap lookup and the whole fetch.
+
+The unit tests of ``fifo``, ``rr_arb``, ``axi_shared``, ``frontend``, ``rob`` and
+``vfetch`` load the binds of the blocks they hold, and ``dv/tb/tb.f`` loads all of them,
+so every top-level test runs them. A drain bound holds in the proofs for a memory that
+takes an address within a few cycles (6 for a unit, 3 for the fetch) and ends every
+burst within 12 cycles of its address, or within 168 for the longer bounds. The binds
+check a bound only in an abort where the testbench memory kept that pace, and each run
+reports how many aborts were checked. The harnesses' link assertions, which tie the
+harness's own trackers to design registers only to close the induction, have no
+simulator twin.
 
 ``make mutants`` applies the one-line faults of ``dv/mutants/table.rst`` to copies of
 the RTL and requires each to fail its unit test.

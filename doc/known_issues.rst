@@ -299,8 +299,7 @@ Weaknesses
   exactly.
 * The link assertions of the proof harnesses, which tie a harness's own trackers (its
   watched tag, memory model and entry numbers) to design registers only to close the
-  induction, have no simulator twin. The fetch harness's check that each unit's address
-  waits fewer than 6 cycles during an abort has none either.
+  induction, have no simulator twin.
 * The simulator checks a drain bound only in an abort where the testbench memory kept the
   proofs' pace (every address taken within 6 cycles, 3 at the fetch, and every burst ended
   within 12 or 168 cycles of its address). The memory of the top-level tests drops its

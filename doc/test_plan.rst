@@ -130,7 +130,7 @@ needs next to it:
        abort, and the drain bounds.
    * - ``mvr_vf_bmp_check``, ``mvr_vfetch_check``
      - Line reads and bursts in flight with their issue cycle. The drain bounds of the
-       bitmap lookup and the whole fetch.
+       bitmap lookup and the whole fetch, and each unit's address wait during an abort.
 
 The unit tests of ``fifo``, ``rr_arb``, ``axi_shared``, ``frontend``, ``rob`` and
 ``vfetch`` load the binds of the blocks they hold, and ``dv/tb/tb.f`` loads all of them,

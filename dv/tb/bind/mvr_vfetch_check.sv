@@ -18,7 +18,9 @@ module mvr_vfetch_check #(
     input logic              abort_i,
     input logic              abort_done_o,
     input logic              flush,
-    input logic              aborting
+    input logic              aborting,
+    input logic [       2:0] unit_ar,
+    input logic [       2:0] unit_ar_ready
 );
 
   localparam int unsigned WaitW = $clog2(AR_WAIT + 2);
@@ -137,6 +139,35 @@ module mvr_vfetch_check #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_done_o |-> asked_q)
   else $error("voxel fetch abort done without an abort");
 
+  // Address wait of each unit during an abort, at most twice the port's because port 0
+  // serves two units in turn
+  logic [2:0][WaitW:0] unit_wait_q;
+  logic                waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_wait_q <= '0;
+      waited_q    <= 1'b0;
+    end else begin
+      waited_q <= flush && (waited_q || waited);
+      for (int unit = 0; unit < 3; unit++) begin
+        if (flush && unit_ar[unit] && !unit_ar_ready[unit]) begin
+          if (32'(unit_wait_q[unit]) < 2 * AR_WAIT) unit_wait_q[unit] <= unit_wait_q[unit] + 1'b1;
+        end else begin
+          unit_wait_q[unit] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar unit = 0; unit < 3; unit++) begin : g_unit
+    a_unit_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(unit_wait_q[unit]) >= 2 * AR_WAIT |-> waited_q || waited)
+    else $error("voxel fetch unit %0d waits %0d cycles for its port during an abort", unit,
+                2 * AR_WAIT);
+  end
+
   // Count the aborts and those the memory's pace let the bounds check
   logic aborting_q;
   int   aborts;
@@ -164,14 +195,16 @@ module mvr_vfetch_check #(
 endmodule
 
 bind mvr_vfetch mvr_vfetch_check u_vfetch_check (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .vox0_req_o  (vox0_req_o),
-    .vox0_rsp_i  (vox0_rsp_i),
-    .vox1_req_o  (vox1_req_o),
-    .vox1_rsp_i  (vox1_rsp_i),
-    .abort_i     (abort_i),
-    .abort_done_o(abort_done_o),
-    .flush       (flush),
-    .aborting    (state_q == StAbort)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .vox0_req_o   (vox0_req_o),
+    .vox0_rsp_i   (vox0_rsp_i),
+    .vox1_req_o   (vox1_req_o),
+    .vox1_rsp_i   (vox1_rsp_i),
+    .abort_i      (abort_i),
+    .abort_done_o (abort_done_o),
+    .flush        (flush),
+    .aborting     (state_q == StAbort),
+    .unit_ar      ({map_ar_valid, rob_ar_valid}),
+    .unit_ar_ready({map_ar_ready, rob_ar_ready})
 );

@@ -303,10 +303,11 @@ Weaknesses
 * The simulator checks a drain bound only in an abort where the testbench memory kept the
   proofs' pace (every address taken within 6 cycles, 3 at the fetch, and every burst ended
   within 12 or 168 cycles of its address). The memory of the top-level tests drops its
-  ready signals at random, so few aborts there qualify. In ``top/broken_bursts`` one of
-  its three reorder-buffer drains was checked against the 168-cycle bound, and none of the
-  fetch's aborts. In ``unit/vfetch`` (seed 1) every reorder-buffer drain and every fetch
-  abort was checked against the 168-cycle bounds, and no bitmap drain, whose only proved
+  ready signals at random and answers after up to 60 cycles, so the short bounds are
+  rarely checked there. ``top/errors`` (seed 1) checked all three reorder-buffer drains and
+  fetch aborts against the 168-cycle bounds, ``top/skip_abort`` both of its aborts, and
+  ``top/broken_bursts`` only one of three reorder-buffer drains and none of its fetch
+  aborts. In ``unit/vfetch`` (seed 1) no bitmap drain was checked, because its only proved
   bound assumes a 12-cycle memory. The binds report these counts at the end of each run.
 * The bind checks add about 7% to the simulator's CPU time of ``top/smoke`` (65.3 s
   against 61.3 s, both runs on the same loaded machine at once).

@@ -4,8 +4,8 @@ module mvr_axi_shared_check #(
     parameter int unsigned NCLIENT = 8,
     localparam int unsigned IdxW = $clog2(NCLIENT)
 ) (
-    input logic     clk_i,
-    input logic     rst_ni,
+    input logic              clk_i,
+    input logic              rst_ni,
     input mvr_pkg::axi_req_t client_req_i[NCLIENT],
     input mvr_pkg::axi_rsp_t client_rsp_o[NCLIENT],
     input mvr_pkg::axi_req_t mgr_req_o,
@@ -51,21 +51,21 @@ module mvr_axi_shared_check #(
   assign mgr_b  = mgr_rsp_i.b_valid && mgr_req_o.b_ready;
 
   // Addresses taken from each client and not yet issued, with the last one taken
-  logic    [NCLIENT-1:0][CountW-1:0] ar_held_q;
-  logic    [NCLIENT-1:0][CountW-1:0] aw_held_q;
-  axi_ax_t                           ar_taken_q [NCLIENT];
-  axi_ax_t                           aw_taken_q [NCLIENT];
-  axi_ax_t                           ar_expect;
-  axi_ax_t                           aw_expect;
-  logic    [   IdxW-1:0]             ar_client;
-  logic    [   IdxW-1:0]             aw_client;
+  logic    [   NCLIENT-1:0][CountW-1:0] ar_held_q;
+  logic    [   NCLIENT-1:0][CountW-1:0] aw_held_q;
+  axi_ax_t                              ar_taken_q    [NCLIENT];
+  axi_ax_t                              aw_taken_q    [NCLIENT];
+  axi_ax_t                              ar_expect;
+  axi_ax_t                              aw_expect;
+  logic    [      IdxW-1:0]             ar_client;
+  logic    [      IdxW-1:0]             aw_client;
 
   // Grant order of write bursts
-  logic    [OrderDepth-1:0][IdxW-1:0] order_q;
-  logic    [    OrderW-1:0]           order_rd_q;
-  logic    [    OrderW-1:0]           order_wr_q;
-  logic    [      OrderW:0]           order_count_q;
-  logic    [      IdxW-1:0]           order_head;
+  logic    [OrderDepth-1:0][  IdxW-1:0] order_q;
+  logic    [    OrderW-1:0]             order_rd_q;
+  logic    [    OrderW-1:0]             order_wr_q;
+  logic    [      OrderW:0]             order_count_q;
+  logic    [      IdxW-1:0]             order_head;
 
   assign ar_client  = mgr_req_o.ar.id[IdxW-1:0];
   assign aw_client  = mgr_req_o.aw.id[IdxW-1:0];
@@ -178,7 +178,7 @@ module mvr_axi_shared_check #(
 endmodule
 
 bind mvr_axi_shared mvr_axi_shared_check #(
-    .NCLIENT  (NCLIENT)
+    .NCLIENT(NCLIENT)
 ) u_axi_shared_check (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

@@ -6,46 +6,46 @@ module mvr_fe_recq_check #(
     localparam int unsigned Depth = CFG.rec_depth,
     localparam int unsigned PtrW = Depth > 1 ? $clog2(Depth) : 1
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input mvr_pkg::axi_addr_t       rec_base_i,
-    input logic                     alloc_valid_i,
-    input logic                     alloc_ready_o,
-    input logic              [15:0] alloc_slot_i,
-    input mvr_pkg::rec_idx_t        alloc_index_o,
-    input logic                     post_valid_i  [NUM_POST],
-    input mvr_pkg::fe_done_t        post_i        [NUM_POST],
-    input mvr_pkg::axi_req_t                 axi_req_o,
-    input mvr_pkg::axi_rsp_t                 axi_rsp_i,
-    input logic              [ 3:0] count_o,
-    input logic                     record_written_o,
-    input logic                     entry_read,
-    input logic                     entry_uncorr
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input mvr_pkg::axi_addr_t        rec_base_i,
+    input logic                      alloc_valid_i,
+    input logic                      alloc_ready_o,
+    input logic               [15:0] alloc_slot_i,
+    input mvr_pkg::rec_idx_t         alloc_index_o,
+    input logic                      post_valid_i    [NUM_POST],
+    input mvr_pkg::fe_done_t         post_i          [NUM_POST],
+    input mvr_pkg::axi_req_t         axi_req_o,
+    input mvr_pkg::axi_rsp_t         axi_rsp_i,
+    input logic               [ 3:0] count_o,
+    input logic                      record_written_o,
+    input logic                      entry_read,
+    input logic                      entry_uncorr
 );
 
   import mvr_pkg::*;
 
   localparam int unsigned HeldW = PtrW + 2;
 
-  // Entries by index: slot, posted result and job
-  logic    [    15:0] slot_q      [Depth];
-  job_id_t            job_q       [Depth];
+  // Slot, posted result and job of each entry
+  logic    [     15:0] slot_q     [Depth];
+  job_id_t             job_q      [Depth];
   logic    [Depth-1:0] posted_q;
 
   // Entries in allocation order, and the write in progress
-  logic    [PtrW-1:0] order_q     [Depth];
-  logic    [PtrW-1:0] order_wr_q;
-  logic    [PtrW-1:0] order_rd_q;
+  logic    [ PtrW-1:0] order_q    [Depth];
+  logic    [ PtrW-1:0] order_wr_q;
+  logic    [ PtrW-1:0] order_rd_q;
   logic    [HeldW-1:0] held_q;
-  logic               aw_done_q;
-  logic    [     1:0] beats_q;
-  logic               b_fire_q;
-  logic               uncorr_q;
-  logic    [PtrW-1:0] head;
-  logic               alloc;
-  logic               aw_fire;
-  logic               w_fire;
-  logic               b_fire;
+  logic                aw_done_q;
+  logic    [      1:0] beats_q;
+  logic                b_fire_q;
+  logic                uncorr_q;
+  logic    [ PtrW-1:0] head;
+  logic                alloc;
+  logic                aw_fire;
+  logic                w_fire;
+  logic                b_fire;
 
   assign alloc   = alloc_valid_i && alloc_ready_o;
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
@@ -69,7 +69,7 @@ module mvr_fe_recq_check #(
         slot_q[PtrW'(alloc_index_o)]   <= alloc_slot_i;
         posted_q[PtrW'(alloc_index_o)] <= 1'b0;
         order_q[order_wr_q]            <= PtrW'(alloc_index_o);
-        order_wr_q <= 32'(order_wr_q) == Depth - 1 ? '0 : order_wr_q + 1'b1;
+        order_wr_q                     <= 32'(order_wr_q) == Depth - 1 ? '0 : order_wr_q + 1'b1;
       end
       for (int source = 0; source < NUM_POST; source++) begin
         if (post_valid_i[source]) begin
@@ -134,8 +134,8 @@ module mvr_fe_recq_check #(
 endmodule
 
 bind mvr_fe_recq mvr_fe_recq_check #(
-    .CFG      (CFG),
-    .NUM_POST (NUM_POST)
+    .CFG     (CFG),
+    .NUM_POST(NUM_POST)
 ) u_recq_check (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),

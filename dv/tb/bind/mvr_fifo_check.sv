@@ -1,9 +1,9 @@
 // FIFO order and room checks
 
 module mvr_fifo_check #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
-    localparam int unsigned PtrW = DEPTH > 1 ? $clog2(DEPTH) : 1,
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 4,
+    localparam int unsigned PtrW   = DEPTH > 1 ? $clog2(DEPTH) : 1,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
     input logic              clk_i,
@@ -20,13 +20,13 @@ module mvr_fifo_check #(
   typedef logic [WIDTH-1:0] word_t;
 
   // Shadow copy of the entries, filled from the handshakes alone
-  word_t             shadow_q   [DEPTH];
-  logic [  PtrW-1:0] shadow_wr_q;
-  logic [  PtrW-1:0] shadow_rd_q;
-  logic [CountW-1:0] held_q;
-  logic              started_q;
-  logic              push;
-  logic              pop;
+  word_t              shadow_q    [DEPTH];
+  logic  [  PtrW-1:0] shadow_wr_q;
+  logic  [  PtrW-1:0] shadow_rd_q;
+  logic  [CountW-1:0] held_q;
+  logic               started_q;
+  logic               push;
+  logic               pop;
 
   assign push = push_valid_i && push_ready_o;
   assign pop  = pop_valid_o && pop_ready_i;

@@ -6,29 +6,29 @@ module mvr_vf_bmp_check #(
     parameter int unsigned BOUND = 20,
     localparam int unsigned Ids = 2 ** mvr_pkg::AXI_ID_W
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    flush_i,
-    input logic                    ar_valid_o,
-    input logic                    ar_ready_i,
-    input logic                    ar_drop_i,
-    input mvr_pkg::axi_id_t        ar_id_o,
-    input logic          [Ids-1:0] id_busy_o,
-    input logic                    r_valid_i,
-    input mvr_pkg::axi_id_t        r_id_i,
-    input logic                    r_last_i,
-    input logic                    idle_o
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       flush_i,
+    input logic                       ar_valid_o,
+    input logic                       ar_ready_i,
+    input logic                       ar_drop_i,
+    input mvr_pkg::axi_id_t           ar_id_o,
+    input logic             [Ids-1:0] id_busy_o,
+    input logic                       r_valid_i,
+    input mvr_pkg::axi_id_t           r_id_i,
+    input logic                       r_last_i,
+    input logic                       idle_o
 );
 
   localparam int unsigned WaitW = $clog2(AR_WAIT + 2);
   localparam int unsigned FlushW = $clog2(BOUND + 2);
 
   // Line reads in flight and their age
-  logic [Ids-1:0]           flight_q;
-  int unsigned              issued_q [Ids];
+  logic        [   Ids-1:0] flight_q;
+  int unsigned              issued_q    [Ids];
   int unsigned              now_q;
-  logic [WaitW-1:0]         ar_age_q;
-  logic [FlushW-1:0]        flush_age_q;
+  logic        [ WaitW-1:0] ar_age_q;
+  logic        [FlushW-1:0] flush_age_q;
   logic                     flush_q;
   logic                     idle_q;
   logic                     ar_hold_q;
@@ -93,7 +93,9 @@ module mvr_vf_bmp_check #(
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i && !idle_o && 32'(flush_age_q) >= BOUND |->
-      slow_q || 32'(ar_age_q) >= AR_WAIT || behind(flight_q, issued_q, now_q))
+      slow_q || 32'(ar_age_q) >= AR_WAIT || behind(
+      flight_q, issued_q, now_q
+  ))
   else $error("bitmap lookup not idle %0d cycles into an abort with a memory in time", BOUND);
 
   a_stays_idle :
@@ -123,13 +125,14 @@ module mvr_vf_bmp_check #(
       drains++;
       if (!slow_q) slow_checked++;
     end
-    if (rst_ni && flush_i && !idle_o && 32'(flush_age_q) + 1 > longest) longest = 32'(flush_age_q) + 1;
+    if (rst_ni && flush_i && !idle_o && 32'(flush_age_q) + 1 > longest)
+      longest = 32'(flush_age_q) + 1;
   end
 
   final begin
     if (drains != 0) begin
-      $display("[%m] %0d aborts, longest drain %0d cycles, %0d checked at %0d cycles",
-               drains, longest, slow_checked, BOUND);
+      $display("[%m] %0d aborts, longest drain %0d cycles, %0d checked at %0d cycles", drains,
+               longest, slow_checked, BOUND);
     end
   end
 

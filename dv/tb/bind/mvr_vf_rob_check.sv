@@ -69,30 +69,30 @@ module mvr_vf_rob_check #(
   assign out_fire   = out_valid_o && out_ready_i;
 
   // Address waiting to be issued, at most one
-  logic [       1:0] ar_wait_q;
-  logic [ADDR_W-1:0] wait_addr_q;
-  logic [ BeatW-1:0] wait_len_q;
-  logic [  TagW-1:0] wait_tag_q;
+  logic        [       1:0]            ar_wait_q;
+  logic        [ADDR_W-1:0]            wait_addr_q;
+  logic        [ BeatW-1:0]            wait_len_q;
+  logic        [  TagW-1:0]            wait_tag_q;
 
-  // Bricks by tag: length, beats stored, error, wrong length, valid for the scoreboard
-  logic [BeatW-1:0]  brick_len_q  [DEPTH];
-  logic [DATA_W-1:0] brick_data_q [DEPTH][BEATS];
-  logic [DEPTH-1:0]  brick_err_q;
-  logic [DEPTH-1:0]  brick_wrong_q;
-  logic [DEPTH-1:0]  brick_done_q;
-  logic [DEPTH-1:0]  brick_live_q;
+  // Length, beats, error and wrong length of each brick
+  logic        [ BeatW-1:0]            brick_len_q   [DEPTH];
+  logic        [DATA_W-1:0]            brick_data_q  [DEPTH] [BEATS];
+  logic        [ DEPTH-1:0]            brick_err_q;
+  logic        [ DEPTH-1:0]            brick_wrong_q;
+  logic        [ DEPTH-1:0]            brick_done_q;
+  logic        [ DEPTH-1:0]            brick_live_q;
 
-  // Memory side: per ID, the burst in flight, its brick and beats up to the expected last
-  logic [  Ids-1:0]            flight_q;
-  logic [  Ids-1:0]            over_of_q;
-  logic [  Ids-1:0][ TagW-1:0] tag_of_q;
-  logic [  Ids-1:0][BeatW-1:0] beat_of_q;
-  int unsigned                 issued_q  [Ids];
-  int unsigned                 now_q;
-  logic                        r_stray;
-  logic                        r_kept;
-  logic                        r_wrong;
-  logic [ TagW-1:0]            r_tag;
+  // Burst in flight on each ID, with its brick and beats up to the expected last
+  logic        [   Ids-1:0]            flight_q;
+  logic        [   Ids-1:0]            over_of_q;
+  logic        [   Ids-1:0][ TagW-1:0] tag_of_q;
+  logic        [   Ids-1:0][BeatW-1:0] beat_of_q;
+  int unsigned                         issued_q      [  Ids];
+  int unsigned                         now_q;
+  logic                                r_stray;
+  logic                                r_kept;
+  logic                                r_wrong;
+  logic        [  TagW-1:0]            r_tag;
 
   assign r_tag   = tag_of_q[r_id_i];
   assign r_stray = r_valid_i && !flight_q[r_id_i];
@@ -100,12 +100,12 @@ module mvr_vf_rob_check #(
   assign r_wrong = r_kept && r_last_i != (beat_of_q[r_id_i] == brick_len_q[r_tag]);
 
   // Read and send pointers of the bricks in request order
-  logic [ TagW-1:0] read_tag_q;
+  logic [TagW-1:0] read_tag_q;
   logic [BeatW-1:0] read_beat_q;
-  logic [ TagW-1:0] send_tag_q;
+  logic [TagW-1:0] send_tag_q;
   logic [BeatW-1:0] send_beat_q;
 
-  // Events owed: stray beats, erroring beats and bursts of the wrong length
+  // Stray beats, erroring beats and bursts of the wrong length not yet reported
   logic [2:0] owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,14 +129,14 @@ module mvr_vf_rob_check #(
 
       // Request a brick
       if (alloc_fire) begin
-        wait_addr_q                <= alloc_addr_i;
-        wait_len_q                 <= alloc_len_i;
-        wait_tag_q                 <= wr_ptr;
-        brick_len_q[wr_ptr]        <= alloc_len_i;
-        brick_err_q[wr_ptr]        <= 1'b0;
-        brick_wrong_q[wr_ptr]      <= 1'b0;
-        brick_done_q[wr_ptr]       <= 1'b0;
-        brick_live_q[wr_ptr]       <= 1'b1;
+        wait_addr_q           <= alloc_addr_i;
+        wait_len_q            <= alloc_len_i;
+        wait_tag_q            <= wr_ptr;
+        brick_len_q[wr_ptr]   <= alloc_len_i;
+        brick_err_q[wr_ptr]   <= 1'b0;
+        brick_wrong_q[wr_ptr] <= 1'b0;
+        brick_done_q[wr_ptr]  <= 1'b0;
+        brick_live_q[wr_ptr]  <= 1'b1;
       end
       ar_wait_q <= ar_wait_q + 2'(alloc_fire) - 2'(ar_fire) - 2'(ar_drop_i);
 
@@ -158,8 +158,8 @@ module mvr_vf_rob_check #(
         if (r_wrong && !r_last_i) over_of_q[r_id_i] <= 1'b1;
       end
       if (r_valid_i && flight_q[r_id_i] && r_last_i) begin
-        flight_q[r_id_i]     <= 1'b0;
-        brick_done_q[r_tag]  <= 1'b1;
+        flight_q[r_id_i]    <= 1'b0;
+        brick_done_q[r_tag] <= 1'b1;
       end
 
       // Follow the head read and the beats sent
@@ -175,7 +175,7 @@ module mvr_vf_rob_check #(
         if (out_last_o) send_tag_q <= send_tag_q + 1'b1;
       end
 
-      // Drop every brick on an abort; the buffer restarts at its write pointer
+      // Drop every brick on an abort, after which the buffer restarts at its write pointer
       if (flush_i) begin
         brick_live_q <= '0;
         read_tag_q   <= wr_ptr;
@@ -266,7 +266,7 @@ module mvr_vf_rob_check #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !alloc_ready_o)
   else $error("brick request taken during an abort");
 
-  // Abort drain: cycles in the abort, and whether the memory kept the proof's pace
+  // Cycles in the abort, and whether the memory kept the proofs' pace
   logic [FlushW-1:0] flush_age_q;
   logic [ WaitW-1:0] ar_age_q;
   logic              flush_q;
@@ -325,16 +325,26 @@ module mvr_vf_rob_check #(
   a_drain_fast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i && !idle_o && 32'(flush_age_q) >= FAST_BOUND |->
-      late_q || 32'(ar_age_q) >= AR_WAIT || behind(flight_q, issued_q, now_q, FAST_LATENCY))
-  else $error("reorder buffer not idle %0d cycles into an abort with a %0d-cycle memory",
-              FAST_BOUND, FAST_LATENCY);
+      late_q || 32'(ar_age_q) >= AR_WAIT || behind(
+      flight_q, issued_q, now_q, FAST_LATENCY
+  ))
+  else
+    $error(
+        "reorder buffer not idle %0d cycles into an abort with a %0d-cycle memory",
+        FAST_BOUND,
+        FAST_LATENCY
+    );
 
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i && !idle_o && 32'(flush_age_q) >= BOUND |->
-      slow_q || 32'(ar_age_q) >= AR_WAIT || behind(flight_q, issued_q, now_q, LATENCY))
-  else $error("reorder buffer not idle %0d cycles into an abort with a %0d-cycle memory",
-              BOUND, LATENCY);
+      slow_q || 32'(ar_age_q) >= AR_WAIT || behind(
+      flight_q, issued_q, now_q, LATENCY
+  ))
+  else
+    $error(
+        "reorder buffer not idle %0d cycles into an abort with a %0d-cycle memory", BOUND, LATENCY
+    );
 
   a_stays_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q && idle_q && flush_i |-> idle_o)
@@ -361,13 +371,15 @@ module mvr_vf_rob_check #(
       if (!late_q) fast_checked++;
       if (!slow_q) slow_checked++;
     end
-    if (rst_ni && flush_i && !idle_o && 32'(flush_age_q) + 1 > longest) longest = 32'(flush_age_q) + 1;
+    if (rst_ni && flush_i && !idle_o && 32'(flush_age_q) + 1 > longest)
+      longest = 32'(flush_age_q) + 1;
   end
 
   final begin
     if (drains != 0) begin
-      $display("[%m] %0d aborts, longest drain %0d cycles, %0d checked at %0d cycles and %0d at %0d",
-               drains, longest, fast_checked, FAST_BOUND, slow_checked, BOUND);
+      $display(
+          "[%m] %0d aborts, longest drain %0d cycles, %0d checked at %0d cycles and %0d at %0d",
+          drains, longest, fast_checked, FAST_BOUND, slow_checked, BOUND);
     end
   end
 

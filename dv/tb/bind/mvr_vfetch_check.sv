@@ -9,18 +9,18 @@ module mvr_vfetch_check #(
     localparam int unsigned Ports = 2,
     localparam int unsigned Ids = 2 ** mvr_pkg::AXI_ID_W
 ) (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input mvr_pkg::axi_req_t vox0_req_o,
-    input mvr_pkg::axi_rsp_t vox0_rsp_i,
-    input mvr_pkg::axi_req_t vox1_req_o,
-    input mvr_pkg::axi_rsp_t vox1_rsp_i,
-    input logic              abort_i,
-    input logic              abort_done_o,
-    input logic              flush,
-    input logic              aborting,
-    input logic [       2:0] unit_ar,
-    input logic [       2:0] unit_ar_ready
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input mvr_pkg::axi_req_t       vox0_req_o,
+    input mvr_pkg::axi_rsp_t       vox0_rsp_i,
+    input mvr_pkg::axi_req_t       vox1_req_o,
+    input mvr_pkg::axi_rsp_t       vox1_rsp_i,
+    input logic                    abort_i,
+    input logic                    abort_done_o,
+    input logic                    flush,
+    input logic                    aborting,
+    input logic              [2:0] unit_ar,
+    input logic              [2:0] unit_ar_ready
 );
 
   localparam int unsigned WaitW = $clog2(AR_WAIT + 2);
@@ -33,12 +33,12 @@ module mvr_vfetch_check #(
   assign rsp = {vox1_rsp_i, vox0_rsp_i};
 
   // Bursts in flight on each port and their age, and the address wait during the abort
-  logic [Ports-1:0][Ids-1:0]           flight_q;
-  int unsigned                         issued_q [Ports][Ids];
-  int unsigned                         now_q;
-  logic [Ports-1:0][WaitW-1:0]         wait_q;
-  logic [Ports-1:0]                    r_last;
-  logic                                waited;
+  logic        [Ports-1:0][  Ids-1:0] flight_q;
+  int unsigned                        issued_q [Ports][Ids];
+  int unsigned                        now_q;
+  logic        [Ports-1:0][WaitW-1:0] wait_q;
+  logic        [Ports-1:0]            r_last;
+  logic                               waited;
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     assign r_last[port] = rsp[port].r_valid && req[port].r_ready && rsp[port].r.last &&
@@ -125,15 +125,23 @@ module mvr_vfetch_check #(
   // assume
   a_abort_fast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aborting && 32'(abort_age_q) >= FAST_BOUND |-> late_q || waited || behind(flight_q, issued_q, now_q, FAST_LATENCY))
-  else $error("voxel fetch abort not done within %0d cycles with a %0d-cycle memory",
-              FAST_BOUND, FAST_LATENCY);
+      aborting && 32'(abort_age_q) >= FAST_BOUND |-> late_q || waited || behind(
+      flight_q, issued_q, now_q, FAST_LATENCY
+  ))
+  else
+    $error(
+        "voxel fetch abort not done within %0d cycles with a %0d-cycle memory",
+        FAST_BOUND,
+        FAST_LATENCY
+    );
 
   a_abort_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aborting && 32'(abort_age_q) >= BOUND |-> slow_q || waited || behind(flight_q, issued_q, now_q, LATENCY))
-  else $error("voxel fetch abort not done within %0d cycles with a %0d-cycle memory",
-              BOUND, LATENCY);
+      aborting && 32'(abort_age_q) >= BOUND |-> slow_q || waited || behind(
+      flight_q, issued_q, now_q, LATENCY
+  ))
+  else
+    $error("voxel fetch abort not done within %0d cycles with a %0d-cycle memory", BOUND, LATENCY);
 
   a_done_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_done_o |-> asked_q)
@@ -164,8 +172,10 @@ module mvr_vfetch_check #(
     a_unit_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(unit_wait_q[unit]) >= 2 * AR_WAIT |-> waited_q || waited)
-    else $error("voxel fetch unit %0d waits %0d cycles for its port during an abort", unit,
-                2 * AR_WAIT);
+    else
+      $error(
+          "voxel fetch unit %0d waits %0d cycles for its port during an abort", unit, 2 * AR_WAIT
+      );
   end
 
   // Count the aborts and those the memory's pace let the bounds check

@@ -300,6 +300,10 @@ Weaknesses
 * The link assertions of the proof harnesses, which tie a harness's own trackers (its
   watched tag, memory model and entry numbers) to design registers only to close the
   induction, have no simulator twin.
+* The reorder-buffer bind does not check the data of a beat that the RAM wrapper poisoned
+  with an uncorrectable word, and the record-queue bind does not check the slot and job ID
+  of a record whose queue entry was read as uncorrectable, because the flip tests corrupt
+  those words on purpose. Their poison and status are checked by the top-level ECC tests.
 * The simulator checks a drain bound only in an abort where the testbench memory kept the
   proofs' pace (every address taken within 6 cycles, 3 at the fetch, and every burst ended
   within 12 or 168 cycles of its address). The memory of the top-level tests drops its

@@ -33,12 +33,12 @@ module mvr_vfetch_check #(
   assign rsp = {vox1_rsp_i, vox0_rsp_i};
 
   // Bursts in flight on each port and their age, and the address wait during the abort
-  logic        [Ports-1:0][  Ids-1:0] flight_q;
-  int unsigned                        issued_q [Ports][Ids];
-  int unsigned                        now_q;
-  logic        [Ports-1:0][WaitW-1:0] wait_q;
-  logic        [Ports-1:0]            r_last;
-  logic                               waited;
+  logic        [Ports-1:0][  Ids-1:0]       flight_q;
+  logic        [Ports-1:0][  Ids-1:0][31:0] issued_q;
+  int unsigned                              now_q;
+  logic        [Ports-1:0][WaitW-1:0]       wait_q;
+  logic        [Ports-1:0]                  r_last;
+  logic                                     waited;
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     assign r_last[port] = rsp[port].r_valid && req[port].r_ready && rsp[port].r.last &&
@@ -52,8 +52,8 @@ module mvr_vfetch_check #(
   // comes in as arguments, because an assertion samples those but not the variables that
   // a function reads.
   function automatic logic behind(input logic [Ports-1:0][Ids-1:0] flight,
-                                  input int unsigned issued[Ports][Ids], input int unsigned now,
-                                  input int unsigned latency);
+                                  input logic [Ports-1:0][Ids-1:0][31:0] issued,
+                                  input int unsigned now, input int unsigned latency);
     for (int port = 0; port < Ports; port++) begin
       for (int id = 0; id < Ids; id++) begin
         if (flight[port][id] && now - issued[port][id] >= latency) return 1'b1;

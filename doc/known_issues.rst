@@ -313,8 +313,12 @@ Weaknesses
   ``top/broken_bursts`` only one of three reorder-buffer drains and none of its fetch
   aborts. In ``unit/vfetch`` (seed 1) no bitmap drain was checked, because its only proved
   bound assumes a 12-cycle memory. The binds report these counts at the end of each run.
-* The bind checks add about 7% to the simulator's CPU time of ``top/smoke`` (65.3 s
-  against 61.3 s, both runs on the same loaded machine at once).
+* The bind checks slow the top-level tests. Run together on the same loaded machine,
+  ``top/smoke`` took 65.3 s of CPU time with the binds against 61.3 s without (about
+  7%). ``top/throughput`` of ``make test`` gives the same figures with the binds
+  (881,788 cycles, 89.19%) but took 1,585 s of wall time against 447.7 s before, at a
+  load average near 80 against a lighter load before, so its cost has not been measured
+  apart from the load.
 * Four test-plan cover points are hit by no top-level test of ``make test``:
   ``fatal_wdog_drain`` (only ``unit/ras`` expires the render drain watchdog),
   ``error_record`` (only ``unit/frontend`` answers a record write with an error), and

@@ -316,9 +316,9 @@ Weaknesses
 * The bind checks slow the top-level tests. Run together on the same loaded machine,
   ``top/smoke`` took 65.3 s of CPU time with the binds against 61.3 s without (about
   7%). ``top/throughput`` of ``make test`` gives the same figures with the binds
-  (881,788 cycles, 89.19%) but took 1,585 s of wall time against 447.7 s before, at a
-  load average near 80 against a lighter load before, so its cost has not been measured
-  apart from the load.
+  (881,788 cycles, 89.19%) in about 635 s of CPU time against 591 s without (about 7%),
+  in partly overlapping runs at a load average near 80. Its wall time was 1,585 s with
+  the binds and 447.7 s before, at a lighter load.
 * Four test-plan cover points are hit by no top-level test of ``make test``:
   ``fatal_wdog_drain`` (only ``unit/ras`` expires the render drain watchdog),
   ``error_record`` (only ``unit/frontend`` answers a record write with an error), and

@@ -121,10 +121,9 @@ Targets
        to 12, with stray beats and bursts of any length from the memory. The reorder
        buffer at its built size is bounded to depth 10. On the current design the nine
        tasks of ``formal/rob`` and ``formal/vfetch_abort`` were run again and pass. The
-       other tasks read no file changed since their last run. Many of the
-       proved properties need the harnesses' scoreboards and memory models and are not
-       assertions that the simulator runs (see Weaknesses). The run is part of the test
-       command.
+       other tasks read no file changed since their last run. Every proved property
+       except the harnesses' link assertions also runs in the simulator through the
+       binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
 
    * - CI run within half an hour
      - Not measured in full
@@ -353,14 +352,28 @@ Weaknesses
   the specification fixes neither the plain job's voxel column window nor the liveness
   of a strip under opacity skipping. Only ``top/super_short_strict`` checks short tiles
   exactly.
-* Many properties that ``make formal`` proves are not simulator assertions, because they
-  need a harness's scoreboard, memory model or time-bound assumptions: the FIFO's data
-  order, the arbiter's starvation bound, every routing, data, exactly-once and order
-  check of the shared manager, the record queue's payload and write checks, the
-  reorder buffer's tracked brick and beat checks, and every drain bound. The simulator
-  does check the FIFO's count and handshakes, the arbiter's one-hot grant, the reorder
-  buffer's brick order, count, ID reuse and queue room, the record queue's ring order
-  and overflow, and the invariants that the proofs added to the RTL.
+* The link assertions of the proof harnesses, which tie a harness's own trackers (its
+  watched tag, memory model and entry numbers) to design registers only to close the
+  induction, have no simulator twin.
+* The reorder-buffer bind does not check the data of a beat that the RAM wrapper poisoned
+  with an uncorrectable word, and the record-queue bind does not check the slot and job ID
+  of a record whose queue entry was read as uncorrectable, because the flip tests corrupt
+  those words on purpose. Their poison and status are checked by the top-level ECC tests.
+* The simulator checks a drain bound only in an abort where the testbench memory kept the
+  proofs' pace (every address taken within 6 cycles, 3 at the fetch, and every burst ended
+  within 12 or 168 cycles of its address). The memory of the top-level tests drops its
+  ready signals at random and answers after up to 60 cycles, so the short bounds are
+  rarely checked there. ``top/errors`` (seed 1) checked all three reorder-buffer drains and
+  fetch aborts against the 168-cycle bounds, ``top/skip_abort`` both of its aborts, and
+  ``top/broken_bursts`` only one of three reorder-buffer drains and none of its fetch
+  aborts. In ``unit/vfetch`` (seed 1) no bitmap drain was checked, because its only proved
+  bound assumes a 12-cycle memory. The binds report these counts at the end of each run.
+* The bind checks slow the top-level tests. Run together on the same loaded machine,
+  ``top/smoke`` took 65.3 s of CPU time with the binds against 61.3 s without (about
+  7%). ``top/throughput`` of ``make test`` gives the same figures with the binds
+  (881,788 cycles, 89.19%) in about 635 s of CPU time against 591 s without (about 7%),
+  in partly overlapping runs at a load average near 80. Its wall time was 1,585 s with
+  the binds and 447.7 s before, at a lighter load.
 * Twenty test-plan cover points read front-end registers through a bind and are listed
   as fragile in ``doc/test_plan.rst``.
 * Interleaved read data and write data ahead of its address reach the top level only in

@@ -22,6 +22,7 @@ module mvr_co_load #(
     output logic                                          clear_done_o,
     // Writer and drain state
     input  logic                                          writes_idle_i,
+    input  logic                                          writer_pending_i,
     input  logic                 [mvr_pkg::ACC_ROW_W-1:0] drained_i,
     output logic                                          hold_drain_o,
     // Strip end pairing and close
@@ -56,8 +57,11 @@ module mvr_co_load #(
   localparam int unsigned PixW = $clog2(StripW + 1);
   localparam int unsigned Open = 8;
   localparam int unsigned OpenW = $clog2(Open);
-  localparam int unsigned RowsOut = 2;
-  localparam int unsigned Bursts = 2 * RowsOut;
+  localparam int unsigned RowsOut = 8;
+  localparam int unsigned RowsOutW = $clog2(RowsOut + 1);
+  localparam int unsigned WindowRows = 2;
+  localparam int unsigned Bursts = 8;
+  localparam int unsigned BurstLimit = 6;
   localparam int unsigned BurstW = $clog2(Bursts);
   localparam int unsigned PendW = 4;
   localparam int unsigned PageBeats = 4096 / 16;
@@ -267,7 +271,11 @@ module mvr_co_load #(
   logic [PendW-1:0] bursts_q;
   logic [PendW-1:0] unstarted_q;
   logic hold_q;
-  logic [$clog2(RowsOut+1)-1:0] rows_out_q;
+  logic window_q;
+  logic window_open;
+  logic window_next;
+  logic can_issue;
+  logic [RowsOutW-1:0] rows_out_q;
   logic row_done;
   logic skip;
   count_t skip_rows;
@@ -320,21 +328,35 @@ module mvr_co_load #(
   end
 
   assign row_free = count_t'(position_q - drained_i) < count_t'(RingRows);
-  assign info_room = beat_q != '0 || rows_out_q < ($clog2(RowsOut + 1))'(RowsOut);
-  assign burst_room = bursts_q < PendW'(Bursts);
-  assign row_ready  = state_q == LdRow && clear_done_q && !order_blocked_q && row_free &&
-      info_room && burst_room && !ar_valid_q && !aborting_q;
+  assign info_room = beat_q != '0 || rows_out_q < RowsOutW'(RowsOut);
+  assign burst_room = bursts_q < PendW'(BurstLimit);
+  assign can_issue = state_q == LdRow && clear_done_q && !order_blocked_q && row_free &&
+      info_room && burst_room && !aborting_q;
+  assign row_ready = can_issue && !ar_valid_q;
 
   // Every earlier base-plane write must have its response before the read goes out, and
   // the writer must already be held so that it takes no row in the same cycle
   assign issue = row_ready && hold_q && writes_idle_i && !abort_i;
 
-  // Keep the writer quiet until the read has reached memory, shown by its first beat
-  // The shared manager queues the read, so a write started after it could otherwise reach
-  // memory first. The hold is registered to keep the load state off the bank controls.
+  // Open a read window when few rows are in flight or the writer has nothing to write
+  // Each window costs the writer its write responses and the first beat of every read, so
+  // the loader gathers as many rows as it has room for and then lets the writer run while
+  // their data streams in.
+  assign window_open = row_ready && (rows_out_q <= RowsOutW'(WindowRows) || !writer_pending_i);
+  assign window_next = !flush && (window_open || window_q && (can_issue || state_q == LdLine));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) window_q <= 1'b0;
+    else window_q <= window_next;
+  end
+
+  // Keep the writer quiet through the window and until its reads have reached memory
+  // Memory shows a read has arrived only by its first beat. The shared manager queues the
+  // read, so a write started after it could otherwise reach memory first. The hold is
+  // registered to keep the load state off the bank controls.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) hold_q <= 1'b0;
-    else hold_q <= !flush && (row_ready || unstarted_q != '0);
+    else hold_q <= window_next || !flush && unstarted_q != '0;
   end
 
   assign hold_drain_o = hold_q;
@@ -457,25 +479,27 @@ module mvr_co_load #(
   logic r_error;
   logic first_issue;
 
-  logic hold_valid_q;
-  logic hold_phase_q;
-  axi_data_t hold_data_q;
-  axi_addr_t hold_burst_q;
-  logic [BeatW-1:0] hold_beat_q;
+  logic beat_valid_q;
+  axi_data_t beat_data_q;
+  axi_addr_t beat_burst_q;
+  logic [BeatW-1:0] beat_index_q;
   logic [BeatW-1:0] row_beat_q;
   logic [StripW*64-1:0] row_q;
   logic row_full_q;
-  logic addr_step;
-  logic data_step;
+  logic place;
+  logic unit_q;
+  logic sign_valid_q;
+  logic sign_unit_q;
+  axi_data_t sign_data_q;
   logic [AXI_ADDR_W-5:0] hash_line;
-  logic hash_busy;
+  logic [1:0] hash_busy;
+  logic [31:0] unit_signature[2];
   count_t loaded_q;
 
   assign first_issue = issue && beat_q == '0;
   assign r_fire = part_rsp_i.r_valid && part_req_o.r_ready;
   assign r_error = r_fire && part_rsp_i.r.resp[1];
-  assign addr_step = hold_valid_q && !hold_phase_q && !aborting_q;
-  assign data_step = hold_valid_q && hold_phase_q && !row_full_q && !aborting_q;
+  assign place = beat_valid_q && !row_full_q && !aborting_q;
 
   // Count rows and bursts in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -504,11 +528,7 @@ module mvr_co_load #(
         info_head_q <= '0;
         info_tail_q <= '0;
       end else begin
-        rows_out_q <= rows_out_q + ($clog2(
-            RowsOut + 1
-        ))'(first_issue) - ($clog2(
-            RowsOut + 1
-        ))'(row_ack_i);
+        rows_out_q <= rows_out_q + RowsOutW'(first_issue) - RowsOutW'(row_ack_i);
         if (first_issue) begin
           info_q[info_tail_q] <= '{position: position_q, beats: beats_q, cols: cols_q};
           info_tail_q <= info_tail_q + 1'b1;
@@ -518,28 +538,37 @@ module mvr_co_load #(
     end
   end
 
-  // Hold each beat for its two hash steps, then place it in the row
+  // Take a beat every cycle and place it in the row the cycle after
+  // The row register is single, so the first beat of the next row waits until the banks
+  // have taken the full row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-      hold_phase_q <= 1'b0;
+      beat_valid_q <= 1'b0;
       row_beat_q   <= '0;
       row_full_q   <= 1'b0;
       loaded_q     <= '0;
       poison_o     <= 1'b0;
+      unit_q       <= 1'b0;
+      sign_valid_q <= 1'b0;
+      sign_unit_q  <= 1'b0;
     end else begin
       poison_o <= r_error && !aborting_q;
+      sign_valid_q <= place && !flush;
+      if (place) begin
+        sign_unit_q <= unit_q;
+        unit_q      <= !unit_q;
+      end
 
       if (flush) begin
-        hold_valid_q <= 1'b0;
+        beat_valid_q <= 1'b0;
         row_beat_q   <= '0;
         row_full_q   <= 1'b0;
+        unit_q       <= 1'b0;
         if (abort_i) loaded_q <= '0;
       end else begin
         if (job_start_i) loaded_q <= drained_i;
-        if (hold_valid_q && !hold_phase_q) hold_phase_q <= 1'b1;
-        if (data_step) begin
-          hold_valid_q <= 1'b0;
+        if (place) begin
+          beat_valid_q <= 1'b0;
           if (row_beat_q + 1'b1 == info_q[info_head_q].beats) begin
             row_beat_q <= '0;
             row_full_q <= 1'b1;
@@ -547,10 +576,7 @@ module mvr_co_load #(
             row_beat_q <= row_beat_q + 1'b1;
           end
         end
-        if (r_fire) begin
-          hold_valid_q <= 1'b1;
-          hold_phase_q <= 1'b0;
-        end
+        if (r_fire) beat_valid_q <= 1'b1;
         if (row_ack_i) begin
           row_full_q <= 1'b0;
           loaded_q   <= loaded_q + 1'b1;
@@ -562,27 +588,36 @@ module mvr_co_load #(
 
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
-      hold_data_q <= part_rsp_i.r.resp[1] ? '0 : part_rsp_i.r.data;
-      hold_burst_q <= burst_q[burst_head_q];
-      hold_beat_q  <= burst_beat_q;
+      beat_data_q  <= part_rsp_i.r.resp[1] ? '0 : part_rsp_i.r.data;
+      beat_burst_q <= burst_q[burst_head_q];
+      beat_index_q <= burst_beat_q;
     end
-    if (data_step) row_q[row_beat_q[BeatIndexW-1:0]*128+:128] <= hold_data_q;
+    if (place) begin
+      row_q[row_beat_q[BeatIndexW-1:0]*128+:128] <= beat_data_q;
+      sign_data_q <= beat_data_q;
+    end
   end
 
   // Sign each beat with its address, then its data, as the writer does
-  assign hash_line = hold_burst_q[AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(hold_beat_q);
+  // A beat's hash takes two steps, so alternate beats go to two hash units to keep up with
+  // one beat a cycle. The signature is the sum of both.
+  assign hash_line = beat_burst_q[AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(beat_index_q);
 
-  mvr_co_bhash u_hash (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .job_start_i(job_start_i),
-      .addr_step_i(addr_step),
-      .line_i     (hash_line),
-      .data_step_i(data_step),
-      .data_i     (hold_data_q),
-      .signature_o(signature_o),
-      .busy_o     (hash_busy)
-  );
+  for (genvar unit = 0; unit < 2; unit++) begin : g_hash
+    mvr_co_bhash u_hash (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .job_start_i(job_start_i),
+        .addr_step_i(place && unit_q == unit[0]),
+        .line_i     (hash_line),
+        .data_step_i(sign_valid_q && sign_unit_q == unit[0]),
+        .data_i     (sign_data_q),
+        .signature_o(unit_signature[unit]),
+        .busy_o     (hash_busy[unit])
+    );
+  end
+
+  assign signature_o = unit_signature[0] + unit_signature[1];
 
   // Offer the assembled row, pixels past the base-plane edge as zero
   always_comb begin
@@ -622,7 +657,7 @@ module mvr_co_load #(
     else if (aborting_q && idle_o) aborting_q <= 1'b0;
   end
 
-  assign idle_o = !ar_valid_q && bursts_q == '0 && !hash_busy;
+  assign idle_o = !ar_valid_q && bursts_q == '0 && !beat_valid_q && !sign_valid_q && hash_busy == '0;
 
   always_comb begin
     part_req_o          = '0;
@@ -632,13 +667,13 @@ module mvr_co_load #(
     part_req_o.ar.len   = ar_len_q;
     part_req_o.ar.size  = 3'd4;
     part_req_o.ar.burst = AXI_BURST_INCR;
-    part_req_o.r_ready  = aborting_q || !hold_valid_q || data_step;
+    part_req_o.r_ready  = aborting_q || !beat_valid_q || place;
   end
 
   logic unused_rsp;
   assign unused_rsp = ^{part_rsp_i.aw_ready, part_rsp_i.w_ready, part_rsp_i.b, part_rsp_i.b_valid,
                         part_rsp_i.r.id, part_rsp_i.r.resp[0], current.line,
-                        hold_burst_q[3:0], job_i.ring_slot};
+                        beat_burst_q[3:0], job_i.ring_slot};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q && !part_rsp_i.ar_ready |=>

@@ -676,6 +676,7 @@ module mvr_composite #(
   logic unloaded;
   logic [ACC_ROW_W-1:0] loaded_ahead;
   logic skip_go;
+  logic drain_pending;
   strip_t strip_in;
 
   assign strip_push = ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_STRIP_END && !flush;
@@ -733,6 +734,9 @@ module mvr_composite #(
   assign drain_unwritten = drain_fresh == '1;
   assign drain_wanted = strip_valid && strip_valid_q && strip_head.live && !drain_busy_q &&
       row_ready && !aborting_q && !load_hold && !unloaded;
+
+  // Tell the loader whether the writer has a loaded row to write
+  assign drain_pending = strip_valid && strip_valid_q && strip_head.live && !unloaded;
 
   // Give back a strip that was never live in one step, once the loader has passed it
   // Its rows were neither loaded nor written, so they are still fresh and not opaque.
@@ -833,6 +837,7 @@ module mvr_composite #(
       .clear_u0_o   (clear_u0),
       .clear_done_o (clear_done),
       .writes_idle_i(drain_idle && !drain_busy_q),
+      .writer_pending_i(drain_pending),
       .drained_i    (free_count_q),
       .hold_drain_o (load_hold),
       .end_valid_o  (end_valid),

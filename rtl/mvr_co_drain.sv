@@ -148,6 +148,11 @@ module mvr_co_drain #(
       aborting_q  <= 1'b0;
       axi_error_o <= 1'b0;
       line_q      <= '0;
+      cols_q      <= '0;
+      beats_q     <= '0;
+      beat_q      <= '0;
+      left_q      <= '0;
+      w_last_q    <= 1'b0;
     end else begin
       axi_error_o <= b_fire && bp_rsp_i.b.resp[1];
 

@@ -103,65 +103,27 @@ module mvr_co_load #(
   // Clear
   // ---------------------------------------------------------------------
 
-  logic clear_start_q;
-  logic clear_active_q;
-  logic clear_wait_q;
-  logic clear_done_q;
-  bp_coord_t clear_v_q;
-  bp_coord_t clear_u0_q;
-  logic [BP_COORD_W:0] clear_next_u0;
+  logic clear_done;
 
-  assign clear_next_u0 = {1'b0, clear_u0_q} + (BP_COORD_W + 1)'(StripW);
+  mvr_co_clear #(
+      .CFG(CFG)
+  ) u_clear (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .job_start_i  (job_start_i),
+      .supervolume_i(job_i.desc.supervolume),
+      .width_i      (width_q),
+      .height_i     (height_q),
+      .take_i       (clear_take_i),
+      .writes_idle_i(writes_idle_i),
+      .valid_o      (clear_valid_o),
+      .first_o      (clear_first_o),
+      .u0_o         (clear_u0_o),
+      .done_o       (clear_done)
+  );
 
-  // Walk strips, then rows, with zero rows through the writer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_start_q  <= 1'b0;
-      clear_active_q <= 1'b0;
-      clear_wait_q   <= 1'b0;
-      clear_done_q   <= 1'b0;
-      clear_v_q      <= '0;
-      clear_u0_q     <= '0;
-    end else if (flush) begin
-      clear_start_q  <= 1'b0;
-      clear_active_q <= 1'b0;
-      clear_wait_q   <= 1'b0;
-      clear_done_q   <= 1'b0;
-    end else if (job_start_i) begin
-      clear_start_q  <= job_i.desc.supervolume;
-      clear_active_q <= 1'b0;
-      clear_wait_q   <= 1'b0;
-      clear_done_q   <= !job_i.desc.supervolume;
-      clear_v_q      <= '0;
-      clear_u0_q     <= '0;
-    end else begin
-      // Start a cycle late so that the writer holds the job's base before the first row
-      clear_start_q <= 1'b0;
-      if (clear_start_q) clear_active_q <= 1'b1;
-
-      if (clear_take_i) begin
-        if (clear_v_q == height_q - 1'b1) begin
-          clear_v_q  <= '0;
-          clear_u0_q <= BP_COORD_W'(clear_next_u0);
-          if (clear_next_u0 >= (BP_COORD_W + 1)'(width_q)) begin
-            clear_active_q <= 1'b0;
-            clear_wait_q   <= 1'b1;
-          end
-        end else begin
-          clear_v_q <= clear_v_q + 1'b1;
-        end
-      end
-      if (clear_wait_q && writes_idle_i) begin
-        clear_wait_q <= 1'b0;
-        clear_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign clear_valid_o = clear_active_q && !flush;
-  assign clear_first_o = clear_v_q == '0;
-  assign clear_u0_o    = clear_u0_q;
-  assign clear_done_o  = clear_done_q;
+  assign clear_done_o = clear_done;
 
   // ---------------------------------------------------------------------
   // Open strips
@@ -330,7 +292,7 @@ module mvr_co_load #(
   assign row_free = count_t'(position_q - drained_i) < count_t'(RingRows);
   assign info_room = beat_q != '0 || rows_out_q < RowsOutW'(RowsOut);
   assign burst_room = bursts_q < PendW'(BurstLimit);
-  assign can_issue = state_q == LdRow && clear_done_q && !order_blocked_q && row_free &&
+  assign can_issue = state_q == LdRow && clear_done && !order_blocked_q && row_free &&
       info_room && burst_room && !aborting_q;
   assign row_ready = can_issue && !ar_valid_q;
 
@@ -688,7 +650,7 @@ module mvr_co_load #(
       ar_valid_q |-> 32'(ar_addr_q[11:4]) + 32'(ar_len_q) < PageBeats)
   else $error("partial read crosses a 4 KB page");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> clear_done_q && writes_idle_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> clear_done && writes_idle_i)
   else $error("partial read before the base-plane writes were answered");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> bursts_q != '0)

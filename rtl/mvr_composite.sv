@@ -53,14 +53,10 @@ module mvr_composite #(
   localparam int unsigned GroupW = Groups > 1 ? $clog2(Groups) : 1;
   localparam int unsigned RingRows = 2 * CFG.max_dim;
   localparam int unsigned RowW = $clog2(RingRows);
-  localparam int unsigned BankDepth = RingRows / 2;
-  localparam int unsigned BankAddrW = RowW - 1;
   localparam int unsigned RayW = 4 * ACC_W;
   localparam int unsigned WordW = Groups * RayW;
   localparam int unsigned Parts = Groups % 2 == 0 ? 2 : 1;
-  localparam int unsigned PartW = WordW / Parts;
   localparam int unsigned BufDepth = 4;
-  localparam int unsigned StripDepth = 8;
 
   // Pipeline stages: sample in, pass word at StWord, ray state at StBase, new alpha from
   // StEarly, colour read at StColor, merge into the row at StResult, row write at StWrite
@@ -91,14 +87,6 @@ module mvr_composite #(
     logic [STRIP_SEQ_W-1:0] seq;
     bp_coord_t              u0;
   } ctl_t;
-
-  typedef struct packed {
-    row_t      row;
-    bp_coord_t u0;
-    bp_coord_t last;
-    logic      tracked;
-    logic      live;
-  } strip_t;
 
   // ---------------------------------------------------------------------
   // Control pipeline
@@ -216,8 +204,9 @@ module mvr_composite #(
     if (flush || (row_freed && freed_row == row_t'(in_meta_i.acc_row))) fresh_in = '1;
   end
 
-  always_ff @(posedge clk_i) begin
-    written_q <= fresh_in != '1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) written_q <= 1'b0;
+    else written_q <= fresh_in != '1;
   end
 
   // Issue a pass read only when some group of the row is in the RAM: a row still in the
@@ -288,6 +277,7 @@ module mvr_composite #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_valid_q <= '0;
+      for (int unsigned slot = 0; slot < BufDepth; slot++) buf_row_q[slot] <= '0;
     end else if (flush) begin
       buf_valid_q <= '0;
     end else begin
@@ -318,6 +308,9 @@ module mvr_composite #(
   // ---------------------------------------------------------------------
 
   logic [StData-1:0] read_issue_q;
+  row_t lookup_row;
+  logic drain_bank;
+  groups_t drain_data_fresh;
   groups_t merge_fresh;
   logic [StData:1] capture;
   word_t drain_word[Npipe];
@@ -325,13 +318,6 @@ module mvr_composite #(
   logic [StripW-1:0] rays_opaque;
   logic [Npipe-1:0] lane_poison;
   logic [Npipe-1:0] read_poison;
-  groups_t drain_fresh_q[1:StData];
-  logic [BP_COORD_W-1:0] drain_v_q;
-  logic drain_busy_q;
-  row_t drain_row_q[1:StData];
-  logic [StData:1] drain_live_q;
-  logic [StData:1] drain_first_q;
-  bp_coord_t drain_u0_q[1:StData];
 
   assign merge_fresh = fresh_q[ctl_q[StData].row];
 
@@ -352,269 +338,78 @@ module mvr_composite #(
     end
   end
 
+  // Split the control pipeline into fields for the lanes
+  row_t stage_row[StWrite+1];
+  logic [GroupW-1:0] stage_group[StWrite+1];
+  logic [StWrite:0] stage_first;
+
+  for (genvar stage = 0; stage <= StWrite; stage++) begin : g_stage
+    assign stage_row[stage]   = ctl_q[stage].row;
+    assign stage_group[stage] = ctl_q[stage].group;
+    assign stage_first[stage] = ctl_q[stage].first;
+  end
+
   for (genvar lane = 0; lane < Npipe; lane++) begin : g_lane
-    word_t rdata[2];
-    logic [1:0] rvalid;
-    logic [1:0] rpoison;
-    ecc_count_t corr[2];
-    ecc_count_t uncorr[2];
-    logic [BankAddrW-1:0] ecc_addr[2];
-    word_t cap_q[1:StData];
-    word_t merged;
-    word_t word_q[StWord:StResult];
-    lane_shade_t shade_q[StBase+1];
-    acc_t state_alpha;
-    acc_t state_red;
-    acc_t early_alpha[4];
-    acc_t early_red[4];
-    logic [3*ACC_W-1:0] color_ray;
-    logic [RayW-1:0] result;
-    word_t merge_base;
-    word_t asm_next;
-    logic [Groups-1:0] ray_opaque;
-    word_t buf_data_q[BufDepth];
+    ecc_event_t ecc[2];
 
-    // Hold this lane's share of the write buffer
-    // Each lane keeps its own slots, so no flop array grows past the limit for flop memories.
-    always_ff @(posedge clk_i) begin
-      if (push) buf_data_q[push_slot] <= asm_q[lane];
-    end
-
-    // Accumulator banks by row parity
-    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      logic req;
-      logic we;
-      logic [BankAddrW-1:0] addr;
-      word_t wdata;
-      logic req_q;
-      logic we_q;
-      logic [BankAddrW-1:0] addr_q;
-      word_t wdata_q;
-
-      always_comb begin
-        req = 1'b0;
-        we = 1'b0;
-        addr = '0;
-        wdata = asm_q[lane];
-        if (read_now && read_row[0] == bank[0]) begin
-          req  = 1'b1;
-          addr = read_row[RowW-1:1];
-        end else if (direct && write_row[0] == bank[0]) begin
-          req  = 1'b1;
-          we   = 1'b1;
-          addr = write_row[RowW-1:1];
-        end else if (retire && buf_row_q[retire_slot][0] == bank[0]) begin
-          req   = 1'b1;
-          we    = 1'b1;
-          addr  = buf_row_q[retire_slot][RowW-1:1];
-          wdata = buf_data_q[retire_slot];
-        end else if (drain_read && drain_row[0] == bank[0] && !drain_unwritten) begin
-          req  = 1'b1;
-          addr = drain_row[RowW-1:1];
-        end else if (load_go && load_row[0] == bank[0]) begin
-          req   = 1'b1;
-          we    = 1'b1;
-          addr  = load_row[RowW-1:1];
-          wdata = load_words[lane];
-        end
-      end
-
-      // Register the request
-      // The choice between pass read, write, retire and drain fans out to every macro of
-      // the bank and missed the clock at the macro pins, so it ends in a register here.
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          req_q <= 1'b0;
-          we_q  <= 1'b0;
-        end else begin
-          req_q <= req;
-          we_q  <= we;
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (req) begin
-          addr_q  <= addr;
-          wdata_q <= wdata;
-        end
-      end
-
-      logic [Parts-1:0] part_rvalid;
-      logic [Parts-1:0] part_poison;
-      logic [Parts-1:0] part_corr;
-      logic [Parts-1:0] part_uncorr;
-      logic [BankAddrW-1:0] part_addr[Parts];
-
-      // Split the row word in halves with a code each
-      // A double-bit error then zeroes only the half that holds it.
-      for (genvar part = 0; part < Parts; part++) begin : g_part
-        logic [PartW-1:0] part_rdata;
-
-        mvr_ram_sp #(
-            .DEPTH   (BankDepth),
-            .DATA_W  (PartW),
-            .ARRAY_ID(ARR_ACCUM)
-        ) u_bank (
-            .clk_i       (clk_i),
-            .rst_ni      (rst_ni),
-            .req_i       (req_q),
-            .we_i        (we_q),
-            .addr_i      (addr_q),
-            .wdata_i     (wdata_q[part*PartW+:PartW]),
-            .rvalid_o    (part_rvalid[part]),
-            .rdata_o     (part_rdata),
-            .rpoison_o   (part_poison[part]),
-            .ecc_corr_o  (part_corr[part]),
-            .ecc_uncorr_o(part_uncorr[part]),
-            .ecc_addr_o  (part_addr[part])
-        );
-
-        // Use an uncorrectable half as zero
-        // Its decoded bits are arbitrary and could hold an alpha above one.
-        assign rdata[bank][part*PartW+:PartW] = part_poison[part] ? '0 : part_rdata;
-      end
-
-      assign rvalid[bank] = part_rvalid[0];
-      assign rpoison[bank] = |part_poison;
-      // Count each half's read
-      always_comb begin
-        corr[bank]   = '0;
-        uncorr[bank] = '0;
-        for (int part = 0; part < Parts; part++) begin
-          corr[bank]   += ecc_count_t'(part_corr[part]);
-          uncorr[bank] += ecc_count_t'(part_uncorr[part]);
-        end
-      end
-      assign ecc_addr[bank] = part_addr[0];
-
-      logic unused_part;
-      assign unused_part = ^{part_rvalid, part_addr[Parts-1]};
-
-      assign ecc_acc_o[2*lane+bank] = '{
-              corrected: corr[bank],
-              uncorrected: uncorr[bank],
-              array_id: ARR_ACCUM,
-              index: 32'({ecc_addr[bank], bank[0]})
-          };
-    end
-
-    assign read_poison[lane] = |(rvalid & rpoison);
-
-    // Capture writes that the pass read missed
-    always_ff @(posedge clk_i) begin
-      if (write_valid && ctl_q[0].row == write_row) cap_q[1] <= asm_q[lane];
-      for (int unsigned stage = 2; stage <= StData; stage++) begin
-        if (write_valid && ctl_q[stage-1].row == write_row) cap_q[stage] <= asm_q[lane];
-        else cap_q[stage] <= cap_q[stage-1];
-      end
-    end
-
-    // Build the pass word: RAM data with fresh groups as zero, then newer writes
-    always_comb begin
-      merged = '0;
-      if (read_issue_q[StData-1]) merged = rdata[ctl_q[StData].row[0]];
-      for (int unsigned group = 0; group < Groups; group++) begin
-        if (merge_fresh[group]) merged[group*RayW+:RayW] = '0;
-      end
-      if (capture[StData]) merged = cap_q[StData];
-      for (int unsigned slot = 0; slot < BufDepth; slot++) begin
-        if (buf_valid_q[slot] && buf_row_q[slot] == ctl_q[StData].row) begin
-          merged = buf_data_q[slot];
-        end
-      end
-      if (write_valid && write_row == ctl_q[StData].row) merged = asm_q[lane];
-    end
-
-    // Carry the pass word, updated by every write of the same row
-    always_ff @(posedge clk_i) begin
-      if (is_group[StData] && ctl_q[StData].first) word_q[StWord] <= merged;
-      else if (write_valid && write_row == ctl_q[StWord].row) word_q[StWord] <= asm_q[lane];
-      for (int unsigned stage = StWord + 1; stage <= StResult; stage++) begin
-        if (write_valid && write_row == ctl_q[stage-1].row) word_q[stage] <= asm_q[lane];
-        else word_q[stage] <= word_q[stage-1];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      shade_q[0] <= in_shade_i[lane];
-      for (int unsigned stage = 1; stage <= StBase; stage++) shade_q[stage] <= shade_q[stage-1];
-    end
-
-    // Read the ray's alpha and red: in-flight samples first, then the row being assembled
-    always_comb begin
-      logic  found;
-      word_t word;
-      found = 1'b0;
-      if (asm_valid_q && asm_row_q == ctl_q[StBase].row) word = asm_q[lane];
-      else word = word_q[StBase];
-      state_alpha = word[ctl_q[StBase].group*RayW+3*ACC_W+:ACC_W];
-      state_red   = word[ctl_q[StBase].group*RayW+:ACC_W];
-      for (int unsigned ahead = 0; ahead < 4; ahead++) begin
-        if (!found && is_group[StEarly+ahead] && ctl_q[StEarly+ahead].row == ctl_q[StBase].row &&
-            ctl_q[StEarly+ahead].group == ctl_q[StBase].group) begin
-          found = 1'b1;
-          state_alpha = early_alpha[ahead];
-          state_red = early_red[ahead];
-        end
-      end
-    end
-
-    // Read the ray's colour
-    always_comb begin
-      if (asm_valid_q && asm_row_q == ctl_q[StColor].row) begin
-        color_ray = asm_q[lane][ctl_q[StColor].group*RayW+:3*ACC_W];
-      end else begin
-        color_ray = word_q[StColor][ctl_q[StColor].group*RayW+:3*ACC_W];
-      end
-    end
-
-    mvr_co_blend u_blend (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .mode_i       (job_i.desc.mode),
-        .threshold_i  (job_i.desc.threshold),
-        .valid_i      (is_group[StBase] && !flush),
-        .shade_i      (shade_q[StBase]),
-        .alpha_i      (state_alpha),
-        .red_i        (state_red),
-        .early_alpha_o(early_alpha),
-        .early_red_o  (early_red),
-        .base_red_i   (color_ray[0+:ACC_W]),
-        .base_green_i (color_ray[ACC_W+:ACC_W]),
-        .base_blue_i  (color_ray[2*ACC_W+:ACC_W]),
-        .result_o     (result),
-        .poison_used_o(lane_poison[lane])
+    mvr_co_lane #(
+        .CFG         (CFG),
+        .LANE        (lane),
+        .STAGE_DATA  (StData),
+        .STAGE_WORD  (StWord),
+        .STAGE_BASE  (StBase),
+        .STAGE_EARLY (StEarly),
+        .STAGE_COLOR (StColor),
+        .STAGE_RESULT(StResult),
+        .STAGE_WRITE (StWrite),
+        .BUF_DEPTH   (BufDepth)
+    ) u_lane (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .mode_i           (job_i.desc.mode),
+        .threshold_i      (job_i.desc.threshold),
+        .bp_width_i       (job_i.setup.bp_width),
+        .flush_i          (flush),
+        .shade_i          (in_shade_i[lane]),
+        .is_group_i       (is_group),
+        .row_i            (stage_row),
+        .group_i          (stage_group),
+        .first_i          (stage_first),
+        .read_issue_i     (read_issue_q[StData-1]),
+        .capture_i        (capture[StData]),
+        .merge_fresh_i    (merge_fresh),
+        .asm_valid_i      (asm_valid_q),
+        .asm_row_i        (asm_row_q),
+        .read_now_i       (read_now),
+        .read_row_i       (read_row),
+        .write_valid_i    (write_valid),
+        .direct_i         (direct),
+        .write_row_i      (write_row),
+        .retire_i         (retire),
+        .retire_slot_i    (retire_slot),
+        .push_i           (push),
+        .push_slot_i      (push_slot),
+        .buf_valid_i      (buf_valid_q),
+        .buf_row_i        (buf_row_q),
+        .drain_read_i     (drain_read),
+        .drain_unwritten_i(drain_unwritten),
+        .drain_row_i      (drain_row),
+        .load_go_i        (load_go),
+        .load_row_i       (load_row),
+        .load_word_i      (load_words[lane]),
+        .drain_bank_i     (drain_bank),
+        .drain_fresh_i    (drain_data_fresh),
+        .drain_word_o     (drain_word[lane]),
+        .write_u_first_i  (write_u_first),
+        .asm_o            (asm_q[lane]),
+        .opaque_o         (lane_opaque[lane]),
+        .read_poison_o    (read_poison[lane]),
+        .poison_o         (lane_poison[lane]),
+        .ecc_o            (ecc)
     );
 
-    // Merge the result into the row being assembled
-    always_comb begin
-      if (asm_valid_q && asm_row_q == ctl_q[StResult].row) merge_base = asm_q[lane];
-      else merge_base = word_q[StResult];
-      asm_next = ctl_q[StResult].first ? merge_base : asm_q[lane];
-      asm_next[ctl_q[StResult].group*RayW+:RayW] = result;
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (is_group[StResult]) asm_q[lane] <= asm_next;
-    end
-
-    // Ray is opaque when it has reached the threshold or lies right of the base plane
-    always_comb begin
-      for (int unsigned group = 0; group < Groups; group++) begin
-        ray_opaque[group] = asm_q[lane][group*RayW+3*ACC_W+4+:CHAN_W] >= job_i.desc.threshold ||
-            {1'b0, write_u_first} + (BP_COORD_W + 1)'(group * Npipe + lane) >=
-            {1'b0, job_i.setup.bp_width};
-      end
-    end
-    assign lane_opaque[lane] = ray_opaque;
-
-    // Drained word, fresh groups as zero
-    always_comb begin
-      drain_word[lane] = rdata[drain_row_q[StData][0]];
-      for (int unsigned group = 0; group < Groups; group++) begin
-        if (drain_fresh_q[StData][group]) drain_word[lane][group*RayW+:RayW] = '0;
-      end
-    end
+    assign ecc_acc_o[2*lane]   = ecc[0];
+    assign ecc_acc_o[2*lane+1] = ecc[1];
   end
 
   // Track the row being assembled
@@ -642,277 +437,56 @@ module mvr_composite #(
   end
 
   // ---------------------------------------------------------------------
-  // Drain
+  // Strips and base plane
   // ---------------------------------------------------------------------
 
-  logic strip_push;
-  logic strip_ready;
-  logic strip_valid;
-  logic strip_valid_q;
-  groups_t drain_fresh;
-  strip_t strip_head;
-  logic strip_pop;
-  logic [$clog2(StripDepth+1)-1:0] strip_count;
-  logic row_ready;
-  logic drain_idle;
-  logic [StripW*64-1:0] row_pixels;
-  logic [ACC_ROW_W-1:0] free_count_q;
-  logic job_end_q;
-  logic [31:0] signature;
-  logic strip_tracked;
-  strip_desc_t end_desc;
-  logic end_valid;
-  axi_addr_t head_line;
-  axi_addr_t writer_base_q;
-  logic clear_valid;
-  logic clear_take;
-  logic clear_first;
-  bp_coord_t clear_u0;
-  logic clear_done;
-  logic load_hold;
-  logic load_idle;
-  logic [ACC_ROW_W-1:0] loaded;
-  logic [31:0] load_signature;
-  logic unloaded;
-  logic [ACC_ROW_W-1:0] loaded_ahead;
-  logic skip_go;
-  logic drain_pending;
-  strip_t strip_in;
-
-  assign strip_push = ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_STRIP_END && !flush;
-
-  // Pair the strip end with its descriptor, which gives a partial strip's rows
-  assign strip_tracked = end_valid && end_desc.strip_seq == ctl_q[StWrite].seq;
-
-  always_comb begin
-    strip_in = '{
-        row: ctl_q[StWrite].row,
-        u0: ctl_q[StWrite].u0,
-        last: job_i.setup.bp_height - 1'b1,
-        tracked: strip_tracked,
-        live: 1'b1
-    };
-    if (strip_tracked && end_desc.partial) begin
-      strip_in.row  = row_t'(end_desc.acc_row_first);
-      strip_in.u0   = end_desc.u_first;
-      strip_in.last = end_desc.v_last - end_desc.v_first;
-      strip_in.live = end_desc.live;
-    end
-  end
-
-  mvr_fifo #(
-      .T    (strip_t),
-      .DEPTH(StripDepth)
+  mvr_co_strips #(
+      .CFG       (CFG),
+      .axi_req_t (axi_req_t),
+      .axi_rsp_t (axi_rsp_t),
+      .STAGE_DATA(StData)
   ) u_strips (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(strip_push),
-      .push_ready_o(strip_ready),
-      .push_data_i (strip_in),
-      .pop_valid_o (strip_valid),
-      .pop_ready_i (strip_pop || (flush && strip_valid)),
-      .pop_data_o  (strip_head),
-      .count_o     (strip_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_i            (job_i),
+      .job_start_i      (job_start_i),
+      .abort_i          (abort_i),
+      .aborting_o       (aborting_q),
+      .desc_valid_i     (strip_desc_valid_i),
+      .desc_ready_o     (strip_desc_ready_o),
+      .desc_i           (strip_desc_i),
+      .strip_end_i      (ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_STRIP_END),
+      .job_end_i        (ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_JOB_END),
+      .end_row_i        (ctl_q[StWrite].row),
+      .end_u0_i         (ctl_q[StWrite].u0),
+      .end_seq_i        (ctl_q[StWrite].seq),
+      .drain_wanted_o   (drain_wanted),
+      .drain_read_i     (drain_read),
+      .drain_row_o      (drain_row),
+      .drain_unwritten_o(drain_unwritten),
+      .lookup_row_o     (lookup_row),
+      .lookup_fresh_i   (fresh_q[lookup_row]),
+      .drain_bank_o     (drain_bank),
+      .drain_fresh_o    (drain_data_fresh),
+      .drain_word_i     (drain_word),
+      .row_freed_o      (row_freed),
+      .freed_row_o      (freed_row),
+      .load_valid_o     (load_valid),
+      .load_position_o  (load_position),
+      .load_pixels_o    (load_pixels),
+      .load_go_i        (load_go),
+      .load_poison_o    (load_poison),
+      .rows_ready_o     (rows_ready_o),
+      .bp_req_o         (bp_req_o),
+      .bp_rsp_i         (bp_rsp_i),
+      .bp_writes_done_o (bp_writes_done_o),
+      .bp_signature_o   (bp_signature_o),
+      .bp_axi_error_o   (bp_axi_error_o),
+      .part_req_o       (part_req_o),
+      .part_rsp_i       (part_rsp_i),
+      .part_evt_o       (part_evt_o),
+      .abort_done_o     (abort_done_o)
   );
-
-  // Find the next row to drain and its fresh bits one cycle ahead
-  // A drain read keeps the drain busy for longer than that, and the head of the strip queue
-  // must be valid for two cycles, so the registered row is never stale when it is read. A
-  // finished strip's rows take no more writes, so their fresh bits hold.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) strip_valid_q <= 1'b0;
-    else strip_valid_q <= strip_valid && !flush;
-  end
-
-  always_ff @(posedge clk_i) begin
-    drain_row   <= strip_head.row + row_t'(drain_v_q);
-    drain_fresh <= fresh_q[strip_head.row+row_t'(drain_v_q)];
-  end
-
-  // A partial strip's row drains only once it is loaded, and never past a waiting load
-  assign unloaded = job_i.desc.supervolume && free_count_q == loaded;
-  assign drain_unwritten = drain_fresh == '1;
-  assign drain_wanted = strip_valid && strip_valid_q && strip_head.live && !drain_busy_q &&
-      row_ready && !aborting_q && !load_hold && !unloaded;
-
-  // Tell the loader whether the writer has a loaded row to write
-  assign drain_pending = strip_valid && strip_valid_q && strip_head.live && !unloaded;
-
-  // Give back a strip that was never live in one step, once the loader has passed it
-  // Its rows were neither loaded nor written, so they are still fresh and not opaque.
-  assign loaded_ahead = loaded - free_count_q;
-  assign skip_go = strip_valid && strip_valid_q && !strip_head.live && !drain_busy_q && !flush &&
-      loaded_ahead > ACC_ROW_W'(strip_head.last);
-
-  assign strip_pop = drain_read && drain_v_q == strip_head.last || skip_go;
-
-  // Give the writer the first line of the strip being drained, or the base for the clear
-  // The value is set well ahead of the strip's first row and held until the next strip, so
-  // the writer may register it.
-  always_ff @(posedge clk_i) begin
-    if (job_start_i) writer_base_q <= job_i.desc.bp_base;
-    else if (drain_read && drain_v_q == '0) begin
-      writer_base_q <= strip_head.tracked ? head_line : job_i.desc.bp_base;
-    end
-  end
-
-  // Read one row at a time, then free it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_v_q     <= '0;
-      drain_busy_q  <= 1'b0;
-      drain_live_q  <= '0;
-      drain_first_q <= '0;
-    end else begin
-      drain_live_q  <= {drain_live_q[StData-1:1], drain_read};
-      drain_first_q <= {drain_first_q[StData-1:1], drain_v_q == '0};
-      if (flush) begin
-        drain_v_q    <= '0;
-        drain_busy_q <= 1'b0;
-        drain_live_q <= '0;
-      end else begin
-        if (drain_read) begin
-          drain_busy_q <= 1'b1;
-          drain_v_q    <= strip_pop ? '0 : drain_v_q + 1'b1;
-        end
-        if (drain_live_q[StData]) drain_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    drain_row_q[1] <= drain_row;
-    drain_u0_q[1] <= strip_head.u0;
-    drain_fresh_q[1] <= drain_fresh;
-    for (int unsigned stage = 2; stage <= StData; stage++) begin
-      drain_row_q[stage] <= drain_row_q[stage-1];
-      drain_u0_q[stage] <= drain_u0_q[stage-1];
-      drain_fresh_q[stage] <= drain_fresh_q[stage-1];
-    end
-  end
-
-  // Rows with no written group are not read and drain as zero
-  always_comb begin
-    for (int unsigned group = 0; group < Groups; group++) begin
-      for (int unsigned lane = 0; lane < Npipe; lane++) begin
-        row_pixels[(group*Npipe+lane)*RayW+:RayW] = drain_fresh_q[StData] == '1 ? '0 :
-            drain_word[lane][group*RayW+:RayW];
-      end
-    end
-  end
-
-  assign row_freed = drain_live_q[StData] && !flush;
-  assign freed_row = drain_row_q[StData];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    // The ring is empty after an abort, and the issue stage restarts it at row 0
-    if (!rst_ni) free_count_q <= '0;
-    else if (abort_i) free_count_q <= '0;
-    else if (skip_go) free_count_q <= free_count_q + ACC_ROW_W'(strip_head.last) + 1'b1;
-    else if (row_freed) free_count_q <= free_count_q + 1'b1;
-  end
-
-  // Offer a supervolume job's rows as they are loaded rather than as they drain
-  assign rows_ready_o = job_i.desc.supervolume ? loaded : free_count_q + ACC_ROW_W'(RingRows);
-
-  // Feed clear rows to the writer ahead of any drained row
-  assign clear_take = clear_valid && row_ready && !row_freed;
-
-  mvr_co_load #(
-      .CFG      (CFG),
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
-  ) u_load (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_i        (job_i),
-      .job_start_i  (job_start_i),
-      .abort_i      (abort_i),
-      .desc_valid_i (strip_desc_valid_i),
-      .desc_ready_o (strip_desc_ready_o),
-      .desc_i       (strip_desc_i),
-      .clear_valid_o(clear_valid),
-      .clear_take_i (clear_take),
-      .clear_first_o(clear_first),
-      .clear_u0_o   (clear_u0),
-      .clear_done_o (clear_done),
-      .writes_idle_i(drain_idle && !drain_busy_q),
-      .writer_pending_i(drain_pending),
-      .drained_i    (free_count_q),
-      .hold_drain_o (load_hold),
-      .end_valid_o  (end_valid),
-      .end_desc_o   (end_desc),
-      .end_take_i   (strip_push && strip_tracked),
-      .head_line_o  (head_line),
-      .close_i      (strip_pop && strip_head.tracked),
-      .row_valid_o  (load_valid),
-      .row_o        (load_position),
-      .row_pixels_o (load_pixels),
-      .row_ack_i    (load_go),
-      .loaded_o     (loaded),
-      .part_req_o   (part_req_o),
-      .part_rsp_i   (part_rsp_i),
-      .signature_o  (load_signature),
-      .evt_o        (part_evt_o),
-      .poison_o     (load_poison),
-      .idle_o       (load_idle)
-  );
-
-  mvr_co_drain #(
-      .CFG      (CFG),
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
-  ) u_drain (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .bp_base_i   (writer_base_q),
-      .bp_pitch_i  (job_i.desc.bp_pitch),
-      .bp_width_i  (job_i.setup.bp_width),
-      .job_start_i (job_start_i),
-      .abort_i     (abort_i),
-      .row_valid_i (row_freed || clear_take),
-      .row_ready_o (row_ready),
-      .row_first_i (row_freed ? drain_first_q[StData] : clear_first),
-      .row_u0_i    (row_freed ? drain_u0_q[StData] : clear_u0),
-      .row_pixels_i(row_freed ? row_pixels : '0),
-      .bp_req_o    (bp_req_o),
-      .bp_rsp_i    (bp_rsp_i),
-      .idle_o      (drain_idle),
-      .signature_o (signature),
-      .axi_error_o (bp_axi_error_o)
-  );
-
-  // Report the job's writes once all have their responses
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_end_q        <= 1'b0;
-      aborting_q       <= 1'b0;
-      bp_writes_done_o <= 1'b0;
-      abort_done_o     <= 1'b0;
-      bp_signature_o   <= '0;
-    end else begin
-      bp_writes_done_o <= 1'b0;
-      abort_done_o     <= 1'b0;
-      if (abort_i) begin
-        aborting_q <= 1'b1;
-        job_end_q  <= 1'b0;
-      end else if (aborting_q) begin
-        if (drain_idle && !drain_busy_q && load_idle) begin
-          aborting_q   <= 1'b0;
-          abort_done_o <= 1'b1;
-        end
-      end else if (job_start_i) begin
-        job_end_q <= 1'b0;
-      end else if (ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_JOB_END) begin
-        job_end_q <= 1'b1;
-      end else if (job_end_q && !strip_valid && !drain_busy_q && drain_idle && load_idle &&
-                   clear_done) begin
-        job_end_q        <= 1'b0;
-        bp_writes_done_o <= 1'b1;
-        bp_signature_o   <= signature - load_signature;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------
   // Opaque flags
@@ -970,9 +544,14 @@ module mvr_composite #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    query_row_q <= in_base_q + row_t'(opq_query_v_i);
-    query_seq_q <= opq_query_seq_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_row_q <= '0;
+      query_seq_q <= '0;
+    end else begin
+      query_row_q <= in_base_q + row_t'(opq_query_v_i);
+      query_seq_q <= opq_query_seq_i;
+    end
   end
 
   mvr_co_opaque #(
@@ -1000,8 +579,8 @@ module mvr_composite #(
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{in_meta_i, opq_query_v_i, strip_count, job_i.ring_slot,
-                           load_position[ACC_ROW_W-1:RowW], end_desc.strip, end_desc.u_last};
+  assign unused_inputs = ^{in_meta_i, opq_query_v_i, job_i.ring_slot,
+                           load_position[ACC_ROW_W-1:RowW]};
 
   // ---------------------------------------------------------------------
   // Checks
@@ -1066,17 +645,17 @@ module mvr_composite #(
   for (genvar lane = 0; lane < Npipe; lane++) begin : g_check
     logic [Parts-1:0] part_poison[2];
 
-    assign early_alpha_at[lane] = g_lane[lane].early_alpha[0];
-    assign result_at[lane] = g_lane[lane].result;
-    assign part_poison[0] = g_lane[lane].g_bank[0].part_poison;
-    assign part_poison[1] = g_lane[lane].g_bank[1].part_poison;
+    assign early_alpha_at[lane] = g_lane[lane].u_lane.early_alpha[0];
+    assign result_at[lane] = g_lane[lane].u_lane.result;
+    assign part_poison[0] = g_lane[lane].u_lane.g_bank[0].part_poison;
+    assign part_poison[1] = g_lane[lane].u_lane.g_bank[1].part_poison;
 
     // Find the groups that a read took from an uncorrectable half
     always_comb begin
       for (int unsigned group = 0; group < Groups; group++) begin
         pass_poisoned[lane][group] = read_issue_q[StData-1] &&
             part_poison[ctl_q[StData].row[0]][group/(Groups/Parts)];
-        drain_poisoned[lane][group] = part_poison[drain_row_q[StData][0]][group/(Groups/Parts)];
+        drain_poisoned[lane][group] = part_poison[drain_bank][group/(Groups/Parts)];
       end
     end
 
@@ -1087,7 +666,7 @@ module mvr_composite #(
       for (int unsigned group = 0; group < Groups; group++) begin
         pass_fed[lane][group] = pass_poisoned[lane][group] &&
             !(write_valid && write_row == ctl_q[StData].row) &&
-            g_lane[lane].merged[group*RayW+:RayW] != expected[group*RayW+:RayW];
+            g_lane[lane].u_lane.merged[group*RayW+:RayW] != expected[group*RayW+:RayW];
       end
     end
 
@@ -1095,21 +674,22 @@ module mvr_composite #(
         is_group[StData] && ctl_q[StData].first && !flush &&
         !(write_valid && write_row == ctl_q[StData].row) |->
         word_matches(
-        g_lane[lane].merged, shadow_q[ctl_q[StData].row][lane], merge_fresh, pass_poisoned[lane]
+        g_lane[lane].u_lane.merged, shadow_q[ctl_q[StData].row][lane], merge_fresh, pass_poisoned[lane]
     ))
     else $error("lane %0d: pass read of row %0d missed a write in flight", lane, ctl_q[StData].row);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        drain_live_q[StData] && !flush && drain_fresh_q[StData] != '1 |->
+        u_strips.drain_live_q[StData] && !flush && drain_data_fresh != '1 |->
         drain_word[lane] == shadow_masked(
-        shadow_q[drain_row_q[StData]][lane], drain_fresh_q[StData] | drain_poisoned[lane]
+        shadow_q[u_strips.drain_row_q[StData]][lane], drain_data_fresh | drain_poisoned[lane]
     ))
-    else $error("lane %0d: drained row %0d differs from its last write", lane, drain_row_q[StData]);
+    else $error("lane %0d: drained row %0d differs from its last write", lane,
+             u_strips.drain_row_q[StData]);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         is_group[StBase] && !flush &&
         !ray_poisoned_q[ctl_q[StBase].row][ctl_q[StBase].group][lane] |->
-        g_lane[lane].state_alpha == ((is_group[StEarly] && ctl_q[StEarly].row == ctl_q[StBase].row &&
+        g_lane[lane].u_lane.state_alpha == ((is_group[StEarly] && ctl_q[StEarly].row == ctl_q[StBase].row &&
         ctl_q[StEarly].group == ctl_q[StBase].group) ? early_alpha_at[lane] :
         alpha_shadow_q[ctl_q[StBase].row][ctl_q[StBase].group][lane]))
     else
@@ -1123,7 +703,7 @@ module mvr_composite #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         is_group[StColor] && !flush &&
         !ray_poisoned_q[ctl_q[StColor].row][ctl_q[StColor].group][lane] |->
-        g_lane[lane].color_ray ==
+        g_lane[lane].u_lane.color_ray ==
         color_shadow_q[ctl_q[StColor].row][ctl_q[StColor].group][lane])
     else
       $error(
@@ -1136,9 +716,9 @@ module mvr_composite #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         is_group[StEarly] && !flush &&
         !ray_poisoned_q[ctl_q[StEarly].row][ctl_q[StEarly].group][lane] |->
-        g_lane[lane].early_alpha[0] >=
+        g_lane[lane].u_lane.early_alpha[0] >=
         alpha_shadow_q[ctl_q[StEarly].row][ctl_q[StEarly].group][lane] &&
-        g_lane[lane].early_alpha[0] <= ACC_ONE)
+        g_lane[lane].u_lane.early_alpha[0] <= ACC_ONE)
     else $error("lane %0d: ray alpha decreased or passed one", lane);
   end
 
@@ -1244,13 +824,6 @@ module mvr_composite #(
         )
     );
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) strip_push |-> strip_ready)
-  else $error("more strips waiting to drain than the queue holds");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      strip_push && job_i.desc.supervolume |-> strip_tracked && end_desc.partial)
-  else $error("supervolume strip end without its partial strip descriptor");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_go |-> fresh_q[load_row] == '1)
   else $error("partial result loaded into a row in use");
 
@@ -1258,24 +831,15 @@ module mvr_composite #(
       is_group[0] && job_i.desc.supervolume |-> fresh_q[ctl_q[0].row] != '1 || flush)
   else $error("sample for row %0d before its partial result was loaded", $sampled(ctl_q[0].row));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_freed |-> freed_row == row_t'(free_count_q))
-  else $error("drained row %0d is not the oldest allocated row", freed_row);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skip_go |-> !row_freed && strip_head.row == row_t'(free_count_q) && drain_v_q == '0 &&
-      job_i.desc.supervolume)
-  else $error("strip given back out of ring order");
-
   row_t head_row;
-  assign head_row = strip_head.row + row_t'(drain_v_q);
+  assign head_row = lookup_row;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(is_group[0] && ctl_q[0].row == head_row && strip_valid))
+      !(is_group[0] && ctl_q[0].row == head_row && u_strips.strip_valid))
   else $error("sample for row %0d while it waits to drain", $sampled(head_row));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drain_read |-> drain_row == head_row && drain_fresh == fresh_q[head_row])
+      drain_read |-> drain_row == head_row && u_strips.drain_fresh == fresh_q[head_row])
   else $error("drain read of a stale row");
 
   initial begin

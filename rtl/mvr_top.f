@@ -33,6 +33,9 @@ rtl/mvr_illum.sv
 rtl/mvr_co_bhash.sv
 rtl/mvr_co_blend.sv
 rtl/mvr_co_opaque.sv
+rtl/mvr_co_lane.sv
+rtl/mvr_co_strips.sv
+rtl/mvr_co_clear.sv
 rtl/mvr_co_drain.sv
 rtl/mvr_co_load.sv
 rtl/mvr_composite.sv

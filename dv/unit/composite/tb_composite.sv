@@ -531,7 +531,7 @@ module tb_composite;
       // Announce a strip that fetched no brick at its end, without samples, as the issue
       // stage does
       while (strip_ends.size() >= 8) begin
-        while (strip_ends.size() > 0 && ((dut.free_count_q - strip_ends[0]) & 11'h400) == 0) begin
+        while (strip_ends.size() > 0 && ((dut.u_strips.free_count_q - strip_ends[0]) & 11'h400) == 0) begin
           void'(strip_ends.pop_front());
         end
         send_idle();
@@ -552,7 +552,7 @@ module tb_composite;
     end else if (partial) begin
       // Announce the strip, then wait for its rows to load
       while (strip_ends.size() >= 4) begin
-        while (strip_ends.size() > 0 && ((dut.free_count_q - strip_ends[0]) & 11'h400) == 0) begin
+        while (strip_ends.size() > 0 && ((dut.u_strips.free_count_q - strip_ends[0]) & 11'h400) == 0) begin
           void'(strip_ends.pop_front());
         end
         send_idle();
@@ -989,7 +989,7 @@ module tb_composite;
       // Change one stored byte before the next pass reloads it
       if (tamper && pass == 0) begin
         longint unsigned addr;
-        while (dut.free_count_q != alloc_count[ACC_ROW_W-1:0] || outstanding != 0 ||
+        while (dut.u_strips.free_count_q != alloc_count[ACC_ROW_W-1:0] || outstanding != 0 ||
                burst_beats.size() != 0) begin
           send_idle();
         end
@@ -1058,9 +1058,9 @@ module tb_composite;
              during_clear ? "clear" : "first load");
     if (during_clear) begin
       wait_cycles($urandom_range(2, 12));
-      busy = dut.u_load.clear_active_q || dut.u_load.clear_wait_q;
+      busy = dut.u_strips.u_load.u_clear.active_q || dut.u_strips.u_load.u_clear.wait_q;
     end else begin
-      while (!dut.clear_done) send_idle();
+      while (!dut.u_strips.clear_done) send_idle();
       reads_before = read_bursts;
       strip_desc = '0;
       strip_desc.strip_seq = STRIP_SEQ_W'(strip_seq);
@@ -1080,7 +1080,7 @@ module tb_composite;
         waited++;
       end
       wait_cycles($urandom_range(0, 6));
-      busy = ar_queue.size() != 0 || dut.u_load.bursts_q != 0;
+      busy = ar_queue.size() != 0 || dut.u_strips.u_load.bursts_q != 0;
     end
     if (!busy) begin
       $error("abort came after the %s had finished", during_clear ? "clear" : "load");
@@ -1103,7 +1103,7 @@ module tb_composite;
              ar_queue.size());
       errors++;
     end
-    alloc_count = dut.free_count_q;
+    alloc_count = dut.u_strips.free_count_q;
     strip_ends.delete();
     $display("  abort done after %0d cycles", waited);
   endtask
@@ -1155,8 +1155,8 @@ module tb_composite;
         end
       end
       if (dut.drain_read && dut.is_group[0]) drain_overlaps++;
-      if (dut.u_load.state_q == dut.u_load.LdRow && dut.u_load.order_blocked) order_waits++;
-      if (dut.load_hold && !dut.u_load.issue) drain_holds++;
+      if (dut.u_strips.u_load.state_q == dut.u_strips.u_load.LdRow && dut.u_strips.u_load.order_blocked) order_waits++;
+      if (dut.u_strips.load_hold && !dut.u_strips.u_load.issue) drain_holds++;
       if ($countones(dut.buf_valid_q) > buffer_peak) buffer_peak = $countones(dut.buf_valid_q);
       if (dut.push && !dut.push_hit && dut.buf_valid_q == '1 && !dut.retire) begin
         $error("accumulator write buffer full, a row write is lost");
@@ -1265,11 +1265,11 @@ module tb_composite;
         row = 2 * $urandom_range(0, RingRows / 2 - 1);
         if (dut.fresh_q[row] != '1 && !flipped_rows.exists(row)) begin
           flipped_rows[row] = 1;
-          bit_index = $urandom_range(0, dut.PartW - 1);
+          bit_index = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1);
           if ($urandom_range(0, 1) == 0) begin
-            dut.g_lane[0].g_bank[0].g_part[0].u_bank.flip_bit(row / 2, bit_index);
+            dut.g_lane[0].u_lane.g_bank[0].g_part[0].u_bank.flip_bit(row / 2, bit_index);
           end else begin
-            dut.g_lane[0].g_bank[0].g_part[Parts-1].u_bank.flip_bit(row / 2, bit_index);
+            dut.g_lane[0].u_lane.g_bank[0].g_part[Parts-1].u_bank.flip_bit(row / 2, bit_index);
           end
           flips++;
         end
@@ -1292,21 +1292,21 @@ module tb_composite;
 
   task automatic flip_accumulator(int lane, int bank, int part, int addr, int bitpos);
     if (lane == 0 && bank == 0 && part == 0)
-      dut.g_lane[0].g_bank[0].g_part[0].u_bank.flip_bit(addr, bitpos);
+      dut.g_lane[0].u_lane.g_bank[0].g_part[0].u_bank.flip_bit(addr, bitpos);
     if (lane == 0 && bank == 0 && part != 0)
-      dut.g_lane[0].g_bank[0].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
+      dut.g_lane[0].u_lane.g_bank[0].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
     if (lane == 0 && bank == 1 && part == 0)
-      dut.g_lane[0].g_bank[1].g_part[0].u_bank.flip_bit(addr, bitpos);
+      dut.g_lane[0].u_lane.g_bank[1].g_part[0].u_bank.flip_bit(addr, bitpos);
     if (lane == 0 && bank == 1 && part != 0)
-      dut.g_lane[0].g_bank[1].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
+      dut.g_lane[0].u_lane.g_bank[1].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
     if (lane != 0 && bank == 0 && part == 0)
-      dut.g_lane[Npipe-1].g_bank[0].g_part[0].u_bank.flip_bit(addr, bitpos);
+      dut.g_lane[Npipe-1].u_lane.g_bank[0].g_part[0].u_bank.flip_bit(addr, bitpos);
     if (lane != 0 && bank == 0 && part != 0)
-      dut.g_lane[Npipe-1].g_bank[0].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
+      dut.g_lane[Npipe-1].u_lane.g_bank[0].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
     if (lane != 0 && bank == 1 && part == 0)
-      dut.g_lane[Npipe-1].g_bank[1].g_part[0].u_bank.flip_bit(addr, bitpos);
+      dut.g_lane[Npipe-1].u_lane.g_bank[1].g_part[0].u_bank.flip_bit(addr, bitpos);
     if (lane != 0 && bank == 1 && part != 0)
-      dut.g_lane[Npipe-1].g_bank[1].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
+      dut.g_lane[Npipe-1].u_lane.g_bank[1].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
   endtask
 
   always @(negedge clk) begin
@@ -1325,8 +1325,8 @@ module tb_composite;
         poison_bank = row % 2;
         poison_part = $urandom_range(0, Parts - 1);
         poison_addr = row / 2;
-        first_bit   = $urandom_range(0, dut.PartW - 1);
-        do second_bit = $urandom_range(0, dut.PartW - 1); while (second_bit == first_bit);
+        first_bit   = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1);
+        do second_bit = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1); while (second_bit == first_bit);
         flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, first_bit);
         flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, second_bit);
         poison_armed = 1'b1;
@@ -1347,10 +1347,10 @@ module tb_composite;
 
       // Follow the poisoned word at the bank's registered request, which the RAM sees a
       // cycle after the compositor chose it
-      request = poison_bank == 0 ? dut.g_lane[0].g_bank[0].req_q : dut.g_lane[0].g_bank[1].req_q;
-      write = poison_bank == 0 ? dut.g_lane[0].g_bank[0].we_q : dut.g_lane[0].g_bank[1].we_q;
-      addr = int'(poison_bank == 0 ? dut.g_lane[0].g_bank[0].addr_q :
-                  dut.g_lane[0].g_bank[1].addr_q);
+      request = poison_bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].req_q : dut.g_lane[0].u_lane.g_bank[1].req_q;
+      write = poison_bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].we_q : dut.g_lane[0].u_lane.g_bank[1].we_q;
+      addr = int'(poison_bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].addr_q :
+                  dut.g_lane[0].u_lane.g_bank[1].addr_q);
       if (poison_armed && request && addr == poison_addr) begin
         if (write) begin
           poison_armed = 1'b0;

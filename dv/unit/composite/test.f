@@ -5,5 +5,8 @@ rtl/mvr_co_blend.sv
 rtl/mvr_co_drain.sv
 rtl/mvr_co_load.sv
 rtl/mvr_co_opaque.sv
+rtl/mvr_co_lane.sv
+rtl/mvr_co_strips.sv
+rtl/mvr_co_clear.sv
 rtl/mvr_composite.sv
 dv/unit/composite/tb_composite.sv

@@ -37,12 +37,10 @@ module mvr_co_drain #(
   localparam logic [AXI_ID_W-1:0] WriteId = AXI_ID_W'(2);
   localparam int unsigned PageBeats = 4096 / 16;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     StIdle,
     StBurst,
-    StAddr,
-    StData,
-    StHold
+    StData
   } state_e;
 
   state_e state_q;
@@ -68,7 +66,12 @@ module mvr_co_drain #(
   logic [31:0] pitch_q;
   bp_coord_t width_q;
   axi_addr_t line_next_q;
-  logic hash_busy;
+  logic send;
+  logic unit_q;
+  logic sent_q;
+  logic sent_unit_q;
+  logic [1:0] hash_busy;
+  logic [31:0] unit_signature[2];
   axi_data_t beat_data;
   logic aw_free;
   logic w_free;
@@ -124,18 +127,40 @@ module mvr_co_drain #(
     if (second >= 32'(cols_q)) beat_data[127:64] = '0;
   end
 
-  // Sign each beat with its address and data
-  mvr_co_bhash u_hash (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .job_start_i(job_start_i),
-      .addr_step_i(state_q == StAddr),
-      .line_i     (beat_addr[AXI_ADDR_W-1:4]),
-      .data_step_i(state_q == StData),
-      .data_i     (beat_data),
-      .signature_o(signature_o),
-      .busy_o     (hash_busy)
-  );
+  assign send = state_q == StData && w_free;
+
+  // Sign each beat with its address as it is sent, then with its data a cycle later
+  // A beat's hash takes two steps, so alternate beats go to two hash units to keep up with
+  // one beat a cycle. The signature is the sum of both.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_q      <= 1'b0;
+      sent_q      <= 1'b0;
+      sent_unit_q <= 1'b0;
+    end else begin
+      sent_q <= send;
+      if (send) begin
+        sent_unit_q <= unit_q;
+        unit_q      <= !unit_q;
+      end
+    end
+  end
+
+  for (genvar unit = 0; unit < 2; unit++) begin : g_hash
+    mvr_co_bhash u_hash (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .job_start_i(job_start_i),
+        .addr_step_i(send && unit_q == unit[0]),
+        .line_i     (beat_addr[AXI_ADDR_W-1:4]),
+        .data_step_i(sent_q && sent_unit_q == unit[0]),
+        .data_i     (w_data_q),
+        .signature_o(unit_signature[unit]),
+        .busy_o     (hash_busy[unit])
+    );
+  end
+
+  assign signature_o = unit_signature[0] + unit_signature[1];
 
   // Walk rows, bursts and beats
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,26 +212,24 @@ module mvr_co_drain #(
             aw_addr_q  <= beat_addr;
             aw_len_q   <= AXI_LEN_W'(burst_beats - 1'b1);
             left_q     <= burst_beats;
-            state_q    <= StAddr;
+            state_q    <= StData;
           end
         end
-        StAddr: begin
-          state_q <= StData;
-        end
         default: begin
-          if (w_free) begin
+          if (send) begin
             w_valid_q <= 1'b1;
             w_data_q  <= beat_data;
             w_last_q  <= left_q == BeatW'(1);
             beat_q    <= beat_q + 1'b1;
             left_q    <= left_q - 1'b1;
-            if (left_q != BeatW'(1)) state_q <= StAddr;
-            else if (beat_q + 1'b1 == beats_q) begin
-              full_q  <= 1'b0;
-              state_q <= StIdle;
-            end else state_q <= StBurst;
-          end else begin
-            state_q <= StHold;
+            if (left_q == BeatW'(1)) begin
+              if (beat_q + 1'b1 == beats_q) begin
+                full_q  <= 1'b0;
+                state_q <= StIdle;
+              end else begin
+                state_q <= StBurst;
+              end
+            end
           end
         end
       endcase
@@ -215,7 +238,7 @@ module mvr_co_drain #(
 
   assign row_ready_o = !full_q && !aborting_q;
   assign idle_o = !full_q && state_q == StIdle && !aw_valid_q && !w_valid_q && pending_q == '0 &&
-      !hash_busy;
+      !sent_q && hash_busy == '0;
 
   logic unused_rsp;
   assign unused_rsp = ^{bp_rsp_i.ar_ready, bp_rsp_i.r, bp_rsp_i.r_valid, bp_rsp_i.b.resp[0]};

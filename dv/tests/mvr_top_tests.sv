@@ -56,7 +56,7 @@ package mvr_top_tests_pkg;
         "super_45_ss2", "super_45_ss4", "super_45_near": super45_tests(name);
         "super_axes", "super_axes_back", "super_diagonal", "super_oblique", "super_modes", "super_ss4",
             "super_crop_cut", "super_bdelay", "super_empty", "super_integrity", "super_abort",
-            "super_errors", "super_long", "super_cycles", "super_cycles_plain", "super_rand",
+            "super_errors", "super_long", "super_cycles", "super_cycles_plain", "super_wide", "super_rand",
             "super_empty_strict", "super_short_strict":
           super_tests(name);
         default: env.fail("setup", $sformatf("unknown test %s", name));

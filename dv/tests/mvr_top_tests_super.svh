@@ -32,6 +32,7 @@
         "super_long": super_long();
         "super_cycles": super_cycles(1);
         "super_cycles_plain": super_cycles(0);
+        "super_wide": super_wide();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
       if (env.shr.order_violations != 0)
@@ -536,3 +537,24 @@
                  env.records[i].job_id, env.cfg.max_dim,
                  (tiled || i > 0) ? "supervolume" : "plain", env.records[i].cycles);
     endtask
+
+    // Cycles per sample of a default-build job two x tiles wide, at an oblique view on the
+    // 40-cycle memory
+    task super_wide();
+      int signed m[3][4];
+      mvr_ref_desc d;
+      longint unsigned samples;
+      env.set_throughput();
+      env.shr.b_delay_max = 0;
+      mvr_tb_views::oblique(30.0, -20.0, m);
+      d = super_job("sphere", 600, 24, 20, FMT_U12, MODE_COMPOSITE, 0, m);
+      samples = longint'(1 << d.ss_log2) * d.n[0] * d.n[1] * d.n[2];
+      super_submit(d);
+      super_run();
+      foreach (env.records[i])
+        $display("[%s] job %04h, MAX_DIM %0d: %0d samples in %0d cycles, %0.3f cycles per sample (%0.2f%% of 8 samples per cycle)",
+                 env.test_name, env.records[i].job_id, env.cfg.max_dim, samples,
+                 env.records[i].cycles, real'(env.records[i].cycles) / real'(samples),
+                 100.0 * real'(samples) / (8.0 * real'(env.records[i].cycles)));
+    endtask
+

@@ -1401,6 +1401,62 @@ held. A reset in the middle of traffic abandons all outstanding bursts. The memo
 system must be reset with the engine, because a response to a burst from before the reset
 must not arrive after it.
 
+Registers without reset
+-----------------------
+
+Every register that steers control (states, valid bits, flags, counters and pointers) is
+reset. The registers below hold data and have no reset on purpose. Each is read only
+while a reset valid bit, count or request is set, or it is loaded before its first use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Unit
+     - Registers
+     - Reason
+   * - Compositor
+     - Pass words, captured writes, shaded samples, write-buffer words and the row being
+       assembled (``mvr_co_lane``: ``word_q``, ``cap_q``, ``shade_q``, ``buf_data_q``,
+       ``asm_q``)
+     - Read only under the reset group, capture, buffer and assembly valid bits
+   * - Compositor
+     - Bank request address and write data (``mvr_co_lane``: ``addr_q``, ``wdata_q``)
+     - Used only while the reset request bit ``req_q`` is set
+   * - Compositor
+     - Blend stages, early alpha and red, and the result (``mvr_co_blend``)
+     - Follow the reset valid pipeline ``valid_q``
+   * - Compositor
+     - Opaque query rows, sequence numbers and forwarded entries (``mvr_co_opaque``:
+       ``row_q``, ``want_q``, ``forward_entry_q``)
+     - Follow the reset query valid bits
+   * - Compositor
+     - Writer base (``mvr_co_strips``: ``writer_base_q``)
+     - Written at every job start, before the job's first row reaches the writer
+   * - Compositor
+     - Base-plane geometry copies (``mvr_co_load``: ``base_q``, ``pitch_q``, ``width_q``,
+       ``height_q``; ``mvr_co_drain``: ``base_q``, ``pitch_q``, ``width_q``,
+       ``line_next_q``)
+     - Copied from the job every cycle, and a job's first row or clear step comes many
+       cycles after its start
+   * - Compositor
+     - Open strip descriptors, rows in flight and burst addresses (``mvr_co_load``:
+       ``open_q``, ``info_q``, ``burst_q``)
+     - Queue entries, read only below the reset valid bits and counts
+   * - Compositor
+     - Partial-result beat with its address and index, the row being loaded and the beat
+       waiting for its hash (``mvr_co_load``: ``beat_data_q``, ``beat_burst_q``,
+       ``beat_index_q``, ``row_q``, ``sign_data_q``)
+     - Read only under the reset ``beat_valid_q``, ``row_full_q`` and ``sign_valid_q``
+   * - Compositor
+     - Row pixels, row address and the write channel payload (``mvr_co_drain``:
+       ``pixels_q``, ``row_addr_q``, ``aw_addr_q``, ``aw_len_q``, ``w_data_q``)
+     - Loaded when a row is taken, and sent only under the reset ``aw_valid_q`` and
+       ``w_valid_q``
+   * - Compositor
+     - Hash term (``mvr_co_bhash``: ``sum_term_q``)
+     - Added only under the reset ``sum_ready_q``
+
 Concurrent requests
 -------------------
 
@@ -1459,6 +1515,15 @@ The table gives the outcome wherever two requests can meet on one address or res
      - The first status in the check order is reported
    * - Partial-result read of an address with a pending base-plane write
      - The read issues only after every earlier base-plane write of the job has its response
+   * - Partial-result reads and base-plane writes of one job
+     - The reads go out in windows. A window opens when at most two rows are being loaded
+       or when no loaded row waits to be written. From the window's first cycle the
+       base-plane writer starts no new row, the window's first read waits for every write
+       response, and the writer resumes once every read of the window has returned its
+       first beat. Read data and writes then overlap
+   * - Partial-result row and accumulator read or write on one bank in one cycle
+     - The pass read, the row write, the buffered write and the drain read go first, and the
+       loaded row is written in a later cycle
    * - CRC read-back and the same job's base-plane writes
      - The read-back starts after the render stage ends, so after every write response
    * - Event and W1C write to the same ``IRQ_STATUS`` bit in one cycle

@@ -69,7 +69,7 @@ Targets
        63 with none), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
        (22 cycles for an uncorrectable word on a job's last voxel beat during the next
        descriptor read), ``top/abort_warp`` (87 cycles with a job waiting and 90 with
-       none, for an abort while the previous job warps) and ``top/super_abort`` (69 to 75
+       none, for an abort while the previous job warps) and ``top/super_abort`` (60 to 90
        cycles for an error or ``CTRL.abort`` during a supervolume's clear or a partial
        load). The next job is bit-exact in each.
    * - ECC, identical image after every single-bit flip, double-bit flips flagged
@@ -240,12 +240,17 @@ Weaknesses
   of a sheared base plane) never turn opaque, so strips at oblique views rarely stop
   early. A supervolume strip that holds only part of the rows never stops early.
 * A tiled job is much slower than the same volume untiled: the 48-cubed job of
-  ``top/super_cycles`` takes 88,276 cycles in 2x2x2 tiles at MAX_DIM 32, against
-  35,802 untiled and 45,195 as one tile with its clear and partial loads
-  (``top/super_cycles_plain``). Each subvolume strip reads and computes one layer and
-  one brick row past its tile on each side, walks cell rows up to two rows past its
-  subvolume on every plane, and loads its rows while the base-plane writer is held, at
-  one loaded beat every two cycles. The share of each has not been measured.
+  ``top/super_cycles`` takes 70,601 cycles in 2x2x2 tiles at MAX_DIM 32, against
+  34,443 untiled and 33,384 as one tile with its clear and partial loads, all measured
+  by ``make test`` (``top/super_cycles``, ``top/super_cycles_plain``). Each subvolume
+  strip reads and computes one layer and one brick row past its tile on each side, and
+  walks cell rows up to two rows past its subvolume on every plane. The share of each
+  has not been measured.
+* Partial results load at one beat a cycle, but each read window holds the base-plane
+  writer until every read in it has returned its first beat, because the compositor
+  cannot see when memory accepts a read that the shared manager has queued. Against the
+  40-cycle memory a window therefore costs the writer its last write responses and one
+  read latency, about 80 cycles.
 * A partial-result beat with an error response enters the write signature as zero data,
   so such a job's signature never matches. It ends in ``ST_ERROR``, which takes
   precedence over ``ST_INTEGRITY``.
@@ -258,8 +263,9 @@ Weaknesses
   stop in the issue stage is covered only by ``top/term_stop``.
 * The testbench's fetch-once check per strip is not applied to supervolume jobs, because
   a strip is walked once per subvolume.
-* The compositor's unit test reads internal signal names of the accumulator banks, so a
-  restructuring of the RAM requests can break it without a change in behaviour.
+* The compositor's unit test reads internal signal names of the accumulator banks in
+  ``mvr_co_lane``, of the strip queue in ``mvr_co_strips`` and of the loader, so a
+  restructuring of these can break it without a change in behaviour.
 * The double-bit flip of ``top/ecc_double`` in the slice buffer with ``abort_ecc`` off
   finds a read to act on only with the present random stream. A testbench change that
   shifts the stream can leave that case without a read.

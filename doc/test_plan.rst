@@ -185,7 +185,7 @@ Command                     What it runs
 ``make coverage``           Line, branch and cover-point coverage under Verilator
 ``make formal``             The proofs under ``formal/``
 ``make mutants``            The mutant table against the unit tests
-``make perf``               The long measurements (``top/frame_256``)
+``make perf``               The long measurements (``top/frame_256``, ``top/super_wide``)
 ==========================  ===============================================================
 
 Features, tests and cover points
@@ -485,6 +485,10 @@ Supervolumes
      - ``top/super_bdelay`` seed 2 (memory refuses an early read), ``top/super_rand``,
        ``unit/composite``
      - ``super_clear_late_response``, ``super_partial_after_late_response``
+   * - Partial reads go out in windows, and writes overlap their data
+     - Every ``top/super_*`` run (the memory refuses a read while a base-plane write is
+       unanswered), ``unit/composite`` (cycles a window held the writer)
+     - ``shr_partial_read``
    * - Tiles, walk order, apron, strips of a subvolume, ring rows
      - ``unit/traverse_small``, ``top/super_*``, ``top/super_tiling``
      -
@@ -714,6 +718,9 @@ Performance and accuracy
      -
    * - 256-cubed frame rate
      - ``top/frame_256`` (``make perf``)
+     -
+   * - Cycles per sample of a supervolume two x tiles wide at an oblique view (no target)
+     - ``top/super_wide`` (``make perf``, default build)
      -
    * - Throughput at NPIPE 4 and 16
      - Not measured. ``top/random_p4_w16`` and ``top/random_p16_w64`` check only the

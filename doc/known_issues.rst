@@ -152,16 +152,19 @@ the clock with at least 0.5 ns of setup slack left for routing.
        add 16,224 flops.
    * - Units
      - By the layout estimate of ``make synth`` every unit meets 96 MHz with at least
-       0.5 ns of setup slack (least ``mvr_composite`` 0.52 ns, ``mvr_ras`` and
-       ``mvr_gradient`` 0.53, ``mvr_illum`` 0.54, ``mvr_classify`` 0.55). The units that
+       0.5 ns of setup slack (least ``mvr_ras`` and ``mvr_gradient`` 0.53 ns,
+       ``mvr_illum`` 0.54, ``mvr_classify`` 0.55). ``mvr_composite`` was synthesized again
+       after its loads and base-plane writes went to one beat a cycle, and meets by
+       0.68 ns. The units that
        changed since the last full run (``mvr_composite``, ``mvr_ras``,
        ``mvr_traverse``, ``mvr_frontend``, ``mvr_slicebuf`` and ``mvr_vfetch``) were
        synthesized again on the merged design, the others not. Synthesis aims at 0.95 of
        the period to keep that margin, and each multiplier's operand registers are kept
        apart, which adds up to 9% of area in ``mvr_interp``. The timing report, which
        does not model the estimate's wires, still shows negative slack in twelve units,
-       worst ``mvr_gradient`` (-3.24 ns at macro pins), ``mvr_composite`` (-3.01) and
-       ``mvr_slicebuf`` (-2.50), so routing may not keep the estimate's margin. ``make synth`` exits with an error
+       worst ``mvr_gradient`` (-3.24 ns at macro pins), ``mvr_composite`` (-2.62, the
+       write signature's sums) and ``mvr_slicebuf`` (-2.50), so routing may not keep the
+       estimate's margin. ``make synth`` exits with an error
        when ``make synth-top`` has run in the same build folder, because it then also
        lists the whole design, which misses.
    * - Full design

@@ -17,54 +17,54 @@ module mvr_co_lane #(
     localparam int unsigned   WORD_W       = GROUPS * 4 * mvr_pkg::ACC_W,
     localparam int unsigned   SLOT_W       = $clog2(BUF_DEPTH)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  mvr_pkg::render_mode_e                  mode_i,
-    input  logic                [mvr_pkg::CHAN_W-1:0] threshold_i,
-    input  mvr_pkg::bp_coord_t                     bp_width_i,
-    input  logic                                   flush_i,
-    input  mvr_pkg::lane_shade_t                   shade_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  mvr_pkg::render_mode_e                       mode_i,
+    input  logic                  [mvr_pkg::CHAN_W-1:0] threshold_i,
+    input  mvr_pkg::bp_coord_t                          bp_width_i,
+    input  logic                                        flush_i,
+    input  mvr_pkg::lane_shade_t                        shade_i,
     // Control pipeline, stage by stage
-    input  logic                [ STAGE_WRITE:0]   is_group_i,
-    input  logic                [     ROW_W-1:0]   row_i              [STAGE_WRITE+1],
-    input  logic                [   GROUP_W-1:0]   group_i            [STAGE_WRITE+1],
-    input  logic                [ STAGE_WRITE:0]   first_i,
+    input  logic                  [      STAGE_WRITE:0] is_group_i,
+    input  logic                  [          ROW_W-1:0] row_i            [STAGE_WRITE+1],
+    input  logic                  [        GROUP_W-1:0] group_i          [STAGE_WRITE+1],
+    input  logic                  [      STAGE_WRITE:0] first_i,
     // Pass word sources
-    input  logic                                   read_issue_i,
-    input  logic                                   capture_i,
-    input  logic                [    GROUPS-1:0]   merge_fresh_i,
-    input  logic                                   asm_valid_i,
-    input  logic                [     ROW_W-1:0]   asm_row_i,
+    input  logic                                        read_issue_i,
+    input  logic                                        capture_i,
+    input  logic                  [         GROUPS-1:0] merge_fresh_i,
+    input  logic                                        asm_valid_i,
+    input  logic                  [          ROW_W-1:0] asm_row_i,
     // Bank requests
-    input  logic                                   read_now_i,
-    input  logic                [     ROW_W-1:0]   read_row_i,
-    input  logic                                   write_valid_i,
-    input  logic                                   direct_i,
-    input  logic                [     ROW_W-1:0]   write_row_i,
-    input  logic                                   retire_i,
-    input  logic                [    SLOT_W-1:0]   retire_slot_i,
-    input  logic                                   push_i,
-    input  logic                [    SLOT_W-1:0]   push_slot_i,
-    input  logic                [ BUF_DEPTH-1:0]   buf_valid_i,
-    input  logic                [     ROW_W-1:0]   buf_row_i          [BUF_DEPTH],
-    input  logic                                   drain_read_i,
-    input  logic                                   drain_unwritten_i,
-    input  logic                [     ROW_W-1:0]   drain_row_i,
-    input  logic                                   load_go_i,
-    input  logic                [     ROW_W-1:0]   load_row_i,
-    input  logic                [    WORD_W-1:0]   load_word_i,
+    input  logic                                        read_now_i,
+    input  logic                  [          ROW_W-1:0] read_row_i,
+    input  logic                                        write_valid_i,
+    input  logic                                        direct_i,
+    input  logic                  [          ROW_W-1:0] write_row_i,
+    input  logic                                        retire_i,
+    input  logic                  [         SLOT_W-1:0] retire_slot_i,
+    input  logic                                        push_i,
+    input  logic                  [         SLOT_W-1:0] push_slot_i,
+    input  logic                  [      BUF_DEPTH-1:0] buf_valid_i,
+    input  logic                  [          ROW_W-1:0] buf_row_i        [    BUF_DEPTH],
+    input  logic                                        drain_read_i,
+    input  logic                                        drain_unwritten_i,
+    input  logic                  [          ROW_W-1:0] drain_row_i,
+    input  logic                                        load_go_i,
+    input  logic                  [          ROW_W-1:0] load_row_i,
+    input  logic                  [         WORD_W-1:0] load_word_i,
     // Drained row
-    input  logic                                   drain_bank_i,
-    input  logic                [    GROUPS-1:0]   drain_fresh_i,
-    output logic                [    WORD_W-1:0]   drain_word_o,
+    input  logic                                        drain_bank_i,
+    input  logic                  [         GROUPS-1:0] drain_fresh_i,
+    output logic                  [         WORD_W-1:0] drain_word_o,
     // Row being assembled and its opaque rays
-    input  mvr_pkg::bp_coord_t                     write_u_first_i,
-    output logic                [    WORD_W-1:0]   asm_o,
-    output logic                [    GROUPS-1:0]   opaque_o,
+    input  mvr_pkg::bp_coord_t                          write_u_first_i,
+    output logic                  [         WORD_W-1:0] asm_o,
+    output logic                  [         GROUPS-1:0] opaque_o,
     // Poison and error events
-    output logic                                   read_poison_o,
-    output logic                                   poison_o,
-    output mvr_pkg::ecc_event_t                    ecc_o              [2]
+    output logic                                        read_poison_o,
+    output logic                                        poison_o,
+    output mvr_pkg::ecc_event_t                         ecc_o            [            2]
 );
 
   import mvr_pkg::*;
@@ -210,14 +210,14 @@ module mvr_co_lane #(
       assign rdata[bank][part*PartW+:PartW] = part_poison[part] ? '0 : part_rdata;
     end
 
-    assign rvalid[bank] = part_rvalid[0];
+    assign rvalid[bank]  = part_rvalid[0];
     assign rpoison[bank] = |part_poison;
     // Count each half's read
     always_comb begin
       corr[bank]   = '0;
       uncorr[bank] = '0;
       for (int part = 0; part < Parts; part++) begin
-        corr[bank]   += ecc_count_t'(part_corr[part]);
+        corr[bank] += ecc_count_t'(part_corr[part]);
         uncorr[bank] += ecc_count_t'(part_uncorr[part]);
       end
     end

@@ -1,13 +1,13 @@
 // Compositor strip queue and base-plane side
 
 module mvr_co_strips #(
-    parameter  mvr_pkg::cfg_t CFG          = mvr_pkg::CFG_DEFAULT,
-    parameter  type           axi_req_t    = mvr_pkg::axi_req_t,
-    parameter  type           axi_rsp_t    = mvr_pkg::axi_rsp_t,
-    parameter  int unsigned   STAGE_DATA   = 4,
-    localparam int unsigned   ROW_W        = $clog2(2 * CFG.max_dim),
-    localparam int unsigned   GROUPS       = CFG.strip_w / CFG.npipe,
-    localparam int unsigned   WORD_W       = GROUPS * 4 * mvr_pkg::ACC_W
+    parameter  mvr_pkg::cfg_t CFG        = mvr_pkg::CFG_DEFAULT,
+    parameter  type           axi_req_t  = mvr_pkg::axi_req_t,
+    parameter  type           axi_rsp_t  = mvr_pkg::axi_rsp_t,
+    parameter  int unsigned   STAGE_DATA = 4,
+    localparam int unsigned   ROW_W      = $clog2(2 * CFG.max_dim),
+    localparam int unsigned   GROUPS     = CFG.strip_w / CFG.npipe,
+    localparam int unsigned   WORD_W     = GROUPS * 4 * mvr_pkg::ACC_W
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -281,46 +281,46 @@ module mvr_co_strips #(
   assign rows_ready_o = job_i.desc.supervolume ? loaded : free_count_q + ACC_ROW_W'(RingRows);
 
   // Feed clear rows to the writer ahead of any drained row
-  assign clear_take = clear_valid && row_ready && !row_freed;
+  assign clear_take   = clear_valid && row_ready && !row_freed;
 
   mvr_co_load #(
       .CFG      (CFG),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_load (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_i        (job_i),
-      .job_start_i  (job_start_i),
-      .abort_i      (abort_i),
-      .desc_valid_i (desc_valid_i),
-      .desc_ready_o (desc_ready_o),
-      .desc_i       (desc_i),
-      .clear_valid_o(clear_valid),
-      .clear_take_i (clear_take),
-      .clear_first_o(clear_first),
-      .clear_u0_o   (clear_u0),
-      .clear_done_o (clear_done),
-      .writes_idle_i(drain_idle && !drain_busy_q),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_i           (job_i),
+      .job_start_i     (job_start_i),
+      .abort_i         (abort_i),
+      .desc_valid_i    (desc_valid_i),
+      .desc_ready_o    (desc_ready_o),
+      .desc_i          (desc_i),
+      .clear_valid_o   (clear_valid),
+      .clear_take_i    (clear_take),
+      .clear_first_o   (clear_first),
+      .clear_u0_o      (clear_u0),
+      .clear_done_o    (clear_done),
+      .writes_idle_i   (drain_idle && !drain_busy_q),
       .writer_pending_i(drain_pending),
-      .drained_i    (free_count_q),
-      .hold_drain_o (load_hold),
-      .end_valid_o  (end_valid),
-      .end_desc_o   (end_desc),
-      .end_take_i   (strip_push && strip_tracked),
-      .head_line_o  (head_line),
-      .close_i      (strip_pop && strip_head.tracked),
-      .row_valid_o  (load_valid_o),
-      .row_o        (load_position_o),
-      .row_pixels_o (load_pixels_o),
-      .row_ack_i    (load_go_i),
-      .loaded_o     (loaded),
-      .part_req_o   (part_req_o),
-      .part_rsp_i   (part_rsp_i),
-      .signature_o  (load_signature),
-      .evt_o        (part_evt_o),
-      .poison_o     (load_poison_o),
-      .idle_o       (load_idle)
+      .drained_i       (free_count_q),
+      .hold_drain_o    (load_hold),
+      .end_valid_o     (end_valid),
+      .end_desc_o      (end_desc),
+      .end_take_i      (strip_push && strip_tracked),
+      .head_line_o     (head_line),
+      .close_i         (strip_pop && strip_head.tracked),
+      .row_valid_o     (load_valid_o),
+      .row_o           (load_position_o),
+      .row_pixels_o    (load_pixels_o),
+      .row_ack_i       (load_go_i),
+      .loaded_o        (loaded),
+      .part_req_o      (part_req_o),
+      .part_rsp_i      (part_rsp_i),
+      .signature_o     (load_signature),
+      .evt_o           (part_evt_o),
+      .poison_o        (load_poison_o),
+      .idle_o          (load_idle)
   );
 
   mvr_co_drain #(

@@ -63,6 +63,14 @@ Targets
        brick rows and layers of every block, the fill takes one entry per brick and
        cycle, and with ``term_skip`` the fetch waits until the slice buffer has taken a
        block before it asks about the next one.
+   * - Supervolume two x tiles wide (no target)
+     - 0.339 cycles per sample
+     - Measured by ``make perf`` (``top/super_wide``): a 600x24x20 12-bit sphere at an
+       oblique view in the default build, two x tiles at MAX_DIM 512, renders its
+       288,000 samples in 97,686 cycles against the 40-cycle memory (36.85% of 8 samples
+       per cycle), bit-exact. The volume is thin, so strip starts and ends, aprons and the
+       partial loads of the second tile weigh heavily. The run takes about 7 minutes and
+       is not part of CI.
    * - Recovery, 1,500 cycles
      - 22 to 90 cycles
      - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting, 62 to

@@ -139,6 +139,11 @@ Targets
        assertions that the simulator runs (see Weaknesses). The run is part of the test
        command.
 
+The base-plane writer now sends one beat a cycle. The figures of ``top/throughput_skip``,
+``top/render_warp``, ``top/errors``, ``top/last_beat_error``, ``top/last_beat_ecc`` and
+``top/abort_warp`` above were measured before that change and have not been measured
+again.
+
 Synthesis and area
 ------------------
 

@@ -41,17 +41,17 @@ Targets
      - Figure
      - State
    * - Throughput, 85% of 8 samples per cycle
-     - 89.19%
+     - 89.75%
      - Met. Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
        128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in
-       881,788 cycles against the 40-cycle, full-ready memory. The run leaves
+       876,262 cycles against the 40-cycle, full-ready memory. The run leaves
        ``SCRUB_IVAL`` at its reset value of 1,024, so it also gives the figure with
        scrubbing at the reset interval (DR-17).
    * - Lanes never starved in steady state (W = 32, NPIPE = 8)
      - 0.18% starved
      - Not met. The issue-stage monitor of ``top/throughput`` counts 1,554 of
-       about 857,000 steady-state cycles without a group to issue: 1,053 waiting for a plane
-       descriptor and 498 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
+       about 857,000 steady-state cycles without a group to issue: 1,051 waiting for a plane
+       descriptor and 503 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)

@@ -95,12 +95,12 @@ Targets
        modulated sphere reaches at least 99.875% with at most 12.27 LSB. The flat-lit
        sphere misses (see above).
    * - 256-cubed 12-bit frame rate (38 frames per second implied)
-     - 43.4 frames per second
+     - 43.5 frames per second
      - Met. Measured by ``make perf`` (``top/frame_256``): one oblique 256-cubed 12-bit
-       job against the 40-cycle memory writes its 375x419 base plane in 2,211,871 cycles
-       (94.81% of 8 samples per cycle, issue stage starved 0.12%), which is 43.4 frames
-       per second at 96 MHz. With its warp, the job's record follows after 2,447,717
-       cycles (39.2 frames per second). The run takes about 13 minutes and is not part
+       job against the 40-cycle memory writes its 375x419 base plane in 2,207,277 cycles
+       (95.01% of 8 samples per cycle, issue stage starved 0.12%), which is 43.5 frames
+       per second at 96 MHz. With its warp, the job's record follows after 2,443,123
+       cycles (39.3 frames per second). The run takes about 13 minutes and is not part
        of CI.
    * - Render never waits on the previous job's warp
      - 0 cycles

@@ -1556,6 +1556,47 @@ that it holds a value. Registers of one class are named by their role.
    * -
      - Delay lines of metadata, quotients and lane data (``stage_q`` of ``mvr_gr_delay``)
      - ``valid_line_q`` or the lane's valid chain is set at the line's end
+   * - Compositor
+     - Pass words, captured writes, shaded samples, write-buffer words and the row being
+       assembled (``mvr_co_lane``: ``word_q``, ``cap_q``, ``shade_q``, ``buf_data_q``,
+       ``asm_q``)
+     - Read only under the reset group, capture, buffer and assembly valid bits
+   * -
+     - Bank request address and write data (``mvr_co_lane``: ``addr_q``, ``wdata_q``)
+     - Used only while the reset request bit ``req_q`` is set
+   * -
+     - Blend stages, early alpha and red, and the result (``mvr_co_blend``)
+     - Follow the reset valid pipeline ``valid_q``
+   * -
+     - Opaque query rows, sequence numbers and forwarded entries (``mvr_co_opaque``:
+       ``row_q``, ``want_q``, ``forward_entry_q``)
+     - Follow the reset query valid bits
+   * -
+     - Writer base (``mvr_co_strips``: ``writer_base_q``)
+     - Written at every job start, before the job's first row reaches the writer
+   * -
+     - Base-plane geometry copies (``mvr_co_load``: ``base_q``, ``pitch_q``, ``width_q``,
+       ``height_q``; ``mvr_co_drain``: ``base_q``, ``pitch_q``, ``width_q``,
+       ``line_next_q``)
+     - Copied from the job every cycle, and a job's first row or clear step comes many
+       cycles after its start
+   * -
+     - Open strip descriptors, rows in flight and burst addresses (``mvr_co_load``:
+       ``open_q``, ``info_q``, ``burst_q``)
+     - Queue entries, read only below the reset valid bits and counts
+   * -
+     - Partial-result beat with its address and index, the row being loaded and the beat
+       waiting for its hash (``mvr_co_load``: ``beat_data_q``, ``beat_burst_q``,
+       ``beat_index_q``, ``row_q``, ``sign_data_q``)
+     - Read only under the reset ``beat_valid_q``, ``row_full_q`` and ``sign_valid_q``
+   * -
+     - Row pixels, row address and the write channel payload (``mvr_co_drain``:
+       ``pixels_q``, ``row_addr_q``, ``aw_addr_q``, ``aw_len_q``, ``w_data_q``)
+     - Loaded when a row is taken, and sent only under the reset ``aw_valid_q`` and
+       ``w_valid_q``
+   * -
+     - Hash term (``mvr_co_bhash``: ``sum_term_q``)
+     - Added only under the reset ``sum_ready_q``
 
 Concurrent requests
 -------------------
@@ -1615,6 +1656,15 @@ The table gives the outcome wherever two requests can meet on one address or res
      - The first status in the check order is reported
    * - Partial-result read of an address with a pending base-plane write
      - The read issues only after every earlier base-plane write of the job has its response
+   * - Partial-result reads and base-plane writes of one job
+     - The reads go out in windows. A window opens when at most two rows are being loaded
+       or when no loaded row waits to be written. From the window's first cycle the
+       base-plane writer starts no new row, the window's first read waits for every write
+       response, and the writer resumes once every read of the window has returned its
+       first beat. Read data and writes then overlap
+   * - Partial-result row and accumulator read or write on one bank in one cycle
+     - The pass read, the row write, the buffered write and the drain read go first, and the
+       loaded row is written in a later cycle
    * - CRC read-back and the same job's base-plane writes
      - The read-back starts after the render stage ends, so after every write response
    * - Event and W1C write to the same ``IRQ_STATUS`` bit in one cycle

@@ -28,17 +28,17 @@ Targets
      - Figure
      - State
    * - Throughput, 85% of 8 samples per cycle
-     - 89.19%
+     - 89.75%
      - Met. Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
        128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in
-       881,788 cycles against the 40-cycle, full-ready memory. The run leaves
+       876,262 cycles against the 40-cycle, full-ready memory. The run leaves
        ``SCRUB_IVAL`` at its reset value of 1,024, so it also gives the figure with
        scrubbing at the reset interval (DR-17).
    * - Lanes never starved in steady state (W = 32, NPIPE = 8)
      - 0.18% starved
      - Not met. The issue-stage monitor of ``top/throughput`` counts 1,554 of
-       about 857,000 steady-state cycles without a group to issue: 1,053 waiting for a plane
-       descriptor and 498 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
+       about 857,000 steady-state cycles without a group to issue: 1,051 waiting for a plane
+       descriptor and 503 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
@@ -50,13 +50,21 @@ Targets
        brick rows and layers of every block, the fill takes one entry per brick and
        cycle, and with ``term_skip`` the fetch waits until the slice buffer has taken a
        block before it asks about the next one.
+   * - Supervolume two x tiles wide (no target)
+     - 0.339 cycles per sample
+     - Measured by ``make perf`` (``top/super_wide``): a 600x24x20 12-bit sphere at an
+       oblique view in the default build, two x tiles at MAX_DIM 512, renders its
+       288,000 samples in 97,686 cycles against the 40-cycle memory (36.85% of 8 samples
+       per cycle), bit-exact. The volume is thin, so strip starts and ends, aprons and the
+       partial loads of the second tile weigh heavily. The run takes about 7 minutes and
+       is not part of CI.
    * - Recovery, 1,500 cycles
      - 22 to 90 cycles
      - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting, 62 to
        63 with none), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
        (22 cycles for an uncorrectable word on a job's last voxel beat during the next
        descriptor read), ``top/abort_warp`` (87 cycles with a job waiting and 90 with
-       none, for an abort while the previous job warps) and ``top/super_abort`` (69 to 75
+       none, for an abort while the previous job warps) and ``top/super_abort`` (60 to 90
        cycles for an error or ``CTRL.abort`` during a supervolume's clear or a partial
        load). The next job is bit-exact in each.
    * - ECC, identical image after every single-bit flip, double-bit flips flagged
@@ -78,12 +86,12 @@ Targets
        rounded to zero and was lit from face 4 (+Z) where the float gradient pointed
        along -Z.
    * - 256-cubed 12-bit frame rate (38 frames per second implied)
-     - 43.4 frames per second
+     - 43.5 frames per second
      - Met. Measured by ``make perf`` (``top/frame_256``): one oblique 256-cubed 12-bit
-       job against the 40-cycle memory writes its 375x419 base plane in 2,211,871 cycles
-       (94.81% of 8 samples per cycle, issue stage starved 0.12%), which is 43.4 frames
-       per second at 96 MHz. With its warp, the job's record follows after 2,447,717
-       cycles (39.2 frames per second). The run takes about 13 minutes and is not part
+       job against the 40-cycle memory writes its 375x419 base plane in 2,207,277 cycles
+       (95.01% of 8 samples per cycle, issue stage starved 0.12%), which is 43.5 frames
+       per second at 96 MHz. With its warp, the job's record follows after 2,443,123
+       cycles (39.3 frames per second). The run takes about 13 minutes and is not part
        of CI.
    * - Render never waits on the previous job's warp
      - 0 cycles
@@ -144,6 +152,11 @@ Targets
        checkout orders its tests by their cycle limits until ``make times`` is run after
        a full ``make test``.
 
+The base-plane writer now sends one beat a cycle. The figures of ``top/throughput_skip``,
+``top/render_warp``, ``top/errors``, ``top/last_beat_error``, ``top/last_beat_ecc`` and
+``top/abort_warp`` above were measured before that change and have not been measured
+again.
+
 Synthesis and area
 ------------------
 
@@ -165,16 +178,19 @@ the clock with at least 0.5 ns of setup slack left for routing.
        add 16,224 flops.
    * - Units
      - By the layout estimate of ``make synth`` every unit meets 96 MHz with at least
-       0.5 ns of setup slack (least ``mvr_composite`` 0.52 ns, ``mvr_ras`` and
-       ``mvr_gradient`` 0.53, ``mvr_illum`` 0.54, ``mvr_classify`` 0.55). The units that
+       0.5 ns of setup slack (least ``mvr_ras`` and ``mvr_gradient`` 0.53 ns,
+       ``mvr_illum`` 0.54, ``mvr_classify`` 0.55). ``mvr_composite`` was synthesized again
+       after its loads and base-plane writes went to one beat a cycle, and meets by
+       0.68 ns. The units that
        changed since the last full run (``mvr_composite``, ``mvr_ras``,
        ``mvr_traverse``, ``mvr_frontend``, ``mvr_slicebuf`` and ``mvr_vfetch``) were
        synthesized again on the merged design, the others not. Synthesis aims at 0.95 of
        the period to keep that margin, and each multiplier's operand registers are kept
        apart, which adds up to 9% of area in ``mvr_interp``. The timing report, which
        does not model the estimate's wires, still shows negative slack in twelve units,
-       worst ``mvr_gradient`` (-3.24 ns at macro pins), ``mvr_composite`` (-3.01) and
-       ``mvr_slicebuf`` (-2.50), so routing may not keep the estimate's margin. ``make synth`` exits with an error
+       worst ``mvr_gradient`` (-3.24 ns at macro pins), ``mvr_composite`` (-2.62, the
+       write signature's sums) and ``mvr_slicebuf`` (-2.50), so routing may not keep the
+       estimate's margin. ``make synth`` exits with an error
        when ``make synth-top`` has run in the same build folder, because it then also
        lists the whole design, which misses. With Q16.8 fine samples ``make synth`` gives the
        figures below, against the same run on the design with 16-bit samples. The lerp
@@ -296,12 +312,17 @@ Weaknesses
   of a sheared base plane) never turn opaque, so strips at oblique views rarely stop
   early. A supervolume strip that holds only part of the rows never stops early.
 * A tiled job is much slower than the same volume untiled: the 48-cubed job of
-  ``top/super_cycles`` takes 88,276 cycles in 2x2x2 tiles at MAX_DIM 32, against
-  35,802 untiled and 45,195 as one tile with its clear and partial loads
-  (``top/super_cycles_plain``). Each subvolume strip reads and computes one layer and
-  one brick row past its tile on each side, walks cell rows up to two rows past its
-  subvolume on every plane, and loads its rows while the base-plane writer is held, at
-  one loaded beat every two cycles. The share of each has not been measured.
+  ``top/super_cycles`` takes 70,601 cycles in 2x2x2 tiles at MAX_DIM 32, against
+  34,443 untiled and 33,384 as one tile with its clear and partial loads, all measured
+  by ``make test`` (``top/super_cycles``, ``top/super_cycles_plain``). Each subvolume
+  strip reads and computes one layer and one brick row past its tile on each side, and
+  walks cell rows up to two rows past its subvolume on every plane. The share of each
+  has not been measured.
+* Partial results load at one beat a cycle, but each read window holds the base-plane
+  writer until every read in it has returned its first beat, because the compositor
+  cannot see when memory accepts a read that the shared manager has queued. Against the
+  40-cycle memory a window therefore costs the writer its last write responses and one
+  read latency, about 80 cycles.
 * A partial-result beat with an error response enters the write signature as zero data,
   so such a job's signature never matches. It ends in ``ST_ERROR``, which takes
   precedence over ``ST_INTEGRITY``.
@@ -316,8 +337,9 @@ Weaknesses
   stop in the issue stage is covered only by ``top/term_stop``.
 * The testbench's fetch-once check per strip is not applied to supervolume jobs, because
   a strip is walked once per subvolume.
-* The compositor's unit test reads internal signal names of the accumulator banks, so a
-  restructuring of the RAM requests can break it without a change in behaviour.
+* The compositor's unit test reads internal signal names of the accumulator banks in
+  ``mvr_co_lane``, of the strip queue in ``mvr_co_strips`` and of the loader, so a
+  restructuring of these can break it without a change in behaviour.
 * The double-bit flip of ``top/ecc_double`` in the slice buffer with ``abort_ecc`` off
   finds a read to act on only with the present random stream. A testbench change that
   shifts the stream can leave that case without a read.

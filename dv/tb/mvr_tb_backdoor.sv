@@ -11,11 +11,14 @@ module mvr_tb_ram_probe #(
   mvr_tb_pkg::mvr_tb_ram ram = new();
 
   // Register the wrapper under its own path
+  // The path is cut at the probe's instance name, because simulators differ in whether
+  // %m names the unnamed block of this initial.
   initial begin
     string me;
     int position;
     me = $sformatf("%m");
-    for (position = me.len() - 1; position > 0 && me[position] != "."; position--);
+    position = mvr_tb_pkg::mvr_tb_ram::find(me, ".u_tb_probe");
+    if (position <= 0) $fatal(1, "RAM probe path %s does not hold u_tb_probe", me);
     ram.path = me.substr(0, position - 1);
     ram.array_id = ARRAY_ID;
     ram.depth = DEPTH;
@@ -37,7 +40,8 @@ module mvr_tb_ram_holder #(
     string me;
     int position;
     me = $sformatf("%m");
-    for (position = me.len() - 1; position > 0 && me[position] != "."; position--);
+    position = mvr_tb_pkg::mvr_tb_ram::find(me, ".u_tb_holder");
+    if (position <= 0) $fatal(1, "RAM holder path %s does not hold u_tb_holder", me);
     mvr_tb_pkg::mvr_tb_ram_registry::add_holder(me.substr(0, position - 1), DEPTH, WIDTH);
   end
 endmodule

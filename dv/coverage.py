@@ -18,6 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 MANIFEST = ROOT / "dv" / "tests" / "manifest.txt"
+RUN_LIST = ROOT / "dv" / "coverage_tests.txt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 COVER_POINTS = ROOT / "dv" / "tb" / "mvr_cover_points.sv"
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
@@ -25,59 +26,22 @@ BLOCK_WORD = re.compile(r"\b(begin|end|function|endfunction|task|endtask|case|ca
                         r"endcase|fork|join|join_any|join_none)\b")
 
 # Verilator's line coverage also counts each branch of an if or case as a point of its own.
-# The configuration file leaves the testbenches and macro models out of it, which keeps
-# their code small, and --coverage-user records the SVA cover points.
+# The configuration file leaves the testbenches and macro models out of it and keeps the
+# RTL modules apart rather than inlined, so that every instance of a module shares its
+# code. --coverage-user records the SVA cover points.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
 ]
 
-# Compile the unit models without optimisation. At -O1 the RAM testbench alone took over
-# 20 minutes to compile, far more than the slower runs cost.
-UNIT_BUILD = ["-CFLAGS", "-O0"]
+# Optimise the per-cycle code at -O1 and leave the initial and constructor code at -O0
+BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1"]
 
-# Optimise only the per-cycle code of the top level, whose runs are five times faster at
-# -O1. The initial code runs once and stays unoptimised, because at -O1 it took over ten
-# minutes to compile.
-TOP_BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1"]
-
-# Reduced unit runs, for coverage only. One seed of the slice buffer's 18 jobs ran past
-# 13 minutes under Verilator, against under two in the simulator, and its last two jobs
-# (long oblique steady-state ones) take over half of the simulated time. Its coverage runs
-# take two seeds of the first 16 jobs, and the simulator runs the rest.
-UNIT_RUNS = {
-    "slicebuf": {"seeds": ["1", "2"], "plusargs": ["+jobs=16"]},
-}
-
-# Top-level tests added to the unit tests, as manifest name and seed, picked for the
-# lines and cover points they add. Each build configuration named here costs a build of
-# the whole design. The default build reaches the supervolume units through its own
-# supervolume tests (a volume longer than MAX_DIM, and one of a single tile). The CFG_SMALL
-# build is kept for one test, the only one that aborts a job while partial results load.
-# skip_ecc is left out because under Verilator its job records no corrected read.
-TOP_TESTS = [
-    "smoke/1",
-    "registers/1",
-    "register_rules/1",
-    "reject/1",
-    "reset_start/1",
-    "random/1",
-    "common/1",
-    "modes/1",
-    "supersample/1",
-    "crop_all/1",
-    "lut_reload/1",
-    "errors/1",
-    "bp_write_errors/1",
-    "image_write_errors/1",
-    "strip_watchdog/1",
-    "skip_errors/1",
-    "skip_abort/1",
-    "term_stop/1",
-    "super_long/1",
-    "super_cycles_plain/1",
-    "super_abort/1",
-]
+# Unroll no loop in the unit builds. Their testbenches call inlined reference models from
+# loops over lanes and voxels, and the unrolled copies made the gradient unit test's C++
+# 200 MB, in functions of up to 100,000 lines.
+UNIT_BUILD = BUILD + ["--unroll-count", "1"]
+TOP_BUILD = BUILD
 
 
 def read_lines(path):
@@ -101,27 +65,51 @@ def wanted(name, name_filter):
     return not name_filter or re.search(name_filter, name)
 
 
-# Find unit testbenches and their seeds
-def unit_benches(name_filter):
+# Read the run list: kind/name/seed, then plusargs of that run
+def read_runs(path):
+    if not path.is_file():
+        raise SystemExit(f"coverage: the run list {path} is missing")
+    runs = {"unit": {}, "top": []}
+    seen = set()
+    for line in read_lines(path):
+        words = line.split()
+        parts = words[0].split("/")
+        if len(parts) != 3 or parts[0] not in runs or not parts[2]:
+            raise SystemExit(f"coverage: {rel(path)}: run not understood: {line}")
+        if words[0] in seen:
+            raise SystemExit(f"coverage: {rel(path)}: {words[0]} is listed twice")
+        seen.add(words[0])
+        kind, name, seed = parts
+        if kind == "unit":
+            runs["unit"].setdefault(name, []).append((seed, words[1:]))
+        else:
+            runs["top"].append((name, seed, words[1:]))
+    return runs
+
+
+# Find unit testbenches and the runs of each
+def unit_benches(runs, name_filter):
     benches = []
-    for folder in sorted((ROOT / "dv" / "unit").glob("*")):
-        filelist = folder / "test.f"
-        if not filelist.is_file() or not wanted(f"unit/{folder.name}", name_filter):
+    folders = {f.name: f for f in sorted((ROOT / "dv" / "unit").glob("*"))
+               if (f / "test.f").is_file()}
+    for name in runs["unit"]:
+        if name not in folders:
+            raise SystemExit(f"coverage: unit/{name} has no testbench under dv/unit")
+    for name, folder in folders.items():
+        if name not in runs["unit"]:
+            raise SystemExit(f"coverage: unit/{name} has no run in the run list")
+        if not wanted(f"unit/{name}", name_filter):
             continue
-        seeds_file = folder / "seeds"
-        seeds = read_lines(seeds_file) if seeds_file.is_file() else ["1"]
-        reduced = UNIT_RUNS.get(folder.name, {})
-        seeds = reduced.get("seeds", seeds)
+        filelist = folder / "test.f"
         benches.append({
-            "name": f"unit/{folder.name}",
-            "folder": folder.name,
+            "name": f"unit/{name}",
+            "folder": name,
             "filelist": str(filelist.relative_to(ROOT)),
-            "top": f"tb_{folder.name}",
+            "top": f"tb_{name}",
             "cfiles": sorted(str(p.relative_to(ROOT)) for p in folder.glob("*.c")),
             "options": UNIT_BUILD,
-            "tests": [{"name": f"unit/{folder.name}/{seed}", "seed": seed,
-                       "plusargs": reduced.get("plusargs", []),
-                       "data": f"seed_{seed}"} for seed in seeds],
+            "tests": [{"name": f"unit/{name}/{seed}", "seed": seed, "plusargs": plusargs,
+                       "data": f"seed_{seed}"} for seed, plusargs in runs["unit"][name]],
         })
     return benches
 
@@ -140,26 +128,25 @@ def read_manifest():
     return entries
 
 
-# Group the chosen top-level tests by build: defines go to the build, plusargs to the run
-def top_benches(name_filter):
+# Group the listed top-level tests by build: defines go to the build, plusargs to the run
+def top_benches(runs, name_filter):
     entries = read_manifest()
     benches = {}
-    for choice in TOP_TESTS:
-        name, _, seed = choice.partition("/")
+    for name, seed, extra in runs["top"]:
         entry = entries.get(name)
         if entry is None or seed not in entry["seeds"]:
-            raise SystemExit(f"coverage: top/{choice} is not in {rel(MANIFEST)}")
+            raise SystemExit(f"coverage: top/{name}/{seed} is not in {rel(MANIFEST)}")
         if entry["post"] or "{run}" in entry["args"]:
-            raise SystemExit(f"coverage: top/{choice} needs a post-check, which the "
+            raise SystemExit(f"coverage: top/{name}/{seed} needs a post-check, which the "
                              "coverage run does not take")
         test_name = f"top/{name}/{seed}"
         if not wanted(test_name, name_filter):
             continue
         words = shlex.split(entry["args"])
         options = [w for w in words if w.startswith(("+define+", "+incdir+", "-D", "-I"))]
-        plusargs = [w for w in words if w not in options]
+        plusargs = [w for w in words if w not in options] + extra
         defines = [w.split("+")[2] for w in options if w.startswith("+define+")]
-        folder = "_".join(["top"] + [d.lower() for d in defines])
+        folder = "_".join(["top"] + [d.lower().replace("=", "_") for d in defines])
         key = (entry["top"], entry["filelist"], tuple(options))
         if key not in benches:
             filelist = ROOT / entry["filelist"]
@@ -560,6 +547,8 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=2400,
                         help="seconds a testbench build may take")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    parser.add_argument("--runs", default=str(RUN_LIST.relative_to(ROOT)),
+                        help="list of the unit and top-level runs")
     parser.add_argument("--reuse", action="store_true",
                         help="keep the builds of the last run, whose sources must not have changed")
     parser.add_argument("--rescore", action="store_true",
@@ -568,7 +557,8 @@ def main():
 
     outdir = ROOT / opts.out
     outdir.mkdir(parents=True, exist_ok=True)
-    benches = unit_benches(opts.filter) + top_benches(opts.filter)
+    runs = read_runs(ROOT / opts.runs)
+    benches = unit_benches(runs, opts.filter) + top_benches(runs, opts.filter)
     if not benches:
         log("coverage: no tests found")
         return 1

@@ -103,22 +103,32 @@ Targets
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches, and the test plan's cover points
      - Not measured in full
-     - ``make coverage`` scores every RTL file under Verilator from the unit tests and 21
-       top-level tests (20 in the default build and ``super_abort`` in the CFG_SMALL
-       build), and counts the 174 cover points of ``dv/tb/mvr_cover_points.sv``. It fails
-       below 90% of lines or branches, on a failed or timed-out build or run, and on a
-       cover point that no run hits. Under coverage only, the slice-buffer unit test runs
-       two seeds of its first 16 jobs. No full run has finished on the current design.
-       On a heavily loaded machine the whole-design build took about 55 minutes, and
-       13 top-level runs passed. Over the files the top level compiles, those reached
-       96.8% of lines and 93.4% of branches, with ``mvr_ras`` (83.5% and 66.7%) and
-       ``mvr_fe_lutdma`` (81.5% of branches) the lowest, and 81 of the cover points of an
-       earlier version of the bind file. The unit tests were not run under Verilator in
-       that attempt. In the logs of one ``make test`` run the top-level tests hit 170 of
-       the 174 points (see Weaknesses). Under Verilator ``top/skip_ecc`` records no corrected read, so
-       it is left out of the set, and the cause is not known. The gradient unit test's
-       Verilator build did not finish compiling within 50 minutes. The run is not part
-       of CI.
+     - ``make coverage`` scores every RTL file under Verilator from the runs listed in
+       ``dv/coverage_tests.txt`` (every seed of every unit test, the slice buffer's first
+       16 jobs on two seeds, and 22 top-level tests: 21 in the default build and
+       ``super_abort`` in the CFG_SMALL build), and counts the 174 cover points of
+       ``dv/tb/mvr_cover_points.sv``. It fails below 90% of lines or branches, on a failed
+       or timed-out build or run, and on a cover point that no run hits. No full run has
+       finished on the current design, so the percentages, the lowest files and the run
+       time against the 10-minute share of CI are not known. The builds were slow because
+       Verilator inlined every module instance and every testbench task into its callers
+       and unrolled the loops around the calls: the gradient unit test became 200 MB of
+       C++ with functions of up to 99,000 lines. With the replicated RTL modules kept apart
+       and no loop unrolled in the unit builds, it becomes 69 MB. Measured with the build
+       options of ``make coverage`` on a heavily loaded machine, its verilation took
+       53 CPU seconds, its compile at -O1 538 CPU seconds and one seed 130 CPU seconds,
+       and it passes (it did not compile within 50 minutes before). The whole-design build with the old options took 69 CPU
+       seconds to verilate and 955 to compile. The new whole-design build has not been
+       timed. Four cover points are expected to miss until their tests are listed
+       (see Weaknesses). The run is not part of CI.
+
+       ``top/skip_ecc`` is listed again. Under Verilator its job recorded no corrected
+       read because no bit was ever flipped: the RAM probes took their paths from ``%m``
+       in an initial block with local variables, which Verilator ends with the block's
+       generated name (``unnamedblk1``) and the simulator does not, so no macro or flop
+       array was linked to its wrapper. ``top/ecc`` failed the same way under Verilator.
+       The probes now cut the path at their own instance names, and ``top/skip_ecc``
+       passes in the simulator. Its Verilator run has not been repeated since.
    * - Formal proofs
      - 24 of 24 tasks pass
      - ``make formal`` (10 minutes with three jobs on a loaded machine) proves the FIFO,
@@ -300,8 +310,9 @@ Weaknesses
   ``fatal_wdog_drain`` (only ``unit/ras`` expires the render drain watchdog),
   ``error_record`` (only ``unit/frontend`` answers a record write with an error), and
   ``vox0_r_stall`` and ``vox1_r_stall`` (no run sees the engine hold a voxel port's read
-  ready low). Twenty points read front-end registers through a bind and are listed as
-  fragile in ``doc/test_plan.rst``.
+  ready low). ``make coverage`` fails on them until tests that hit them are listed in
+  ``dv/coverage_tests.txt``. Twenty points read front-end registers through a bind and are
+  listed as fragile in ``doc/test_plan.rst``.
 * The top-level testbench memory returns each read burst whole and takes write data only
   behind its address, so interleaved read data and early write data are checked only by
   ``unit/axi_shared`` and ``unit/rob``.

@@ -113,7 +113,11 @@ Coverage
 Three kinds of coverage are collected:
 
 * Line and branch coverage of the RTL under Verilator (``make coverage``), scored against
-  90% of lines and branches with the exclusions of ``dv/coverage_waivers.txt``.
+  90% of lines and branches with the exclusions of ``dv/coverage_waivers.txt``. The runs
+  are listed in ``dv/coverage_tests.txt``, one a line as ``unit/<folder>/<seed>`` or
+  ``top/<name>/<seed>`` with any plusargs of that run. Each unit testbench and each set of
+  top-level defines is built once, and its runs pick the test and seed by plusargs. To
+  add a run, you add its line. Every unit testbench must have a run in the list.
 * The job covergroup of the testbench (``job_cg`` in ``dv/tb/mvr_tb_env.sv``): format,
   mode, SS, major axis, direction, shear signs, base-plane flips, dimension classes and
   outcome of every checked job. Each run prints it on its ``coverage:`` line.
@@ -137,7 +141,10 @@ Every ``tb_top`` run prints one line for each point it hit when it ends::
 
 ``make coverage`` takes the list of points from the labels in the bind file, reads their
 hits from the Verilator coverage database of its runs, and reports each point as hit or
-missed. A point that none of its runs hits fails the target.
+missed. A point that none of its runs hits fails the target. No full run of
+``make coverage`` has finished on the current design, and four points
+(``fatal_wdog_drain``, ``error_record``, ``vox0_r_stall`` and ``vox1_r_stall``) are hit by
+no listed test (see ``doc/known_issues.rst``).
 
 The points marked fragile read state inside the front end (its stage valid bits, its
 render and load states, and the overlap wait) through a second bind into

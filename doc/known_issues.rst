@@ -113,8 +113,10 @@ Targets
        time against the 10-minute share of CI are not known. The builds were slow because
        Verilator inlined every module instance and every testbench task into its callers
        and unrolled the loops around the calls: the gradient unit test became 200 MB of
-       C++ with functions of up to 99,000 lines. With the replicated RTL modules kept apart
-       and no loop unrolled in the unit builds, it becomes 69 MB. Measured with the build
+       C++ with functions of up to 99,000 lines. Verilator also joined the C++ files into
+       one file per build job, so the whole design was compiled as two very large files.
+       With the replicated RTL modules kept apart, no loop unrolled in the unit builds and
+       each file compiled on its own, the gradient unit test becomes 69 MB. Measured with the build
        options of ``make coverage`` on a heavily loaded machine, its verilation took
        53 CPU seconds, its compile at -O1 538 CPU seconds and one seed 130 CPU seconds,
        and it passes (it did not compile within 50 minutes before). The whole-design build with the old options took 69 CPU

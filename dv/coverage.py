@@ -34,8 +34,11 @@ VERILATOR_FLAGS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
 ]
 
-# Optimise the per-cycle code at -O1 and leave the initial and constructor code at -O0
-BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+# Optimise the per-cycle code at -O1 and leave the initial and constructor code at -O0.
+# Compile each C++ file on its own. With -j, Verilator otherwise joins all files into as
+# many groups as jobs, and the whole design became two files per kind that took most of
+# the build.
+BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1", "--output-groups", "0"]
 
 # Unroll no loop in the unit builds. Their testbenches call inlined reference models from
 # loops over lanes and voxels, and the unrolled copies made the gradient unit test's C++

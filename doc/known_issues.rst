@@ -112,17 +112,17 @@ Targets
        finished on the current design, so the percentages, the lowest files and the run
        time against the 10-minute share of CI are not known. The builds were slow because
        Verilator inlined every module instance and every testbench task into its callers
-       and unrolled the loops around the calls: the gradient unit test became 200 MB of
-       C++ with functions of up to 99,000 lines. Verilator also joined the C++ files into
-       one file per build job, so the whole design was compiled as two very large files.
+       and unrolled the loops around the calls: the gradient unit test became 200 MB of C++
+       with functions of up to 99,000 lines. Verilator also joined the C++ files into one
+       file per build job, so each coverage build was compiled as two very large files.
        With the replicated RTL modules kept apart, no loop unrolled in the unit builds and
-       each file compiled on its own, the gradient unit test becomes 69 MB. Measured with the build
-       options of ``make coverage`` on a heavily loaded machine, its verilation took
-       53 CPU seconds, its compile at -O1 538 CPU seconds and one seed 130 CPU seconds,
-       and it passes (it did not compile within 50 minutes before). The whole-design build with the old options took 69 CPU
-       seconds to verilate and 955 to compile. The new whole-design build has not been
-       timed. Four cover points are expected to miss until their tests are listed
-       (see Weaknesses). The run is not part of CI.
+       each file compiled on its own, the gradient unit test becomes 69 MB. Measured with
+       these build options on a heavily loaded machine, its verilation took 53 CPU seconds,
+       its compile at -O1 538 CPU seconds and one seed 130 CPU seconds, and it passes (it
+       did not compile within 50 minutes before). The whole-design build with the old
+       options, compiled file by file, took 69 CPU seconds to verilate and 955 to compile.
+       The new whole-design build has not been timed. Four cover points are expected to
+       miss until their tests are listed (see Weaknesses). The run is not part of CI.
 
        ``top/skip_ecc`` is listed again. Under Verilator its job recorded no corrected
        read because no bit was ever flipped: the RAM probes took their paths from ``%m``

@@ -121,7 +121,8 @@ Targets
        its compile at -O1 538 CPU seconds and one seed 130 CPU seconds, and it passes (it
        did not compile within 50 minutes before). The whole-design build with the old
        options, compiled file by file, took 69 CPU seconds to verilate and 955 to compile.
-       The new whole-design build has not been timed. Four cover points are expected to
+       With the new options its C++ shrinks from 112 MB to 60 MB, but its build has not
+       been timed to the end. Four cover points are expected to
        miss until their tests are listed (see Weaknesses). The run is not part of CI.
 
        ``top/skip_ecc`` is listed again. Under Verilator its job recorded no corrected

@@ -131,7 +131,9 @@ Targets
        generated name (``unnamedblk1``) and the simulator does not, so no macro or flop
        array was linked to its wrapper. ``top/ecc`` failed the same way under Verilator.
        The probes now cut the path at their own instance names, and ``top/skip_ecc``
-       passes in the simulator. Its Verilator run has not been repeated since.
+       passes in the simulator and under Verilator (``make coverage`` with
+       ``--filter '^top/skip_ecc/'``, 152 CPU seconds for the run after a 1,481-second
+       build on the loaded machine).
    * - Formal proofs
      - 24 of 24 tasks pass
      - ``make formal`` (10 minutes with three jobs on a loaded machine) proves the FIFO,

@@ -102,23 +102,37 @@ Targets
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches, and the test plan's cover points
      - Not measured in full
-     - ``make coverage`` scores every RTL file under Verilator from the unit tests and 24
-       top-level tests (23 in the default build and ``super_abort`` in the CFG_SMALL
-       build), and counts the 174 cover points of ``dv/tb/mvr_cover_points.sv``. It fails
-       below 90% of lines or branches, on a failed or timed-out build or run, and on a
-       cover point that no run hits. Under coverage only, the slice-buffer unit test runs
-       two seeds of its first 16 jobs. No full run has finished on the current design.
-       On a heavily loaded machine the whole-design build took about 55 minutes, and
-       13 top-level runs passed. Over the files the top level compiles, those reached
-       96.8% of lines and 93.4% of branches, with ``mvr_ras`` (83.5% and 66.7%) and
-       ``mvr_fe_lutdma`` (81.5% of branches) the lowest, and 81 of the cover points of an
-       earlier version of the bind file. The unit tests were not run under Verilator in
-       that attempt. In the logs of one ``make test`` run the top-level tests hit 170 of
-       the 174 points, and ``top/drain_watchdog``, ``top/record_errors`` and
-       ``top/ready_stall``, added since, hit the other four. Under Verilator ``top/skip_ecc`` records no corrected read, so
-       it is left out of the set, and the cause is not known. The gradient unit test's
-       Verilator build did not finish compiling within 50 minutes. The run is not part
-       of CI.
+     - ``make coverage`` scores every RTL file under Verilator from the runs listed in
+       ``dv/coverage_tests.txt`` (every seed of every unit test, the slice buffer's first
+       16 jobs on two seeds, and 25 top-level tests: 24 in the default build and
+       ``super_abort`` in the CFG_SMALL build), and counts the 174 cover points of
+       ``dv/tb/mvr_cover_points.sv``. It fails below 90% of lines or branches, on a failed
+       or timed-out build or run, and on a cover point that no run hits. No full run has
+       finished on the current design, so the percentages, the lowest files and the run
+       time against the 10-minute share of CI are not known. The builds were slow because
+       Verilator inlined every module instance and every testbench task into its callers
+       and unrolled the loops around the calls: the gradient unit test became 200 MB of C++
+       with functions of up to 99,000 lines. Verilator also joined the C++ files into one
+       file per build job, so each coverage build was compiled as two very large files.
+       With the replicated RTL modules kept apart, no loop unrolled in the unit builds and
+       each file compiled on its own, the gradient unit test becomes 69 MB. Measured with
+       these build options on a heavily loaded machine, its verilation took 53 CPU seconds,
+       its compile at -O1 538 CPU seconds and one seed 130 CPU seconds, and it passes (it
+       did not compile within 50 minutes before). The whole-design build with the old
+       options, compiled file by file, took 69 CPU seconds to verilate and 955 to compile.
+       With the new options its C++ shrinks from 112 MB to 60 MB, but its build has not
+       been timed to the end. The four cover points that only ``top/drain_watchdog``, ``top/record_errors`` and
+       ``top/ready_stall`` hit are listed with those tests. The run is not part of CI.
+
+       ``top/skip_ecc`` is listed again. Under Verilator its job recorded no corrected
+       read because no bit was ever flipped: the RAM probes took their paths from ``%m``
+       in an initial block with local variables, which Verilator ends with the block's
+       generated name (``unnamedblk1``) and the simulator does not, so no macro or flop
+       array was linked to its wrapper. ``top/ecc`` failed the same way under Verilator.
+       The probes now cut the path at their own instance names, and ``top/skip_ecc``
+       passes in the simulator and under Verilator (``make coverage`` with
+       ``--filter '^top/skip_ecc/'``, 152 CPU seconds for the run after a 1,481-second
+       build on the loaded machine).
    * - Formal proofs
      - 24 of 24 tasks pass
      - ``make formal`` (10 minutes with three jobs on a loaded machine) proves the FIFO,

@@ -140,10 +140,12 @@ Targets
        130 tests, the mutants and the formal proofs have not been timed in this form.
        With the remaining top-level tests near the 60 to 200 CPU seconds seen so far,
        the whole run is expected to miss half an hour on 8 cores, and on 2 cores to come
-       near or past CI's limit of two hours. The largest known share is the cover-point module
-       (see Weaknesses). ``dv/tests/run_times.txt`` does not exist yet, so a fresh
-       checkout orders its tests by their cycle limits until ``make times`` is run after
-       a full ``make test``.
+       near or past CI's limit of two hours. These times were taken before the cover-point
+       module kept its counts and write pairing in fixed arrays, which took
+       ``top/registers`` from 52.6 to 44.3 CPU seconds in ``make test`` on a loaded
+       machine. ``dv/tests/run_times.txt`` does not exist yet, so a fresh checkout
+       orders its tests by their cycle limits until ``make times`` is run after a full
+       ``make test``.
 
 Synthesis and area
 ------------------
@@ -374,10 +376,3 @@ Weaknesses
   the jobs of a batch cut by a reset are not checked.
 * ``top/regress`` never produces ``ST_WATCHDOG`` or ``ST_INTEGRITY``, and its error
   responses fall only on voxel and LUT reads.
-* The cover-point module bound into ``mvr_top`` takes about a third of the simulator's
-  CPU time in a short top-level test. ``top/registers`` took 66 CPU seconds with it and
-  41 without it, on one simulator thread. Most of the difference goes with its clocked
-  block that pairs shared-port write addresses with their data and keeps each
-  descriptor's first beat. Removing the cover properties alone saves nothing, and moving
-  the block's queues and maps into a package class did not help. The cause is not known,
-  and the points stay as they are because the coverage run reads them.

@@ -11,6 +11,9 @@ export SYNTH_NETLIST_FILES ?=
 export VERILOG_FILES       ?= $(SYNTH_NETLIST_FILES)
 export SDC_FILE            = $(SYN_DIR)constraints.sdc
 
+# Reset cut for synthesis and the floorplan only
+export POST_FLOORPLAN_TCL  = $(SYN_DIR)reset_timing.tcl
+
 # SRAM macros that the RAM wrapper can map to
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = \

@@ -28,11 +28,9 @@ set_load 0.010 $data_outputs
 
 # Reset input
 # The reset is released synchronously to clk_i by the integrator, so its recovery and
-# removal are timed like an input from the layout on. Before placement the reset net has
-# no buffers yet, and its thousands of loads would swamp the data paths in synthesis, so
-# a run that sets reset_untimed cuts the path instead.
+# removal are timed like an input once the layout has buffered the net. Before placement
+# the net has no buffers, and its thousands of loads would swamp the data paths, so the
+# path is cut here and reset_timing.tcl lifts the cut at the end of the floorplan.
 set_input_delay -clock clk_i -max [expr {$input_max_share * $clk_period}] [get_ports rst_ni]
 set_input_delay -clock clk_i -min [expr {$input_min_share * $clk_period}] [get_ports rst_ni]
-if {[info exists ::reset_untimed] && $::reset_untimed} {
-  set_false_path -from [get_ports rst_ni]
-}
+set_false_path -from [get_ports rst_ni]

@@ -110,8 +110,7 @@ foreach parameter $parameters {
 }
 read_rtl {*}$read_options -ignore_assertions {*}$rtl_files
 
-# Time data pins only, since the reset net is unbuffered before placement
-set reset_untimed 1
+# Read the constraints, which cut the unbuffered reset net
 read_sdc $sdc_file
 
 # Synthesize, keeping the stages for the equivalence checker when asked

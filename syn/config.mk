@@ -14,6 +14,9 @@ export SDC_FILE            = $(SYN_DIR)constraints.sdc
 # Reset cut for synthesis and the floorplan only
 export POST_FLOORPLAN_TCL  = $(SYN_DIR)reset_timing.tcl
 
+# Slack of each corner and unrouted nets, for the layout summary
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl
+
 # SRAM macros that the RAM wrapper can map to
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = \

@@ -15,7 +15,7 @@ LINT_BUILDS ?= $(shell awk '!/^ *#/ && NF >= 2 {print $$1 ":" $$2}' rtl/builds.t
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50 -Werror
 
-.PHONY: all lint test elab perf clean versions synth synth-top pnr equiv mutants coverage formal
+.PHONY: all lint test elab perf clean versions synth synth-top pnr pnr-summary equiv mutants coverage formal
 
 all: lint test elab
 
@@ -79,6 +79,15 @@ synth-top:
 # Layout of PNR_UNITS with the stock flow, outside CI
 pnr:
 	@$(pnr_all)
+	@$(MAKE) --no-print-directory pnr-summary
+
+# Table of the layout reports of PNR_UNITS
+PNR_REPORTS = $(PNR_OUT)/reports/ihp-sg13g2/mildura_vr
+PNR_LOGS    = $(PNR_OUT)/logs/ihp-sg13g2/mildura_vr
+
+pnr-summary:
+	@$(PYTHON) syn/layout_summary.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+	  --out $(PNR_OUT)/summary.txt $(PNR_UNITS)
 
 # Equivalence of synthesized and routed netlists to the RTL, outside CI
 equiv:

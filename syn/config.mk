@@ -51,7 +51,15 @@ export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT    = 100
 
 # Floorplan and power grid
+# The core ring and the TopMetal1 straps need a core wider than about 60 um, which the
+# smallest units do not reach at 35% utilization, so those get a fixed core instead.
+SMALL_UNITS = rr_arb_8
+ifneq ($(filter $(FLOW_VARIANT),$(SMALL_UNITS)),)
+export DIE_AREA  = 0 0 130 130
+export CORE_AREA = 17.5 17.5 112.5 112.5
+else
 export CORE_UTILIZATION ?= 35
+endif
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 40 40
 export PDN_TCL          = $(SYN_DIR)pdn.tcl

@@ -51,8 +51,8 @@ export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT    = 100
 
 # Floorplan and power grid
-# The core ring and the TopMetal1 straps need a core wider than about 60 um, which the
-# smallest units do not reach at 35% utilization, so those get a fixed core instead.
+# At 35% utilization the smallest units get a core too narrow for the TopMetal1 straps
+# (42 um for rr_arb_8), so those get a fixed core instead.
 SMALL_UNITS = rr_arb_8
 ifneq ($(filter $(FLOW_VARIANT),$(SMALL_UNITS)),)
 export DIE_AREA  = 0 0 130 130

@@ -192,8 +192,12 @@ the clock with at least 0.5 ns of setup slack left for routing.
        DMA's 32-beat buffer takes five 64x32 dual-port macros, half of whose words are
        unused.
    * - Layout
-     - No unit has been placed and routed beyond the register block, the traversal
-       sequencer and two RAM wrappers.
+     - ``make pnr`` lays out ``skid``, ``rr_arb_8``, ``fifo`` and ``mul_12x12`` with
+       every net routed, no DRC violation and no negative slack at either corner, and
+       ``make equiv`` proves their routed netlists equal to the RTL. No other unit has
+       been laid out with the current layout configuration, so the layout requirement
+       is unmet for the rest of ``syn/units.txt``, the traversal sequencer, the register
+       block and the RAM wrappers among them.
 
 Weaknesses
 ----------

@@ -192,12 +192,12 @@ the clock with at least 0.5 ns of setup slack left for routing.
        DMA's 32-beat buffer takes five 64x32 dual-port macros, half of whose words are
        unused.
    * - Layout
-     - ``make pnr`` lays out ``skid``, ``rr_arb_8``, ``fifo``, ``mul_12x12`` and
-       ``ram_sp_4096x36`` with every net routed, no DRC violation and no negative slack
-       at either corner, and ``make equiv`` proves their routed netlists equal to the
-       RTL. No other unit has been laid out with the current layout configuration, so
-       the layout requirement is unmet for the rest of ``syn/units.txt``, the traversal
-       sequencer and the register block among them.
+     - ``make pnr`` lays out ``skid``, ``rr_arb_8``, ``fifo``, ``mul_12x12``,
+       ``ram_sp_4096x36`` and ``regs`` with every net routed, no DRC violation and no
+       negative slack at either corner, and ``make equiv`` proves their routed netlists
+       equal to the RTL. No other unit has been laid out with the current layout
+       configuration, so the layout requirement is unmet for the rest of
+       ``syn/units.txt``, the traversal sequencer among them.
 
 Weaknesses
 ----------

@@ -16,7 +16,7 @@ SYNTH_MARGIN ?= 0.5
 
 PNR_CONFIG ?= syn/config.mk
 PNR_OUT    ?= build/pnr
-PNR_UNITS  ?= skid rr_arb_8 fifo mul_12x12 ram_sp_4096x36 regs
+PNR_UNITS  ?= skid rr_arb_8 fifo mul_12x12 ram_sp_4096x36 regs crc32 axi_shared
 EQUIV_UNITS ?= $(PNR_UNITS)
 
 KIT_CELLS  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib

@@ -193,11 +193,17 @@ the clock with at least 0.5 ns of setup slack left for routing.
        unused.
    * - Layout
      - ``make pnr`` lays out ``skid``, ``rr_arb_8``, ``fifo``, ``mul_12x12``,
-       ``ram_sp_4096x36`` and ``regs`` with every net routed, no DRC violation and no
-       negative slack at either corner, and ``make equiv`` proves their routed netlists
-       equal to the RTL. No other unit has been laid out with the current layout
-       configuration, so the layout requirement is unmet for the rest of
-       ``syn/units.txt``, the traversal sequencer among them.
+       ``ram_sp_4096x36``, ``regs``, ``crc32`` and ``axi_shared`` with every net routed,
+       no DRC violation and no negative slack at either corner. No other unit has been
+       laid out with the current layout configuration, so the layout requirement is
+       unmet for the rest of ``syn/units.txt``, ``ras`` and the traversal sequencer
+       among them.
+   * - Equivalence of ``crc32``
+     - ``make equiv`` proves the routed netlists of the other laid-out units equal to
+       the RTL, but the checker gives no answer for ``crc32``. Its synthesized netlist
+       ended undecided after 8 minutes because no relation between the registers was
+       found, and the checker asks for the reset to be named. The run of ``make equiv``
+       names no reset, so the check fails.
 
 Weaknesses
 ----------

@@ -197,7 +197,9 @@ the clock with at least 0.5 ns of setup slack left for routing.
        no DRC violation and no negative slack at either corner. No other unit has been
        laid out with the current layout configuration, so the layout requirement is
        unmet for the rest of ``syn/units.txt``, ``ras`` and the traversal sequencer
-       among them.
+       among them. The hold repair does not keep its full 0.2 ns margin everywhere.
+       ``ram_sp_4096x36``, ``regs``, ``crc32`` and ``axi_shared`` end with 0.191 to
+       0.198 ns of hold slack at one corner.
    * - Equivalence of ``crc32``
      - ``make equiv`` proves the routed netlists of the other laid-out units equal to
        the RTL, but the checker gives no answer for ``crc32``. Its synthesized netlist

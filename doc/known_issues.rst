@@ -202,10 +202,11 @@ the clock with at least 0.5 ns of setup slack left for routing.
        0.198 ns of hold slack at one corner.
    * - Equivalence of ``crc32``
      - ``make equiv`` proves the routed netlists of the other laid-out units equal to
-       the RTL, but the checker gives no answer for ``crc32``. Its synthesized netlist
-       ended undecided after 8 minutes because no relation between the registers was
-       found, and the checker asks for the reset to be named. The run of ``make equiv``
-       names no reset, so the check fails.
+       the RTL, but the checker gives no answer for ``crc32``, so the check fails. The
+       synthesized netlist ended undecided after 8 minutes because no relation between
+       the registers was found. The routed netlist was still undecided when its run
+       was stopped after 5 minutes, and again after 200 s with the reset named
+       (``rst_ni`` low for two cycles), which ``make equiv`` does not do.
 
 Weaknesses
 ----------

@@ -259,8 +259,21 @@ the clock with at least 0.5 ns of setup slack left for routing.
        DMA's 32-beat buffer takes five 64x32 dual-port macros, half of whose words are
        unused.
    * - Layout
-     - No unit has been placed and routed beyond the register block, the traversal
-       sequencer and two RAM wrappers.
+     - ``make pnr`` lays out ``skid``, ``rr_arb_8``, ``fifo``, ``mul_12x12``,
+       ``ram_sp_4096x36``, ``regs``, ``crc32`` and ``axi_shared`` with every net routed,
+       no DRC violation and no negative slack at either corner. No other unit has been
+       laid out with the current layout configuration, so the layout requirement is
+       unmet for the rest of ``syn/units.txt``, ``ras`` and the traversal sequencer
+       among them. The hold repair does not keep its full 0.2 ns margin everywhere.
+       ``ram_sp_4096x36``, ``regs``, ``crc32`` and ``axi_shared`` end with 0.191 to
+       0.198 ns of hold slack at one corner.
+   * - Equivalence of ``crc32``
+     - ``make equiv`` proves the routed netlists of the other laid-out units equal to
+       the RTL, but the checker gives no answer for ``crc32``, so the check fails. The
+       synthesized netlist ended undecided after 8 minutes because no relation between
+       the registers was found. The routed netlist was still undecided when its run
+       was stopped after 5 minutes, and again after 200 s with the reset named
+       (``rst_ni`` low for two cycles), which ``make equiv`` does not do.
 
 Weaknesses
 ----------

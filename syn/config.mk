@@ -11,6 +11,12 @@ export SYNTH_NETLIST_FILES ?=
 export VERILOG_FILES       ?= $(SYNTH_NETLIST_FILES)
 export SDC_FILE            = $(SYN_DIR)constraints.sdc
 
+# Reset cut for synthesis and the floorplan only
+export POST_FLOORPLAN_TCL  = $(SYN_DIR)reset_timing.tcl
+
+# Slack of each corner and unrouted nets, for the layout summary
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl
+
 # SRAM macros that the RAM wrapper can map to
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = \
@@ -45,7 +51,20 @@ export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT    = 100
 
 # Floorplan and power grid
+# At 35% utilization the smallest units get a core too narrow for the TopMetal1 straps
+# (42 um for rr_arb_8), so those get a fixed core. Units with more ports than a 35% core
+# has pin positions (3,851 for axi_shared) get a larger core and a pin on every track.
+SMALL_UNITS     = rr_arb_8
+PIN_BOUND_UNITS = axi_shared
+ifneq ($(filter $(FLOW_VARIANT),$(SMALL_UNITS)),)
+export DIE_AREA  = 0 0 130 130
+export CORE_AREA = 17.5 17.5 112.5 112.5
+else ifneq ($(filter $(FLOW_VARIANT),$(PIN_BOUND_UNITS)),)
+export CORE_UTILIZATION = 25
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+else
 export CORE_UTILIZATION ?= 35
+endif
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 40 40
 export PDN_TCL          = $(SYN_DIR)pdn.tcl

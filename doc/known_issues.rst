@@ -193,9 +193,12 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - By the layout estimate of ``make synth`` every unit meets 96 MHz with at least
-       0.5 ns of setup slack (least ``mvr_ras`` and ``mvr_gradient`` 0.53 ns,
-       ``mvr_illum`` 0.54, ``mvr_classify`` 0.55). ``mvr_composite`` was synthesized again
+     - By the layout estimate of ``make synth`` every unit but ``mvr_ras`` meets 96 MHz
+       with at least 0.5 ns of setup slack (least ``mvr_gradient`` 0.54 ns, ``mvr_illum``
+       0.54, ``mvr_classify`` 0.55). With its per-stage counts saturating, ``mvr_ras``
+       meets the clock by 0.46 ns, short of the margin, and its timing report shows
+       -0.54 ns from ``load_evt_i`` to the error log (a ``make synth`` run of that unit
+       alone). ``mvr_composite`` was synthesized again
        after its loads and base-plane writes went to one beat a cycle, and meets by
        0.68 ns. The units that
        changed since the last full run (``mvr_composite``, ``mvr_ras``,

@@ -724,14 +724,27 @@ A sample is taken when it exists, is not skipped, is not removed by crop or cut,
 composite mode, its ray has A[15:4] < ``threshold``.
 
 The footprint of a sample can reach one brick row or layer past the block that issues
-it, so with ``skip_en`` the fetch reads, for every block, the bitmap bits of the block's
-bricks and of the bricks in the same x window of the eight neighbouring brick rows and
-layers that lie in the volume. Only the block's own bricks are fetched. The bitmap is read
-again for each of these rows, one beat for each run of bricks of a row that falls in the
-beat, so a bitmap beat is read several times per block and an erroring bitmap beat is
-counted and logged once for each read. A test can rely only on ``uncorrected`` being
-nonzero after a bitmap error. A bitmap error on a neighbouring row's beat makes its bricks
-count as occupied for the footprint, as it does for the bricks that are fetched.
+it, so with ``skip_en`` a block's footprint occupancy covers the block's bricks and the
+bricks in the same x window of the eight neighbouring brick rows and layers that lie in
+the volume. This includes the apron rows and layers of a subvolume strip, which lie
+outside its tile but inside the volume. Only the block's own bricks are fetched.
+
+The bitmap is read in whole lines, each line one 16-byte beat read as a burst of one beat
+on voxel port 0. Within a strip, each bitmap bit that the strip's blocks need is read from
+memory exactly once. The fetch keeps the bits of the brick rows and layers that later
+blocks of the strip still need, and it reads a line only for bits it does not hold. A
+line can be read again for other bits, in the same strip or a later one. Line reads run
+ahead of the brick reads by up to one brick row and one layer of the strip, and they are
+interleaved with brick reads on port 0 in no fixed order. The footprint occupancy of each
+brick is formed in the cycle the brick is issued, so skipping costs no cycle per
+neighbouring brick.
+
+A bitmap line with an error response, or one of the wrong length, is counted and logged
+once for its one read. Every bit it would have given is taken as 1 and poisoned for the
+rest of the strip, for the bricks that are fetched and for the footprint of every block
+that names them. An abort, or the end of the job, forgets every held bit. Line reads
+already accepted are drained with the job's other reads, and a line read whose address
+has not been accepted is dropped.
 
 Compositing
 ~~~~~~~~~~~
@@ -781,11 +794,21 @@ can feed the beams and rays::
 with v limited to the strip's rows and u to the strip's rays. The brick is not read when
 both ranges are non-empty and every ray of the u range is opaque in every beam of the v
 range. It is delivered as a skipped brick, with its voxels at 0, so it cannot poison a
-sample. The fetch asks the compositor for one beam per cycle, and the compositor answers
-only for the strip whose samples are entering it. A question about any other strip
-answers that no ray is opaque. To ask as late as it can, the fetch waits until the slice
-buffer has taken the block (with ``skip_en``, the block before it) before it asks, which
-can cost throughput in a job with ``term_skip``.
+sample.
+
+The fetch asks the compositor for one beam per cycle, each question naming the strip
+sequence number of its block. The compositor answers in order, and only for the strip
+whose samples are entering it. A question about any other strip answers that no ray is
+opaque. The fetch asks as soon as it takes a block from the traversal, and it does not
+wait for the slice buffer to take earlier blocks. Up to four blocks can have questions
+in flight or answers waiting for their bricks, so the questions of a block overlap the
+brick reads of the blocks before it. Because a ray's flag is never cleared within its
+strip, an answer given early can only call fewer rays opaque than a later one, and a
+block of a strip that the compositor has not reached yet is never skipped. Bricks of the
+next strip are therefore read in full until the compositor reaches that strip, and the
+decision for a block is as old as its questions, which costs skipped bricks but never
+changes the image. An abort drops the questions' blocks, and answers still due after it
+are taken and ignored.
 
 Once every ray of every row of a strip is opaque (BH rows), the strip stops early. The
 fetch reads no further brick of the strip, and the issue stage issues none of its

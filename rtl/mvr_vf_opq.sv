@@ -3,7 +3,9 @@
 module mvr_vf_opq #(
     parameter  mvr_pkg::cfg_t CFG   = mvr_pkg::CFG_DEFAULT,
     localparam int unsigned   RAYS  = CFG.strip_w,
-    localparam int unsigned   SLOTS = (CFG.strip_w + 14) / 4
+    localparam int unsigned   SLOTS = (CFG.strip_w + 14) / 4,
+    parameter  int unsigned   DEPTH = 4,
+    parameter  int unsigned   LEAD  = 1
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -13,7 +15,6 @@ module mvr_vf_opq #(
     input  logic                                           cmd_valid_i,
     output logic                                           cmd_ready_o,
     input  mvr_pkg::block_cmd_t                            cmd_i,
-    input  logic                                           hold_i,
     // Block commands out, with the bricks to skip by their place in the window
     output logic                                           out_valid_o,
     input  logic                                           out_ready_i,
@@ -37,44 +38,54 @@ module mvr_vf_opq #(
   localparam int unsigned CoordW = BP_COORD_W + 3;
   localparam int unsigned PendW = 4;
   localparam int unsigned SlotW = $clog2(SLOTS + 1);
-
-  typedef enum logic [2:0] {
-    StIdle,
-    StRange,
-    StBounds,
-    StQuery,
-    StWait,
-    StBricks,
-    StOut
-  } state_e;
+  localparam int unsigned EntryW = $clog2(DEPTH);
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
 
   typedef logic signed [CoordW-1:0] wide_t;
 
-  state_e state_q;
-  block_cmd_t cmd_q;
-  logic [SLOTS-1:0] skip_q;
-  logic [RAYS-1:0] opaque_q;
+  // Blocks in flight, in command order
+  typedef struct packed {
+    block_cmd_t cmd;
+    logic       wanted;
+    logic       ranged;
+    wide_t      v_first;
+    wide_t      v_last;
+    wide_t      col_low;
+    wide_t      col_high;
+    wide_t      rays_last;
+    wide_t      asked;
+    wide_t      answered;
+    wide_t      beams;
+  } entry_t;
+
+  entry_t entry_q[DEPTH];
+  logic [RAYS-1:0] opaque_q[DEPTH];
+  logic [SLOTS-1:0] skip_q[DEPTH];
+  logic [EntryW-1:0] write_q;
+  logic [EntryW-1:0] ask_q;
+  logic [EntryW-1:0] judge_q;
+  logic [EntryW-1:0] head_q;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] unasked_q;
+  logic [CountW-1:0] unjudged_q;
   logic [PendW-1:0] pending_q;
-  logic started_q;
-  wide_t v_q;
-  wide_t v_last_q;
-  wide_t edge_q[4];
-  wide_t col_low_q;
-  wide_t col_high_q;
-  wide_t rays_last_q;
+  logic stale_q;
   logic [SlotW-1:0] slot_q;
-  logic [SlotW-1:0] slots_q;
 
   logic accept;
-  logic asked;
   logic wanted;
+  logic asked;
+  logic ask_done;
+  logic answer_found;
+  logic [EntryW-1:0] answer_slot;
+  logic judge_step;
+  logic judge_done;
+  logic out_fire;
   logic strip_stopped;
-  logic pending_done;
 
   // Query only blocks that fetch bricks in a composite job with term_skip
   assign wanted = job_cfg_i.desc.term_skip && job_cfg_i.desc.mode == MODE_COMPOSITE &&
       !cmd_i.flush && !cmd_i.empty;
-  assign accept = cmd_valid_i && cmd_ready_o;
 
   // ---------------------------------------------------------------------
   // Plane offsets at the ends of the stream
@@ -97,11 +108,17 @@ module mvr_vf_opq #(
   wide_t plane_cell;
   plane_idx_t mul_first;
   plane_idx_t mul_last;
+  block_cmd_t mul_cmd_q;
+  wide_t edge_q[4];
+  logic bounds_due_q;
 
-  assign cmd_ready_o = state_q == StIdle && !flush_i && mul_due_q == '0;
+  // Take a block while a place is free, no stale product or answer is due, and the
+  // multiplier is between blocks
+  assign cmd_ready_o = !flush_i && !stale_q && !mul_busy_q && count_q != CountW'(DEPTH);
+  assign accept = cmd_valid_i && cmd_ready_o;
   assign mul_in = (accept && wanted) || mul_busy_q;
-  assign mul_first = mul_busy_q ? cmd_q.pm_first : cmd_i.pm_first;
-  assign mul_last = mul_busy_q ? cmd_q.pm_last : cmd_i.pm_last;
+  assign mul_first = mul_busy_q ? mul_cmd_q.pm_first : cmd_i.pm_first;
+  assign mul_last = mul_busy_q ? mul_cmd_q.pm_last : cmd_i.pm_last;
 
   always_comb begin
     if (mul_index_q[0]) mul_plane = PlaneW'(mul_last) + PlaneW'(1 << job_cfg_i.desc.ss_log2);
@@ -135,6 +152,7 @@ module mvr_vf_opq #(
       mul_busy_q     <= 1'b0;
       mul_due_q      <= '0;
       result_index_q <= '0;
+      bounds_due_q   <= 1'b0;
     end else begin
       if (mul_in) begin
         mul_index_q <= mul_index_q + 1'b1;
@@ -142,12 +160,35 @@ module mvr_vf_opq #(
       end
       mul_due_q <= mul_due_q + 3'(mul_in) - 3'(mul_valid);
       if (mul_valid) result_index_q <= result_index_q + 1'b1;
+      bounds_due_q <= mul_valid && result_index_q == 2'd3 && !flush_i && !stale_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (accept && wanted) mul_cmd_q <= cmd_i;
     if (mul_valid) edge_q[result_index_q] <= plane_cell;
   end
+
+  // Name the oldest block still waiting for its plane offsets
+  // Products come back in command order, so the entries that wait for them form a queue.
+  logic [EntryW-1:0] range_slot;
+  logic range_valid;
+  logic [$clog2(DEPTH+1)-1:0] range_count;
+
+  mvr_fifo #(
+      .T    (logic [EntryW-1:0]),
+      .DEPTH(DEPTH)
+  ) u_range (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(accept && wanted),
+      .push_ready_o(),
+      .push_data_i (write_q),
+      .pop_valid_o (range_valid),
+      .pop_ready_i (bounds_due_q || (flush_i && range_valid)),
+      .pop_data_o  (range_slot),
+      .count_o     (range_count)
+  );
 
   // ---------------------------------------------------------------------
   // Beams and rays the block can feed
@@ -156,6 +197,7 @@ module mvr_vf_opq #(
   // A sample of ray (u, v) on plane m reads rows floor(v + Fy(m)) - 1 to + 2 and the
   // same columns around floor(u + Fx(m)). Both offsets are monotonic in m, so the end
   // planes bound the beams of the brick row and the rays of each brick column.
+  block_cmd_t range_cmd;
   wide_t brick_y;
   wide_t y_high;
   wide_t y_low;
@@ -166,13 +208,14 @@ module mvr_vf_opq #(
   wide_t v_low;
   wide_t v_high;
 
-  assign brick_y = wide_t'({cmd_q.brow, 2'b00});
+  assign range_cmd = entry_q[range_slot].cmd;
+  assign brick_y = wide_t'({range_cmd.brow, 2'b00});
   assign y_high = edge_q[0] > edge_q[1] ? edge_q[0] : edge_q[1];
   assign y_low = edge_q[0] > edge_q[1] ? edge_q[1] : edge_q[0];
   assign x_high = edge_q[2] > edge_q[3] ? edge_q[2] : edge_q[3];
   assign x_low = edge_q[2] > edge_q[3] ? edge_q[3] : edge_q[2];
-  assign rows_first = cmd_q.partial ? wide_t'(cmd_q.v_first) : '0;
-  assign rows_last = cmd_q.partial ? wide_t'(cmd_q.v_last) :
+  assign rows_first = range_cmd.partial ? wide_t'(range_cmd.v_first) : '0;
+  assign rows_last = range_cmd.partial ? wide_t'(range_cmd.v_last) :
       wide_t'(job_cfg_i.setup.bp_height) - wide_t'(1);
 
   always_comb begin
@@ -182,135 +225,201 @@ module mvr_vf_opq #(
     if (v_high > rows_last) v_high = rows_last;
   end
 
+  // ---------------------------------------------------------------------
+  // Questions and answers
+  // ---------------------------------------------------------------------
+
+  // Ask for the beams of the oldest block not yet asked, one a cycle
+  // Questions start once fewer than LEAD blocks wait, decided, for the brick walk. The
+  // flags only ever turn opaque within a strip, so asking later skips more bricks, and
+  // one block of lead is enough to hide the questions behind the walk of the block before.
+  entry_t ask_entry;
+  logic ask_open;
+
+  assign ask_entry = entry_q[ask_q];
+  assign ask_open = !flush_i && !stale_q && unasked_q != '0 && ask_entry.ranged &&
+      count_q - unasked_q < CountW'(LEAD);
+  assign asked = ask_open && ask_entry.asked != ask_entry.beams;
+  assign ask_done = ask_open && (ask_entry.asked == ask_entry.beams ||
+                                 (asked && ask_entry.asked + wide_t'(1) == ask_entry.beams));
+
+  assign query_valid_o = asked;
+  assign query_v_o = bp_coord_t'(ask_entry.v_first + ask_entry.asked);
+  assign query_seq_o = ask_entry.cmd.strip_seq;
+
+  // Give each answer to the oldest block that still waits for one
+  // Answers come back in question order, and every block before that one has all of
+  // its answers.
+  always_comb begin
+    answer_found = 1'b0;
+    answer_slot  = head_q;
+    for (int unsigned age = 0; age < DEPTH; age++) begin
+      logic [EntryW-1:0] slot;
+      slot = head_q + EntryW'(age);
+      if (!answer_found && CountW'(age) < count_q &&
+          entry_q[slot].answered != entry_q[slot].asked) begin
+        answer_found = 1'b1;
+        answer_slot  = slot;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Judge
+  // ---------------------------------------------------------------------
+
   // Judge one brick column a cycle from the opaque rays of all queried beams
+  entry_t judge_entry;
   wide_t brick_x;
   wide_t ray_low;
   wide_t ray_high;
   logic [RAYS-1:0] needed;
   logic column_opaque;
+  logic [SlotW-1:0] judge_slots;
+  logic judge_ready;
+
+  assign judge_entry = entry_q[judge_q];
+  assign judge_slots = SlotW'(judge_entry.cmd.bx_last - judge_entry.cmd.bx_first + 1'b1);
+  assign judge_ready = !flush_i && unjudged_q > unasked_q &&
+      judge_entry.answered == judge_entry.beams;
 
   always_comb begin
-    brick_x  = wide_t'({cmd_q.bx_first + brick_idx_t'(slot_q), 2'b00});
-    ray_low  = brick_x + col_low_q;
-    ray_high = brick_x + col_high_q;
+    brick_x  = wide_t'({judge_entry.cmd.bx_first + brick_idx_t'(slot_q), 2'b00});
+    ray_low  = brick_x + judge_entry.col_low;
+    ray_high = brick_x + judge_entry.col_high;
     if (ray_low < 0) ray_low = '0;
-    if (ray_high > rays_last_q) ray_high = rays_last_q;
+    if (ray_high > judge_entry.rays_last) ray_high = judge_entry.rays_last;
     needed = '0;
     for (int unsigned ray = 0; ray < RAYS; ray++) begin
       if (wide_t'(ray) >= ray_low && wide_t'(ray) <= ray_high) needed[ray] = 1'b1;
     end
-    column_opaque = ray_low <= ray_high && (needed & ~opaque_q) == '0;
+    column_opaque = judge_entry.wanted && judge_entry.beams != '0 && ray_low <= ray_high &&
+        (needed & ~opaque_q[judge_q]) == '0;
   end
 
+  // A block that asks nothing is judged in one cycle with nothing to skip
+  assign judge_step = judge_ready;
+  assign judge_done = judge_ready && (judge_entry.beams == '0 || slot_q == judge_slots - 1'b1);
+
   // ---------------------------------------------------------------------
-  // Walk
+  // Entries
   // ---------------------------------------------------------------------
 
-  // Ask once no answer of an earlier block is still due
-  assign asked = state_q == StQuery && !flush_i && (started_q || pending_q == '0);
-  assign pending_done = pending_q == PendW'(rsp_valid_i) && !asked;
+  assign out_fire = out_valid_o && out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
+      write_q   <= '0;
+      ask_q     <= '0;
+      judge_q   <= '0;
+      head_q    <= '0;
+      count_q   <= '0;
+      unasked_q <= '0;
+      unjudged_q <= '0;
       pending_q <= '0;
-      started_q <= 1'b0;
-      skip_q    <= '0;
-      opaque_q    <= '0;
-      slot_q      <= '0;
-      v_q         <= '0;
-      v_last_q    <= '0;
-      col_low_q   <= '0;
-      col_high_q  <= '0;
-      rays_last_q <= '0;
+      slot_q    <= '0;
+      for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+        entry_q[slot]  <= '0;
+        opaque_q[slot] <= '0;
+        skip_q[slot]   <= '0;
+      end
     end else begin
       // Count answers due, also across an abort
       pending_q <= pending_q + PendW'(asked) - PendW'(rsp_valid_i);
-      if (rsp_valid_i) opaque_q <= opaque_q & rsp_rays_i;
 
       if (flush_i) begin
-        state_q <= StIdle;
+        write_q   <= '0;
+        ask_q     <= '0;
+        judge_q   <= '0;
+        head_q    <= '0;
+        count_q   <= '0;
+        unasked_q <= '0;
+        unjudged_q <= '0;
+        slot_q    <= '0;
+        for (int unsigned slot = 0; slot < DEPTH; slot++) entry_q[slot].ranged <= 1'b0;
       end else begin
-        case (state_q)
-          StIdle: begin
-            if (accept) begin
-              skip_q  <= '0;
-              state_q <= wanted ? StRange : StOut;
-            end
-          end
-          StRange: begin
-            if (mul_valid && result_index_q == 2'd3) state_q <= StBounds;
-          end
-          // Wait for the slice buffer to take the block, so that the flags are as recent as
-          // they can be when its bricks are read
-          StBounds:
-          if (!hold_i) begin
-            v_q         <= v_low;
-            v_last_q    <= v_high;
-            col_low_q   <= -wide_t'(2) - x_high - wide_t'(cmd_q.u_first);
-            col_high_q  <= wide_t'(4) - x_low - wide_t'(cmd_q.u_first);
-            rays_last_q <= wide_t'(cmd_q.u_last) - wide_t'(cmd_q.u_first);
-            slot_q      <= '0;
-            started_q   <= 1'b0;
-            opaque_q    <= '1;
-            state_q     <= v_low > v_high ? StOut : StQuery;
-          end
-          StQuery: begin
-            if (asked) begin
-              started_q <= 1'b1;
-              v_q <= v_q + wide_t'(1);
-              if (v_q == v_last_q) state_q <= StWait;
-            end
-          end
-          StWait: begin
-            if (pending_done) state_q <= StBricks;
-          end
-          StBricks: begin
-            skip_q[slot_q] <= column_opaque;
-            slot_q <= slot_q + 1'b1;
-            if (slot_q == slots_q - 1'b1) state_q <= StOut;
-          end
-          default: begin
-            if (out_ready_i) state_q <= StIdle;
-          end
-        endcase
+        // Take a block
+        if (accept) begin
+          entry_q[write_q].cmd      <= cmd_i;
+          entry_q[write_q].wanted   <= wanted;
+          entry_q[write_q].ranged   <= !wanted;
+          entry_q[write_q].asked    <= '0;
+          entry_q[write_q].answered <= '0;
+          entry_q[write_q].beams    <= '0;
+          opaque_q[write_q]         <= '1;
+          skip_q[write_q]           <= '0;
+          write_q                   <= write_q + 1'b1;
+        end
+
+        // Keep the block's beams and ray offsets
+        if (bounds_due_q) begin
+          entry_q[range_slot].ranged    <= 1'b1;
+          entry_q[range_slot].v_first   <= v_low;
+          entry_q[range_slot].v_last    <= v_high;
+          entry_q[range_slot].beams     <= v_low > v_high ? '0 : v_high - v_low + wide_t'(1);
+          entry_q[range_slot].col_low   <= -wide_t'(2) - x_high - wide_t'(range_cmd.u_first);
+          entry_q[range_slot].col_high  <= wide_t'(4) - x_low - wide_t'(range_cmd.u_first);
+          entry_q[range_slot].rays_last <= wide_t'(range_cmd.u_last) -
+              wide_t'(range_cmd.u_first);
+        end
+
+        if (asked) entry_q[ask_q].asked <= ask_entry.asked + wide_t'(1);
+        if (ask_done) ask_q <= ask_q + 1'b1;
+
+        if (rsp_valid_i && answer_found) begin
+          entry_q[answer_slot].answered <= entry_q[answer_slot].answered + wide_t'(1);
+          opaque_q[answer_slot] <= opaque_q[answer_slot] & rsp_rays_i;
+        end
+
+        if (judge_step) begin
+          skip_q[judge_q][slot_q] <= column_opaque;
+          slot_q <= judge_done ? '0 : slot_q + 1'b1;
+        end
+        if (judge_done) judge_q <= judge_q + 1'b1;
+
+        if (out_fire) head_q <= head_q + 1'b1;
+
+        count_q    <= count_q + CountW'(accept) - CountW'(out_fire);
+        unasked_q  <= unasked_q + CountW'(accept) - CountW'(ask_done);
+        unjudged_q <= unjudged_q + CountW'(accept) - CountW'(judge_done);
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept) cmd_q <= cmd_i;
-  end
-
+  // Drop the answers and products of an abort before the next block
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) slots_q <= '0;
-    else if (accept) slots_q <= SlotW'(cmd_i.bx_last - cmd_i.bx_first + 1'b1);
+    if (!rst_ni) stale_q <= 1'b0;
+    else stale_q <= (flush_i || stale_q) && !(pending_q == PendW'(rsp_valid_i) &&
+        mul_due_q == 3'(mul_valid) && !mul_busy_q);
   end
-
-  assign query_valid_o = asked;
-  assign query_v_o = bp_coord_t'(v_q);
-  assign query_seq_o = cmd_q.strip_seq;
 
   // Drop every brick of a strip whose rays are all opaque
   assign strip_stopped = job_cfg_i.desc.term_skip && strip_done_i &&
-      strip_done_seq_i == cmd_q.strip_seq;
+      strip_done_seq_i == entry_q[head_q].cmd.strip_seq;
 
-  assign out_valid_o = state_q == StOut && !flush_i;
-  assign out_o = cmd_q;
-  assign out_skip_o = cmd_q.flush || cmd_q.empty ? '0 : (strip_stopped ? '1 : skip_q);
-  assign idle_o = state_q == StIdle && mul_due_q == '0;
+  assign out_valid_o = !flush_i && count_q > unjudged_q;
+  assign out_o = entry_q[head_q].cmd;
+  assign out_skip_o = out_o.flush || out_o.empty ? '0 : (strip_stopped ? '1 : skip_q[head_q]);
+  assign idle_o = count_q == '0 && !range_valid && mul_due_q == '0 && !mul_busy_q && !stale_q;
 
   // Fields read elsewhere
   logic unused_cfg;
-  assign unused_cfg = ^job_cfg_i;
+  assign unused_cfg = ^{job_cfg_i, range_count};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StBounds |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bounds_due_q |-> range_valid)
+  else $error("plane offsets without a block");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bounds_due_q |->
                    rows_last - rows_first < wide_t'(2 * CFG.max_dim))
   else $error("strip has more rows than the accumulator ring");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> pending_q != '0)
   else $error("opacity answer without a query");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i || stale_q)
+      rsp_valid_i |-> answer_found)
+  else $error("opacity answer for no block");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q != '1)
   else $error("too many opacity queries outstanding");
@@ -319,8 +428,9 @@ module mvr_vf_opq #(
                    cmd_i.bx_last - cmd_i.bx_first < brick_idx_t'(SLOTS))
   else $error("brick window wider than the skip vector");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StRange |-> mul_due_q != '0)
-  else $error("plane offsets lost");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unasked_q <= unjudged_q &&
+                   unjudged_q <= count_q)
+  else $error("blocks out of order between asking, judging and output");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
@@ -352,8 +462,8 @@ module mvr_vf_opq #(
 
   // Drain within three cycles of the multiplier's latency during a flush
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && flush_cycles != 0 |->
-                   state_q == StIdle)
-  else $error("walk not stopped by a flush");
+                   count_q == '0)
+  else $error("blocks kept through a flush");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && mul_busy_q |->
                    flush_cycles < 32'(mul_index_q))

@@ -12,7 +12,6 @@ module mvr_vfetch #(
     input  logic                                             cmd_valid_i,
     output logic                                             cmd_ready_o,
     input  mvr_pkg::block_cmd_t                              cmd_i,
-    input  logic                                             sb_take_i,
     // Opaque flags of the compositor
     output logic                                             opq_query_valid_o,
     output mvr_pkg::bp_coord_t                               opq_query_v_o,
@@ -188,23 +187,6 @@ module mvr_vfetch #(
   assign rsp[0] = vox0_rsp_i;
   assign rsp[1] = vox1_rsp_i;
 
-  // Count the blocks taken here that the slice buffer has not taken yet
-  // The traversal hands every block to the slice buffer after the fetch, so the count
-  // cannot go below zero except after an abort, which restarts it. With skip_en the query
-  // may start one block earlier, because the neighbouring bitmap bits of a block take the
-  // slice buffer's fill one cycle each and must be queued before it reaches the block.
-  logic [3:0] ahead_q;
-  logic opq_take;
-
-  assign opq_take = cmd_valid_i && run_q && !flush && opq_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ahead_q <= '0;
-    else if (flush) ahead_q <= '0;
-    else if (opq_take && !sb_take_i) ahead_q <= ahead_q + 1'b1;
-    else if (!opq_take && sb_take_i && ahead_q != '0) ahead_q <= ahead_q - 1'b1;
-  end
-
   // Ask the compositor whether the block's rays are all opaque
   mvr_vf_opq #(
       .CFG(CFG)
@@ -216,7 +198,6 @@ module mvr_vfetch #(
       .cmd_valid_i     (cmd_valid_i && run_q && !flush),
       .cmd_ready_o     (opq_ready),
       .cmd_i           (cmd_i),
-      .hold_i          (ahead_q > {3'd0, job_cfg_i.desc.skip_en}),
       .out_valid_o     (opq_valid),
       .out_ready_i     (addr_ready_cmd && skip_push_ready),
       .out_o           (opq_cmd),
@@ -559,9 +540,6 @@ module mvr_vfetch #(
   assign idle_o = state_q == StRun && drained && !out_valid_q && !cmd_valid_i;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q != '1)
-  else $error("fetch too far ahead of the slice buffer");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush) map_valid && !map_req.peek |->
                    skip_valid)
   else $error("brick without the skip decision of its block");

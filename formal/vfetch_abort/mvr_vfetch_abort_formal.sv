@@ -81,7 +81,6 @@ module mvr_vfetch_abort_formal #(
       .cmd_valid_i         (cmd_valid_i),
       .cmd_ready_o         (cmd_ready),
       .cmd_i               (cmd_i),
-      .sb_take_i           (1'b0),
       .opq_query_valid_o   (opq_query_valid),
       .opq_query_v_o       (),
       .opq_query_seq_o     (),
@@ -306,13 +305,32 @@ module mvr_vfetch_abort_formal #(
   assert property (@(posedge clk_i)
       !rst_ni || !dut.flush || !dut.u_opq.mul_busy_q ||
       32'(flush_age_q) < 32'(dut.u_opq.mul_index_q));
-  ap_opq_state :
+  ap_opq_held :
   assert property (@(posedge clk_i)
-      !rst_ni || !dut.flush || flush_age_q == '0 || 32'(dut.u_opq.state_q) == 0);
+      !rst_ni || !dut.flush || flush_age_q == '0 || dut.u_opq.count_q == '0);
+  ap_opq_order :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (dut.u_opq.unasked_q <= dut.u_opq.unjudged_q && dut.u_opq.unjudged_q <= dut.u_opq.count_q &&
+       32'(dut.u_opq.count_q) <= 4));
+  ap_opq_range_bound :
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.range_count) <= 4);
+  ap_opq_range_age :
+  assert property (@(posedge clk_i) !rst_ni || !dut.flush || dut.u_opq.range_count == '0 ||
+      32'(dut.u_opq.range_count) + 32'(flush_age_q) <= 4);
+  ap_opq_stale :
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_opq.stale_q ||
+      (dut.flush && dut.u_opq.count_q == '0));
   ap_opq_pending :
   assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.pending_q) == $countones(
       opq_answer_q
   ));
+
+  // Take the answers still due within the compositor's latency of an abort
+  for (genvar stage = 0; stage < OpqLatency; stage++) begin : g_opq_answer
+    ap_opq_answer_age :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.flush || !opq_answer_q[stage] || 32'(flush_age_q) <= stage);
+  end
 
   for (genvar stage = 0; stage < OpqMulLatency; stage++) begin : g_opq_stage
     ap_opq_stage_age :

@@ -52,7 +52,6 @@ module tb_vfetch;
   logic [STRIP_SEQ_W-1:0] opq_query_seq;
   logic                opq_rsp_valid;
   logic [StripW-1:0]   opq_rsp_rays;
-  logic                sb_take;
   logic                opq_strip_done;
   logic [STRIP_SEQ_W-1:0] opq_strip_done_seq;
 
@@ -63,7 +62,6 @@ module tb_vfetch;
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
-      .sb_take_i    (sb_take),
       .opq_query_valid_o(opq_query_valid),
       .opq_query_v_o(opq_query_v),
       .opq_query_seq_o(opq_query_seq),
@@ -205,6 +203,8 @@ module tb_vfetch;
   int opaque_height;
   int opaque_blocks;
   int opaque_queries;
+  int opaque_ahead;
+  int opaque_held_max;
   bit block_opaque;
   longint opaque_y;
   longint opaque_step;
@@ -254,6 +254,8 @@ module tb_vfetch;
     opaque_seq_base += 100;
     opaque_blocks  = 0;
     opaque_queries = 0;
+    opaque_ahead = 0;
+    opaque_held_max = 0;
     for (int strip = 0; strip < strips; strip++) begin
       for (int v = 0; v < opaque_height; v++) begin
         opaque_rows[opaque_seq_base+strip][v] = '1;
@@ -299,6 +301,15 @@ module tb_vfetch;
     end
     return 1'b1;
   endfunction
+
+  // Count the questions asked while the brick walk is busy with an earlier block, and the
+  // blocks that the opacity query holds at once
+  always @(posedge clk) begin
+    if (rst_n && opq_query_valid) begin
+      if (!dut.u_addr.idle_o) opaque_ahead++;
+      if (int'(dut.u_opq.count_q) > opaque_held_max) opaque_held_max = int'(dut.u_opq.count_q);
+    end
+  end
 
   // Answer queries four cycles later, as the compositor does
   logic [3:0] answer_valid_q;
@@ -561,20 +572,6 @@ module tb_vfetch;
     end
   end
 
-  // Hand each taken block to the slice buffer a little later, as the traversal does
-  int blocks_taken = 0;
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      blocks_taken = 0;
-      sb_take <= 1'b0;
-    end else begin
-      if (sb_take) blocks_taken--;
-      if (cmd_valid && cmd_ready) blocks_taken++;
-      sb_take <= blocks_taken > 0 && $urandom_range(3, 0) == 0;
-    end
-  end
-
   // Check bricks in order
   always @(posedge clk) begin
     brick_ready <= ready_always || $urandom_range(3, 0) != 0;
@@ -790,7 +787,12 @@ module tb_vfetch;
                24, 9), 1'b0, 0, 100, 1'b0, 1'b1);
       $display("[%0t] %0d bricks expected skipped as opaque", $time, opaque_blocks);
       finish_job($sformatf("opacity %s", majors[m].name()));
-      $display("[%0t] %0d queries answered", $time, opaque_queries);
+      $display("[%0t] %0d queries answered, %0d of them during the walk of an earlier block, at most %0d blocks held",
+               $time, opaque_queries, opaque_ahead, opaque_held_max);
+      if (opaque_ahead == 0 || opaque_held_max < 3) begin
+        $error("opacity queries never overlapped the brick walk or held three blocks");
+        failures++;
+      end
       if (opaque_blocks == 0) begin
         $error("no brick was opaque");
         failures++;

@@ -201,6 +201,7 @@
     task term_skip();
       int signed m[3][4];
       mvr_ref_desc dense, dense_on, dense_off, opaque, sparse, opaque_off, sparse_off;
+      longint unsigned busy, render_on, render_off;
       smooth_lut(8'h71, 4095);
       smooth_lut(8'h72, 600);
 
@@ -210,10 +211,26 @@
       dense.threshold = 12'd3000;
       dense_on = with_term_skip(dense, 1);
       dense_off = with_term_skip(dense, 0);
+
+      // Run each dense job alone and count its render-stage cycles
+      // The first job also loads the LUT set, which the render stage does not count.
       env.submit(dense_on);
-      env.submit(dense_off);
+      busy = mvr_tb_stage_count::render_busy;
       run_jobs();
+      render_on = mvr_tb_stage_count::render_busy - busy;
+      env.submit(dense_off);
+      busy = mvr_tb_stage_count::render_busy;
+      run_jobs();
+      render_off = mvr_tb_stage_count::render_busy - busy;
       compare_term_skip("dense, negative sy", dense_on, dense_off);
+      if (!env.loopback) begin
+        $display("[%s] dense job: render stage busy %0d cycles with term_skip, %0d without",
+                 env.test_name, render_on, render_off);
+        if (render_on > render_off)
+          env.fail("dense, negative sy", $sformatf(
+                   "render stage busy %0d cycles with term_skip, more than the %0d without it",
+                   render_on, render_off));
+      end
 
       // Opaque then sparse with term_skip, then the same two without
       mvr_tb_views::oblique(25.0, 18.0, m);
@@ -405,40 +422,61 @@
       real views[3][2] = '{'{25.0, -30.0}, '{-35.0, 20.0}, '{3.0, 30.0}};
       int signed m[3][4];
       mvr_ref_desc first, d;
-      mvr_ref_desc jobs[3];
+      mvr_ref_desc jobs[2][3];
       longint unsigned samples = 0;
-      longint unsigned start_cycle = 0, end_cycle;
-      int unsigned reads = 0;
+      longint unsigned cycles[2];
+      int unsigned reads[2] = '{0, 0};
 
       env.set_throughput();
       mvr_tb_views::oblique(views[0][0], views[0][1], m);
       first = env.make_job("sphere", 128, 128, 128, FMT_U12, MODE_COMPOSITE, 0, m, 8'h70, 1, 0);
-      foreach (views[i]) begin
-        mvr_tb_views::oblique(views[i][0], views[i][1], m);
-        d = on_view(first, m);
-        d.skip_en = 1;
-        d.term_skip = 1;
-        env.submit(d);
-        jobs[i] = d;
-        samples += longint'(1 << d.ss_log2) * d.n[0] * d.n[1] * d.n[2];
-      end
-      env.doorbell();
-      env.wait_and_check(2000);
-      if (env.loopback) return;
 
-      foreach (env.shr.ar_log_id[i])
-        if (env.shr.ar_log_id[i] == 0) begin
-          start_cycle = env.shr.ar_log_cycle[i];
-          break;
+      // Run the three jobs with skipping on, then the same jobs with it off
+      for (int pass = 0; pass < 2; pass++) begin
+        longint unsigned start_cycle = 0, end_cycle, after;
+        after = pass == 0 ? 0 : env.shr.last_write_response(jobs[0][2].bp_base,
+                                                              jobs[0][2].bp_size);
+        $display("[throughput_skip] pass %0d, skipping %s", pass, pass == 0 ? "on" : "off");
+        foreach (views[i]) begin
+          mvr_tb_views::oblique(views[i][0], views[i][1], m);
+          d = on_view(first, m);
+          d.skip_en = pass == 0;
+          d.term_skip = pass == 0;
+          env.submit(d);
+          jobs[pass][i] = d;
+          if (pass == 0) samples += longint'(1 << d.ss_log2) * d.n[0] * d.n[1] * d.n[2];
         end
-      end_cycle = env.shr.last_write_response(jobs[2].bp_base, jobs[2].bp_size);
-      if (start_cycle == 0 || end_cycle <= start_cycle) begin
-        env.fail("throughput_skip", $sformatf(
-                 "no measurement, start %0d, end %0d", start_cycle, end_cycle));
-        return;
+        env.doorbell();
+        env.wait_and_check(2000);
+        if (env.loopback) return;
+
+        foreach (env.shr.ar_log_id[i])
+          if (env.shr.ar_log_id[i] == 0 && env.shr.ar_log_cycle[i] > after) begin
+            start_cycle = env.shr.ar_log_cycle[i];
+            break;
+          end
+        end_cycle = env.shr.last_write_response(jobs[pass][2].bp_base, jobs[pass][2].bp_size);
+        if (start_cycle == 0 || end_cycle <= start_cycle) begin
+          env.fail("throughput_skip", $sformatf(
+                   "no measurement in pass %0d, start %0d, end %0d", pass, start_cycle,
+                   end_cycle));
+          return;
+        end
+        cycles[pass] = end_cycle - start_cycle;
+        foreach (jobs[pass][i]) reads[pass] += env.fetch_of[jobs[pass][i].job_id].reads;
       end
-      foreach (jobs[i]) reads += env.fetch_of[jobs[i].job_id].reads;
+
+      // Compare images and cycles of the two passes
+      foreach (views[i])
+        if (record_of(jobs[0][i].job_id).crc != record_of(jobs[1][i].job_id).crc)
+          env.fail("throughput_skip", $sformatf("view %0d: crc with skipping %08h, without %08h",
+                   i, record_of(jobs[0][i].job_id).crc, record_of(jobs[1][i].job_id).crc));
       $display("[throughput_skip] %0d sample positions in %0d cycles: %0.2f%% of 8 samples per cycle with skip_en and term_skip, %0d brick reads (the target of 85%% applies to top/throughput only)",
-               samples, end_cycle - start_cycle, 100.0 * samples / (8.0 * (end_cycle - start_cycle)),
-               reads);
+               samples, cycles[0], 100.0 * samples / (8.0 * cycles[0]), reads[0]);
+      $display("[throughput_skip] the same jobs without skipping: %0d cycles, %0.2f%% of 8 samples per cycle, %0d brick reads",
+               cycles[1], 100.0 * samples / (8.0 * cycles[1]), reads[1]);
+      if (cycles[0] > cycles[1])
+        env.fail("throughput_skip", $sformatf(
+                 "skipping on takes %0d cycles, more than the %0d with it off", cycles[0],
+                 cycles[1]));
     endtask

@@ -850,6 +850,7 @@ package mvr_pkg;
   // dz in object order
   localparam int unsigned NEIGHBOUR_N = 9;
   localparam int unsigned NEIGHBOUR_W = 4;
+  localparam int unsigned RUN_W = 5;  // bitmap lookup of up to 32 bricks of one line
   localparam logic [NEIGHBOUR_W-1:0] NEIGHBOUR_SELF = 4'd4;
 
   typedef logic [NEIGHBOUR_N-1:0] neighbours_t;  // one bit per neighbour
@@ -868,8 +869,9 @@ package mvr_pkg;
     logic [BRICK_ROW_W-1:0] map_bit;    // occupancy bitmap bit index
     logic                   first;      // first and last brick of the block
     logic                   last;
-    logic                   peek;       // bitmap bit only, for a neighbouring row or layer
+    logic                   peek;       // bitmap bits only, of the block's rows and layers
     logic [NEIGHBOUR_W-1:0] neighbour;
+    logic [RUN_W-1:0]       run;        // bricks of a bitmap lookup, less one
   } vf_req_t;
 
   // Brick to the slice buffer, voxels normalised, in object order i + 4j + 16k

@@ -379,6 +379,7 @@ module mvr_top #(
       .cmd_valid_i  (vf_blk_valid),
       .cmd_ready_o  (vf_blk_ready),
       .cmd_i        (vf_blk),
+      .sb_take_i    (sb_blk_valid && sb_blk_ready),
       .opq_query_valid_o(opq_query_valid),
       .opq_query_v_o(opq_query_v),
       .opq_query_seq_o(opq_query_seq),

@@ -220,8 +220,9 @@ module mvr_vf_addr (
   assign slot = {obj_x_q[IdxW-1:3], skew};
   assign brick_index = line_vox_q + RowW'(slot);
   // Name the row being walked
-  // With skipping on, the eight neighbouring rows and layers are walked first for their
-  // bitmap bits alone, so that the block's own bricks arrive last.
+  // With skipping on, the eight neighbouring rows and layers and then the block's own row
+  // are walked for their bitmap bits alone, and the block's own bricks come last, so that
+  // they find the line of their own row still held.
   always_comb begin
     if (row_step_q < 4'd4) neighbour = NEIGHBOUR_W'(row_step_q);
     else if (row_step_q < 4'd8) neighbour = NEIGHBOUR_W'(row_step_q + 1'b1);
@@ -245,8 +246,30 @@ module mvr_vf_addr (
     if (neighbour_z > 0) neighbour_offset = neighbour_offset + stride_z_q;
   end
 
+  // Look up a run of bricks whose bits are consecutive within one bitmap line
+  // Only rows along object x have consecutive bits, so other rows look up one brick at a
+  // time.
+  logic peek;
+  logic [RowW-1:0] map_bit;
+  logic [RowW-1:0] left;
+  logic [RowW-1:0] line_left;
+  logic [RUN_W-1:0] run;
+
+  assign peek = row_step_q != 4'd9;
+  assign map_bit = line_map_q + RowW'(obj_x_q) + neighbour_offset;
+  assign left = RowW'(bx_last_q - px_q);
+  assign line_left = RowW'(AXI_DATA_W - 1) - RowW'(map_bit[$clog2(AXI_DATA_W)-1:0]);
+
+  always_comb begin
+    run = '0;
+    if (peek && job_cfg_i.setup.major == AXIS_Z) begin
+      run = RUN_W'(left < line_left ? left : line_left);
+      if (left >= RowW'(2 ** RUN_W) && line_left >= RowW'(2 ** RUN_W)) run = '1;
+    end
+  end
+
   assign load = state_q == StRun && neighbour_valid && (!req_valid_q || req_ready_i);
-  assign last_brick = px_q == bx_last_q;
+  assign last_brick = px_q + brick_idx_t'(run) == bx_last_q;
   assign row_done = state_q == StRun && (!neighbour_valid || (load && last_brick));
 
   // Walk the block
@@ -255,13 +278,13 @@ module mvr_vf_addr (
       state_q    <= StIdle;
       row_step_q <= '0;
     end else begin
-      if (start) row_step_q <= job_cfg_i.desc.skip_en ? 4'd0 : 4'd8;
+      if (start) row_step_q <= job_cfg_i.desc.skip_en ? 4'd0 : 4'd9;
       else if (row_done) row_step_q <= row_step_q + 1'b1;
       case (state_q)
         StIdle: if (start) state_q <= StRowMul;
         StRowMul: if (row_valid) state_q <= StLineMul;
         StLineMul: if (line_valid) state_q <= StRun;
-        default: if (flush_i || (row_done && row_step_q == 4'd8)) state_q <= StIdle;
+        default: if (flush_i || (row_done && row_step_q == 4'd9)) state_q <= StIdle;
       endcase
     end
   end
@@ -283,7 +306,7 @@ module mvr_vf_addr (
         bx_last_q  <= cmd_i.bx_last;
       end
       if (row_done) px_q <= bx_first_q;
-      else if (load) px_q <= px_q + 1'b1;
+      else if (load) px_q <= px_q + brick_idx_t'(run) + 1'b1;
     end
   end
 
@@ -349,7 +372,7 @@ module mvr_vf_addr (
       case (job_cfg_i.setup.major)
         AXIS_X:  obj_y_q <= obj_y_q + 1'b1;
         AXIS_Y:  obj_z_q <= obj_z_q + 1'b1;
-        default: obj_x_q <= obj_x_q + 1'b1;
+        default: obj_x_q <= obj_x_q + brick_idx_t'(run) + 1'b1;
       endcase
     end
   end
@@ -373,11 +396,12 @@ module mvr_vf_addr (
       req_q.addr <= job_cfg_i.desc.vol_base +
           (AXI_ADDR_W'(brick_index) << (job_cfg_i.desc.format == FMT_U8 ? 6 : 7));
       req_q.port <= slot[0];
-      req_q.map_bit <= line_map_q + RowW'(obj_x_q) + neighbour_offset;
+      req_q.map_bit <= map_bit;
       req_q.first <= px_q == bx_first_q;
       req_q.last <= last_brick;
-      req_q.peek <= neighbour != NEIGHBOUR_SELF;
+      req_q.peek <= peek;
       req_q.neighbour <= neighbour;
+      req_q.run <= run;
     end
   end
 

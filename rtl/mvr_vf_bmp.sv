@@ -19,6 +19,7 @@ module mvr_vf_bmp #(
     output mvr_pkg::vf_req_t             out_o,
     output logic                         out_empty_o,
     output logic                         out_error_o,
+    output logic [   2**mvr_pkg::RUN_W-1:0] out_bits_o,
     // Line reads on voxel port 0
     output logic                         ar_valid_o,
     input  logic                         ar_ready_i,
@@ -223,6 +224,13 @@ module mvr_vf_bmp #(
   assign out_error_o = queue_out.use_map && line_err_q[target];
   assign out_empty_o = queue_out.use_map && !line_err_q[target] &&
       !line_data_q[target][queue_out.offset];
+
+  // Give the bits of a run of bricks, counting an erroring line as occupied
+  axi_data_t line_shifted;
+
+  assign line_shifted = line_data_q[target] >> queue_out.offset;
+  assign out_bits_o = !queue_out.use_map || line_err_q[target] ? '1 :
+      line_shifted[2**RUN_W-1:0];
 
   assign release_previous = out_fire && queue_out.use_map && queue_out.new_line && current_q;
   assign release_target = out_fire && queue_out.use_map && queue_out.req.last;

@@ -201,7 +201,8 @@
     task term_skip();
       int signed m[3][4];
       mvr_ref_desc dense, dense_on, dense_off, opaque, sparse, opaque_off, sparse_off;
-      longint unsigned busy, render_on, render_off;
+      mvr_ref_desc dense_warm;
+      longint unsigned cycles_on, cycles_off;
       smooth_lut(8'h71, 4095);
       smooth_lut(8'h72, 600);
 
@@ -212,24 +213,26 @@
       dense_on = with_term_skip(dense, 1);
       dense_off = with_term_skip(dense, 0);
 
-      // Run each dense job alone and count its render-stage cycles
-      // The first job also loads the LUT set, which the render stage does not count.
+      // Run the dense jobs one at a time and compare their record cycle counts
+      // The job without term_skip runs twice, so that the first run loads the LUT set and
+      // the compared pair finds it loaded.
+      dense_warm = with_term_skip(dense, 0);
+      env.submit(dense_warm);
+      run_jobs();
       env.submit(dense_on);
-      busy = mvr_tb_stage_count::render_busy;
       run_jobs();
-      render_on = mvr_tb_stage_count::render_busy - busy;
       env.submit(dense_off);
-      busy = mvr_tb_stage_count::render_busy;
       run_jobs();
-      render_off = mvr_tb_stage_count::render_busy - busy;
       compare_term_skip("dense, negative sy", dense_on, dense_off);
       if (!env.loopback) begin
-        $display("[%s] dense job: render stage busy %0d cycles with term_skip, %0d without",
-                 env.test_name, render_on, render_off);
-        if (render_on > render_off)
+        cycles_on = record_of(dense_on.job_id).cycles;
+        cycles_off = record_of(dense_off.job_id).cycles;
+        $display("[%s] dense job: %0d cycles with term_skip, %0d without", env.test_name,
+                 cycles_on, cycles_off);
+        if (cycles_on > cycles_off)
           env.fail("dense, negative sy", $sformatf(
-                   "render stage busy %0d cycles with term_skip, more than the %0d without it",
-                   render_on, render_off));
+                   "%0d cycles with term_skip, more than the %0d without it", cycles_on,
+                   cycles_off));
       end
 
       // Opaque then sparse with term_skip, then the same two without

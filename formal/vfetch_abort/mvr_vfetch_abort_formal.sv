@@ -81,6 +81,7 @@ module mvr_vfetch_abort_formal #(
       .cmd_valid_i         (cmd_valid_i),
       .cmd_ready_o         (cmd_ready),
       .cmd_i               (cmd_i),
+      .sb_take_i           (1'b0),
       .opq_query_valid_o   (opq_query_valid),
       .opq_query_v_o       (),
       .opq_query_seq_o     (),

@@ -52,6 +52,7 @@ module tb_vfetch;
   logic [STRIP_SEQ_W-1:0] opq_query_seq;
   logic                opq_rsp_valid;
   logic [StripW-1:0]   opq_rsp_rays;
+  logic                sb_take;
   logic                opq_strip_done;
   logic [STRIP_SEQ_W-1:0] opq_strip_done_seq;
 
@@ -62,6 +63,7 @@ module tb_vfetch;
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
+      .sb_take_i    (sb_take),
       .opq_query_valid_o(opq_query_valid),
       .opq_query_v_o(opq_query_v),
       .opq_query_seq_o(opq_query_seq),
@@ -451,8 +453,17 @@ module tb_vfetch;
           block.u_first = bp_coord_t'(4 * base_first);
           block.u_last = bp_coord_t'(4 * base_first + $urandom_range(StripW - 1, 8));
           cmd_queue.push_back(block);
-          // Expect the bitmap bits of the neighbouring rows and layers first
+          // Expect the empty neighbouring bricks of each column whose own brick is used
+          // first, by row and then column
           if (!block.empty && skip) begin
+            bit own_skipped[int];
+            for (int px = base_first; px <= base_last; px++) begin
+              int ox, oy, oz;
+              to_object(major, px, int'(block.brow), int'(block.bz), ox, oy, oz);
+              own_skipped[px] = (opacity && brick_is_opaque(block, px)) ||
+                  (!map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8] &&
+                   !bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128));
+            end
             for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
               int ny_row;
               int nz_layer;
@@ -464,18 +475,19 @@ module tb_vfetch;
                 int ox, oy, oz;
                 expect_brick_t e;
                 to_object(major, px, ny_row, nz_layer, ox, oy, oz);
+                if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
+                  map_error_bricks++;
+                  continue;
+                end
+                if (map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8])
+                  continue;
+                if (own_skipped[px]) continue;
                 e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
                 e.peek = 1'b1;
                 e.neighbour = NEIGHBOUR_W'(neighbour);
                 e.voxels = '0;
-                e.skipped =
-                    !map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8];
+                e.skipped = 1'b1;
                 e.poisoned = 1'b0;
-                if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
-                  e.skipped  = 1'b0;
-                  e.poisoned = 1'b1;
-                  map_error_bricks++;
-                end
                 expect_queue.push_back(e);
               end
             end
@@ -569,6 +581,20 @@ module tb_vfetch;
         cmd_valid <= 1'b1;
         cmd <= cmd_queue[0];
       end
+    end
+  end
+
+  // Hand each taken block to the slice buffer a little later, as the traversal does
+  int blocks_taken = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      blocks_taken = 0;
+      sb_take <= 1'b0;
+    end else begin
+      if (sb_take) blocks_taken--;
+      if (cmd_valid && cmd_ready) blocks_taken++;
+      sb_take <= blocks_taken > 0 && $urandom_range(3, 0) == 0;
     end
   end
 

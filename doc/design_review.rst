@@ -3,7 +3,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it step by step (DR-1 to DR-18). A second review of the
-plan added six cases (R2-1 to R2-6). Every finding below is a case that failed on the plan
+plan added six cases (R2-1 to R2-6). A third review, of a change to the bitmap reads and
+the opacity query, added nine cases (R3-1 to R3-9) against a draft that read every bitmap
+bit once per strip. That reading was not built, so several of its fixes remove the draft's
+text. Every finding below is a case that failed on the plan
 as it stood, and every fix is in the architecture and in the interface specification. A
 test or run that covers a finding must fail on the unfixed design.
 
@@ -139,3 +142,48 @@ Findings
      - Serious
      - The reflectance table holds 17x17 grid points per face and is read with bilinear weights.
      - ``unit/illum``: bilinear reflectance against the model. ``dv/model/mvr_accuracy.py`` on the reference model: every phantom meets the limits with gradient-magnitude modulation; the sphere with flat-region lighting does not (see the known issues). ``top/accuracy`` on the design's base planes gives the same figures.
+   * - R3-1
+     - A draft rule read every bitmap bit once per strip yet let a line be read again for other bits, so bits came back twice, and keeping it for views along object x or y needed up to 1,280 held lines.
+     - Serious
+     - The rule was dropped. The fetch reads, for every block, one beat for each run of bricks of a row that falls in the beat, and a beat can be read again for later blocks.
+     - ``unit/vfetch``: the bitmap reads of every skip job go to port 0 as one-beat bursts and the brick stream matches the bitmap. Reading each bit once per strip is listed in the known issues as not built.
+   * - R3-2
+     - A line read that errs after an earlier good read of the same line poisoned bricks that earlier blocks had already skipped or fetched clean, at a point of the walk the draft left free, so the base plane was not defined.
+     - Serious
+     - No bit is kept past the block that read it, the erroring beat counts as occupied and poisoned for that block only, and a test relies only on ``uncorrected`` being nonzero after a bitmap error.
+     - ``top/skip_errors`` and the bitmap error job of ``unit/vfetch``: erroring beats make their bricks occupied and poisoned with the image bit-exact.
+   * - R3-3
+     - Bits held across strips kept a line that erred in one strip as occupied but no longer poisoned in the next.
+     - Serious
+     - Nothing is held past a block, so every strip reads its own beats.
+     - ``unit/vfetch``: skip and bitmap error jobs over several strips.
+   * - R3-4
+     - The draft counted an erroring line once per read, against the error rules, which count an error response and a missing RLAST of the same beat separately.
+     - Serious
+     - The sentence was removed, and the error rules count every read.
+     - ``unit/vfetch``: the bitmap length job counts both events of a beat that has both.
+   * - R3-5
+     - The draft dropped a line read whose address was presented but not yet accepted, which lowers ARVALID without a handshake.
+     - Serious
+     - The sentence was removed. The fetch keeps a presented address valid until it is accepted and drops only a line read that waits behind the brick reads' grant and was never presented.
+     - ``formal/vfetch_abort`` (fetch and bmp): port 0's address stays stable until accepted and no new address is presented during an abort. ``unit/vfetch``: the abort jobs count the addresses dropped before they were presented.
+   * - R3-6
+     - Line reads only one row and layer ahead of the bricks made every fetched block wait a line round trip.
+     - Minor
+     - Line reads are not run ahead. The fetch looks up a run of bits per cycle and sends the slice buffer only the empty neighbouring bricks of used columns.
+     - ``top/throughput_skip``: the three 128-cubed jobs with skipping on and off in one run.
+   * - R3-7
+     - The draft's held bits formed an on-chip array of up to several thousand bits with no SECDED, log array or error effect stated.
+     - Minor
+     - No bit array is held. A block's footprint bits are reset flops cleared at the block's last brick. The bitmap lookup's four 128-bit lines are plain flops, which is listed in the known issues.
+     - None. The weakness is listed in the known issues.
+   * - R3-8
+     - The draft did not say that the compositor answers every question across an abort, so the next job's first answers could be taken as stale ones and paired with the wrong beams.
+     - Minor
+     - The specification states that every question is answered in order across an abort and that the fetch asks nothing until every due answer has been taken.
+     - ``formal/vfetch_abort`` (fetch): the answers due are counted across the abort and the fetch is idle within the bound. ``top/skip_abort``: aborts of jobs with ``term_skip`` with the next jobs bit-exact.
+   * - R3-9
+     - The draft said that bricks of the next strip are read in full until the compositor reaches that strip, which is wrong with ``skip_en``.
+     - Minor
+     - The sentence was removed.
+     - None, a wording fix.

@@ -729,22 +729,14 @@ bricks in the same x window of the eight neighbouring brick rows and layers that
 the volume. This includes the apron rows and layers of a subvolume strip, which lie
 outside its tile but inside the volume. Only the block's own bricks are fetched.
 
-The bitmap is read in whole lines, each line one 16-byte beat read as a burst of one beat
-on voxel port 0. Within a strip, each bitmap bit that the strip's blocks need is read from
-memory exactly once. The fetch keeps the bits of the brick rows and layers that later
-blocks of the strip still need, and it reads a line only for bits it does not hold. A
-line can be read again for other bits, in the same strip or a later one. Line reads run
-ahead of the brick reads by up to one brick row and one layer of the strip, and they are
-interleaved with brick reads on port 0 in no fixed order. The footprint occupancy of each
-brick is formed in the cycle the brick is issued, so skipping costs no cycle per
-neighbouring brick.
-
-A bitmap line with an error response, or one of the wrong length, is counted and logged
-once for its one read. Every bit it would have given is taken as 1 and poisoned for the
-rest of the strip, for the bricks that are fetched and for the footprint of every block
-that names them. An abort, or the end of the job, forgets every held bit. Line reads
-already accepted are drained with the job's other reads, and a line read whose address
-has not been accepted is dropped.
+For every block the fetch reads the bitmap bits of the eight neighbouring rows and then
+of the block's own row, one beat for each run of bricks of a row that falls in the beat,
+and the block's own bricks then use the beat of their row that was read last. A bitmap
+beat is therefore read several times per block and again for later blocks, and an
+erroring bitmap beat is counted and logged once for each read. A test can rely only on
+``uncorrected`` being nonzero after a bitmap error. A bitmap error on a neighbouring row's
+beat makes its bricks count as occupied for the footprint, as it does for the bricks that
+are fetched.
 
 Compositing
 ~~~~~~~~~~~
@@ -799,16 +791,18 @@ sample.
 The fetch asks the compositor for one beam per cycle, each question naming the strip
 sequence number of its block. The compositor answers in order, and only for the strip
 whose samples are entering it. A question about any other strip answers that no ray is
-opaque. The fetch asks as soon as it takes a block from the traversal, and it does not
-wait for the slice buffer to take earlier blocks. Up to four blocks can have questions
-in flight or answers waiting for their bricks, so the questions of a block overlap the
-brick reads of the blocks before it. Because a ray's flag is never cleared within its
-strip, an answer given early can only call fewer rays opaque than a later one, and a
-block of a strip that the compositor has not reached yet is never skipped. Bricks of the
-next strip are therefore read in full until the compositor reaches that strip, and the
-decision for a block is as old as its questions, which costs skipped bricks but never
-changes the image. An abort drops the questions' blocks, and answers still due after it
-are taken and ignored.
+opaque. The fetch holds up to four blocks between the traversal and the brick walk, and
+it asks about a block once the slice buffer has taken the block three places before it,
+so the questions of a block overlap the brick reads of the blocks before it. Once an
+answer has named an opaque ray of the strip within the base plane, the fetch waits
+instead until the slice buffer has taken the block just before (with ``skip_en``, the
+block two places before), so that the flags are more recent where they can skip bricks.
+Because a ray's flag is never cleared within its strip, an answer given early can only
+call fewer rays opaque than a later one, and a block of a strip that the compositor has
+not reached yet is never skipped. The decision for a block is as old as its questions,
+which costs skipped bricks but never changes the image. The compositor answers every question in order, also
+across an abort. An abort drops the blocks held, and the fetch takes and ignores the
+answers still due before it asks about the next block.
 
 Once every ray of every row of a strip is opaque (BH rows), the strip stops early. The
 fetch reads no further brick of the strip, and the issue stage issues none of its

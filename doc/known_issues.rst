@@ -215,7 +215,17 @@ Weaknesses
   the record, so images, status and counts are unchanged. The slice-buffer and gradient
   unit tests report the lanes affected.
 * With ``skip_en`` an erroring bitmap beat is counted once per read, and the bitmap bits
-  of neighbouring brick rows and layers are read again for each block.
+  of neighbouring brick rows and layers are read again for each block. Keeping bitmap
+  lines in a buffer so that each bit is read once per strip is not built. A run of bits
+  is looked up in one cycle only along object x, so views with major axis X or Y still
+  look up one brick per cycle, nine per fetched brick.
+* The bitmap lookup keeps its four 128-bit lines in plain flops without SECDED.
+* The changed fetch units (``mvr_vf_addr``, ``mvr_vf_bmp``, ``mvr_vf_opq`` and
+  ``mvr_vfetch``) have not been synthesized since the bitmap runs and the opacity query's
+  four blocks were added. The run length adds a compare after the bitmap bit's sum in the
+  address walk.
+* Dropping groups whose samples cannot change the result is not built.
+* The early strip stop does not count rays that get no further sample as finished.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and

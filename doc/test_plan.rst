@@ -459,6 +459,18 @@ Empty-brick and opacity skipping
    * - Early strip stop when every row is opaque
      - ``top/term_stop``
      - ``ok_term_skip``
+   * - Footprint occupancy from one lookup per run of bitmap bits, with only empty
+       neighbouring bricks of used columns sent to the slice buffer
+     - ``unit/vfetch`` (the expected brick stream of every skip job)
+     - ``ok_skip_en``
+   * - Opacity questions of several blocks in flight, overlapping the brick walk
+     - ``unit/vfetch`` (the opacity jobs count the questions asked during the walk of
+       an earlier block and the blocks held at once)
+     - ``ok_term_skip``
+   * - Skipping on takes no more cycles than skipping off on the same jobs
+     - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run),
+       ``top/term_skip`` (the dense job's record cycles, both ways)
+     - ``ok_term_skip``
    * - Opacity sequence RAM counted and logged as ``ARR_ACCUM``
      - ``top/skip_ecc``
      - ``ecc_corr_accum``

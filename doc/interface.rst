@@ -729,10 +729,12 @@ bricks in the same x window of the eight neighbouring brick rows and layers that
 the volume. This includes the apron rows and layers of a subvolume strip, which lie
 outside its tile but inside the volume. Only the block's own bricks are fetched.
 
-For every block the fetch reads the bitmap bits of the eight neighbouring rows and then
-of the block's own row, one beat for each run of bricks of a row that falls in the beat,
-and the block's own bricks then use the beat of their row that was read last. A bitmap
-beat is therefore read several times per block and again for later blocks, and an
+For every block the fetch looks up the bitmap bits of the eight neighbouring rows and then
+of the block's own row, in that order, and reads a beat whenever the next bits lie in
+another beat than the last one read. Rows that follow each other in this order and fall
+in one beat share one read, and the block's own bricks use the beat of their own row that
+was read last. Every block starts with a read of its own. A bitmap beat is therefore read
+several times per block and again for later blocks, and an
 erroring bitmap beat is counted and logged once for each read. A test can rely only on
 ``uncorrected`` being nonzero after a bitmap error. A bitmap error on a neighbouring row's
 beat makes its bricks count as occupied for the footprint, as it does for the bricks that

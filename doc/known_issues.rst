@@ -254,13 +254,16 @@ Weaknesses
   pending line reads. It rests on the lookup's own proof, whose memory returns beats only
   on line reads in flight, because the fetch sends every other port 0 beat to the reorder
   buffer.
-* With ``term_skip`` the fetch asks about a block only once the slice buffer has taken the
-  block before it, so the decision is made about one block ahead of the compositor and
-  small volumes skip few bricks. The dense job of ``top/term_skip`` takes 16,292 cycles
-  with it, against 13,756 before opacity skipping was built. The compositor answers only
-  for the strip whose samples are entering it, and rays that never get a sample (corners
-  of a sheared base plane) never turn opaque, so strips at oblique views rarely stop
-  early. A supervolume strip that holds only part of the rows never stops early.
+* With ``term_skip`` the fetch asks about a block three blocks ahead of the slice buffer,
+  and only one block ahead (two with ``skip_en``) once an answer of the strip has named an
+  opaque ray, so small volumes skip few bricks. In ``top/term_skip`` the dense job reads
+  251 bricks with ``term_skip`` against 260 without, in 6,629 against 6,722 cycles (record
+  cycle counts, each job alone after the LUT set was loaded), and the opaque job reads
+  191 against 192. With a lead of two or three blocks throughout, the opaque job read
+  as many bricks as without ``term_skip``. The compositor answers only for the strip whose
+  samples are entering it, and rays that never get a sample (corners of a sheared base
+  plane) never turn opaque, so strips at oblique views rarely stop early. A supervolume
+  strip that holds only part of the rows never stops early.
 * A tiled job is much slower than the same volume untiled: the 48-cubed job of
   ``top/super_cycles`` takes 88,276 cycles in 2x2x2 tiles at MAX_DIM 32, against
   35,802 untiled and 45,195 as one tile with its clear and partial loads

@@ -221,8 +221,7 @@ module mvr_vf_addr (
   assign brick_index = line_vox_q + RowW'(slot);
   // Name the row being walked
   // With skipping on, the eight neighbouring rows and layers and then the block's own row
-  // are walked for their bitmap bits alone, and the block's own bricks come last, so that
-  // they find the line of their own row still held.
+  // are walked for their bitmap bits alone, and the block's own bricks come last.
   always_comb begin
     if (row_step_q < 4'd4) neighbour = NEIGHBOUR_W'(row_step_q);
     else if (row_step_q < 4'd8) neighbour = NEIGHBOUR_W'(row_step_q + 1'b1);
@@ -273,12 +272,24 @@ module mvr_vf_addr (
   assign row_done = state_q == StRun && (!neighbour_valid || (load && last_brick));
 
   // Walk the block
+  // The first and last marks span every row of the block, so that the bitmap lookup keeps
+  // a line from one row to the next and the own bricks use the line of their own row.
+  logic [3:0] first_step;
+  logic [3:0] first_step_q;
+
+  assign first_step = job_cfg_i.desc.skip_en ? 4'd0 : 4'd9;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) first_step_q <= '0;
+    else if (start) first_step_q <= first_step;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= StIdle;
       row_step_q <= '0;
     end else begin
-      if (start) row_step_q <= job_cfg_i.desc.skip_en ? 4'd0 : 4'd9;
+      if (start) row_step_q <= first_step;
       else if (row_done) row_step_q <= row_step_q + 1'b1;
       case (state_q)
         StIdle: if (start) state_q <= StRowMul;
@@ -397,8 +408,8 @@ module mvr_vf_addr (
           (AXI_ADDR_W'(brick_index) << (job_cfg_i.desc.format == FMT_U8 ? 6 : 7));
       req_q.port <= slot[0];
       req_q.map_bit <= map_bit;
-      req_q.first <= px_q == bx_first_q;
-      req_q.last <= last_brick;
+      req_q.first <= px_q == bx_first_q && row_step_q == first_step_q;
+      req_q.last <= last_brick && row_step_q == 4'd9;
       req_q.peek <= peek;
       req_q.neighbour <= neighbour;
       req_q.run <= run;

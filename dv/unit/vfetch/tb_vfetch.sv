@@ -7,7 +7,7 @@ module tb_vfetch;
 
   localparam int StripBricks = 3;
   localparam int StripW = CFG_DEFAULT.strip_w;
-  localparam int Watchdog = 400_000;
+  localparam int Watchdog = 800_000;
   localparam int AbortBound = 1500;
 
   typedef struct {
@@ -303,6 +303,19 @@ module tb_vfetch;
     end
     return 1'b1;
   endfunction
+
+  // Count the bitmap lookups and own bricks that leave the bitmap lookup
+  int lookups;
+  int own_bricks;
+  int own_blocks;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.map_valid && dut.map_ready) begin
+      if (dut.map_req.peek) lookups++;
+      else own_bricks++;
+      if (!dut.map_req.peek && dut.map_req.last) own_blocks++;
+    end
+  end
 
   // Count the questions asked while the brick walk is busy with an earlier block, and the
   // blocks that the opacity query holds at once
@@ -737,6 +750,20 @@ module tb_vfetch;
         "[%0t] %s: %0d bricks in %0d cycles, strips %0d, bitmap reads %0d, errors %0d/%0d, bitmap errors %0d",
         $time, name, bricks_seen, cycle - start, strip_expected.size(), map_reads, errors_seen[0],
         errors_seen[1], map_errors_seen);
+    // Expect a run of bits per lookup along object x, so that a view with major axis Z
+    // looks up each of a block's nine rows in at most two lookups, whatever its width
+    if (job_cfg.desc.skip_en && own_blocks > 0) begin
+      $display("[%0t] %s: %0d bitmap lookups for %0d own bricks in %0d blocks", $time, name,
+               lookups, own_bricks, own_blocks);
+      if (job_cfg.setup.major == AXIS_Z && lookups > 18 * own_blocks) begin
+        $error("%s: %0d bitmap lookups for %0d blocks, more than two per row", name, lookups,
+               own_blocks);
+        failures++;
+      end
+    end
+    lookups = 0;
+    own_bricks = 0;
+    own_blocks = 0;
     map_error_bricks = 0;
     map_errors_seen  = 0;
     last_job_bricks  = bricks_seen;

@@ -127,9 +127,10 @@ Targets
        k-induction at depth 6, and the voxel fetch's abort drain bounds (bitmap lookup,
        reorder buffers and the fetch with its opacity query) by k-induction at depth 4
        to 12, with stray beats and bursts of any length from the memory. The reorder
-       buffer at its built size is bounded to depth 10. On the current design the nine
-       tasks of ``formal/rob`` and ``formal/vfetch_abort`` were run again and pass. The
-       other tasks read no file changed since their last run. Many of the
+       buffer at its built size is bounded to depth 10. On the current design the six
+       tasks of ``formal/vfetch_abort`` were run again and pass, with the fetch harness
+       holding invariants for the opacity query's held blocks and the answers still due
+       after an abort. The other tasks read no file changed since their last run. Many of the
        proved properties need the harnesses' scoreboards and memory models and are not
        assertions that the simulator runs (see Weaknesses). The run is part of the test
        command.
@@ -218,7 +219,11 @@ Weaknesses
   of neighbouring brick rows and layers are read again for each block. Keeping bitmap
   lines in a buffer so that each bit is read once per strip is not built. A run of bits
   is looked up in one cycle only along object x, so views with major axis X or Y still
-  look up one brick per cycle, nine per fetched brick.
+  take ten cycles per brick column of a block (eight neighbouring rows, the own row and
+  the own brick), one more than before the own row was looked up first. A bitmap line is
+  kept from one row of a block to the next only while the rows fall in it, and with
+  major axis Y every brick of a row lies in a line of its own. In ``unit/vfetch`` such
+  jobs read about one bitmap line per lookup, with four line reads in flight.
 * The bitmap lookup keeps its four 128-bit lines in plain flops without SECDED.
 * The changed fetch units (``mvr_vf_addr``, ``mvr_vf_bmp``, ``mvr_vf_opq`` and
   ``mvr_vfetch``) have not been synthesized since the bitmap runs and the opacity query's

@@ -29,6 +29,11 @@ Failing tests
        gradient there is small and can point along -Z (face 5, unlit). With a GM table
        whose diffuse and specular factors rise from zero with the gradient magnitude,
        every phantom meets the limits.
+   * - ``top/throughput_skip``
+     - The run, which renders the three 128-cubed jobs with skipping on and then off,
+       did not finish within the test command's 1,800 seconds on a heavily loaded
+       machine, so the comparison of the two passes has not been made on the current
+       design.
 
 Targets
 -------
@@ -55,14 +60,15 @@ Targets
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - 27.82%
-     - Measured by ``make test`` (``top/throughput_skip``) on the same workload with a
-       sphere bitmap: 6,291,456 sample positions in 2,826,555 cycles, with 30,836 brick
-       reads. All jobs are bit-exact. The issue stage waits for staged voxels in 69.5%
-       of steady-state cycles. The fetch reads the bitmap bits of the eight neighbouring
-       brick rows and layers of every block, the fill takes one entry per brick and
-       cycle, and with ``term_skip`` the fetch waits until the slice buffer has taken a
-       block before it asks about the next one.
+     - Not measured
+     - ``make test`` (``top/throughput_skip``) now runs the three jobs of
+       ``top/throughput`` on a sphere bitmap with skipping on and then the same jobs with
+       it off, checks that both give the same images, and fails when skipping on takes
+       more cycles. On the current design its run did not finish within the test
+       command's limit of 1,800 seconds on a heavily loaded machine, so it counts as
+       failing (see Failing tests). Before the bitmap runs and the opacity query's lead
+       were built it gave 27.82% of 8 samples per cycle (2,826,555 cycles, 30,836 brick
+       reads), against 89.19% without skipping.
    * - Recovery, 1,500 cycles
      - 22 to 90 cycles
      - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting, 62 to

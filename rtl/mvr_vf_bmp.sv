@@ -332,7 +332,7 @@ module mvr_vf_bmp #(
   assign idle_o = !queue_valid && line_pending_q == '0 && !ar_valid_q && line_count_q == '0;
 
   logic unused_cfg;
-  assign unused_cfg = ^job_cfg_i;
+  assign unused_cfg = ^{job_cfg_i, line_shifted};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid == (queue_count != '0))

@@ -173,6 +173,7 @@ module mvr_vf_opq #(
   // Name the oldest block still waiting for its plane offsets
   // Products come back in command order, so the entries that wait for them form a queue.
   logic [EntryW-1:0] range_slot;
+  logic range_ready;
   logic range_valid;
   logic [$clog2(DEPTH+1)-1:0] range_count;
 
@@ -183,7 +184,7 @@ module mvr_vf_opq #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(accept && wanted),
-      .push_ready_o(),
+      .push_ready_o(range_ready),
       .push_data_i (write_q),
       .pop_valid_o (range_valid),
       .pop_ready_i (bounds_due_q || (flush_i && range_valid)),
@@ -435,7 +436,8 @@ module mvr_vf_opq #(
 
   // Fields read elsewhere
   logic unused_cfg;
-  assign unused_cfg = ^{job_cfg_i, range_count};
+  assign unused_cfg = ^{job_cfg_i, range_count, range_ready, mul_cmd_q, range_cmd, ask_entry,
+                       judge_entry};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) bounds_due_q |-> range_valid)

@@ -402,7 +402,7 @@ module mvr_vfetch #(
           logic [SlotW-1:0] index;
           index = SlotW'(slot) - lookup_slot;
           if (SlotW'(slot) >= lookup_slot && index <= SlotW'(map_req.run)) begin
-            near_empty_q[map_req.neighbour][slot] <= !map_bits[index];
+            near_empty_q[map_req.neighbour][slot] <= !map_bits[RUN_W'(index)];
           end
         end
       end

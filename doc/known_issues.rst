@@ -30,10 +30,11 @@ Failing tests
        whose diffuse and specular factors rise from zero with the gradient magnitude,
        every phantom meets the limits.
    * - ``top/throughput_skip``
-     - The run, which renders the three 128-cubed jobs with skipping on and then off,
-       did not finish within the test command's 1,800 seconds on a heavily loaded
-       machine, so the comparison of the two passes has not been made on the current
-       design.
+     - Skipping on still takes more cycles than skipping off on the same three
+       128-cubed jobs: 1,277,156 cycles (61.58% of 8 samples per cycle) with
+       ``skip_en`` and ``term_skip``, against 875,192 (89.86%) without. With skipping
+       on, the fetch looks up nine or ten bitmap rows per block and reads a bitmap line
+       for each, with only four line reads in flight on voxel port 0.
 
 Targets
 -------
@@ -60,15 +61,15 @@ Targets
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - Not measured
-     - ``make test`` (``top/throughput_skip``) now runs the three jobs of
-       ``top/throughput`` on a sphere bitmap with skipping on and then the same jobs with
-       it off, checks that both give the same images, and fails when skipping on takes
-       more cycles. On the current design its run did not finish within the test
-       command's limit of 1,800 seconds on a heavily loaded machine, so it counts as
-       failing (see Failing tests). Before the bitmap runs and the opacity query's lead
-       were built it gave 27.82% of 8 samples per cycle (2,826,555 cycles, 30,836 brick
-       reads), against 89.19% without skipping.
+     - 61.58%
+     - Measured by ``make test`` (``top/throughput_skip``), which renders the three jobs
+       of ``top/throughput`` on a sphere bitmap with skipping on and then the same jobs
+       with it off in one run: 6,291,456 sample positions in 1,277,156 cycles with 30,836
+       brick reads, against 875,192 cycles (89.86%) and 121,184 brick reads without
+       skipping. Every job is bit-exact with the model. The sphere's bitmap is not
+       dilated, so the images of the two passes differ. The test fails because skipping
+       on is slower (see Failing tests). Before the bitmap runs and the opacity query's
+       lead were built the same jobs took 2,826,555 cycles (27.82%).
    * - Recovery, 1,500 cycles
      - 22 to 90 cycles
      - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting, 62 to

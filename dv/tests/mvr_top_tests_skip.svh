@@ -466,7 +466,7 @@
           return;
         end
         cycles[pass] = end_cycle - start_cycle;
-        foreach (jobs[pass][i]) reads[pass] += env.fetch_of[jobs[pass][i].job_id].reads;
+        foreach (views[i]) reads[pass] += env.fetch_of[jobs[pass][i].job_id].reads;
       end
 
       // Compare the cycles of the two passes

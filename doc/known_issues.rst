@@ -33,8 +33,9 @@ Failing tests
      - Skipping on still takes more cycles than skipping off on the same three
        128-cubed jobs: 1,277,156 cycles (61.58% of 8 samples per cycle) with
        ``skip_en`` and ``term_skip``, against 875,192 (89.86%) without. With skipping
-       on, the fetch looks up nine or ten bitmap rows per block and reads a bitmap line
-       for each, with only four line reads in flight on voxel port 0.
+       on, the fetch looks up nine bitmap rows per block and reads a bitmap line
+       whenever the next row lies in another line, with only four line reads in flight
+       on voxel port 0, and the share of each cause has not been measured.
 
 Targets
 -------

@@ -740,14 +740,21 @@ A sample is taken when it exists, is not skipped, is not removed by crop or cut,
 composite mode, its ray has A[15:4] < ``threshold``.
 
 The footprint of a sample can reach one brick row or layer past the block that issues
-it, so with ``skip_en`` the fetch reads, for every block, the bitmap bits of the block's
-bricks and of the bricks in the same x window of the eight neighbouring brick rows and
-layers that lie in the volume. Only the block's own bricks are fetched. The bitmap is read
-again for each of these rows, one beat for each run of bricks of a row that falls in the
-beat, so a bitmap beat is read several times per block and an erroring bitmap beat is
-counted and logged once for each read. A test can rely only on ``uncorrected`` being
-nonzero after a bitmap error. A bitmap error on a neighbouring row's beat makes its bricks
-count as occupied for the footprint, as it does for the bricks that are fetched.
+it, so with ``skip_en`` a block's footprint occupancy covers the block's bricks and the
+bricks in the same x window of the eight neighbouring brick rows and layers that lie in
+the volume. This includes the apron rows and layers of a subvolume strip, which lie
+outside its tile but inside the volume. Only the block's own bricks are fetched.
+
+For every block the fetch looks up the bitmap bits of the eight neighbouring rows and then
+of the block's own row, in that order, and reads a beat whenever the next bits lie in
+another beat than the last one read. Rows that follow each other in this order and fall
+in one beat share one read, and the block's own bricks use the beat of their own row that
+was read last. Every block starts with a read of its own. A bitmap beat is therefore read
+several times per block and again for later blocks, and an
+erroring bitmap beat is counted and logged once for each read. A test can rely only on
+``uncorrected`` being nonzero after a bitmap error. A bitmap error on a neighbouring row's
+beat makes its bricks count as occupied for the footprint, as it does for the bricks that
+are fetched.
 
 Compositing
 ~~~~~~~~~~~
@@ -797,11 +804,23 @@ can feed the beams and rays::
 with v limited to the strip's rows and u to the strip's rays. The brick is not read when
 both ranges are non-empty and every ray of the u range is opaque in every beam of the v
 range. It is delivered as a skipped brick, with its voxels at 0, so it cannot poison a
-sample. The fetch asks the compositor for one beam per cycle, and the compositor answers
-only for the strip whose samples are entering it. A question about any other strip
-answers that no ray is opaque. To ask as late as it can, the fetch waits until the slice
-buffer has taken the block (with ``skip_en``, the block before it) before it asks, which
-can cost throughput in a job with ``term_skip``.
+sample.
+
+The fetch asks the compositor for one beam per cycle, each question naming the strip
+sequence number of its block. The compositor answers in order, and only for the strip
+whose samples are entering it. A question about any other strip answers that no ray is
+opaque. The fetch holds up to four blocks between the traversal and the brick walk, and
+it asks about a block once the slice buffer has taken the block three places before it,
+so the questions of a block overlap the brick reads of the blocks before it. Once an
+answer has named an opaque ray of the strip within the base plane, the fetch waits
+instead until the slice buffer has taken the block just before (with ``skip_en``, the
+block two places before), so that the flags are more recent where they can skip bricks.
+Because a ray's flag is never cleared within its strip, an answer given early can only
+call fewer rays opaque than a later one, and a block of a strip that the compositor has
+not reached yet is never skipped. The decision for a block is as old as its questions,
+which costs skipped bricks but never changes the image. The compositor answers every question in order, also
+across an abort. An abort drops the blocks held, and the fetch takes and ignores the
+answers still due before it asks about the next block.
 
 Once every ray of every row of a strip is opaque (BH rows), the strip stops early. The
 fetch reads no further brick of the strip, and the issue stage issues none of its

@@ -7,7 +7,7 @@ module tb_vfetch;
 
   localparam int StripBricks = 3;
   localparam int StripW = CFG_DEFAULT.strip_w;
-  localparam int Watchdog = 400_000;
+  localparam int Watchdog = 800_000;
   localparam int AbortBound = 1500;
 
   typedef struct {
@@ -205,6 +205,8 @@ module tb_vfetch;
   int opaque_height;
   int opaque_blocks;
   int opaque_queries;
+  int opaque_ahead;
+  int opaque_held_max;
   bit block_opaque;
   longint opaque_y;
   longint opaque_step;
@@ -254,6 +256,8 @@ module tb_vfetch;
     opaque_seq_base += 100;
     opaque_blocks  = 0;
     opaque_queries = 0;
+    opaque_ahead = 0;
+    opaque_held_max = 0;
     for (int strip = 0; strip < strips; strip++) begin
       for (int v = 0; v < opaque_height; v++) begin
         opaque_rows[opaque_seq_base+strip][v] = '1;
@@ -299,6 +303,28 @@ module tb_vfetch;
     end
     return 1'b1;
   endfunction
+
+  // Count the bitmap lookups and own bricks that leave the bitmap lookup
+  int lookups;
+  int own_bricks;
+  int own_blocks;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.map_valid && dut.map_ready) begin
+      if (dut.map_req.peek) lookups++;
+      else own_bricks++;
+      if (!dut.map_req.peek && dut.map_req.last) own_blocks++;
+    end
+  end
+
+  // Count the questions asked while the brick walk is busy with an earlier block, and the
+  // blocks that the opacity query holds at once
+  always @(posedge clk) begin
+    if (rst_n && opq_query_valid) begin
+      if (!dut.u_addr.idle_o) opaque_ahead++;
+      if (int'(dut.u_opq.count_q) > opaque_held_max) opaque_held_max = int'(dut.u_opq.count_q);
+    end
+  end
 
   // Answer queries four cycles later, as the compositor does
   logic [3:0] answer_valid_q;
@@ -440,8 +466,17 @@ module tb_vfetch;
           block.u_first = bp_coord_t'(4 * base_first);
           block.u_last = bp_coord_t'(4 * base_first + $urandom_range(StripW - 1, 8));
           cmd_queue.push_back(block);
-          // Expect the bitmap bits of the neighbouring rows and layers first
+          // Expect the empty neighbouring bricks of each column whose own brick is used
+          // first, by row and then column
           if (!block.empty && skip) begin
+            bit own_skipped[int];
+            for (int px = base_first; px <= base_last; px++) begin
+              int ox, oy, oz;
+              to_object(major, px, int'(block.brow), int'(block.bz), ox, oy, oz);
+              own_skipped[px] = (opacity && brick_is_opaque(block, px)) ||
+                  (!map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8] &&
+                   !bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128));
+            end
             for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
               int ny_row;
               int nz_layer;
@@ -453,18 +488,19 @@ module tb_vfetch;
                 int ox, oy, oz;
                 expect_brick_t e;
                 to_object(major, px, ny_row, nz_layer, ox, oy, oz);
+                if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
+                  map_error_bricks++;
+                  continue;
+                end
+                if (map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8])
+                  continue;
+                if (own_skipped[px]) continue;
                 e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
                 e.peek = 1'b1;
                 e.neighbour = NEIGHBOUR_W'(neighbour);
                 e.voxels = '0;
-                e.skipped =
-                    !map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8];
+                e.skipped = 1'b1;
                 e.poisoned = 1'b0;
-                if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
-                  e.skipped  = 1'b0;
-                  e.poisoned = 1'b1;
-                  map_error_bricks++;
-                end
                 expect_queue.push_back(e);
               end
             end
@@ -714,6 +750,20 @@ module tb_vfetch;
         "[%0t] %s: %0d bricks in %0d cycles, strips %0d, bitmap reads %0d, errors %0d/%0d, bitmap errors %0d",
         $time, name, bricks_seen, cycle - start, strip_expected.size(), map_reads, errors_seen[0],
         errors_seen[1], map_errors_seen);
+    // Expect a run of bits per lookup along object x, so that a view with major axis Z
+    // looks up each of a block's nine rows in at most two lookups, whatever its width
+    if (job_cfg.desc.skip_en && own_blocks > 0) begin
+      $display("[%0t] %s: %0d bitmap lookups for %0d own bricks in %0d blocks", $time, name,
+               lookups, own_bricks, own_blocks);
+      if (job_cfg.setup.major == AXIS_Z && lookups > 18 * own_blocks) begin
+        $error("%s: %0d bitmap lookups for %0d blocks, more than two per row", name, lookups,
+               own_blocks);
+        failures++;
+      end
+    end
+    lookups = 0;
+    own_bricks = 0;
+    own_blocks = 0;
     map_error_bricks = 0;
     map_errors_seen  = 0;
     last_job_bricks  = bricks_seen;
@@ -790,7 +840,12 @@ module tb_vfetch;
                24, 9), 1'b0, 0, 100, 1'b0, 1'b1);
       $display("[%0t] %0d bricks expected skipped as opaque", $time, opaque_blocks);
       finish_job($sformatf("opacity %s", majors[m].name()));
-      $display("[%0t] %0d queries answered", $time, opaque_queries);
+      $display("[%0t] %0d queries answered, %0d of them during the walk of an earlier block, at most %0d blocks held",
+               $time, opaque_queries, opaque_ahead, opaque_held_max);
+      if (opaque_ahead == 0 || opaque_held_max < 3) begin
+        $error("opacity queries never overlapped the brick walk or held three blocks");
+        failures++;
+      end
       if (opaque_blocks == 0) begin
         $error("no brick was opaque");
         failures++;

@@ -282,11 +282,13 @@
         label = $sformatf("double-bit %s, abort_ecc %0d, job %04h", kinds[k].name(), policy,
                           d.job_id);
 
-        // Arm every RAM of the kind on one shared flip
+        // Arm every RAM of the kind on one shared flip. Each RAM waits a few reads at
+        // most, because with waits of up to 400 reads the slice buffer's kind was left
+        // without a flip in one case.
         foreach (mvr_tb_ram_registry::rams[i]) begin
           mvr_tb_ram ram = mvr_tb_ram_registry::rams[i];
           if (ram.array_id == kinds[k])
-            ram.arm(2, budget, $urandom_range(ram.depth < 64 ? 0 : 400, 0), 0);
+            ram.arm(2, budget, $urandom_range(ram.depth < 64 ? 0 : 24, 0), 0);
         end
         ecc_clear();
         ecc_run(label, d.job_id, 2'd2, logged);

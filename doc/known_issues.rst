@@ -28,6 +28,13 @@ Failing tests
        on, the fetch looks up nine bitmap rows per block and reads a bitmap line
        whenever the next row lies in another line, with only four line reads in flight
        on voxel port 0, and the share of each cause has not been measured.
+   * - ``top/term_skip``
+     - The dense job takes 6,347 cycles with ``term_skip`` against 6,214 without it (record
+       cycle counts of ``make test``), so the check that opacity skipping costs no cycles
+       fails. On the fetch's own branch, before the base-plane writer sent one beat a
+       cycle, the same job took 6,629 against 6,722. Both images are bit-exact with the
+       model, and the job reads 251 bricks with ``term_skip`` against 260 without. Which
+       part of the 133 cycles the opacity query's lead costs has not been measured.
 
 Targets
 -------
@@ -374,9 +381,9 @@ Weaknesses
 * With ``term_skip`` the fetch asks about a block three blocks ahead of the slice buffer,
   and only one block ahead (two with ``skip_en``) once an answer of the strip has named an
   opaque ray, so small volumes skip few bricks. In ``top/term_skip`` the dense job reads
-  251 bricks with ``term_skip`` against 260 without, in 6,629 against 6,722 cycles (record
-  cycle counts, each job alone after the LUT set was loaded), and the opaque job reads
-  191 against 192. With a lead of two or three blocks throughout, the opaque job read
+  251 bricks with ``term_skip`` against 260 without, in 6,347 against 6,214 cycles (record
+  cycle counts, each job alone after the LUT set was loaded, see Failing tests), and the
+  opaque job reads 191 against 192. With a lead of two or three blocks throughout, the opaque job read
   as many bricks as without ``term_skip``. The compositor answers only for the strip whose
   samples are entering it, and rays that never get a sample (corners of a sheared base
   plane) never turn opaque, so strips at oblique views rarely stop early. A supervolume

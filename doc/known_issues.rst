@@ -417,9 +417,11 @@ Weaknesses
 * The compositor's unit test reads internal signal names of the accumulator banks in
   ``mvr_co_lane``, of the strip queue in ``mvr_co_strips`` and of the loader, so a
   restructuring of these can break it without a change in behaviour.
-* The double-bit flip of ``top/ecc_double`` in the slice buffer with ``abort_ecc`` off
-  finds a read to act on only with the present random stream. A testbench change that
-  shifts the stream can leave that case without a read.
+* The double-bit flips of ``top/ecc_double`` find a read to act on only with a random
+  wait of each RAM. With waits of up to 400 reads, the merged design left the slice
+  buffer's case with ``abort_ecc`` on without a flip. The waits are now at most 24 reads,
+  which leaves the cases less sensitive to the random stream, but no case is sure of a
+  read.
 * The top-level check that a rejected job reads no LUT wrongly reports a LUT read when the
   rejected job names a set that another job loads. The supervolume tests give rejected
   jobs their own set.

@@ -67,11 +67,8 @@ module mvr_co_drain #(
   bp_coord_t width_q;
   axi_addr_t line_next_q;
   logic send;
-  logic unit_q;
   logic sent_q;
-  logic sent_unit_q;
-  logic [1:0] hash_busy;
-  logic [31:0] unit_signature[2];
+  logic hash_busy;
   axi_data_t beat_data;
   logic aw_free;
   logic w_free;
@@ -130,37 +127,23 @@ module mvr_co_drain #(
   assign send = state_q == StData && w_free;
 
   // Sign each beat with its address as it is sent, then with its data a cycle later
-  // A beat's hash takes two steps, so alternate beats go to two hash units to keep up with
-  // one beat a cycle. The signature is the sum of both.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unit_q      <= 1'b0;
-      sent_q      <= 1'b0;
-      sent_unit_q <= 1'b0;
-    end else begin
-      sent_q <= send;
-      if (send) begin
-        sent_unit_q <= unit_q;
-        unit_q      <= !unit_q;
-      end
-    end
+    if (!rst_ni) sent_q <= 1'b0;
+    else sent_q <= send;
   end
 
-  for (genvar unit = 0; unit < 2; unit++) begin : g_hash
-    mvr_co_bhash u_hash (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .job_start_i(job_start_i),
-        .addr_step_i(send && unit_q == unit[0]),
-        .line_i     (beat_addr[AXI_ADDR_W-1:4]),
-        .data_step_i(sent_q && sent_unit_q == unit[0]),
-        .data_i     (w_data_q),
-        .signature_o(unit_signature[unit]),
-        .busy_o     (hash_busy[unit])
-    );
-  end
-
-  assign signature_o = unit_signature[0] + unit_signature[1];
+  mvr_co_bsign u_sign (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_start_i (job_start_i),
+      .clear_i     (1'b0),
+      .beat_i      (send),
+      .line_i      (beat_addr[AXI_ADDR_W-1:4]),
+      .data_valid_i(sent_q),
+      .data_i      (w_data_q),
+      .signature_o (signature_o),
+      .busy_o      (hash_busy)
+  );
 
   // Walk rows, bursts and beats
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,7 +221,7 @@ module mvr_co_drain #(
 
   assign row_ready_o = !full_q && !aborting_q;
   assign idle_o = !full_q && state_q == StIdle && !aw_valid_q && !w_valid_q && pending_q == '0 &&
-      !sent_q && hash_busy == '0;
+      !sent_q && !hash_busy;
 
   logic unused_rsp;
   assign unused_rsp = ^{bp_rsp_i.ar_ready, bp_rsp_i.r, bp_rsp_i.r_valid, bp_rsp_i.b.resp[0]};

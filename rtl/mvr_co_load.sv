@@ -449,13 +449,10 @@ module mvr_co_load #(
   logic [StripW*64-1:0] row_q;
   logic row_full_q;
   logic place;
-  logic unit_q;
   logic sign_valid_q;
-  logic sign_unit_q;
   axi_data_t sign_data_q;
   logic [AXI_ADDR_W-5:0] hash_line;
-  logic [1:0] hash_busy;
-  logic [31:0] unit_signature[2];
+  logic hash_busy;
   count_t loaded_q;
 
   assign first_issue = issue && beat_q == '0;
@@ -510,22 +507,15 @@ module mvr_co_load #(
       row_full_q   <= 1'b0;
       loaded_q     <= '0;
       poison_o     <= 1'b0;
-      unit_q       <= 1'b0;
       sign_valid_q <= 1'b0;
-      sign_unit_q  <= 1'b0;
     end else begin
       poison_o <= r_error && !aborting_q;
       sign_valid_q <= place && !flush;
-      if (place) begin
-        sign_unit_q <= unit_q;
-        unit_q      <= !unit_q;
-      end
 
       if (flush) begin
         beat_valid_q <= 1'b0;
         row_beat_q   <= '0;
         row_full_q   <= 1'b0;
-        unit_q       <= 1'b0;
         if (abort_i) loaded_q <= '0;
       end else begin
         if (job_start_i) loaded_q <= drained_i;
@@ -561,25 +551,20 @@ module mvr_co_load #(
   end
 
   // Sign each beat with its address, then its data, as the writer does
-  // A beat's hash takes two steps, so alternate beats go to two hash units to keep up with
-  // one beat a cycle. The signature is the sum of both.
   assign hash_line = beat_burst_q[AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(beat_index_q);
 
-  for (genvar unit = 0; unit < 2; unit++) begin : g_hash
-    mvr_co_bhash u_hash (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .job_start_i(job_start_i),
-        .addr_step_i(place && unit_q == unit[0]),
-        .line_i     (hash_line),
-        .data_step_i(sign_valid_q && sign_unit_q == unit[0]),
-        .data_i     (sign_data_q),
-        .signature_o(unit_signature[unit]),
-        .busy_o     (hash_busy[unit])
-    );
-  end
-
-  assign signature_o = unit_signature[0] + unit_signature[1];
+  mvr_co_bsign u_sign (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_start_i (job_start_i),
+      .clear_i     (flush),
+      .beat_i      (place),
+      .line_i      (hash_line),
+      .data_valid_i(sign_valid_q),
+      .data_i      (sign_data_q),
+      .signature_o (signature_o),
+      .busy_o      (hash_busy)
+  );
 
   // Offer the assembled row, pixels past the base-plane edge as zero
   always_comb begin
@@ -619,7 +604,7 @@ module mvr_co_load #(
     else if (aborting_q && idle_o) aborting_q <= 1'b0;
   end
 
-  assign idle_o = !ar_valid_q && bursts_q == '0 && !beat_valid_q && !sign_valid_q && hash_busy == '0;
+  assign idle_o = !ar_valid_q && bursts_q == '0 && !beat_valid_q && !sign_valid_q && !hash_busy;
 
   always_comb begin
     part_req_o          = '0;

@@ -4,6 +4,7 @@ rtl/mvr_classify.sv
 rtl/mvr_il_light.sv
 rtl/mvr_illum.sv
 rtl/mvr_co_bhash.sv
+rtl/mvr_co_bsign.sv
 rtl/mvr_co_blend.sv
 rtl/mvr_co_opaque.sv
 rtl/mvr_co_lane.sv

@@ -1,6 +1,7 @@
 -f rtl/common.f
 -f rtl/models.f
 rtl/mvr_co_bhash.sv
+rtl/mvr_co_bsign.sv
 rtl/mvr_co_blend.sv
 rtl/mvr_co_drain.sv
 rtl/mvr_co_load.sv

@@ -1,7 +1,9 @@
 # Tool commands for the make targets
 
 # Simulation: one test build and run, on the threads the runner gives it
-SIM_TEMPLATE := poppy sim --threads {threads} -f {filelist} {cfiles} --top {top} --seed {seed} {args}
+# Cap the build threads at the same count. By default four of them stay busy for the
+# whole run, which cost a small test 10 to 20% more CPU time than one.
+SIM_TEMPLATE := poppy sim --threads {threads} --build-threads {threads} -f {filelist} {cfiles} --top {top} --seed {seed} {args}
 
 # Elaboration check of the synthesizable design
 ELAB_TOOL := gatesyn

@@ -296,6 +296,21 @@ the clock with at least 0.5 ns of setup slack left for routing.
 Weaknesses
 ----------
 
+* Verilator does not build the top-level testbench as it stands, so the top-level runs
+  of ``make coverage`` cannot start. Verilator 5.052 stops with an internal error
+  (``Node has no type``) at the call of ``env.is_rejection`` on an element of the
+  ``env.expected`` queue in ``dv/tests/mvr_top_tests_regress.svh``, and with
+  ``Unsupported: RHS of ==? or !=? is fourstate but not a constant`` at the ``inside``
+  list of two computed addresses in ``dv/tests/mvr_top_tests_cover.svh``. A copy with
+  both written as plain comparisons got past elaboration. Its compile was stopped
+  unfinished, so later errors are not known.
+* Most of the CPU time of a top-level test goes into the design itself, not the
+  testbench. ``top/crop_all`` with the reference model alone (``+loopback``, no job
+  reaches the design) took 7.9 CPU seconds, about the cost of a test that stops at once,
+  against 58 to 85 for the full test. Dropping every assertion of the design and the
+  binds cut the full test from 65 to 43 CPU seconds on an idle machine, and the binds
+  alone cost about 7% (see below), so the assertion blocks of the RTL take about a
+  quarter of the run. The simulator gives no profile by module.
 * The voxel fetch unit test's cycle watchdog was raised from 400,000 to 800,000 cycles
   when seed 1 passed the old limit after the bitmap lookup changed. Why that seed now
   runs longer has not been examined.

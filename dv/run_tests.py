@@ -138,6 +138,8 @@ def run_one(test, template, outdir, timeout, threads):
         cpu += post_cpu
         output += f"\n[runner] post-check\n{post_output}"
     log.write_text(f"$ {command}\n{output}")
+    if code is None:
+        verdict = "TIMEOUT"
     return test["name"], verdict, time.time() - start, cpu, log, post_output
 
 
@@ -266,6 +268,7 @@ def main():
     # make runs other targets beside this one
     slots = Slots(jobs)
     results = {}
+    timed_out = set()
     begin = time.time()
     free = jobs
     pending = list(tests)
@@ -284,10 +287,14 @@ def main():
             for future in done:
                 free += running.pop(future)
                 name, verdict, seconds, cpu, log, post_output = future.result()
-                results[name] = (verdict, seconds, cpu, threads[name])
                 note = ""
-                if verdict == "FAIL":
+                if verdict == "TIMEOUT":
+                    timed_out.add(name)
+                    note = f"  wall-clock limit of {opts.timeout} s, see {log.relative_to(ROOT)}"
+                    verdict = "FAIL"
+                elif verdict == "FAIL":
                     note = f"  (known issue: {known[name]})" if name in known else f"  see {log.relative_to(ROOT)}"
+                results[name] = (verdict, seconds, cpu, threads[name])
                 print(f"{verdict} {name} {seconds:.1f} s, {cpu:.1f} s CPU{note}", flush=True)
                 for line in post_output.splitlines()[1:]:
                     print(f"    {line}", flush=True)
@@ -311,15 +318,18 @@ def main():
 
     verdicts = {name: r[0] for name, r in results.items()}
     passed = sum(1 for v in verdicts.values() if v == "PASS")
-    expected_fail = [n for n, v in verdicts.items() if v == "FAIL" and n in known]
-    failed = [n for n, v in verdicts.items() if v == "FAIL" and n not in known]
+    # A known failure that timed out never reached the check it is listed for
+    expected_fail = [n for n, v in verdicts.items()
+                     if v == "FAIL" and n in known and n not in timed_out]
+    failed = [n for n, v in verdicts.items()
+              if v == "FAIL" and (n not in known or n in timed_out)]
     fixed = [n for n, v in verdicts.items() if v == "PASS" and n in known]
     for name in sorted(expected_fail):
         print(f"known failure: {name}: {known[name]}")
     for name in sorted(fixed):
         print(f"listed as a known failure but passed: {name}")
     for name in sorted(failed):
-        print(f"FAILED: {name}")
+        print(f"FAILED: {name}" + (" (wall-clock limit)" if name in timed_out else ""))
     print(f"{len(expected_fail)} known failures listed in dv/known_failures.txt")
     print(f"{passed} passed, {len(failed)} failed")
     return 1 if failed else 0

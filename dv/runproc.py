@@ -18,6 +18,23 @@ def run_in_group(command, cwd, timeout, shell=False):
     return code, output
 
 
+def group_cpu(pgid):
+    """CPU seconds of the live processes of a group and of the children they reaped."""
+    tick = os.sysconf("SC_CLK_TCK")
+    total = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        if int(fields[2]) == pgid:
+            total += sum(int(value) for value in fields[11:15])
+    return total / tick
+
+
 def stop_group(pid):
     """Kill a process group, which may already be gone."""
     try:
@@ -30,7 +47,8 @@ def run_measured(command, cwd, timeout, shell=False):
     """Return the exit code (None after a time-out), the output and the CPU seconds.
 
     The CPU time is user plus system time of the command and every process it waited
-    for, taken from the kernel when the command is reaped.
+    for, taken from the kernel when the command is reaped. After a time-out it is the
+    group's time up to the kill.
     """
     proc = subprocess.Popen(command, shell=shell, cwd=cwd, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, errors="replace",
@@ -44,12 +62,14 @@ def run_measured(command, cwd, timeout, shell=False):
     # Poll for the exit, because only wait4 gives the usage of the finished group
     deadline = time.monotonic() + timeout
     timed_out = False
+    cut_short = 0.0
     while True:
         pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
         if pid == proc.pid:
             break
         if time.monotonic() > deadline:
             timed_out = True
+            cut_short = group_cpu(proc.pid)
             stop_group(proc.pid)
             pid, status, usage = os.wait4(proc.pid, 0)
             break
@@ -59,12 +79,14 @@ def run_measured(command, cwd, timeout, shell=False):
     reader.join(max(0.0, deadline - time.monotonic()))
     if reader.is_alive():
         timed_out = True
+        cut_short = max(cut_short, group_cpu(proc.pid))
         stop_group(proc.pid)
         reader.join()
     proc.returncode = os.waitstatus_to_exitcode(status)
     proc.stdout.close()
     output = "".join(chunks)
-    cpu = usage.ru_utime + usage.ru_stime
+    # A killed shell never reaps its children, so their usage is read before the kill
+    cpu = max(usage.ru_utime + usage.ru_stime, cut_short)
     return (None if timed_out else proc.returncode), output, cpu
 
 

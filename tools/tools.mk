@@ -1,7 +1,7 @@
 # Tool commands for the make targets
 
 # Simulation: one test build and run, on the threads the runner gives it
-# Cap the build threads at the same count. By default four of them stay busy for the
+# Cap the build threads at the same count. By default five of them stay busy for the
 # whole run, which cost a small test 10 to 20% more CPU time than one.
 SIM_TEMPLATE := poppy sim --threads {threads} --build-threads {threads} -f {filelist} {cfiles} --top {top} --seed {seed} {args}
 

@@ -183,6 +183,20 @@ Targets
        ``dv/tests/run_times.txt`` holds the CPU seconds of that run, written by
        ``make times``, and orders a fresh checkout's tests.
 
+       The simulator's build threads are now capped at its simulation threads (see
+       ``tools/README.rst``). After that change ``make test`` was started in full at
+       ``JOBS=3`` on a machine whose load average from other work stayed between 40 and
+       68, and it was stopped after 16 of its 178 tests, so no new CPU sum of the whole
+       test step exists and ``dv/tests/run_times.txt`` was not refreshed. The 15 of those
+       tests that finished took 3,743 CPU seconds against 3,962 in the table, 5.5% less,
+       with single tests between 38% less (``top/super_cycles_plain``) and 22% more
+       (``top/accuracy``). These are CPU sums of single runs, not a two-core run, and
+       the load differs between the two runs. ``top/throughput_skip`` reached the
+       1,800-second wall-clock limit in that run and gave no figures. So ``make test``
+       still needs about 14,700 CPU seconds, well above the 8,000 that would leave room
+       for coverage in CI. ``make mutants`` and ``make formal`` were not run again, and
+       their runners show no runs beyond the table's tests and the proofs' tasks.
+
 The base-plane writer now sends one beat a cycle. The figures of
 ``top/render_warp``, ``top/errors``, ``top/last_beat_error``, ``top/last_beat_ecc`` and
 ``top/abort_warp`` above were measured before that change and have not been measured

@@ -183,6 +183,20 @@ Targets
        ``dv/tests/run_times.txt`` holds the CPU seconds of that run, written by
        ``make times``, and orders a fresh checkout's tests.
 
+       The simulator's build threads are now capped at its simulation threads (see
+       ``tools/README.rst``). After that change ``make test`` was started in full at
+       ``JOBS=3`` on a machine whose load average from other work stayed between 40 and
+       68, and it was stopped after 16 of its 178 tests, so no new CPU sum of the whole
+       test step exists and ``dv/tests/run_times.txt`` was not refreshed. The 15 of those
+       tests that finished took 3,743 CPU seconds against 3,962 in the table, 5.5% less,
+       with single tests between 38% less (``top/super_cycles_plain``) and 22% more
+       (``top/accuracy``). These are CPU sums of single runs, not a two-core run, and
+       the load differs between the two runs. ``top/throughput_skip`` reached the
+       1,800-second wall-clock limit in that run and gave no figures. So ``make test``
+       still needs about 14,700 CPU seconds, well above the 8,000 that would leave room
+       for coverage in CI. ``make mutants`` and ``make formal`` were not run again, and
+       their runners show no runs beyond the table's tests and the proofs' tasks.
+
 The base-plane writer now sends one beat a cycle. The figures of
 ``top/render_warp``, ``top/errors``, ``top/last_beat_error``, ``top/last_beat_ecc`` and
 ``top/abort_warp`` above were measured before that change and have not been measured
@@ -296,6 +310,21 @@ the clock with at least 0.5 ns of setup slack left for routing.
 Weaknesses
 ----------
 
+* Verilator does not build the top-level testbench as it stands, so the top-level runs
+  of ``make coverage`` cannot start. Verilator 5.052 stops with an internal error
+  (``Node has no type``) at the call of ``env.is_rejection`` on an element of the
+  ``env.expected`` queue in ``dv/tests/mvr_top_tests_regress.svh``, and with
+  ``Unsupported: RHS of ==? or !=? is fourstate but not a constant`` at the ``inside``
+  list of two computed addresses in ``dv/tests/mvr_top_tests_cover.svh``. A copy with
+  both written as plain comparisons got past elaboration. Its compile was stopped
+  unfinished, so later errors are not known.
+* Most of the CPU time of a top-level test goes into the design itself, not the
+  testbench. ``top/crop_all`` with the reference model alone (``+loopback``, no job
+  reaches the design) took 7.9 CPU seconds, about the cost of a test that stops at once,
+  against 58 to 85 for the full test. Dropping every assertion of the design and the
+  binds cut the full test from 65 to 43 CPU seconds on an idle machine, and the binds
+  alone cost about 7% (see below), so the assertion blocks of the RTL take about a
+  quarter of the run. The simulator gives no profile by module.
 * The voxel fetch unit test's cycle watchdog was raised from 400,000 to 800,000 cycles
   when seed 1 passed the old limit after the bitmap lookup changed. Why that seed now
   runs longer has not been examined.

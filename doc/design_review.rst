@@ -6,9 +6,17 @@ working concrete cases through it step by step (DR-1 to DR-18). A second review 
 plan added six cases (R2-1 to R2-6). A third review, of a change to the bitmap reads and
 the opacity query, added nine cases (R3-1 to R3-9) against a draft that read every bitmap
 bit once per strip. That reading was not built, so several of its fixes remove the draft's
-text. Every finding below is a case that failed on the plan
-as it stood, and every fix is in the architecture and in the interface specification. A
-test or run that covers a finding must fail on the unfixed design.
+text. A fourth review added eighteen cases (R4-1 to R4-18) against the specification
+drafts of two changes. The first keeps bitmap lines in a 32-line buffer,
+looks up a brick's nine footprint bits with the brick, and asks the opacity questions
+without waiting for the slice buffer (R4-1 to R4-10). The second counts rays that get no
+further sample as finished in the early strip stop, also in partial strips, and
+specifies group dropping without building it (R4-11 to R4-18). Every finding below is a
+case that failed on the plan or draft as it stood. Every fix is in the architecture and
+in the interface specification, except in rows marked open, which give the reason. A
+test or run that covers a finding must fail on the unfixed design. For the R4 rows the
+tests are those the designers named. The review read them and ran some of them on the
+designers' branches, but ran none of them on the unfixed design.
 
 Findings
 --------
@@ -187,3 +195,93 @@ Findings
      - Minor
      - The sentence was removed.
      - None, a wording fix.
+   * - R4-1
+     - At a strip or job change the draft both emptied the line buffer and kept every line that a waiting brick of the old strip still needed. A first brick of the next job, whose bitmap lies elsewhere, could then hit a line with the same line number read for the previous job.
+     - Serious
+     - At the first brick of a new strip every tag is forgotten, so later lookups hit only lines read for that strip, and lines still needed by older waiting bricks keep their data until those bricks leave. The first block after an abort also counts as a new strip.
+     - ``unit/vfetch``: every job runs back to back with its own bitmap and strip sequence numbers, and each brick's nine bits are checked against its own job's bitmap. No job pair that shares line numbers under a slow memory was built.
+   * - R4-2
+     - Replacement passed over lines that waiting bricks still needed, which depends on when line data returns, so the line reads and the ``uncorrected`` count of an erroring line changed with memory timing, against the rule that response timing changes only the cycle count.
+     - Serious
+     - A missing line replaces the line allocated longest ago, passing over only the lines of the brick being looked up, and the lookup waits while that line is needed or pending. Every lookup that hits an erroring line takes the error.
+     - ``unit/vfetch`` seeds 1, 7 and 42: a 96x64x32 job along X under the random memory and under a fixed 40-cycle memory gives 56 line reads and 36 bitmap error events both ways. Passed in the review's run.
+   * - R4-3
+     - The table of lines kept from block to block held for major axis Z only. Along Y with BX = 128 a block needs up to 33 lines, along X up to 33 with 44 live across two blocks, so with 32 lines replaced in allocation order every lookup misses.
+     - Serious
+     - The table gives, per major axis and for W = 32 and 64, when lines are kept from block to block and when each line is read once per strip, and states that along X or Y with BX >= 128 every lookup misses. The buffer was not enlarged.
+     - Open. No throughput figure with skipping was measured for views along X or Y at BX >= 128. The specification states the misses, and the known issues list the re-reads.
+   * - R4-4
+     - The 32 lines of 128 bits, their tags and the 32-brick wait queue are flops without SECDED, against the requirement of SECDED on every on-chip memory, and the nine-line lookup in one cycle has not been synthesized.
+     - Serious
+     - Open. The buffer stays in flops. The specification says so, and the known issues list the flops without SECDED and the missing synthesis, though not as a deviation from the requirement.
+     - None.
+   * - R4-5
+     - Neighbour rows and layers outside the volume were no longer excluded, so a bit index for a row -1 named a bit of another row and one for layer -1 lay before the bitmap base, outside the checked region.
+     - Minor
+     - A neighbour outside the volume is not looked up and counts as occupied, so no line outside the bitmap region is read. The RTL already masked them.
+     - Open. No check of port 0 single-beat reads against the bitmap region was added.
+   * - R4-6
+     - The draft did not say that a lookup waits when no line can be replaced, how many line reads may be outstanding, or how a line read's ID is kept from the one the reorder buffer takes next, and the proved drain bounds assumed four line reads and four held blocks.
+     - Minor
+     - Up to 16 line reads are outstanding on IDs that the reorder buffer neither holds nor takes next, and the lookup waits for the line to replace. An abort drops the waiting bricks and forgets every line once its reads have drained.
+     - ``formal/vfetch_abort``: the harnesses were adapted to 32 lines and eight held blocks with the old bounds. Whether the proofs close is reported on the fetch branch and was not checked by the review.
+   * - R4-7
+     - Asking up to eight blocks ahead makes the opacity decisions older, and a lead of two or three blocks already left the opaque job of ``top/term_skip`` reading as many bricks as without ``term_skip``, so no test might show a brick skipped for opacity. The draft also did not say whether a brick skipped for opacity is looked up, or what happens to waiting bricks at a stop.
+     - Minor
+     - The walk never waits for answers. Each brick is decided as it is sent to the reorder buffers, and one sent before its block's answers are all in is not skipped for opacity. A brick skipped for opacity is looked up all the same. After a stop, reads already issued arrive and bricks still waiting in the lookup are delivered as skipped, with their line reads completed.
+     - ``unit/vfetch``: every opacity job must skip at least one brick for opacity, and a dense job must be no slower with ``term_skip``. The designer's run of ``top/term_stop`` read 257 and 274 bricks with ``term_skip`` against 480 without. The brick counts of ``top/term_skip`` were not seen by the review.
+   * - R4-8
+     - A walked block stays held until its answers have been taken, so in thin strips with two or three bricks and up to 13 beams per block all eight places fill with walked blocks still asking, and the query delays the walk after all.
+     - Minor
+     - A block's place is freed once its last brick has been sent to the reorder buffers, each brick is decided as it is sent, and a block is asked about only while at most one older block still sends bricks. No further question is asked about a block whose bricks have all been sent, and its place is freed once the answers already asked have been taken.
+     - ``unit/vfetch`` seeds 1, 7 and 42 pass on the designer's run. No thin-strip job, such as the 8x1x64 case, was timed with ``term_skip`` on and off.
+   * - R4-9
+     - The revised table's bounds along Y are averages. At 128-cubed with W = 64 every column of a block straddles a line boundary in half the layers, so a block needs 38 lines and every lookup misses there, against the stated BX <= 42. At W = 32 the same happens for BX = 63 and 64 (33 lines).
+     - Minor
+     - The table gives BX <= 62 at W = 32, and states that at W = 64 the lines can exceed 32 at any BX where a column's three layers straddle a line, as in whole layers of power-of-two volumes.
+     - Open. No job at 128-cubed along Y with W = 64 reports its line reads.
+   * - R4-10
+     - Both drafts rewrite the early-stop paragraph. The fetch draft adds the reads issued before a stop and the waiting bricks and keeps the sentence that partial strips do not stop, which the stop draft removes.
+     - Minor
+     - Open until the merge. Both designers agree that the stop section must carry the fetch draft's sentences and drop the old one on partial strips.
+     - None, a wording fix at the merge.
+   * - R4-11
+     - Group dropping was not specified, so a dropped group next to an issued one in u, v and m could not be worked.
+     - Minor
+     - Specified and not built. A group is left out only when every centre it carries, and every centre reading one of its samples, cannot change its ray, and none in MIP and MinIP. The known issues list it as not built.
+     - None, not built.
+   * - R4-12
+     - A bubble can split the groups of a row and plane into two passes. The first write judged every ray of the row on the next plane, so it could settle rays whose sample on this plane was still to come, and the stop was safe only by the pipeline's latency.
+     - Minor
+     - Only the rays of the groups that the pass carries are judged on the next plane. The row's other rays are judged on the pass's own plane and never by the last-plane rule.
+     - ``unit/composite`` seeds 1 to 3: random group ranges per pass, beams without samples left out, and every group sent after a reported stop must leave its rays unchanged in the model. Passed in the review's run.
+   * - R4-13
+     - Settled marks kept per ring row could be set late by the one-row-a-cycle sweep for a row that had drained and been taken by a later strip, or be left by an aborted job, and so stop a strip with rays still to sample.
+     - Serious
+     - Marks are kept by row within the strip being counted, cleared at the next strip's first write and on an abort, and a strip whose count is unfinished by then does not stop.
+     - ``unit/composite``: back-to-back jobs over the same ring rows with aborts and resets between them, checked against the model after every reported stop. The two-job top-level test suggested was not written.
+   * - R4-14
+     - The plane floor m - 6 * SS is safe only if no later group comes back more than 5 * SS planes, which was stated but not checked. The current traversal gives 5, 10 and 20 planes per block at SS 1, 2 and 4.
+     - Minor
+     - An assertion in the compositor checks every row write against the strip's highest floor so far, in every simulation.
+     - ``top/super_45_ss4`` and ``top/super_rand``: tiled strips at SS 4 and at random SS with the assertion on. ``top/super_rand`` seed 1 passed in the review's run.
+   * - R4-15
+     - The draft said that a stop changes nothing in the record but its cycle count, but a stop removes reads and with them their errors and ECC events.
+     - Minor
+     - The specification states that counts, flag bit 1 and status can differ from the job without ``term_skip``, as with opacity skipping.
+     - None, a wording fix.
+   * - R4-16
+     - A subvolume strip of a z tile other than the back one never meets the last-plane rule, and a ray leaving its x or y tile is not finished, so such strips stop only when all their rows turn opaque.
+     - Minor
+     - Open in the design, since using the tile's own bounds was not built. The weakness is listed in the known issues, and the specification states that a stopped strip still loads and stores all its rows.
+     - ``top/super_stop``: tiled dense jobs at two views with ``term_skip`` against the same jobs without it, bit-exact. It failed in the review's first run because view 0 stopped no strip, which is this limitation. The test now requires a stop over both views together, so view 0 no longer checks the stop. At the stop branch's head the review's run passed, with no stop and 46,495 cycles against 49,684 for view 0, and one stop and 49,201 cycles against 46,060 for view 1 (record cycle counts).
+   * - R4-17
+     - The draft did not say whether an aborted strip counts in ``STOP_COUNT``, and a test requiring a nonzero count can fail by timing alone.
+     - Minor
+     - An aborted strip is not counted, the register is cleared only by reset, and a test may require a nonzero count only where strips stop well before their last layer.
+     - ``unit/regs`` (the register is mapped and read-only), seed 1 passed in the review's run, and ``top/super_stop`` (see R4-16).
+   * - R4-18
+     - The group dropping rule lets a finished ray's centres read neighbours that were never computed, but those reads go to SECDED stores. After reset, or with old contents, such a word can report an ECC event that is counted, sets ``ST_ERROR`` or aborts the job with ``abort_ecc``.
+     - Serious
+     - A centre whose neighbour group was left out does not read that group's stored word. The read is suppressed and the neighbour is replaced by the centre's own sample, so no ECC event arises from it.
+     - None, group dropping is not built.

@@ -47,8 +47,11 @@ fi
 endef
 
 # Table of every unit record, then the worst paths and failing endpoints of each unit
+# The whole design has a summary of its own, so its record is left out even when
+# make synth-top has run in the same folder.
 define synth_summary_sh
-records=; for unit in $$(sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | awk '{ print $$1 }'); do \
+records=; for unit in $$(sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | \
+    awk -v top=$(SYNTH_TOP) '$$1 != top { print $$1 }'); do \
   if [ -s $(SYNTH_OUT)/$$unit/record.txt ]; then records="$$records $(SYNTH_OUT)/$$unit/record.txt"; fi; \
 done; \
 { echo "Synthesis at the slow corner (1.08 V, 125 C), clock 10.417 ns"; echo; \
@@ -93,6 +96,8 @@ cat $(SYNTH_OUT)/summary.txt; \
 failed=$$(cat $$records /dev/null | grep -c '^status=failed'); \
 missed=$$(cat $$records /dev/null | grep -c '^estimate_slack=-'); \
 tight=$$(cat $$records /dev/null | grep -c '^slack=-'); \
+negative=$$(awk -F= '/^unit=/ { unit = $$2 } /^slack=-/ { printf "%s (%s ns) ", unit, $$2 }' \
+  $$records /dev/null); \
 short=$$(awk -F= -v margin=$(SYNTH_MARGIN) ' \
   function close_unit() { if (file != "" && !seen && !failed) printf "%s ", unit } \
   FNR == 1 { close_unit(); file = FILENAME; seen = 0; failed = 0 } \
@@ -100,6 +105,7 @@ short=$$(awk -F= -v margin=$(SYNTH_MARGIN) ' \
   /^estimate_slack=/ { seen = 1; if ($$2 + 0 < margin + 0) printf "%s ", unit } \
   END { close_unit() }' $$records /dev/null); \
 echo "synth: units under the $(SYNTH_MARGIN) ns margin or without a layout estimate: $${short:-none}"; \
+echo "synth: units with negative slack in the timing report: $${negative:-none}"; \
 echo "synth: $$failed units failed, $$missed miss the clock by the layout estimate," \
   "$$tight have negative slack in the timing report"; \
 test $$failed -eq 0 && test $$missed -eq 0 && test -z "$$short"

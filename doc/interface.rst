@@ -1386,6 +1386,14 @@ ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, t
 gradient beam buffer copy * 64 + word, and the warp tile cache bank * 512 + half * 256 +
 word, where the two halves of a bank hold alternate tiles. Every other array logs the word
 index within the copy that reported, and the lane or copy is not identified.
+The RAS registers every event as it arrives, takes it into the counts and the log two
+cycles after the cycle in which a RAM or port reports it, and sets the event's interrupt
+bits in that cycle. An event that is not logged reaches ``ELOG_LOST`` one cycle later
+still. A pop or a full log acts on the events taken in its cycle, and "one cycle" below
+means that cycle. The counts of a stage are read into the record three cycles after the
+job leaves the stage, so they hold exactly that job's events, and the record is posted a
+cycle later.
+
 When several events are detected in one cycle, only the first of them (lowest array,
 then lowest lane) is logged. Every event is still counted in the record, and every event
 that is not logged is counted in ``ELOG_LOST``. The job ID is that of the job owning the
@@ -1402,9 +1410,9 @@ the same cycle both take effect, so that event is not dropped.
 logged in the same cycle or because the log was full. An event here is one corrected or
 uncorrectable read of a RAM word, or one error response, so several reads that one RAM
 group reports in a cycle count as several events. The count saturates at
-2\ :sup:`32` - 1 and is cleared by a write of any value to ``ELOG_LOST``. Events that
-are not logged in the cycle of the clearing write are counted after the clear, so one such
-event leaves ``ELOG_LOST`` at 1.
+2\ :sup:`32` - 1 and is cleared by a write of any value to ``ELOG_LOST``. Events whose
+count reaches ``ELOG_LOST`` in the cycle of the clearing write are counted after the clear,
+so one such event leaves ``ELOG_LOST`` at 1.
 
 Interrupts
 ----------

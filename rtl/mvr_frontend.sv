@@ -235,6 +235,25 @@ module mvr_frontend #(
   logic [31:0] warp_uncorr_total;
   status_e warp_final;
 
+  // Stage exits waiting for their counts, with what the counts are read against
+  typedef struct packed {
+    logic       load_post;
+    logic       render_enter;
+    logic       render_post;
+    logic       warp_enter;
+    logic       warp_post;
+    logic       dma_error;
+    logic       poison;
+    logic       warp_error;
+    status_e    crc_status;
+    logic       stray_clear;
+    logic [1:0] stray;
+  } exit_t;
+
+  exit_t exit_now;
+  exit_t exit_q[RAS_COUNT_LAG];
+  exit_t exit_late;
+
   // Descriptor ring
   mvr_fe_ring #(
       .axi_req_t(axi_req_t),
@@ -365,7 +384,7 @@ module mvr_frontend #(
   assign lut_beat_addr = load_cfg_q.desc.lut_base + axi_addr_t'({lut_beat_q, 4'h0});
 
   // Add the erroring beat, which reaches the RAS a cycle later
-  assign load_uncorr = add_saturating(uncorr_count_i[StageLoad], 32'(dma_error_beat));
+  assign load_uncorr = add_saturating(uncorr_count_i[StageLoad], 32'(exit_late.dma_error));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -375,7 +394,7 @@ module mvr_frontend #(
       load_evt_q   <= '0;
       lut_beat_q   <= '0;
     end else begin
-      load_post_q <= load_post;
+      load_post_q <= exit_late.load_post;
       load_evt_q  <= '0;
       if (dma_error_beat) begin
         load_evt_q.uncorrected <= ecc_count_t'(1);
@@ -421,23 +440,55 @@ module mvr_frontend #(
       load_poison_q <= dma_poison;
     end
     if (load_post) begin
-      load_post_data_q                          <= '0;
-      load_post_data_q.index                    <= load_index_q;
-      load_post_data_q.job_id                   <= load_cfg_q.desc.job_id;
-      load_post_data_q.status                   <= ST_ABORTED;
+      load_post_data_q        <= '0;
+      load_post_data_q.index  <= load_index_q;
+      load_post_data_q.job_id <= load_cfg_q.desc.job_id;
+      load_post_data_q.status <= ST_ABORTED;
+    end
+    if (exit_late.load_post) begin
       load_post_data_q.corrected                <= corr_count_i[StageLoad];
       load_post_data_q.uncorrected              <= load_uncorr;
       load_post_data_q.flags[REC_FLAG_POISONED] <= uncorr_count_i[StageLoad] != '0;
     end
   end
 
+  // Delay the stage exits by the lag of the RAS counts
+  // Each exit writes the fields that do not depend on the counts at once, and its counts,
+  // poisoned flag and final status RAS_COUNT_LAG cycles later, when the counts hold the
+  // exit cycle's events. The record is posted in the next cycle.
+  always_comb begin
+    exit_now              = '0;
+    exit_now.load_post    = load_post;
+    exit_now.render_enter = render_enter;
+    exit_now.render_post  = render_abort_end;
+    exit_now.warp_enter   = warp_enter;
+    exit_now.warp_post    = warp_valid_q && crc_valid_i;
+    exit_now.dma_error    = dma_error_beat;
+    exit_now.poison       = render_poison_q;
+    exit_now.warp_error   = warp_error_q;
+    exit_now.crc_status   = crc_status_i;
+    exit_now.stray_clear  = stage_clear_q[StageRender];
+    exit_now.stray        = render_stray_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < RAS_COUNT_LAG; stage++) exit_q[stage] <= '0;
+    end else begin
+      exit_q[0] <= exit_now;
+      for (int stage = 1; stage < RAS_COUNT_LAG; stage++) exit_q[stage] <= exit_q[stage-1];
+    end
+  end
+
+  assign exit_late = exit_q[RAS_COUNT_LAG-1];
+
   // Count stray voxel beats as the RAS counts the render stage's events
   // They are counted as errors but poison nothing, so the poisoned flag leaves them out.
-  // The total includes the current cycle and stops at its largest value, as the RAS count
-  // does.
+  // The total runs on the delayed beats, so it lines up with the RAS count, includes the
+  // current cycle and stops at its largest value.
   assign render_stray = add_saturating(
-      stage_clear_q[StageRender] ? '0 : render_stray_q,
-      32'(render_stray_i[0]) + 32'(render_stray_i[1])
+      exit_late.stray_clear ? '0 : render_stray_q,
+      32'(exit_late.stray[0]) + 32'(exit_late.stray[1])
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -446,7 +497,7 @@ module mvr_frontend #(
   end
 
   // Mark the record poisoned for a load that poisoned a stored entry or a render error
-  assign render_poisoned = render_poison_q || uncorr_count_i[StageRender] != render_stray;
+  assign render_poisoned = exit_late.poison || uncorr_count_i[StageRender] != render_stray;
 
   // Render stage
   always_comb begin
@@ -479,7 +530,7 @@ module mvr_frontend #(
       lut_active_q   <= 1'b0;
     end else begin
       render_start_q <= render_enter;
-      render_post_q  <= render_abort_end;
+      render_post_q  <= exit_late.render_post;
       if (render_enter) begin
         render_valid_q <= 1'b1;
         render_state_q <= RENDER_RUN;
@@ -507,8 +558,10 @@ module mvr_frontend #(
       render_loaded_q  <= load_loaded_q;
       render_error_q   <= load_error_q;
       render_poison_q  <= load_poison_q;
-      render_corr_q    <= corr_count_i[StageLoad];
-      render_uncorr_q  <= uncorr_count_i[StageLoad];
+    end
+    if (exit_late.render_enter) begin
+      render_corr_q   <= corr_count_i[StageLoad];
+      render_uncorr_q <= uncorr_count_i[StageLoad];
     end
     if (render_event && render_state_q != RENDER_ABORT)
       render_abort_status_q <= render_event_status;
@@ -519,6 +572,8 @@ module mvr_frontend #(
       render_post_data_q.status  <= render_state_q == RENDER_ABORT ? render_abort_status_q :
                                                                      render_event_status;
       render_post_data_q.flags[REC_FLAG_LUT_LOADED] <= render_loaded_q;
+    end
+    if (exit_late.render_post) begin
       render_post_data_q.flags[REC_FLAG_POISONED] <= render_poisoned;
       render_post_data_q.corrected <= add_saturating(render_corr_q, corr_count_i[StageRender]);
       render_post_data_q.uncorrected <= add_saturating(
@@ -532,8 +587,8 @@ module mvr_frontend #(
   assign warp_uncorr_total = add_saturating(warp_uncorr_q, uncorr_count_i[StageWarp]);
   assign warp_poisoned = warp_poison_q || uncorr_count_i[StageWarp] != '0;
   always_comb begin
-    if (crc_status_i != ST_OK) warp_final = crc_status_i;
-    else if (warp_error_q || warp_uncorr_total != '0) warp_final = ST_ERROR;
+    if (exit_late.crc_status != ST_OK) warp_final = exit_late.crc_status;
+    else if (exit_late.warp_error || warp_uncorr_total != '0) warp_final = ST_ERROR;
     else warp_final = ST_OK;
   end
 
@@ -543,7 +598,7 @@ module mvr_frontend #(
       warp_post_q   <= 1'b0;
       stage_clear_q <= '0;
     end else begin
-      warp_post_q   <= warp_valid_q && crc_valid_i;
+      warp_post_q   <= exit_late.warp_post;
       stage_clear_q <= {warp_enter, render_enter, pass_valid && pass_ready};
       if (warp_enter) warp_valid_q <= 1'b1;
       else if (crc_valid_i) warp_valid_q <= 1'b0;
@@ -560,24 +615,28 @@ module mvr_frontend #(
       warp_img_end_q   <= render_img_end_q;
       warp_loaded_q    <= render_loaded_q;
       warp_error_q     <= render_error_q;
-      warp_poison_q    <= render_poisoned;
-      warp_corr_q      <= add_saturating(render_corr_q, corr_count_i[StageRender]);
-      warp_uncorr_q    <= add_saturating(render_uncorr_q, uncorr_count_i[StageRender]);
       warp_bp_width_q  <= 16'(render_cfg_q.setup.bp_width);
       warp_bp_height_q <= 16'(render_cfg_q.setup.bp_height);
+    end
+    if (exit_late.warp_enter) begin
+      warp_poison_q <= render_poisoned;
+      warp_corr_q   <= add_saturating(render_corr_q, corr_count_i[StageRender]);
+      warp_uncorr_q <= add_saturating(render_uncorr_q, uncorr_count_i[StageRender]);
     end
     if (warp_valid_q && crc_valid_i) begin
       warp_post_data_q                            <= '0;
       warp_post_data_q.index                      <= warp_index_q;
       warp_post_data_q.job_id                     <= warp_job_q;
-      warp_post_data_q.status                     <= warp_final;
       warp_post_data_q.flags[REC_FLAG_LUT_LOADED] <= warp_loaded_q;
-      warp_post_data_q.flags[REC_FLAG_POISONED]   <= warp_poisoned;
-      warp_post_data_q.corrected                  <= warp_corr_total;
-      warp_post_data_q.uncorrected                <= warp_uncorr_total;
       warp_post_data_q.crc                        <= crc_i;
       warp_post_data_q.bp_width                   <= warp_bp_width_q;
       warp_post_data_q.bp_height                  <= warp_bp_height_q;
+    end
+    if (exit_late.warp_post) begin
+      warp_post_data_q.status                   <= warp_final;
+      warp_post_data_q.flags[REC_FLAG_POISONED] <= warp_poisoned;
+      warp_post_data_q.corrected                <= warp_corr_total;
+      warp_post_data_q.uncorrected              <= warp_uncorr_total;
     end
   end
 
@@ -653,6 +712,15 @@ module mvr_frontend #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) warp_enter |-> !warp_valid_q)
   else $error("warp stage entered while occupied");
+
+  // An exit's record fields are complete before the same kind of exit comes again
+  for (genvar stage = 0; stage < RAS_COUNT_LAG; stage++) begin : g_exit_apart
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(exit_q[stage].load_post && load_post) && !(exit_q[stage].render_post && render_abort_end) &&
+        !(exit_q[stage].warp_post && warp_valid_q && crc_valid_i) &&
+        !(exit_q[stage].render_enter && render_enter) && !(exit_q[stage].warp_enter && warp_enter))
+    else $error("stage exit within the lag of the RAS counts of the one before");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pass_valid && pass_ready |-> !load_valid_q)

@@ -559,6 +559,9 @@ package mvr_pkg;
     logic [31:0] index;        // RAM word, or beat address bits 35:4 for an AXI error
   } ecc_event_t;
 
+  // Cycles from an error event to the RAS stage counts that hold it
+  localparam int unsigned RAS_COUNT_LAG = 3;
+
   // Add two record counts, holding at the largest value
   function automatic logic [31:0] add_saturating(input logic [31:0] a, input logic [31:0] b);
     logic [32:0] sum;

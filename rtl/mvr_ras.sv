@@ -89,55 +89,172 @@ module mvr_ras #(
     return id == ARR_AXI_VOX0 || id == ARR_AXI_VOX1 || id == ARR_AXI_SHARED;
   endfunction
 
-  // Count this cycle's events per stage
-  logic [CNT_W-1:0] corr_n            [4];
-  logic [CNT_W-1:0] uncorr_n          [4];
+  // Find the render stage's uncorrectable events for the abort policy
+  // The abort reads the events of this cycle, so that an error in a job's last render cycle
+  // still aborts it. The counts and the log below take the events RAS_COUNT_LAG cycles late.
+  logic render_uncorr_ecc;
+  logic render_axi;
+
+  always_comb begin
+    render_uncorr_ecc = 1'b0;
+    render_axi        = 1'b0;
+    for (int k = 0; k < N_RENDER; k++) begin
+      if (render_evt_i[k].uncorrected != '0) begin
+        if (is_axi(render_evt_i[k].array_id)) render_axi = 1'b1;
+        else render_uncorr_ecc = 1'b1;
+      end
+    end
+  end
+
+  // Register the events with their jobs and the stage clears
+  ecc_event_t       evt_q         [N_ALL];
+  ecc_event_t       log_evt_q     [N_LOG];
+  job_id_t          log_job_q     [N_LOG];
+  job_id_t          stage_job_q   [3];
+  logic       [2:0] clear_event_q;
+  logic       [2:0] clear_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < N_ALL; k++) evt_q[k] <= '0;
+      for (int k = 0; k < N_LOG; k++) begin
+        log_evt_q[k] <= '0;
+        log_job_q[k] <= '0;
+      end
+      for (int s = 0; s < 3; s++) stage_job_q[s] <= '0;
+      clear_event_q <= '0;
+      clear_count_q <= '0;
+    end else begin
+      evt_q          <= evt;
+      log_evt_q      <= log_evt_i;
+      log_job_q      <= log_job_i;
+      stage_job_q[0] <= load_job_i;
+      stage_job_q[1] <= render_job_i;
+      stage_job_q[2] <= warp_job_i;
+      clear_event_q  <= stage_clear_i;
+      clear_count_q  <= clear_event_q;
+    end
+  end
+
+  // Sum the registered events per stage
+  logic [CNT_W-1:0] corr_n  [3];
+  logic [CNT_W-1:0] uncorr_n[3];
   logic [CNT_W-1:0] events_n;
   logic             any_corr;
   logic             any_uncorr_ecc;
   logic             any_axi;
-  logic             render_uncorr_ecc;
-  logic             render_axi;
 
   always_comb begin
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < 3; s++) begin
       corr_n[s]   = '0;
       uncorr_n[s] = '0;
     end
-    events_n          = '0;
-    any_corr          = 1'b0;
-    any_uncorr_ecc    = 1'b0;
-    any_axi           = 1'b0;
-    render_uncorr_ecc = 1'b0;
-    render_axi        = 1'b0;
+    events_n       = '0;
+    any_corr       = 1'b0;
+    any_uncorr_ecc = 1'b0;
+    any_axi        = 1'b0;
     for (int k = 0; k < N_ALL; k++) begin
-      corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(evt[k].corrected);
-      uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(evt[k].uncorrected);
-      events_n = events_n + CNT_W'(evt[k].corrected) + CNT_W'(evt[k].uncorrected);
-      if (evt[k].corrected != '0) any_corr = 1'b1;
-      if (evt[k].uncorrected != '0) begin
-        if (is_axi(evt[k].array_id)) begin
-          any_axi = 1'b1;
-          render_axi = render_axi || evt_stage[k] == STAGE_RENDER;
-        end else begin
-          any_uncorr_ecc = 1'b1;
-          render_uncorr_ecc = render_uncorr_ecc || evt_stage[k] == STAGE_RENDER;
-        end
+      corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(evt_q[k].corrected);
+      uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(evt_q[k].uncorrected);
+      events_n = events_n + CNT_W'(evt_q[k].corrected) + CNT_W'(evt_q[k].uncorrected);
+      if (evt_q[k].corrected != '0) any_corr = 1'b1;
+      if (evt_q[k].uncorrected != '0) begin
+        if (is_axi(evt_q[k].array_id)) any_axi = 1'b1;
+        else any_uncorr_ecc = 1'b1;
       end
     end
     for (int k = 0; k < N_LOG; k++) begin
-      events_n = events_n + CNT_W'(log_evt_i[k].corrected) + CNT_W'(log_evt_i[k].uncorrected);
-      if (log_evt_i[k].corrected != '0) any_corr = 1'b1;
-      if (log_evt_i[k].uncorrected != '0) begin
-        if (is_axi(log_evt_i[k].array_id)) any_axi = 1'b1;
+      events_n = events_n + CNT_W'(log_evt_q[k].corrected) + CNT_W'(log_evt_q[k].uncorrected);
+      if (log_evt_q[k].corrected != '0) any_corr = 1'b1;
+      if (log_evt_q[k].uncorrected != '0) begin
+        if (is_axi(log_evt_q[k].array_id)) any_axi = 1'b1;
         else any_uncorr_ecc = 1'b1;
       end
     end
   end
 
+  // Pick the entry to log by a tree of pairs
+  // The lowest array of the cycle wins, and the lower source on a tie.
+  localparam int unsigned N_SRC = N_ALL + N_LOG;
+  localparam int unsigned PICK_LEVELS = N_SRC > 1 ? $clog2(N_SRC) : 1;
+  localparam int unsigned PICK_SLOTS = 1 << PICK_LEVELS;
+
+  typedef struct packed {
+    logic       valid;
+    log_entry_t entry;
+  } pick_t;
+
+  pick_t      pick     [PICK_LEVELS+1][PICK_SLOTS];
+  logic       log_push;
+  log_entry_t log_new;
+
+  function automatic pick_t source(ecc_event_t event_in, job_id_t job);
+    pick_t result;
+    result.valid          = event_in.corrected != '0 || event_in.uncorrected != '0;
+    result.entry.array_id = event_in.array_id;
+    result.entry.index    = event_in.index;
+    result.entry.kind     = event_in.uncorrected != '0 ? (is_axi(event_in.array_id) ? 2'd3 : 2'd2) :
+        2'd1;
+    result.entry.job_id   = job;
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int level = 0; level <= PICK_LEVELS; level++) begin
+      for (int slot = 0; slot < PICK_SLOTS; slot++) pick[level][slot] = '0;
+    end
+    for (int k = 0; k < N_ALL; k++) pick[0][k] = source(evt_q[k], stage_job_q[evt_stage[k]]);
+    for (int k = 0; k < N_LOG; k++) pick[0][N_ALL+k] = source(log_evt_q[k], log_job_q[k]);
+    for (int level = 0; level < PICK_LEVELS; level++) begin
+      for (int slot = 0; slot < (PICK_SLOTS >> (level + 1)); slot++) begin
+        if (pick[level][2*slot].valid && (!pick[level][2*slot+1].valid ||
+            pick[level][2*slot].entry.array_id <= pick[level][2*slot+1].entry.array_id))
+          pick[level+1][slot] = pick[level][2*slot];
+        else pick[level+1][slot] = pick[level][2*slot+1];
+      end
+    end
+    log_push = pick[PICK_LEVELS][0].valid;
+    log_new  = pick[PICK_LEVELS][0].entry;
+  end
+
+  // Register the sums and the pick
+  logic [CNT_W-1:0] corr_n_q      [3];
+  logic [CNT_W-1:0] uncorr_n_q    [3];
+  logic [CNT_W-1:0] events_n_q;
+  logic             any_corr_q;
+  logic             any_uncorr_ecc_q;
+  logic             any_axi_q;
+  logic             log_push_q;
+  log_entry_t       log_new_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < 3; s++) begin
+        corr_n_q[s]   <= '0;
+        uncorr_n_q[s] <= '0;
+      end
+      events_n_q       <= '0;
+      any_corr_q       <= 1'b0;
+      any_uncorr_ecc_q <= 1'b0;
+      any_axi_q        <= 1'b0;
+      log_push_q       <= 1'b0;
+      log_new_q        <= '0;
+    end else begin
+      corr_n_q         <= corr_n;
+      uncorr_n_q       <= uncorr_n;
+      events_n_q       <= events_n;
+      any_corr_q       <= any_corr;
+      any_uncorr_ecc_q <= any_uncorr_ecc;
+      any_axi_q        <= any_axi;
+      log_push_q       <= log_push;
+      log_new_q        <= log_new;
+    end
+  end
+
   // Per-stage counters, cleared when a job enters the stage
-  // The outputs include this cycle's events, so that a job leaving its stage takes the
-  // events of its last cycle with it. The counts stop at their largest value.
+  // The clear travels with the events, so a count read RAS_COUNT_LAG cycles after a stage
+  // exit holds exactly the events up to and including the exit cycle. The counts stop at
+  // their largest value.
   localparam int unsigned SUM_W = (COUNT_W > CNT_W ? COUNT_W : CNT_W) + 1;
 
   logic [COUNT_W-1:0] corr_q     [3];
@@ -149,12 +266,12 @@ module mvr_ras #(
 
   always_comb begin
     for (int s = 0; s < 3; s++) begin
-      corr_sum[s] = SUM_W'(stage_clear_i[s] ? '0 : corr_q[s]) + SUM_W'(corr_n[s]);
-      uncorr_sum[s] = SUM_W'(stage_clear_i[s] ? '0 : uncorr_q[s]) + SUM_W'(uncorr_n[s]);
+      corr_sum[s] = SUM_W'(clear_count_q[s] ? '0 : corr_q[s]) + SUM_W'(corr_n_q[s]);
+      uncorr_sum[s] = SUM_W'(clear_count_q[s] ? '0 : uncorr_q[s]) + SUM_W'(uncorr_n_q[s]);
       corr_next[s] = corr_sum[s][SUM_W-1:COUNT_W] != '0 ? '1 : corr_sum[s][COUNT_W-1:0];
       uncorr_next[s] = uncorr_sum[s][SUM_W-1:COUNT_W] != '0 ? '1 : uncorr_sum[s][COUNT_W-1:0];
-      corr_count_o[s] = 32'(corr_next[s]);
-      uncorr_count_o[s] = 32'(uncorr_next[s]);
+      corr_count_o[s] = 32'(corr_q[s]);
+      uncorr_count_o[s] = 32'(uncorr_q[s]);
     end
   end
 
@@ -272,50 +389,17 @@ module mvr_ras #(
   assign fatal_o     = fatal_q;
   assign fatal_src_o = fatal_src_q;
 
-  // Error log: the first event of a cycle is logged, the others are reported lost
+  // Error log: the picked event of a cycle is logged, the others are reported lost
   log_entry_t       log_q        [LOG_DEPTH];
   logic       [3:0] log_rd_q;
   logic       [3:0] log_wr_q;
   logic       [4:0] log_count_q;
-  logic             log_push;
   logic             log_pop;
   logic             log_overflow;
-  log_entry_t       log_new;
-
-  always_comb begin
-    log_push = 1'b0;
-    log_new  = '0;
-    // Log the lowest array of the cycle, the lowest source on a tie
-    for (int k = 0; k < N_ALL; k++) begin
-      if ((evt[k].corrected != '0 || evt[k].uncorrected != '0) &&
-          (!log_push || evt[k].array_id < log_new.array_id)) begin
-        log_push         = 1'b1;
-        log_new.array_id = evt[k].array_id;
-        log_new.index    = evt[k].index;
-        log_new.kind     = evt[k].uncorrected != '0 ? (is_axi(evt[k].array_id) ? 2'd3 : 2'd2) :
-            2'd1;
-        unique case (evt_stage[k])
-          STAGE_LOAD:   log_new.job_id = load_job_i;
-          STAGE_RENDER: log_new.job_id = render_job_i;
-          default:      log_new.job_id = warp_job_i;
-        endcase
-      end
-    end
-    for (int k = 0; k < N_LOG; k++) begin
-      if ((log_evt_i[k].corrected != '0 || log_evt_i[k].uncorrected != '0) &&
-          (!log_push || log_evt_i[k].array_id < log_new.array_id)) begin
-        log_push = 1'b1;
-        log_new.array_id = log_evt_i[k].array_id;
-        log_new.index = log_evt_i[k].index;
-        log_new.kind = log_evt_i[k].uncorrected != '0 ?
-            (is_axi(log_evt_i[k].array_id) ? 2'd3 : 2'd2) : 2'd1;
-        log_new.job_id = log_job_i[k];
-      end
-    end
-  end
+  logic      [31:0] lost_q;
 
   assign log_pop      = elog_pop_i && log_count_q != '0;
-  assign log_overflow = log_push && log_count_q == 5'(LOG_DEPTH) && !log_pop;
+  assign log_overflow = log_push_q && log_count_q == 5'(LOG_DEPTH) && !log_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -323,19 +407,19 @@ module mvr_ras #(
       log_wr_q    <= '0;
       log_count_q <= '0;
     end else begin
-      if (log_push && !log_overflow) begin
+      if (log_push_q && !log_overflow) begin
         log_wr_q <= log_wr_q + 4'd1;
       end
       if (log_pop) begin
         log_rd_q <= log_rd_q + 4'd1;
       end
-      log_count_q <= log_count_q + 5'(log_push && !log_overflow) - 5'(log_pop);
+      log_count_q <= log_count_q + 5'(log_push_q && !log_overflow) - 5'(log_pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (log_push && !log_overflow) begin
-      log_q[log_wr_q] <= log_new;
+    if (log_push_q && !log_overflow) begin
+      log_q[log_wr_q] <= log_new_q;
     end
   end
 
@@ -345,15 +429,20 @@ module mvr_ras #(
   assign elog_info_o  = {10'd0, log_head.kind, log_head.array_id, log_head.job_id};
   assign elog_index_o = log_head.index;
 
-  // Report the events of this cycle that found no place in the log
-  assign elog_lost_o  = 32'(events_n) - 32'(log_push && !log_overflow);
+  // Report the events of the cycle that found no place in the log
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lost_q <= '0;
+    else lost_q <= 32'(events_n_q) - 32'(log_push_q && !log_overflow);
+  end
+
+  assign elog_lost_o = lost_q;
 
   // Interrupt events
   always_comb begin
     irq_set_o                 = '0;
-    irq_set_o[IRQ_ECC_CORR]   = any_corr;
-    irq_set_o[IRQ_ECC_UNCORR] = any_uncorr_ecc;
-    irq_set_o[IRQ_AXI_ERROR]  = any_axi;
+    irq_set_o[IRQ_ECC_CORR]   = any_corr_q;
+    irq_set_o[IRQ_ECC_UNCORR] = any_uncorr_ecc_q;
+    irq_set_o[IRQ_AXI_ERROR]  = any_axi_q;
     irq_set_o[IRQ_FATAL]      = !fatal_q && fatal_next != FATAL_NONE;
     irq_set_o[IRQ_ELOG_OVF]   = log_overflow;
   end
@@ -370,7 +459,7 @@ module mvr_ras #(
 
   // The log takes an entry whenever there are events
   a_log_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) log_push == (events_n != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_push_q == (events_n_q != '0));
 
   a_log_ptrs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -386,7 +475,7 @@ module mvr_ras #(
   for (genvar s = 0; s < 3; s++) begin : g_count_check
     a_count_grows :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !stage_clear_i[s] |-> corr_next[s] >= corr_q[s] && uncorr_next[s] >= uncorr_q[s]);
+      !clear_count_q[s] |-> corr_next[s] >= corr_q[s] && uncorr_next[s] >= uncorr_q[s]);
   end
 
   // One abort per render job

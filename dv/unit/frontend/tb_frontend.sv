@@ -228,29 +228,48 @@ module tb_frontend;
   );
 
   // Error counts as the RAS unit would report them, constant per stage
-  assign corr_count[0] = corr_stage[0];
-  assign corr_count[1] = corr_stage[1];
-  assign corr_count[2] = corr_stage[2];
-  assign uncorr_count[0] = (stage_clear[0] ? '0 : load_uncorr) + 32'(load_evt.uncorrected) +
+  // The RAS shows the counts of a cycle RAS_COUNT_LAG cycles later, so the model's counts
+  // pass through as many registers.
+  logic [31:0] corr_now[3];
+  logic [31:0] uncorr_now[3];
+  logic [31:0] corr_delay[RAS_COUNT_LAG][3];
+  logic [31:0] uncorr_delay[RAS_COUNT_LAG][3];
+
+  assign corr_now[0] = corr_stage[0];
+  assign corr_now[1] = corr_stage[1];
+  assign corr_now[2] = corr_stage[2];
+  assign uncorr_now[0] = (stage_clear[0] ? '0 : load_uncorr) + 32'(load_evt.uncorrected) +
       32'(lut_evt.uncorrected);
-  assign uncorr_count[1] = uncorr_stage[1] + (stage_clear[1] ? '0 : render_stray_count) +
+  assign uncorr_now[1] = uncorr_stage[1] + (stage_clear[1] ? '0 : render_stray_count) +
       32'(render_stray[0]) + 32'(render_stray[1]);
-  assign uncorr_count[2] = uncorr_stage[2];
+  assign uncorr_now[2] = uncorr_stage[2];
   assign render_wdog = 1'b0;
+
+  always @(posedge clk) begin
+    corr_delay[0]   <= corr_now;
+    uncorr_delay[0] <= uncorr_now;
+    for (int stage = 1; stage < RAS_COUNT_LAG; stage++) begin
+      corr_delay[stage]   <= corr_delay[stage-1];
+      uncorr_delay[stage] <= uncorr_delay[stage-1];
+    end
+  end
+
+  assign corr_count   = corr_delay[RAS_COUNT_LAG-1];
+  assign uncorr_count = uncorr_delay[RAS_COUNT_LAG-1];
 
   // Stray voxel beats of the render stage: one on request, one in the cycle the job leaves
   assign render_stray = {stray_pulse, stray_at_leave && (dut.warp_enter || dut.render_abort_end)};
 
   always @(posedge clk) begin
     if (!rst_n) render_stray_count <= '0;
-    else render_stray_count <= uncorr_count[1] - uncorr_stage[1];
+    else render_stray_count <= uncorr_now[1] - uncorr_stage[1];
   end
 
   // Count load-stage events as the RAS does, restarting when a job enters the stage and
   // showing the events of the current cycle
   always @(posedge clk) begin
     if (!rst_n) load_uncorr <= '0;
-    else load_uncorr <= uncorr_count[0];
+    else load_uncorr <= uncorr_now[0];
   end
 
   // Keep every load-stage event for the checks

@@ -229,6 +229,27 @@ module tb_ras;
     endcase
   endfunction
 
+  // Inputs of the last two cycles, for the parts of the model that take events late
+  // The RAS counts and logs a cycle's events two cycles after it, and shows the counts one
+  // cycle after that.
+  typedef struct {
+    ecc_event_t events[NumSources];
+    job_id_t    jobs[NumSources];
+    logic [2:0] clear;
+  } inputs_t;
+
+  inputs_t late_inputs[2];
+
+  function automatic inputs_t current_inputs();
+    inputs_t value;
+    for (int source = 0; source < int'(NumSources); source++) begin
+      value.events[source] = source_event(source);
+      value.jobs[source]   = source_job(source);
+    end
+    value.clear = stage_clear;
+    return value;
+  endfunction
+
   function automatic bit event_valid(ecc_event_t event_value);
     return event_value.corrected != 0 || event_value.uncorrected != 0;
   endfunction
@@ -262,6 +283,13 @@ module tb_ras;
     foreach (m_stage_cycles[stage]) m_stage_cycles[stage] = 0;
     m_source = FATAL_NONE;
     m_log.delete();
+    foreach (late_inputs[index]) begin
+      foreach (late_inputs[index].events[source]) begin
+        late_inputs[index].events[source] = '0;
+        late_inputs[index].jobs[source]   = '0;
+      end
+      late_inputs[index].clear = '0;
+    end
     foreach (history[index]) history[index] = reset_outputs();
     sampled_valid = 1'b0;
   endtask
@@ -277,6 +305,7 @@ module tb_ras;
     logic [3:0] busy;
     fatal_e expired;
     longint stage_limit;
+    inputs_t late;
 
     next       = reset_outputs();
     first      = -1;
@@ -287,8 +316,9 @@ module tb_ras;
     events     = 0;
 
     // Count every event per stage, reloading on a clear
+    late = late_inputs[1];
     foreach (m_corr[stage]) begin
-      if (stage_clear[stage]) begin
+      if (late.clear[stage]) begin
         m_corr[stage]   = '0;
         m_uncorr[stage] = '0;
       end
@@ -296,6 +326,16 @@ module tb_ras;
     for (int source = 0; source < int'(NumSources); source++) begin
       ecc_event_t event_value;
       event_value = source_event(source);
+
+      // Abort policy, render stage only, on the events of this cycle
+      if (source_stage(source) == 1 && stage_busy[2] && event_value.uncorrected != 0) begin
+        if (is_axi(
+                event_value.array_id
+            ) ? abort_policy[POLICY_ABORT_AXI] : abort_policy[POLICY_ABORT_ECC])
+          qualify = 1'b1;
+      end
+
+      event_value = late.events[source];
       if (!event_valid(event_value)) continue;
       events += int'(event_value.corrected) + int'(event_value.uncorrected);
       // Descriptor and record events are logged but counted for no stage
@@ -310,15 +350,7 @@ module tb_ras;
       if (event_value.corrected != 0) any_corr = 1'b1;
       if (event_value.uncorrected != 0 && !is_axi(event_value.array_id)) any_uncorr = 1'b1;
       if (is_axi(event_value.array_id)) any_axi = 1'b1;
-      if (first < 0 || event_value.array_id < source_event(first).array_id) first = source;
-
-      // Abort policy, render stage only
-      if (source_stage(source) == 1 && stage_busy[2] && event_value.uncorrected != 0) begin
-        if (is_axi(
-                event_value.array_id
-            ) ? abort_policy[POLICY_ABORT_AXI] : abort_policy[POLICY_ABORT_ECC])
-          qualify = 1'b1;
-      end
+      if (first < 0 || event_value.array_id < late.events[first].array_id) first = source;
     end
 
     // One abort per render job
@@ -346,9 +378,9 @@ module tb_ras;
       ecc_event_t event_value;
       log_entry_t entry;
       logic [1:0] kind;
-      event_value = source_event(first);
+      event_value = late.events[first];
       kind = is_axi(event_value.array_id) ? 2'd3 : event_value.uncorrected != 0 ? 2'd2 : 2'd1;
-      entry.info = {10'd0, kind, event_value.array_id, source_job(first)};
+      entry.info = {10'd0, kind, event_value.array_id, late.jobs[first]};
       entry.index = {16'd0, event_value.index};
       if (m_log.size() < LogDepth) begin
         m_log.push_back(entry);
@@ -415,6 +447,8 @@ module tb_ras;
       model_reset();
     end else begin
       model_step(next);
+      late_inputs[1] = late_inputs[0];
+      late_inputs[0] = current_inputs();
       history[CandLate] = history[CandNext];
       history[CandNext] = history[CandSame];
       history[CandSame] = next;
@@ -470,11 +504,12 @@ module tb_ras;
     endcase
   endfunction
 
-  // Allowed timings per group: counts in the cycle of their events, log entries one cycle
-  // after, pulses in the cycle of their cause or one after, watchdogs one cycle either way
+  // Allowed timings per group: counts, lost events and log entries in the cycle after the
+  // model takes their events, pulses in the cycle of their cause or one after, watchdogs one
+  // cycle either way
   function automatic bit allowed(group_e group, int candidate);
     case (group)
-      GROUP_COUNTS, GROUP_LOST:     return candidate == CandSame;
+      GROUP_COUNTS, GROUP_LOST:     return candidate == CandNext;
       GROUP_LOG:                    return candidate == CandNext;
       GROUP_ABORT, GROUP_IRQ_EVENT: return candidate != CandLate;
       default:                      return 1'b1;
@@ -806,12 +841,18 @@ module tb_ras;
   endtask
 
   // Compare a stage's counts in the current cycle with values worked out by hand
+  // The counts of a cycle's events show RAS_COUNT_LAG cycles later, so the check waits
   task automatic expect_counts(string what, int stage, int corr, int uncorr);
-    #1;
-    if (corr_count[stage] !== 32'(corr) || uncorr_count[stage] !== 32'(uncorr)) begin
-      fail($sformatf("%s: stage %0d counts %0d/%0d, expected %0d/%0d", what, stage,
-                     corr_count[stage], uncorr_count[stage], corr, uncorr), "directed counts");
-    end
+    fork
+      begin
+        repeat (RAS_COUNT_LAG) @(posedge clk);
+        #1;
+        if (corr_count[stage] !== 32'(corr) || uncorr_count[stage] !== 32'(uncorr)) begin
+          fail($sformatf("%s: stage %0d counts %0d/%0d, expected %0d/%0d", what, stage,
+                         corr_count[stage], uncorr_count[stage], corr, uncorr), "directed counts");
+        end
+      end
+    join_none
   endtask
 
   function automatic ecc_event_t make_event(int corrected, int uncorrected, array_id_e array_id,
@@ -908,12 +949,18 @@ module tb_ras;
     limited_corr   = corr > int'(NarrowMax) ? int'(NarrowMax) : corr;
     limited_uncorr = uncorr > int'(NarrowMax) ? int'(NarrowMax) : uncorr;
     expect_counts(what, stage, corr, uncorr);
-    if (narrow_corr[stage] !== 32'(limited_corr) || narrow_uncorr[stage] !== 32'(limited_uncorr))
-    begin
-      fail($sformatf("%s: stage %0d narrow counts %0d/%0d, expected %0d/%0d", what, stage,
-                     narrow_corr[stage], narrow_uncorr[stage], limited_corr, limited_uncorr),
-           "saturated counts");
-    end
+    fork
+      begin
+        repeat (RAS_COUNT_LAG) @(posedge clk);
+        #1;
+        if (narrow_corr[stage] !== 32'(limited_corr) ||
+            narrow_uncorr[stage] !== 32'(limited_uncorr)) begin
+          fail($sformatf("%s: stage %0d narrow counts %0d/%0d, expected %0d/%0d", what, stage,
+                         narrow_corr[stage], narrow_uncorr[stage], limited_corr, limited_uncorr),
+               "saturated counts");
+        end
+      end
+    join_none
   endtask
 
   // Counts at and past their limit, in the narrow copy, for every stage

@@ -35,7 +35,7 @@ module mvr_gradient #(
   localparam int unsigned LayerAddrW = $clog2(LayerDepth);
   localparam int unsigned AddrW = LayerAddrW > BlockAddrW ? LayerAddrW : BlockAddrW;
   localparam int unsigned LaneLatency = gr_lane_latency();
-  localparam int unsigned StData = 2 + RAM_READ_LATENCY;
+  localparam int unsigned StData = 3 + RAM_READ_LATENCY;
 
   // The issue stage takes the held abort a cycle after the pulse, so the interpolator can
   // deliver bundles of the aborted job for one cycle more than its latency.
@@ -121,6 +121,17 @@ module mvr_gradient #(
   logic                          own_real;
   logic                          own_lanes;
   entry_t                        write_entry;
+
+  // Access stage
+  logic                          access_q;
+  logic                          own_real_q;
+  logic                          tail_write_q;
+  logic                          write_layer_q;
+  logic         [           3:0] write_bank_q;
+  logic         [BlockAddrW-1:0] write_addr_q;
+  logic         [           2:0] tail_bank_q;
+  logic         [     AddrW-1:0] tail_addr_q;
+  entry_t                        write_entry_q;
 
   // Banks
   logic         [BlockBanks-1:0] block_re;
@@ -374,6 +385,44 @@ module mvr_gradient #(
     for (int unsigned lane = 0; lane < LANES; lane++) write_entry.lanes[lane] = lanes2_q[lane];
   end
 
+  // Last two planes of the previous layer, by plane parity and row, two layers deep
+  access_t tail_acc;
+
+  always_comb begin
+    tail_acc = locate(plane2_q[2], wide_t'($signed(meta2_q.v)), 1'b1, group, ny, delta, row_origin,
+                      layer_origin);
+  end
+
+  logic unused_tail;
+  assign unused_tail = ^{tail_acc.real_pos, tail_acc.layer, tail_acc.bank[3], tail_acc.tag};
+
+  // Register the accesses before the banks
+  // The bank addresses come from several adders and ring wraps, too deep to reach the macro
+  // pins and the write bypass compare in the same cycle. Reads and writes both move a cycle
+  // later, so their order at each bank is kept.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q     <= 1'b0;
+      own_real_q   <= 1'b0;
+      tail_write_q <= 1'b0;
+    end else begin
+      access_q     <= valid2_q;
+      own_real_q   <= own_real;
+      tail_write_q <= own_real && tail2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid2_q) begin
+      write_layer_q <= write_acc.layer;
+      write_bank_q  <= write_acc.bank;
+      write_addr_q  <= BlockAddrW'(write_acc.addr);
+      tail_bank_q   <= tail_acc.bank[2:0];
+      tail_addr_q   <= tail_acc.addr;
+      write_entry_q <= write_entry;
+    end
+  end
+
   // Route the reads to their banks
   always_comb begin
     block_re = '0;
@@ -381,13 +430,13 @@ module mvr_gradient #(
     for (int unsigned bank = 0; bank < BlockBanks; bank++) block_raddr[bank] = '0;
     for (int unsigned bank = 0; bank < LayerBanks; bank++) layer_raddr[bank] = '0;
     for (int unsigned index = 0; index < Reads; index++) begin
-      if (valid2_q && read_acc[index].real_pos) begin
-        if (read_acc[index].layer) begin
-          layer_re[read_acc[index].bank[2:0]] = 1'b1;
-          layer_raddr[read_acc[index].bank[2:0]] = LayerAddrW'(read_acc[index].addr);
+      if (access_q && read_q[3][index].real_pos) begin
+        if (read_q[3][index].layer) begin
+          layer_re[read_q[3][index].bank[2:0]] = 1'b1;
+          layer_raddr[read_q[3][index].bank[2:0]] = LayerAddrW'(read_q[3][index].addr);
         end else begin
-          block_re[read_acc[index].bank] = 1'b1;
-          block_raddr[read_acc[index].bank] = BlockAddrW'(read_acc[index].addr);
+          block_re[read_q[3][index].bank] = 1'b1;
+          block_raddr[read_q[3][index].bank] = BlockAddrW'(read_q[3][index].addr);
         end
       end
     end
@@ -402,9 +451,9 @@ module mvr_gradient #(
     ) u_bank (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .we_i        (own_real && !write_acc.layer && write_acc.bank == 4'(bank)),
-        .waddr_i     (BlockAddrW'(write_acc.addr)),
-        .wdata_i     (write_entry),
+        .we_i        (own_real_q && !write_layer_q && write_bank_q == 4'(bank)),
+        .waddr_i     (write_addr_q),
+        .wdata_i     (write_entry_q),
         .re_i        (block_re[bank]),
         .raddr_i     (block_raddr[bank]),
         .rvalid_o    (unused_block_rvalid[bank]),
@@ -416,17 +465,7 @@ module mvr_gradient #(
     );
   end
 
-  // Last two planes of the previous layer, by plane parity and row, two layers deep
-  access_t tail_acc;
-
-  always_comb begin
-    tail_acc = locate(plane2_q[2], wide_t'($signed(meta2_q.v)), 1'b1, group, ny, delta, row_origin,
-                      layer_origin);
-  end
-
-  logic unused_tail;
-  assign unused_tail = ^{tail_acc.real_pos, tail_acc.layer, tail_acc.bank[3], tail_acc.tag};
-
+  // Last two planes of the previous layer
   for (genvar bank = 0; bank < LayerBanks; bank++) begin : g_layer
     mvr_ram_dp #(
         .DEPTH   (LayerDepth),
@@ -435,9 +474,9 @@ module mvr_gradient #(
     ) u_bank (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .we_i        (own_real && tail2_q && tail_acc.bank[2:0] == 3'(bank)),
-        .waddr_i     (LayerAddrW'(tail_acc.addr)),
-        .wdata_i     (write_entry),
+        .we_i        (tail_write_q && tail_bank_q == 3'(bank)),
+        .waddr_i     (LayerAddrW'(tail_addr_q)),
+        .wdata_i     (write_entry_q),
         .re_i        (layer_re[bank]),
         .raddr_i     (layer_raddr[bank]),
         .rvalid_o    (unused_layer_rvalid[bank]),

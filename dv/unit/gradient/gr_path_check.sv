@@ -735,13 +735,13 @@ module gr_path_check #(
       int layer, bank, addr;
       repeat ($urandom_range(12, 2)) @(posedge clk);
       layer = $urandom_range(2, 0) == 0;
-      do @(posedge clk); while (!(u_gradient.own_real && (!layer || u_gradient.tail2_q)));
+      do @(posedge clk); while (!(u_gradient.own_real_q && (!layer || u_gradient.tail_write_q)));
       if (layer) begin
-        bank = int'(u_gradient.tail_acc.bank[2:0]);
-        addr = int'(u_gradient.tail_acc.addr);
+        bank = int'(u_gradient.tail_bank_q);
+        addr = int'(u_gradient.tail_addr_q);
       end else begin
-        bank = int'(u_gradient.write_acc.bank);
-        addr = int'(u_gradient.write_acc.addr);
+        bank = int'(u_gradient.write_bank_q);
+        addr = int'(u_gradient.write_addr_q);
       end
       @(posedge clk);
       key = $sformatf("%0d/%0d/%0d", layer, bank, addr);
@@ -770,15 +770,15 @@ module gr_path_check #(
       layer = 0;
       for (int wait_cycles = 0; wait_cycles < 500 && !layer; wait_cycles++) begin
         @(posedge clk);
-        layer = u_gradient.own_real && u_gradient.tail2_q;
+        layer = u_gradient.tail_write_q;
       end
-      while (!u_gradient.own_real) @(posedge clk);
+      while (!u_gradient.own_real_q) @(posedge clk);
       if (layer) begin
-        bank = int'(u_gradient.tail_acc.bank[2:0]);
-        addr = int'(u_gradient.tail_acc.addr);
+        bank = int'(u_gradient.tail_bank_q);
+        addr = int'(u_gradient.tail_addr_q);
       end else begin
-        bank = int'(u_gradient.write_acc.bank);
-        addr = int'(u_gradient.write_acc.addr);
+        bank = int'(u_gradient.write_bank_q);
+        addr = int'(u_gradient.write_addr_q);
       end
       @(posedge clk);
 

@@ -116,8 +116,9 @@ module mvr_warp #(
   logic ar_hold_q;
 
   // Response walker
-  axi_addr_t r_row_addr_q;
   axi_addr_t r_addr_q;
+  axi_addr_t r_row_next_q;
+  axi_addr_t r_beat_next_q;
   row_beats_t r_col_q;
   bp_coord_t r_row_q;
   logic r_done_q;
@@ -356,8 +357,9 @@ module mvr_warp #(
       expect_sig_q  <= bp_signature_i;
       ar_row_addr_q <= job_q.desc.bp_base;
       ar_addr_q     <= job_q.desc.bp_base;
-      r_row_addr_q  <= job_q.desc.bp_base;
       r_addr_q      <= job_q.desc.bp_base;
+      r_row_next_q  <= job_q.desc.bp_base + AXI_ADDR_W'(job_q.desc.bp_pitch);
+      r_beat_next_q <= job_q.desc.bp_base + AXI_ADDR_W'(16);
     end
     if (ar_fire) begin
       if (ar_col_q + row_beats_t'(burst_beats) == row_beats_q) begin
@@ -367,12 +369,16 @@ module mvr_warp #(
         ar_addr_q <= ar_addr_q + {31'h0, burst_beats, 4'h0};
       end
     end
+    // Step the read-back address from sums kept ready, so that the response handshake only
+    // selects them
     if (state_q == WARP_CRC && r_fire) begin
       if (r_row_last) begin
-        r_row_addr_q <= r_row_addr_q + AXI_ADDR_W'(job_q.desc.bp_pitch);
-        r_addr_q     <= r_row_addr_q + AXI_ADDR_W'(job_q.desc.bp_pitch);
+        r_addr_q      <= r_row_next_q;
+        r_row_next_q  <= r_row_next_q + AXI_ADDR_W'(job_q.desc.bp_pitch);
+        r_beat_next_q <= r_row_next_q + AXI_ADDR_W'(16);
       end else begin
-        r_addr_q <= r_addr_q + AXI_ADDR_W'(16);
+        r_addr_q      <= r_beat_next_q;
+        r_beat_next_q <= r_beat_next_q + AXI_ADDR_W'(16);
       end
     end
 

@@ -72,6 +72,9 @@ module mvr_fe_recq #(
   endfunction
 
   logic [63:0] cycle_q;
+  logic [31:0] cycle_low_q;
+  logic [31:0] cycle_high_q;
+  logic        cycle_carry_q;
   ptr_t alloc_ptr_q;
   ptr_t head_ptr_q;
   logic [CountW-1:0] count_q;
@@ -193,7 +196,6 @@ module mvr_fe_recq #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_q     <= '0;
       alloc_ptr_q <= '0;
       head_ptr_q  <= '0;
       count_q     <= '0;
@@ -209,7 +211,6 @@ module mvr_fe_recq #(
       evt_q       <= '0;
       evt_job_q   <= '0;
     end else begin
-      cycle_q   <= cycle_q + 64'd1;
       written_q <= 1'b0;
       irq_q     <= '0;
       evt_q     <= '0;
@@ -282,6 +283,23 @@ module mvr_fe_recq #(
       count_q <= count_q + CountW'(alloc) - CountW'(state_q == REC_RESP && b_fire);
     end
   end
+
+  // Count cycles in two halves
+  // The high half takes a carry registered one cycle ahead, when the low half is one short of
+  // wrapping, so no 64-bit carry chain is needed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_low_q   <= '0;
+      cycle_high_q  <= '0;
+      cycle_carry_q <= 1'b0;
+    end else begin
+      cycle_low_q   <= cycle_low_q + 32'd1;
+      cycle_high_q  <= cycle_high_q + 32'(cycle_carry_q);
+      cycle_carry_q <= cycle_low_q == 32'hFFFF_FFFE;
+    end
+  end
+
+  assign cycle_q = {cycle_high_q, cycle_low_q};
 
   // Add the queue's own reads of the entry, which are events of the job it records
   assign entry_corr = add_saturating(result_rdata.corrected, 32'(accept_corr) + 32'(result_corr));

@@ -69,6 +69,9 @@ module mvr_slicebuf #(
   logic                         desc_valid;
   logic                         desc_pop;
   sb_plane_t                    desc_head;
+  logic                         fifo_valid;
+  logic                         head_load;
+  sb_plane_t                    fifo_head;
   logic                         release_half;
   logic                         release_which;
   logic                         read;
@@ -179,11 +182,28 @@ module mvr_slicebuf #(
       .push_valid_i(desc_push),
       .push_ready_o(desc_push_ready),
       .push_data_i (desc_in),
-      .pop_valid_o (desc_valid),
-      .pop_ready_i (desc_pop || abort_i),
-      .pop_data_o  (desc_head),
+      .pop_valid_o (fifo_valid),
+      .pop_ready_i (head_load || abort_i),
+      .pop_data_o  (fifo_head),
       .count_o     (unused_plane_count)
   );
+
+  // Hold the plane FIFO's head in a register
+  // The issue stage works out the column and row bounds of a group from the descriptor, and
+  // after the FIFO's read multiplexer that did not fit the period. The register takes the
+  // next head in the cycle the issue stage pops the current one, and an abort empties it.
+  assign head_load = fifo_valid && (!desc_valid || desc_pop) && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) desc_valid <= 1'b0;
+    else if (abort_i) desc_valid <= 1'b0;
+    else if (head_load) desc_valid <= 1'b1;
+    else if (desc_pop) desc_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) desc_head <= fifo_head;
+  end
 
   mvr_sb_issue #(
       .CFG(CFG)
@@ -320,7 +340,7 @@ module mvr_slicebuf #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       abort_i
-  ) |-> !cmd_valid && !desc_valid)
+  ) |-> !cmd_valid && !fifo_valid && !desc_valid)
   else $error("abort released before the queues drained");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_push |-> cmd_push_ready)

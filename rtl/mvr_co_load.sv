@@ -413,8 +413,11 @@ module mvr_co_load #(
                   load_q  <= load_q + 1'b1;
                 end
               end else begin
+                // A burst that leaves the row unfinished was cut at the page, so the next
+                // one starts the next page. Stepping the page number keeps the burst size
+                // off the address path.
                 beat_q       <= beat_q + burst_beats;
-                burst_addr_q <= burst_addr_q + AXI_ADDR_W'({burst_beats, 4'h0});
+                burst_addr_q <= {burst_addr_q[AXI_ADDR_W-1:12] + 1'b1, 8'h00, burst_addr_q[3:0]};
               end
             end
           end
@@ -623,6 +626,11 @@ module mvr_co_load #(
                         beat_burst_q[3:0], job_i.ring_slot};
 
 `ifndef SYNTHESIS
+  // A burst short of the row's end reaches the page's end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == LdRow && issue &&
+      !burst_ends_row |-> 9'(burst_addr_q[11:4]) + 9'(burst_beats) == 9'(PageBeats))
+  else $error("partial-load burst cut short of its page");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q && !part_rsp_i.ar_ready |=>
       ar_valid_q && $stable(
       ar_addr_q

@@ -100,6 +100,7 @@ module mvr_vf_rob #(
   logic       [     BEAT_W-1:0] beat_q          [    IDS];
   logic       [        IDS-1:0] over_q;
   logic       [           31:0] burst_index_q   [    IDS];
+  logic       [           31:0] beat_index_q    [    IDS];
   logic       [OUT_COUNT_W-1:0] outstanding_q;
 
   // Read address register
@@ -281,6 +282,13 @@ module mvr_vf_rob #(
       ar_len_q <= alloc_len_i;
       burst_index_q[wr_id] <= 32'(alloc_addr_i >> 4);
     end
+
+    // Count each ID's beat address in its own register
+    // The response ID then only selects an error index, with no adder behind the input.
+    for (int unsigned id = 0; id < IDS; id++) begin
+      if (alloc_fire && wr_id == ID_W'(id)) beat_index_q[id] <= 32'(alloc_addr_i >> 4);
+      else if (r_keep && r_id_i == ID_W'(id)) beat_index_q[id] <= beat_index_q[id] + 32'd1;
+    end
   end
 
   assign ar_valid_o = ar_valid_q;
@@ -404,7 +412,7 @@ module mvr_vf_rob #(
       stray_q      <= r_stray;
       err_held_q   <= beat_err && len_err;
       held_index_q <= burst_index_q[r_id_i];
-      if (beat_err) axi_err_index_q <= burst_index_q[r_id_i] + 32'(beat_q[r_id_i]);
+      if (beat_err) axi_err_index_q <= beat_index_q[r_id_i];
       else if (len_err) axi_err_index_q <= burst_index_q[r_id_i];
       else axi_err_index_q <= '0;
     end

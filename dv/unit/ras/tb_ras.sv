@@ -1044,11 +1044,18 @@ module tb_ras;
     end
   endtask
 
+  // The lost events of a cycle show RAS_COUNT_LAG cycles later, so the check waits
   task automatic expect_lost(string what, int lost);
-    #1;
-    if (elog_lost !== 32'(lost)) begin
-      fail($sformatf("%s: elog_lost_o %0d, expected %0d", what, elog_lost, lost), "directed lost");
-    end
+    fork
+      begin
+        repeat (RAS_COUNT_LAG) @(posedge clk);
+        #1;
+        if (elog_lost !== 32'(lost)) begin
+          fail($sformatf("%s: elog_lost_o %0d, expected %0d", what, elog_lost, lost),
+               "directed lost");
+        end
+      end
+    join_none
   endtask
 
   // Events the log does not take: beside a logged one, from one output or several, and with
@@ -1081,17 +1088,20 @@ module tb_ras;
       next_cycle();
     end
     quiet_events();
+    wait_cycles(RAS_COUNT_LAG - 1);
     if (elog_count !== 5'(LogDepth)) fail($sformatf("log holds %0d", elog_count), "directed lost");
 
-    // Full log: every event is lost, unless a pop makes room in the same cycle
+    // Full log: every event is lost, unless a pop makes room in the cycle the log takes it,
+    // two cycles after the event
     render_evt[3] = make_event(2, 0, ARR_ACCUM, 'h70);
     expect_lost("log full", 2);
     next_cycle();
     render_evt[3] = make_event(1, 0, ARR_ACCUM, 'h71);
-    elog_pop      = 1'b1;
     expect_lost("log full with a pop", 0);
     next_cycle();
     quiet_events();
+    next_cycle();
+    elog_pop = 1'b1;
     wait_cycles(LogDepth + 2);
     elog_pop = 1'b0;
     next_cycle();

@@ -358,6 +358,10 @@ module mvr_fe_recq #(
   assign ecc_job_o = evt_job_q;
 
 `ifndef SYNTHESIS
+  // The high half's carry is set exactly when the low half is about to wrap
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cycle_carry_q == (cycle_low_q == '1))
+  else $error("cycle counter carry out of step with its low half");
+
   // Request held until accepted, payload stable
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(

@@ -50,7 +50,9 @@ Targets
      - 89.75%
      - Met. Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
        128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in
-       876,262 cycles against the 40-cycle, full-ready memory. The run leaves
+       876,262 cycles against the 40-cycle, full-ready memory (876,277 after the
+       gradient stores' address stage and the plane FIFO's head register, still
+       89.75%). The run leaves
        ``SCRUB_IVAL`` at its reset value of 1,024, so it also gives the figure with
        scrubbing at the reset interval (DR-17).
    * - Lanes never starved in steady state (W = 32, NPIPE = 8)
@@ -210,10 +212,13 @@ the clock with at least 0.5 ns of setup slack left for routing.
    * - Units
      - By the layout estimate of ``make synth`` every unit but ``mvr_ras`` meets 96 MHz
        with at least 0.5 ns of setup slack (least ``mvr_gradient`` 0.54 ns, ``mvr_illum``
-       0.54, ``mvr_classify`` 0.55). With its per-stage counts saturating, ``mvr_ras``
-       meets the clock by 0.46 ns, short of the margin, and its timing report shows
-       -0.54 ns from ``load_evt_i`` to the error log (a ``make synth`` run of that unit
-       alone). ``mvr_composite`` was synthesized again
+       0.54, ``mvr_classify`` 0.55). ``mvr_ras`` registers its events at its inputs and
+       meets the clock by 0.51 ns (0.46 ns before), and its timing report shows -1.39 ns
+       from the delayed stage clear into the saturating counts (-0.54 ns before, from
+       ``load_evt_i`` to the error log), both from a ``make synth`` run of that unit alone.
+       ``mvr_gradient``, ``mvr_slicebuf``, ``mvr_frontend``, ``mvr_composite`` and
+       ``mvr_vfetch`` changed for the whole-design paths below and were not synthesized
+       again one by one. ``mvr_composite`` was synthesized again
        after its loads and base-plane writes went to one beat a cycle, and meets by
        0.68 ns. The units that
        changed since the last full run (``mvr_composite``, ``mvr_ras``,
@@ -224,9 +229,10 @@ the clock with at least 0.5 ns of setup slack left for routing.
        does not model the estimate's wires, still shows negative slack in twelve units,
        worst ``mvr_gradient`` (-3.24 ns at macro pins), ``mvr_composite`` (-2.62, the
        write signature's sums) and ``mvr_slicebuf`` (-2.50), so routing may not keep the
-       estimate's margin. ``make synth`` exits with an error
-       when ``make synth-top`` has run in the same build folder, because it then also
-       lists the whole design, which misses. With Q16.8 fine samples ``make synth`` gives the
+       estimate's margin. ``make synth`` leaves the whole design out of its table, so it
+       runs the same whether or not ``make synth-top`` has used the folder, and it names
+       every unit with negative slack in the timing report. With Q16.8 fine samples
+       ``make synth`` gives the
        figures below, against the same run on the design with 16-bit samples. The lerp
        multipliers take the weight as one 12-bit digit, which halves their partial
        products, but the sign and size of each difference cost more than that saves.
@@ -248,19 +254,63 @@ the clock with at least 0.5 ns of setup slack left for routing.
    * - Full design
      - ``make synth-top`` synthesizes ``mvr_top`` at the default configuration with the
        multiplier, the SECDED coders and the lane modules kept apart, because a flat run
-       ran out of memory (first attempt). On the merged design, before the six-line
-       row-count fix in ``mvr_top``, it gives 2,280,386 cells,
-       419,576 flops, 38.1 mm² of logic and 533 macros of 63.2 mm². After the second
-       round of path fixes (traversal sequencer, check stage, compositor drain and bank
-       requests, multiplier operands) the layout estimate misses the clock by 1.83 ns
-       (-3.22 ns before), on the path from a voxel port's read response to the reorder
-       buffer's error index, and the timing report by 5.47 ns (-8.49 ns before). The
-       report's worst paths are the gradient unit's layer-store bypass, the warp walk, the
-       record queue's cycle counter, the slice buffer's plane FIFO to the issue stage's
-       column bounds, the partial-load burst address, the fetch's address step, the view
-       setup, and the ECC counts from the RAM wrappers through the RAS into the log and
-       ``ELOG_LOST``. This is the second attempt, so the miss is listed here with its
-       best figure.
+       ran out of memory. It misses 96 MHz at the slow corner by 0.45 ns by the layout
+       estimate and by 4.79 ns in the timing report, with 2,430,028 cells, 428,144 flops,
+       40.0 mm² of logic and 581 macros of 69.1 mm². The estimate's worst path runs from
+       voxel port 0's read response to the bitmap lookup's error index
+       (``mvr_vf_bmp``), and the report's from the RAS's delayed stage clear to its
+       saturating warp-stage count. The fixes below were timed in one whole-design run,
+       with no time left for a second, so the miss is listed here with its best figure.
+       The run took 38 minutes of wall time on the shared
+       machine at a load average near 60.
+
+       Before this round the run missed by 5.43 ns by the estimate and 11.30 ns in the
+       report, and synthesis had stopped working to the clock, so most report paths were
+       built for area. The estimate's worst paths were the ECC counts into
+       ``ELOG_LOST``, the gradient stores' addresses into the RAM wrappers' write bypass,
+       voxel port 0's read response to the bitmap lookup's error index and the shared
+       port's read response to the warp's read-back address. The fixes of this round are
+       the RAS's input register and event pipeline (counts read three cycles after each
+       stage exit), a register stage for the gradient stores' addresses, write data and
+       enables, a register for the plane FIFO's head ahead of the issue stage, the warp
+       read-back's next addresses kept ready, the record queue's cycle counter in two
+       halves, the partial-load burst address stepped by page, and a per-ID beat address
+       register in the reorder buffers. With them the clock is in reach again.
+
+       Worst slack of each unit in the timing report of the last run, in ns:
+
+       ==================  ========  ===============================================
+       Unit                Slack     Worst path
+       ==================  ========  ===============================================
+       ``u_ras``           -4.79     Stage clear into the saturating stage count
+       ``u_traverse``      -4.23     View setup, absolute values of the cross terms
+       ``u_slicebuf``      -3.99     Issue stage row and column bounds
+       ``u_warp``          -3.98     Resampling walk's row address from the job
+       ``u_gradient``      -3.97     Sample store addresses (``locate``)
+       ``u_frontend``      -3.96     Delayed stage exit into the record fields
+       ``u_axi_shared``    -3.67     Record write address from ``REC_BASE``
+       ``u_composite``     -3.61     Partial loader's line address
+       ``u_vfetch``        -3.40     Bitmap lookup's read address
+       ``u_interp``        -3.29     Lerp sign choice into the multiplier operand
+       ``u_bp_limit``      -3.09     Base-plane limit divider step
+       ``u_regs``          -2.72     APB write into ``ELOG_LOST``
+       ``u_classify``      -1.72     Cut-plane multiplier tree
+       ``u_bp_index``      -1.54     Shared port response into the index table
+       ``u_illum``         -0.52     Light colour product
+       ``mvr_top``         -0.46     APB read data, port to port
+       ==================  ========  ===============================================
+
+       The report's paths are mostly adders that synthesis built as ripple chains, because
+       it works to the layout estimate and spends any slack there on area. The estimate
+       meets the clock on all of them but the first path above. The fetch's address step
+       (``mvr_vf_addr``, -7.64 ns before this round, from the row step through the
+       neighbour offset and the bitmap bit's sum into the brick position) and the bitmap
+       lookup's error index were not changed. A fix for the first keeps the neighbour
+       offset of the next row step and the bitmap line's base plus that offset in
+       registers, so the cycle holds only the sum with the brick's x and the run compare.
+       A fix for the second registers the response's ID and line number before the sum
+       with ``map_base``. Units were not synthesized one by one after these changes except
+       ``ras`` and ``warp``.
    * - Gradient sample stores
      - 1.61 Mbit in dual-port macros at the default configuration, about 2.7 times the
        architecture's plane and beam buffers. A word holds a 27-bit tag and ten lanes of
@@ -305,10 +355,16 @@ Weaknesses
   assertion checks it.
 * When several error events arrive in one cycle, only the first is logged. The others are
   counted in the record and in ``ELOG_LOST``, but their arrays and indices are not kept.
-* Error counts pass through logic with no register from a merged event output through the
-  RAS sums into the error log and ``ELOG_LOST``. The RAS alone meets the layout estimate
-  by 0.51 ns, but across the units these paths miss by up to 4.14 ns in the timing report
-  of ``make synth-top``.
+* The RAS registers every event at its inputs, but several units sum the flags of their
+  RAM wrappers into one event output without a register at the unit's border (the slice
+  buffer's staging copies, which merge up to 95 wrappers, the slice and beam buffers, the
+  gradient stores and the warp tile cache). These sums run from the wrappers' registers
+  to the RAS's input register in one cycle, and no such path is among the failing groups
+  of ``make synth-top``. They are not budgeted in the constraints.
+* The front end reads each stage's counts three cycles after the job leaves the stage and
+  writes the record's counts, poisoned flag and final status then. An assertion checks
+  that the same kind of exit does not come again within those cycles, which the stage
+  handshakes rule out, but this is checked in simulation only.
 * Record flag bit 1 follows the uncorrected counts of the render and warp stages, less
   stray voxel beats, rather than poisoned data that was used. An error response to a tile
   read, CRC read-back, image write or base-plane write sets it, as does an error on a
@@ -363,9 +419,9 @@ Weaknesses
   stage's exit only for a job that leaves into an idle warp stage. Its probe predicts the
   exit one cycle ahead, and the test fails when no exit carries the beat. An aborted job's
   exit and an exit after waiting for the warp stage are not tested at the top level.
-* The RAS's saturating stage counts and the front end's saturating stray-beat count have
-  not been synthesized. They add a compare and a multiplexer to the count paths that
-  already miss the clock in the timing report of ``make synth-top``.
+* The RAS's saturating stage counts are the worst path of the timing report of
+  ``make synth-top`` (-4.79 ns, and -1.39 ns in the unit run), though the layout estimate
+  meets them.
 * The reset audit of the control, fetch, warp, classify and illumination units and the
   common blocks is by reading. No test starts them from random register values.
 * The abort proof of the whole voxel fetch does not tie the bitmap lookup's busy IDs to its

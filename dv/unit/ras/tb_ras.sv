@@ -1067,6 +1067,7 @@ module tb_ras;
     wait_cycles(LogDepth + 2);
     elog_pop = 1'b0;
     expect_lost("no event", 0);
+    next_cycle();
 
     render_evt[2] = make_event(3, 0, ARR_STAGING, 'h60);
     expect_lost("one output", 2);

@@ -166,7 +166,11 @@ Targets
        buffer at its built size is bounded to depth 10. On the current design the six
        tasks of ``formal/vfetch_abort`` were run again and pass, with the fetch harness
        holding invariants for the opacity query's held blocks and the answers still due
-       after an abort. The other tasks read no file changed since their last run. Every proved property
+       after an abort. After the reorder buffer's per-ID beat address and the record
+       queue's split cycle counter were added, the six tasks of ``formal/rob`` and
+       ``formal/recq`` were run again and pass (``make formal FORMAL_FILTER='^(rob|recq):'``,
+       200 s). ``formal/vfetch_abort`` also reads the reorder buffer and was not run again.
+       Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
 

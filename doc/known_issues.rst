@@ -169,7 +169,8 @@ Targets
        after an abort. After the reorder buffer's per-ID beat address and the record
        queue's split cycle counter were added, the six tasks of ``formal/rob`` and
        ``formal/recq`` were run again and pass (``make formal FORMAL_FILTER='^(rob|recq):'``,
-       200 s). ``formal/vfetch_abort`` also reads the reorder buffer and was not run again.
+       200 s). The six tasks of ``formal/vfetch_abort``, which read the reorder buffer too,
+       were run again and pass (1,176 s with one job on the loaded machine).
        Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.

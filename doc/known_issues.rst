@@ -306,7 +306,11 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ==================  ========  ===============================================
 
        The report's paths are mostly adders that synthesis built as ripple chains, because
-       it works to the layout estimate and spends any slack there on area. The estimate
+       it works to the layout estimate and spends any slack there on area. The same design
+       with the synthesis aim at 0.8 of the period (``SYNTH_AIM=0.8 make synth-top``,
+       not the default) misses by 0.22 ns by the estimate, on the APB write into
+       ``ELOG_LOST``, and by 3.11 ns in the report, again on the RAS counts, with
+       2,457,206 cells and 40.3 mm² of logic. The estimate
        meets the clock on all of them but the first path above. The fetch's address step
        (``mvr_vf_addr``, -7.64 ns before this round, from the row step through the
        neighbour offset and the bitmap bit's sum into the brick position) and the bitmap

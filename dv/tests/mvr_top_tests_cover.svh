@@ -269,7 +269,7 @@
                      indices[i]);
             if (infos[i][15:0] != d.job_id || infos[i][19:16] != array_id ||
                 infos[i][21:20] != 2'd3 ||
-                !(indices[i] inside {32'(addr >> 4), 32'((addr + 16 * 4) >> 4)}))
+                !(indices[i] == 32'(addr >> 4) || indices[i] == 32'((addr + 16 * 4) >> 4)))
               env.fail(job, $sformatf("log entry %08h index %08h, expected job %04h array %0d",
                                       infos[i], indices[i], d.job_id, array_id));
           end

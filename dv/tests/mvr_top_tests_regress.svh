@@ -141,7 +141,7 @@
       foreach (env.expected[i]) begin
         if (regress_flipped || regress_plan.flips != 0) env.expected[i].allow_corrected = 1;
         env.expected[i].loose_poison_flag = 1;
-        if (regress_plan.host_abort && !env.is_rejection(env.expected[i].status) &&
+        if (regress_plan.host_abort && !mvr_tb_env::is_rejection(env.expected[i].status) &&
             !env.expected[i].allows(ST_ABORTED))
           env.expected[i].allowed.push_back(ST_ABORTED);
       end

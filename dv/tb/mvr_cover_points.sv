@@ -932,6 +932,7 @@ module mvr_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni) shr.stall) hits[COVER_SHR_AR_STALL]++;
   shr_r_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) shr.ready_stall) hits[COVER_SHR_R_STALL]++;
+  shr_aw_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) shr_req_o.aw_valid && !shr_rsp_i.aw_ready)
     hits[COVER_SHR_AW_STALL]++;
   shr_w_stall :

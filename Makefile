@@ -22,7 +22,7 @@ all: lint test elab
 
 # The test command with its targets side by side. They share JOBS cores through make's
 # job server, and the lines of different targets interleave, each kept whole.
-CI_TARGETS ?= lint test elab mutants formal
+CI_TARGETS ?= lint test elab mutants formal coverage
 
 ci:
 	+@$(MAKE) --no-print-directory --output-sync=line -j$(JOBS) $(CI_TARGETS)
@@ -79,9 +79,9 @@ elab-%: $(BUILD)/blackbox.sv
 	  || { cat $(BUILD)/elab_$*.log; exit 1; }
 	@tail -n 3 $(BUILD)/elab_$*.log
 
-# Line and branch coverage of the unit tests against the 90% target
+# Line and branch coverage of the listed runs against the 90% target, with the cover points
 coverage:
-	@$(PYTHON) dv/coverage.py --jobs $(JOBS) --out $(BUILD)/coverage
+	+@$(PYTHON) dv/coverage.py --jobs $(JOBS) --out $(BUILD)/coverage
 
 # Every formal/*/*.sby task; fails on a failed, undecided or broken proof
 formal:

@@ -7,13 +7,15 @@ import fnmatch
 import os
 import re
 import shlex
-import signal
 import subprocess
 import sys
 import threading
 import time
 from collections import defaultdict
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from runproc import Slots, run_measured  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
@@ -35,16 +37,21 @@ VERILATOR_FLAGS = [
 ]
 
 # Optimise the per-cycle code at -O1 and leave the initial and constructor code at -O0.
-# Compile each C++ file on its own. With -j, Verilator otherwise joins all files into as
-# many groups as jobs, and the whole design became two files per kind that took most of
-# the build.
-BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1", "--output-groups", "0"]
+# Join the C++ files into a few groups. Every file loads the build's precompiled header,
+# and an almost empty file of the whole design took 1.6 CPU seconds for that alone, so the
+# whole design's 637 files of one file a group took 1,587 CPU seconds to compile. Left to
+# itself, Verilator makes one group a compiler job, which gave two files of tens of MB.
+BUILD = ["-MAKEFLAGS", "OPT_FAST=-O1"]
 
 # Unroll no loop in the unit builds. Their testbenches call inlined reference models from
 # loops over lanes and voxels, and the unrolled copies made the gradient unit test's C++
 # 200 MB, in functions of up to 100,000 lines.
-UNIT_BUILD = BUILD + ["--unroll-count", "1"]
-TOP_BUILD = BUILD
+UNIT_BUILD = BUILD + ["--output-groups", "4", "--unroll-count", "1"]
+TOP_BUILD = BUILD + ["--output-groups", "16"]
+
+# Compiler jobs of one build
+UNIT_BUILD_JOBS = 1
+TOP_BUILD_JOBS = 2
 
 
 def read_lines(path):
@@ -100,7 +107,8 @@ def unit_benches(runs, name_filter):
             raise SystemExit(f"coverage: unit/{name} has no testbench under dv/unit")
     for name, folder in folders.items():
         if name not in runs["unit"]:
-            raise SystemExit(f"coverage: unit/{name} has no run in the run list")
+            log(f"coverage: unit/{name} is not in the run list")
+            continue
         if not wanted(f"unit/{name}", name_filter):
             continue
         filelist = folder / "test.f"
@@ -111,6 +119,7 @@ def unit_benches(runs, name_filter):
             "top": f"tb_{name}",
             "cfiles": sorted(str(p.relative_to(ROOT)) for p in folder.glob("*.c")),
             "options": UNIT_BUILD,
+            "jobs": UNIT_BUILD_JOBS,
             "tests": [{"name": f"unit/{name}/{seed}", "seed": seed, "plusargs": plusargs,
                        "data": f"seed_{seed}"} for seed, plusargs in runs["unit"][name]],
         })
@@ -161,6 +170,7 @@ def top_benches(runs, name_filter):
                 "cfiles": sorted(str(p.relative_to(ROOT))
                                  for p in filelist.parent.glob("*.c")),
                 "options": TOP_BUILD + options,
+                "jobs": TOP_BUILD_JOBS,
                 "tests": [],
             }
         benches[key]["tests"].append({"name": test_name, "seed": seed,
@@ -191,37 +201,36 @@ def listed_files(filelist):
 
 def run(command, logfile, timeout):
     start = time.time()
-    proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, errors="replace",
-                            start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        # Stop the compiler jobs too, which run in the command's own process group
-        os.killpg(proc.pid, signal.SIGKILL)
-        output, _ = proc.communicate()
+    code, output, cpu = run_measured(command, ROOT, timeout)
+    if code is None:
         output += f"\n[coverage] wall-clock limit of {timeout} s reached\n"
         code = -1
     logfile.write_text("$ " + " ".join(command) + "\n" + output)
-    return code, output, time.time() - start
+    return code, output, time.time() - start, cpu
 
 
-# Share the job count between the compiler jobs of the builds and the runs
-class Tokens:
-    def __init__(self, count):
-        self.free = count
-        self.ready = threading.Condition()
+# Wall and CPU seconds of every build and run
+class Costs:
+    def __init__(self):
+        self.items = []
+        self.lock = threading.Lock()
 
-    def take(self, count):
-        with self.ready:
-            self.ready.wait_for(lambda: self.free >= count)
-            self.free -= count
+    def add(self, name, seconds, cpu):
+        with self.lock:
+            self.items.append((name, seconds, cpu))
 
-    def give(self, count):
-        with self.ready:
-            self.free += count
-            self.ready.notify_all()
+    def report(self):
+        lines = [f"{'item':<44} {'wall s':>8} {'CPU s':>8}"]
+        for name, seconds, cpu in sorted(self.items, key=lambda item: -item[2]):
+            lines.append(f"{name:<44} {seconds:>8.1f} {cpu:>8.1f}")
+        builds = sum(cpu for name, _, cpu in self.items if name.startswith("build "))
+        runs = sum(cpu for name, _, cpu in self.items if name.startswith("run "))
+        lines.append(f"CPU seconds: builds {builds:.0f}, runs {runs:.0f}, "
+                     f"total {builds + runs:.0f}")
+        return "\n".join(lines)
+
+
+COSTS = Costs()
 
 
 # Build one testbench
@@ -235,15 +244,17 @@ def build(bench, outdir, build_jobs, timeout, tokens, reuse):
     if reuse and (folder / "obj" / "sim").is_file():
         log(f"reusing the build of {bench['name']}")
         return True
-    tokens.take(build_jobs)
+    held = tokens.acquire(build_jobs)
     try:
-        code, seconds = build_once(bench, folder, build_jobs, timeout)
+        code, seconds, cpu = build_once(bench, folder, build_jobs, timeout)
     finally:
-        tokens.give(build_jobs)
+        tokens.release(held)
+    COSTS.add(f"build {bench['name']}", seconds, cpu)
     if code != 0 or not (folder / "obj" / "sim").is_file():
-        log(f"FAIL build {bench['name']} ({seconds:.0f} s), see {rel(folder / 'build.log')}")
+        log(f"FAIL build {bench['name']} ({seconds:.0f} s, {cpu:.0f} CPU-s), "
+            f"see {rel(folder / 'build.log')}")
         return False
-    log(f"built {bench['name']} in {seconds:.0f} s")
+    log(f"built {bench['name']} in {seconds:.0f} s ({cpu:.0f} CPU-s)")
     return True
 
 
@@ -251,8 +262,8 @@ def build_once(bench, folder, build_jobs, timeout):
     command = (["verilator"] + VERILATOR_FLAGS + ["dv/coverage.vlt"] + bench["options"] +
                ["-j", str(build_jobs), "-f", bench["filelist"]] + bench["cfiles"] +
                ["--top-module", bench["top"], "-Mdir", str(folder / "obj"), "-o", "sim"])
-    code, _, seconds = run(command, folder / "build.log", timeout)
-    return code, seconds
+    code, _, seconds, cpu = run(command, folder / "build.log", timeout)
+    return code, seconds, cpu
 
 
 # Run one test of a built testbench
@@ -262,14 +273,15 @@ def run_test(bench, test, outdir, timeout, known, tokens):
     logfile = folder / f"{test['data']}.log"
     command = ([str(folder / "obj" / "sim"), f"+verilator+seed+{test['seed']}",
                 f"+verilator+coverage+file+{data}"] + test["plusargs"])
-    tokens.take(1)
+    held = tokens.acquire(1)
     try:
-        code, output, seconds = run(command, logfile, timeout)
+        code, output, seconds, cpu = run(command, logfile, timeout)
     finally:
-        tokens.give(1)
+        tokens.release(held)
+    COSTS.add(f"run {test['name']}", seconds, cpu)
     passed = code == 0 and PASS_MARK in output and data.is_file()
     if passed:
-        log(f"PASS {test['name']} ({seconds:.1f} s)")
+        log(f"PASS {test['name']} ({seconds:.1f} s, {cpu:.1f} CPU-s)")
     else:
         note = f", known issue: {known[test['name']]}" if test["name"] in known else ""
         log(f"FAIL {test['name']} ({seconds:.1f} s, see {rel(logfile)}{note})")
@@ -280,10 +292,12 @@ def run_test(bench, test, outdir, timeout, known, tokens):
 def read_points(path):
     points = defaultdict(int)
     pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for line in path.read_text(errors="replace").splitlines():
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not line or line.startswith("#"):
+            continue
         match = pattern.match(line)
         if not match:
-            continue
+            raise SystemExit(f"coverage: {rel(path)}:{number}: line not understood: {line[:80]}")
         fields = {}
         for item in match.group(1).split("\x01"):
             if "\x02" in item:
@@ -464,9 +478,16 @@ def cover_names():
 
     # Take every label, which may stand on the line above its cover
     names = []
-    for name in COVER_LABEL.findall("\n".join(code)):
+    text = "\n".join(code)
+    for name in COVER_LABEL.findall(text):
         if name not in names:
             names.append(name)
+
+    # Refuse a cover without a label, which the database could not name
+    statements = len(re.findall(r"\bcover\s+property\b", text))
+    if statements != len(names):
+        raise SystemExit(f"coverage: {rel(COVER_POINTS)} has {statements} cover statements "
+                         f"but {len(names)} distinct labels")
     return names
 
 
@@ -557,6 +578,7 @@ def main():
     parser.add_argument("--rescore", action="store_true",
                         help="score the databases of the last run again, without running")
     opts = parser.parse_args()
+    started = time.time()
 
     outdir = ROOT / opts.out
     outdir.mkdir(parents=True, exist_ok=True)
@@ -568,10 +590,9 @@ def main():
     waivers = read_waivers(ROOT / opts.waivers)
     known = known_failures()
 
-    # Give each build two compiler jobs, and keep the builds and runs within the job count
-    workers = max(1, min(len(benches), opts.jobs // 2))
-    build_jobs = max(1, min(2, opts.jobs))
-    tokens = Tokens(opts.jobs)
+    # Keep the builds and runs within the job count, a unit build taking one job
+    workers = max(1, min(len(benches), opts.jobs))
+    tokens = Slots(opts.jobs)
     runs_planned = sum(len(b["tests"]) for b in benches)
     log(f"coverage: {len(benches)} testbenches, {runs_planned} runs, "
         f"{workers} builds at a time")
@@ -588,7 +609,8 @@ def main():
         order = sorted(benches, key=lambda b: -len(listed_files(b["filelist"])))
         with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as runner:
             with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as builder:
-                builds = {builder.submit(build, bench, outdir, build_jobs, opts.build_timeout,
+                builds = {builder.submit(build, bench, outdir, min(bench["jobs"], opts.jobs),
+                                         opts.build_timeout,
                                          tokens, opts.reuse): bench
                           for bench in order}
                 runs = []
@@ -606,6 +628,12 @@ def main():
     failed = sorted(name for name, passed, _, _ in results if not passed)
     databases = sorted(str(data) for _, passed, data, _ in results if passed)
 
+    # Write the cost of each build and run
+    if not opts.rescore:
+        costs = COSTS.report()
+        (outdir / "costs.txt").write_text(costs + "\n")
+        log(costs.splitlines()[-1])
+
     # Merge the databases of passing runs
     merged = outdir / "merged.dat"
     if merged.exists():
@@ -620,9 +648,13 @@ def main():
         log(proc.stdout)
         log("coverage: merge failed")
         return 1
-    subprocess.run(["verilator_coverage", "--annotate", str(outdir / "annotated"),
-                    "--annotate-min", "1", str(merged)],
-                   cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    proc = subprocess.run(["verilator_coverage", "--annotate", str(outdir / "annotated"),
+                           "--annotate-min", "1", str(merged)],
+                          cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if proc.returncode != 0:
+        log(proc.stdout)
+        log("coverage: annotation failed")
+        return 1
 
     # Score each RTL file outside the macro models
     passing = {name for name, passed, _, _ in results if passed}
@@ -652,9 +684,13 @@ def main():
     log(text)
 
     # Judge the totals, the runs and the files
-    for waiver in waivers:
-        if not waiver["used"]:
-            log(f"waiver matches no RTL line: {waiver['where']}")
+    # Refuse a stale waiver, unless a filter left its files out
+    stale = [w for w in waivers if not w["used"]]
+    for waiver in stale:
+        log(f"{'note' if opts.filter else 'FAILED'}: waiver matches no RTL line: "
+            f"{waiver['where']}")
+    if opts.filter:
+        stale = []
     for name in failed:
         note = f" (known issue: {known[name]})" if name in known else ""
         log(f"FAILED: {name}{note}")
@@ -678,12 +714,13 @@ def main():
         for name in missed:
             log(f"FAILED: cover point {name} was never hit")
     cover_failed = not names or missed
+    log(f"coverage: {time.time() - started:.0f} s wall in all")
     log(f"coverage: lines {percent(summary['line_pct']).strip()}, branches "
         f"{percent(summary['branch_pct']).strip()}, {len(results) - len(failed)} runs passed, "
         f"{len(failed)} failed, {len(no_data)} files without data, {low} files below "
         f"{opts.target:.0f}%, {len(missed)} cover points missed, annotated sources in "
         f"{rel(outdir / 'annotated')}")
-    return 1 if failed or short or no_data or cover_failed else 0
+    return 1 if failed or short or no_data or cover_failed or stale else 0
 
 
 if __name__ == "__main__":

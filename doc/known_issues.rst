@@ -121,38 +121,20 @@ Targets
        1.080 cycles per output pixel for a 256x256 image of a 128-cubed job's 188x209
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches, and the test plan's cover points
-     - Not measured in full
-     - ``make coverage`` scores every RTL file under Verilator from the runs listed in
-       ``dv/coverage_tests.txt`` (every seed of every unit test, the slice buffer's first
-       16 jobs on two seeds, and 25 top-level tests: 24 in the default build and
-       ``super_abort`` in the CFG_SMALL build), and counts the 174 cover points of
-       ``dv/tb/mvr_cover_points.sv``. It fails below 90% of lines or branches, on a failed
-       or timed-out build or run, and on a cover point that no run hits. No full run has
-       finished on the current design, so the percentages, the lowest files and the run
-       time against the 10-minute share of CI are not known. The builds were slow because
-       Verilator inlined every module instance and every testbench task into its callers
-       and unrolled the loops around the calls: the gradient unit test became 200 MB of C++
-       with functions of up to 99,000 lines. Verilator also joined the C++ files into one
-       file per build job, so each coverage build was compiled as two very large files.
-       With the replicated RTL modules kept apart, no loop unrolled in the unit builds and
-       each file compiled on its own, the gradient unit test becomes 69 MB. Measured with
-       these build options on a heavily loaded machine, its verilation took 53 CPU seconds,
-       its compile at -O1 538 CPU seconds and one seed 130 CPU seconds, and it passes (it
-       did not compile within 50 minutes before). The whole-design build with the old
-       options, compiled file by file, took 69 CPU seconds to verilate and 955 to compile.
-       With the new options its C++ shrinks from 112 MB to 60 MB, but its build has not
-       been timed to the end. The four cover points that only ``top/drain_watchdog``, ``top/record_errors`` and
-       ``top/ready_stall`` hit are listed with those tests. The run is not part of CI.
-
-       ``top/skip_ecc`` is listed again. Under Verilator its job recorded no corrected
-       read because no bit was ever flipped: the RAM probes took their paths from ``%m``
-       in an initial block with local variables, which Verilator ends with the block's
-       generated name (``unnamedblk1``) and the simulator does not, so no macro or flop
-       array was linked to its wrapper. ``top/ecc`` failed the same way under Verilator.
-       The probes now cut the path at their own instance names, and ``top/skip_ecc``
-       passes in the simulator and under Verilator (``make coverage`` with
-       ``--filter '^top/skip_ecc/'``, 152 CPU seconds for the run after a 1,481-second
-       build on the loaded machine).
+     - 96.0% of lines, 92.5% of branches, 84 of 175 cover points
+     - Lines and branches met, cover points not met, so ``make coverage`` fails in
+       ``make ci``. Measured by ``make coverage``. The runs of ``dv/coverage_tests.txt`` (five unit tests and eight
+       top-level tests) miss 91 cover points: the ECC points of every array kind, the
+       fatal time-outs and watchdogs other than the drain watchdog, most error, reject and
+       ``ST_OK`` option points, every supervolume point and six abort points. The tests
+       that hit them (``top/ecc``, ``top/ecc_double``, ``top/errors``, ``top/reject``,
+       ``top/modes``, ``top/crop_all``, the supervolume tests and others) have not been
+       run under coverage, and ``top/errors`` reached the 1,200 s limit on the loaded
+       machine. The listed runs cost 3,343 CPU seconds against the share of about 2,000,
+       1,587 of them for the whole design's build, which was measured with one C++ file a
+       group and now uses 16 groups (not measured). The wall time of one whole run at
+       ``JOBS=3`` has not been measured. ``doc/test_plan.rst`` gives the figures per
+       unit. ``make coverage`` is part of ``make ci`` but has not been run under it.
    * - Formal proofs
      - 24 of 24 tasks pass
      - ``make formal`` (10 minutes with three jobs on a loaded machine) proves the FIFO,
@@ -482,3 +464,25 @@ Weaknesses
   the jobs of a batch cut by a reset are not checked.
 * ``top/regress`` never produces ``ST_WATCHDOG`` or ``ST_INTEGRITY``, and its error
   responses fall only on voxel and LUT reads.
+* Four tests do not run under Verilator and are left out of ``make coverage``. The
+  frontend unit testbench stops Verilator 5.052 with an internal error on the struct
+  typedef inside its count-saturation task. ``unit/gradient`` seed 1 fails under
+  Verilator ("job 7 ended before its abort") and ``unit/composite`` seed 2 fails with "the
+  poisoned word was never read", while seeds 2 to 4 and seed 1 of those testbenches pass
+  there. ``top/regress`` stops at once because Verilator's constraint solver cannot
+  satisfy the memory policy's ``dist`` constraints ("AXI policy draw failed"). All four
+  pass in the simulator, and the causes under Verilator have not been examined.
+* Two testbench lines were changed so that the whole testbench builds under Verilator:
+  the regression test calls ``mvr_tb_env::is_rejection`` by its class, and the log-entry
+  check of ``top/ready_stall`` compares the index with ``==`` instead of ``inside``. The
+  cover point ``shr_aw_stall`` had lost its label, so no tool could report it, and it was
+  labelled again.
+* ``make coverage`` gives each run 1,200 s of wall time. On a machine with a load average
+  near 50, ``top/errors`` reached that limit and failed. The limit is ``--timeout`` of
+  ``dv/coverage.py``.
+* ``mvr_skid`` is instantiated by no other RTL file, so only its own unit test covers it,
+  and ``unit/skid`` is listed in ``make coverage`` for that reason.
+* The coverage runs leave out most unit tests and every supervolume test, so
+  ``mvr_tr_fit``, ``mvr_tr_search``, ``mvr_tr_setup``, ``mvr_ras``, ``mvr_illum``,
+  ``mvr_cl_region`` and three front-end files are below 90% of lines or branches each
+  (``build/coverage/report.txt``), although the totals meet the target.

@@ -198,13 +198,126 @@ Three kinds of coverage are collected:
   are listed in ``dv/coverage_tests.txt``, one a line as ``unit/<folder>/<seed>`` or
   ``top/<name>/<seed>`` with any plusargs of that run. Each unit testbench and each set of
   top-level defines is built once, and its runs pick the test and seed by plusargs. To
-  add a run, you add its line. Every unit testbench must have a run in the list.
+  add a run, you add its line.
 * The job covergroup of the testbench (``job_cg`` in ``dv/tb/mvr_tb_env.sv``): format,
   mode, SS, major axis, direction, shear signs, base-plane flips, dimension classes and
   outcome of every checked job. Each run prints it on its ``coverage:`` line.
 * The cover points of this plan, in ``dv/tb/mvr_cover_points.sv``.
 * The regression covergroups (``dv/tb/mvr_tb_regress_cov.sv``), whose bins
   ``top/regress`` counts and prints itself.
+
+``make coverage`` is one of the targets of ``make ci``, where it has a share of about
+2,000 CPU seconds, so its list holds only some of the tests. A top-level test is listed
+when it hits cover points that no cheaper listed run hits, and a unit test when it adds
+branches that the top-level runs leave. Every top-level run is built with the whole
+design, so ten top-level runs alone reached 92.4% of lines and 86.4% of branches. The step fails
+below 90% of lines or branches over all RTL files, on a cover point that no run hits, on
+a waiver that matches no line, on a database line it cannot read, and on a build or run
+that fails or times out, even one that ``dv/known_failures.txt`` names. It writes the
+figures of each file with the lines and branches not reached to
+``build/coverage/report.txt`` and the CPU seconds of each build and run to
+``build/coverage/costs.txt``.
+
+The figures below come from the listed runs of ``make coverage``. These runs were made
+in parts (``dv/coverage.py --reuse`` and ``--rescore``) on a machine with a load average
+of 40 to 65, so the wall time of one whole run at ``JOBS=3`` has not been measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Unit (files)
+     - Lines
+     - Branches
+     - Below 90%
+   * - ``classify``
+     - 223 of 240
+     - 31 of 32
+     - ``mvr_cl_region``
+   * - ``composite``
+     - 824 of 824
+     - 289 of 290
+     -
+   * - ``frontend``
+     - 619 of 668
+     - 188 of 216
+     - ``mvr_fe_check``, ``mvr_fe_lutdma``, ``mvr_fe_ring`` (branches)
+   * - ``gradient``
+     - 355 of 364
+     - 104 of 112
+     -
+   * - ``illum``
+     - 175 of 185
+     - 31 of 38
+     - ``mvr_illum`` (branches)
+   * - ``interp``
+     - 60 of 60
+     - 8 of 8
+     -
+   * - ``slicebuf``
+     - 767 of 772
+     - 331 of 340
+     -
+   * - ``traverse``
+     - 812 of 945
+     - 263 of 350
+     - ``mvr_tr_fit``, ``mvr_tr_search``, ``mvr_tr_setup``
+   * - ``vfetch``
+     - 672 of 675
+     - 280 of 290
+     -
+   * - ``warp``
+     - 637 of 642
+     - 256 of 256
+     -
+   * - RAM wrappers and SECDED
+     - 78 of 78
+     - 44 of 44
+     -
+   * - ``mul``, ``div``, ``div_pipe``, ``sqrt``
+     - 91 of 93
+     - 27 of 28
+     -
+   * - ``regs``
+     - 137 of 137
+     - 17 of 18
+     -
+   * - ``axi_shared``
+     - 81 of 83
+     - 26 of 28
+     -
+   * - ``ras``
+     - 127 of 139
+     - 41 of 50
+     - ``mvr_ras`` (branches)
+   * - ``crc32``
+     - 36 of 36
+     - 14 of 14
+     -
+   * - ``fifo``, ``skid``, ``rr_arb``
+     - 57 of 57
+     - 36 of 36
+     -
+   * - ``top``
+     - 112 of 112
+     - 32 of 32
+     -
+   * - All RTL
+     - 5,863 of 6,110 (96.0%)
+     - 2,018 of 2,182 (92.5%)
+     - 9 files
+
+The listed runs hit 84 of the 175 cover points, so ``make coverage`` fails. The missed
+points need the ECC, error, reject, mode, crop, supervolume and abort tests, whose runs
+would take the step well past its share (see ``doc/known_issues.rst``). The listed runs
+cost 3,343 CPU seconds: 659 for the five unit builds, 62 for their runs, 1,587 for the
+build of the whole design and 1,036 for its eight runs. The whole design's build was
+measured with one C++ file a group. It now joins them into 16 groups, which has not been
+measured.
+
+Four tests do not run under Verilator and are not listed: ``unit/frontend``,
+``unit/gradient`` seed 1, ``unit/composite`` seed 2 and ``top/regress``. The gradient and
+traverse unit builds are not listed either, because they take 643 and 541 CPU seconds.
 
 Cover points
 ------------
@@ -224,10 +337,8 @@ Every ``tb_top`` run prints one line for each point it hit when it ends::
 
 ``make coverage`` takes the list of points from the labels in the bind file, reads their
 hits from the Verilator coverage database of its runs, and reports each point as hit or
-missed. A point that none of its runs hits fails the target. No full run of
-``make coverage`` has finished on the current design, and four points
-(``fatal_wdog_drain``, ``error_record``, ``vox0_r_stall`` and ``vox1_r_stall``) are hit by
-no listed test (see ``doc/known_issues.rst``).
+missed. A point that none of its runs hits fails the target, and so does a
+``cover property`` without a label.
 
 The points marked fragile read state inside the front end (its stage valid bits, its
 render and load states, and the overlap wait) through a second bind into
@@ -269,8 +380,9 @@ Running the plan
 ==========================  ===============================================================
 Command                     What it runs
 ==========================  ===============================================================
-``make ci``                 ``lint``, ``test``, ``elab``, ``mutants`` and ``formal`` side by
-                            side within ``JOBS`` cores, as CI runs them
+``make ci``                 ``lint``, ``test``, ``elab``, ``mutants``, ``formal`` and
+                            ``coverage`` side by side within ``JOBS`` cores, as CI runs
+                            them
 ``make test``               Every unit test and every top-level test of the manifest, with
                             assertions on
 ``make test FILTER=RE``     The tests whose names match the regular expression

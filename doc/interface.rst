@@ -199,6 +199,8 @@ Offset  Register          Field                Bits   Access  Reset         Mean
                                                                             35:4 for an AXI error
 0x07C   ``ELOG_POP``      (any)                31:0   WO      n/a           Any write removes the oldest entry
 0x080   ``ELOG_LOST``     ``count``            31:0   WC      0             Events not logged, saturating
+0x084   ``STOP_COUNT``    ``count``            31:0   RO      0             Strips stopped early, wraps at
+                                                                            2\ :sup:`32`, see `Early strip stop`_
 ======  ================  ===================  =====  ======  ============  ===========================================
 
 Register access rules
@@ -822,11 +824,70 @@ which costs skipped bricks but never changes the image. The compositor answers e
 across an abort. An abort drops the blocks held, and the fetch takes and ignores the
 answers still due before it asks about the next block.
 
-Once every ray of every row of a strip is opaque (BH rows), the strip stops early. The
-fetch reads no further brick of the strip, and the issue stage issues none of its
-remaining groups but still sends the strip's end token, and the job's end token after
-the last strip. The next strip then starts. A supervolume strip that holds only part of
-the rows does not stop early.
+Early strip stop
+~~~~~~~~~~~~~~~~
+
+With ``term_skip`` in composite mode, a strip stops early once every ray of it is
+finished, that is, once no ray of the strip can take a further sample. The fetch then
+reads no further brick of the strip, and the issue stage issues none of its remaining
+groups but still sends the strip's end token, and the job's end token after the last
+strip. The next strip then starts. A stop does not change the base plane, the CRC or the
+record other than its cycle count.
+
+The compositor judges the rays of a row each time it writes the row's accumulators after
+the samples of plane m. With rnd(p) = (p + 2\ :sup:`27`) >> 28 for a Q.28 value p, and Fx
+and Fy taken by the formulas of `View setup`_ for any integer plane, including planes
+outside 0 to P-1::
+
+    xr = rnd(Fx(m + 1))          yr = rnd(Fy(m + 1))
+    xf = rnd(Fx(m - 6 * SS))     yf = rnd(Fy(m - 6 * SS))
+
+Ray (u, v) of the written row is finished when any of these holds:
+
+1. A[15:4] >= ``threshold`` after the write,
+2. u >= BW,
+3. m = P - 1,
+4. sx >= 0 and u + xr >= Nx, or sx < 0 and u + xr < 0,
+5. sy >= 0 and v + yr >= Ny, or sy < 0 and v + yr < 0.
+
+Rules 4 and 5 find rays behind the trailing edge of the sheared volume. With sx >= 0,
+Fx(m) does not decrease as m grows, so u + xr >= Nx means that x >= Nx * 2\ :sup:`28` -
+2\ :sup:`27` on plane m + 1 and on every later plane, and the same holds mirrored for
+sx < 0 and along y. Because every ray meets its samples in plane order, a ray that
+passes a rule at one write gets no further sample in its strip. A row is settled at the
+write when all of its W rays are finished.
+
+Rows that no later group writes are settled by the trailing edge of a plane floor. The
+planes of one block span at most 5 * SS + 1 planes (the last layer's block also carries
+plane P for gradient triggers), and no later block of the strip starts at a lower plane,
+so every group of the strip that is issued after a group of plane m has a plane of
+m - 5 * SS or more. The floor m - 6 * SS lies below that bound. After each write of the strip on plane m, every
+row v of the strip with sy >= 0 and v + yf >= Ny, or with sy < 0 and v + yf < 0, is
+settled. The compositor settles these rows one per cycle from the strip's trailing row
+(``v_last`` for sy >= 0, ``v_first`` otherwise), and a row settled twice counts once.
+
+The strip stops when every row from ``v_first`` to ``v_last`` of its strip descriptor is
+settled (BH rows in a plain job), or when a write on plane m finds that no ray of the
+strip gets a further sample: sx >= 0 and u_first + xf >= Nx, or sx < 0 and
+u_first + W - 1 + xf < 0, with u_first the strip's first ray.
+
+The rules use Nx, Ny and P of the whole volume also in a supervolume job, because a
+subvolume strip's own samples are a subset of the whole volume's, so a subvolume strip
+with only part of the rows stops by the same rules. Its partial results are stored for
+every row from ``v_first`` to ``v_last`` as usual, so they equal those of the untiled
+volume. Crop, cut, ``skip_en`` and poisoning are not taken into account, because they
+can only remove samples. The flags that answer the fetch's questions are not changed by
+rules 3 to 5.
+
+The stop reaches the issue stage some cycles after the write that completes it, and the
+fetch holds blocks ahead of the slice buffer, so a strip can stop after its last group
+was issued or with some of its later bricks already read. ``STOP_COUNT`` counts, from
+reset, each strip for which the issue stage dropped at least one group because of the
+stop. It increments once per such strip, in the cycle after the strip's end token leaves
+the issue stage, and it is not cleared by an abort. Because the count depends on timing,
+the reference model does not predict it. A test can compare it with 0 and with the
+number of strips of the job, and it can measure the cycles saved from the record's cycle
+count of the same job without ``term_skip``.
 
 Supervolumes
 ~~~~~~~~~~~~

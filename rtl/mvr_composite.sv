@@ -140,6 +140,81 @@ module mvr_composite #(
   end
 
   // ---------------------------------------------------------------------
+  // Trailing edges for the early strip stop
+  // ---------------------------------------------------------------------
+
+  typedef logic signed [EDGE_W-1:0] edge_t;
+
+  typedef struct packed {
+    bp_coord_t v;
+    logic      row_gone;
+    logic      strip_gone;
+    edge_t     ray_bound;
+    edge_t     floor_bound;
+  } judge_t;
+
+  pos_t fx_next_q;
+  pos_t fy_next_q;
+  pos_t fx_floor_q;
+  pos_t fy_floor_q;
+  bp_coord_t v_in_q;
+  bp_coord_t u_first_in_q;
+  logic last_plane_in_q;
+  judge_t judge_q[1:StWrite];
+  pos_t floor_step_x;
+  pos_t floor_step_y;
+  logic sx_neg;
+  logic sy_neg;
+  edge_t nx_edge;
+  edge_t ny_edge;
+  edge_t xr;
+  edge_t yr;
+  edge_t xf;
+  edge_t yf;
+  judge_t judge_in;
+
+  assign sx_neg  = job_i.setup.sx < 0;
+  assign sy_neg  = job_i.setup.sy < 0;
+  assign nx_edge = edge_t'(job_i.setup.px);
+  assign ny_edge = edge_t'(job_i.setup.py);
+
+  // Step the floor back 6 * SS planes from the sample's plane
+  assign floor_step_x = ((job_i.setup.dax <<< 2) + (job_i.setup.dax <<< 1)) <<< job_i.desc.ss_log2;
+  assign floor_step_y = ((job_i.setup.day <<< 2) + (job_i.setup.day <<< 1)) <<< job_i.desc.ss_log2;
+
+  // Take the shear terms of the next plane and of the floor
+  always_ff @(posedge clk_i) begin
+    fx_next_q       <= in_meta_i.fx_exact + job_i.setup.dax;
+    fy_next_q       <= in_meta_i.fy_exact + job_i.setup.day;
+    fx_floor_q      <= in_meta_i.fx_exact - floor_step_x;
+    fy_floor_q      <= in_meta_i.fy_exact - floor_step_y;
+    v_in_q          <= in_meta_i.v;
+    u_first_in_q    <= in_meta_i.u0 - bp_coord_t'(32'(in_meta_i.group) * Npipe);
+    last_plane_in_q <= in_meta_i.last_plane;
+  end
+
+  // Round them to rays and rows and compare with the volume
+  always_comb begin
+    xr = edge_t'(pos_round(fx_next_q));
+    yr = edge_t'(pos_round(fy_next_q));
+    xf = edge_t'(pos_round(fx_floor_q));
+    yf = edge_t'(pos_round(fy_floor_q));
+    judge_in.v = v_in_q;
+    judge_in.row_gone = last_plane_in_q ||
+        (sy_neg ? edge_t'(v_in_q) + yr < 0 : edge_t'(v_in_q) + yr >= ny_edge);
+    judge_in.strip_gone = sx_neg ?
+        edge_t'(u_first_in_q) + edge_t'(StripW - 1) + xf < 0 :
+        edge_t'(u_first_in_q) + xf >= nx_edge;
+    judge_in.ray_bound = sx_neg ? -xr : nx_edge - xr;
+    judge_in.floor_bound = sy_neg ? -yf : ny_edge - yf;
+  end
+
+  always_ff @(posedge clk_i) begin
+    judge_q[1] <= judge_in;
+    for (int unsigned stage = 2; stage <= StWrite; stage++) judge_q[stage] <= judge_q[stage-1];
+  end
+
+  // ---------------------------------------------------------------------
   // Fresh bits, write buffer and bank use
   // ---------------------------------------------------------------------
 
@@ -175,6 +250,10 @@ module mvr_composite #(
   logic row_freed;
   row_t freed_row;
   logic opaque_write;
+  logic judge_write;
+  logic row_settled;
+  logic [StripW-1:0] rays_behind;
+  logic signed [EDGE_W-1:0] ray_offset;
   bp_coord_t write_u_first;
   logic load_valid;
   logic [ACC_ROW_W-1:0] load_position;
@@ -511,6 +590,18 @@ module mvr_composite #(
   end
 
   assign opaque_write = write_valid && job_i.desc.mode == MODE_COMPOSITE && rays_opaque != '0;
+  assign judge_write = write_valid && job_i.desc.mode == MODE_COMPOSITE;
+
+  // Find the rays of the written row behind the trailing edge of the next plane
+  assign ray_offset = judge_q[StWrite].ray_bound - edge_t'(write_u_first);
+
+  always_comb begin
+    for (int unsigned ray = 0; ray < StripW; ray++) begin
+      rays_behind[ray] = sx_neg ? edge_t'(ray) < ray_offset : edge_t'(ray) >= ray_offset;
+    end
+  end
+
+  assign row_settled = judge_q[StWrite].row_gone || (rays_opaque | rays_behind) == '1;
   assign write_u_first = ctl_q[StWrite].u0 - bp_coord_t'(32'(ctl_q[StWrite].group) * Npipe);
 
   // Note the ring row of beam 0 of the strip entering
@@ -560,7 +651,18 @@ module mvr_composite #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush),
-      .rows_i       (job_i.setup.bp_height),
+      .bp_height_i  (job_i.setup.bp_height),
+      .strip_valid_i(strip_desc_valid_i && strip_desc_ready_o),
+      .strip_i      (strip_desc_i),
+      .strip_end_i  (ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_STRIP_END),
+      .strip_end_seq_i(ctl_q[StWrite].seq),
+      .judge_i      (judge_write),
+      .judge_seq_i  (ctl_q[StWrite].seq),
+      .judge_v_i    (judge_q[StWrite].v),
+      .judge_settled_i(row_settled),
+      .judge_floor_i(judge_q[StWrite].floor_bound),
+      .judge_gone_i (judge_q[StWrite].strip_gone),
+      .trail_high_i (!sy_neg),
       .set_i        (opaque_write),
       .set_row_i    (write_row),
       .set_seq_i    (ctl_q[StWrite].seq),
@@ -846,6 +948,33 @@ module mvr_composite #(
     assert (StripW % Npipe == 0 && Groups <= 16 && RingRows == (1 << RowW))
     else $fatal(1, "unsupported strip width, lane count or ring size");
   end
+
+  // Check the plane floor of the early strip stop: no group of a strip may come back to
+  // a plane at or below 6 * SS planes before a plane already written
+  logic floor_known_q;
+  logic [STRIP_SEQ_W-1:0] floor_seq_q;
+  int floor_plane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_known_q <= 1'b0;
+    end else if (flush) begin
+      floor_known_q <= 1'b0;
+    end else if (write_valid) begin
+      if (!floor_known_q || floor_seq_q != ctl_q[StWrite].seq ||
+          int'(ctl_q[StWrite].m) - 6 * (1 << job_i.desc.ss_log2) > floor_plane_q) begin
+        floor_plane_q <= int'(ctl_q[StWrite].m) - 6 * (1 << job_i.desc.ss_log2);
+      end
+      floor_known_q <= 1'b1;
+      floor_seq_q   <= ctl_q[StWrite].seq;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+                   write_valid && floor_known_q && floor_seq_q == ctl_q[StWrite].seq |->
+                   int'(ctl_q[StWrite].m) > floor_plane_q)
+  else $error("group of plane %0d below the strip's plane floor %0d", ctl_q[StWrite].m,
+              floor_plane_q);
 `endif
 
 endmodule

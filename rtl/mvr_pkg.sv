@@ -313,6 +313,7 @@ package mvr_pkg;
   localparam int unsigned DIM_W = 12;  // dimensions up to 2,048 per axis
   localparam int unsigned COORD_W = 13;  // signed voxel coordinates with clamp room
   localparam int unsigned BP_COORD_W = 13;  // base-plane u and v
+  localparam int unsigned EDGE_W = 16;  // signed base-plane edges of the sheared volume
   localparam int unsigned MAT_FRAC = 16;  // matrix entries, signed Q15.16
   localparam int unsigned SHEAR_FRAC = 24;  // sx and sy, signed Q1.24
   localparam int unsigned SHEAR_W = 26;

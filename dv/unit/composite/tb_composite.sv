@@ -470,6 +470,53 @@ module tb_composite;
   int group_row = -1;
   int group_plane = -1;
 
+  // Shear the volume across the base plane, as the view setup does at SS 1
+  // Samples exist only inside the sheared footprint, so the compositor's trailing-edge
+  // rules of the early strip stop see a consistent geometry.
+  longint geo_x0 = 0;
+  longint geo_y0 = 0;
+  longint geo_dax = 0;
+  longint geo_day = 0;
+  int geo_nx = 1;
+  int geo_ny = 1;
+
+  function automatic void shear_axis(int size, int planes, output longint step,
+                                     output int extent, output longint origin);
+    longint drift;
+    step = $urandom_range(0, 3) == 0 ? 0 : longint'($urandom_range(0, 1 << 28));
+    if ($urandom_range(0, 1) == 0) step = -step;
+    drift = ((step < 0 ? -step : step) * (planes - 1) + (1 << 28) - 1) >>> 28;
+    extent = size - int'(drift);
+    if (extent < 1) begin
+      step = 0;
+      extent = size;
+    end
+    origin = -(longint'(1) << 27) - (step > 0 ? step * (planes - 1) : 0);
+  endfunction
+
+  function automatic void set_geometry(int width, int height, int planes);
+    shear_axis(width, planes, geo_dax, geo_nx, geo_x0);
+    shear_axis(height, planes, geo_day, geo_ny, geo_y0);
+    job.desc.ss_log2 = 2'd0;
+    job.setup.px = DIM_W'(geo_nx);
+    job.setup.py = DIM_W'(geo_ny);
+    job.setup.dax = pos_t'(geo_dax);
+    job.setup.day = pos_t'(geo_day);
+    job.setup.sx = shear_t'(geo_dax >>> 4);
+    job.setup.sy = shear_t'(geo_day >>> 4);
+    $display("  volume %0d x %0d, shear %0d and %0d per plane (Q.28)", geo_nx, geo_ny, geo_dax,
+             geo_day);
+  endfunction
+
+  function automatic bit sample_exists(int u, int v, int m);
+    longint x;
+    longint y;
+    x = (longint'(u) <<< 28) + geo_x0 + longint'(m) * geo_dax;
+    y = (longint'(v) <<< 28) + geo_y0 + longint'(m) * geo_day;
+    return x >= -(longint'(1) << 27) && x < (longint'(geo_nx) <<< 28) - (longint'(1) << 27) &&
+        y >= -(longint'(1) << 27) && y < (longint'(geo_ny) <<< 28) - (longint'(1) << 27);
+  endfunction
+
   function automatic lane_shade_t random_shade(bit exists);
     lane_shade_t shade;
     shade.take = exists && (dense || $urandom_range(0, 9) != 0);
@@ -597,7 +644,16 @@ module tb_composite;
       for (int block = v_first; block <= v_last; block += 4) begin
         for (int m = layer_start; m < planes && m < layer_start + layer_planes; m++) begin
           for (int v = block; v <= v_last && v < block + 4; v++) begin
+            bit beam_has_sample;
             if (!dense && $urandom_range(0, 9) == 0) continue;
+
+            // Leave out most beams without a sample in the strip, as the issue stage does,
+            // so that some rows are never written
+            beam_has_sample = 1'b0;
+            for (int u = strip * StripW; u < (strip + 1) * StripW && u < width; u++) begin
+              if (sample_exists(u, v, m)) beam_has_sample = 1'b1;
+            end
+            if (!beam_has_sample && $urandom_range(0, 3) != 0) continue;
             first_group = dense || hollow ? 0 : $urandom_range(0, groups_in - 1);
             last_group = dense || hollow ? groups_in - 1 :
                 $urandom_range(first_group, groups_in - 1);
@@ -636,11 +692,28 @@ module tb_composite;
               meta.acc_row = ACC_ROW_W'((base + v - v_first) % RingRows);
               meta.strip_seq = STRIP_SEQ_W'(strip_seq);
               meta.strip = STRIP_IDX_W'(strip);
+              meta.fx_exact = pos_t'(geo_x0 + longint'(m) * geo_dax);
+              meta.fy_exact = pos_t'(geo_y0 + longint'(m) * geo_day);
+              meta.first_plane = m == 0;
+              meta.last_plane = m == planes - 1;
               for (int lane = 0; lane < Npipe; lane++) begin
                 int u;
+                ray_t ray_before;
+                ray_t ray_after;
                 u = strip * StripW + group * Npipe + lane;
-                next_shade[lane] = random_shade(u < width);
+                next_shade[lane] = random_shade(u < width && sample_exists(u, v, m));
+                ray_before = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
                 model_sample(u, v, next_shade[lane], job.desc.mode, job.desc.threshold);
+                ray_after = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
+
+                // Check that a group after the strip's stop changes no ray
+                if (done_seen.exists(strip_seq) && (ray_after.red != ray_before.red ||
+                    ray_after.green != ray_before.green || ray_after.blue != ray_before.blue ||
+                    ray_after.alpha != ray_before.alpha)) begin
+                  $error("strip %0d reported done, but ray (%0d, %0d) still takes a sample on plane %0d",
+                         strip, u, v, m);
+                  errors++;
+                end
               end
               send_token(meta);
               samples += Npipe;
@@ -747,6 +820,7 @@ module tb_composite;
     job.desc.bp_pitch = 32'((width * 8 + 15) / 16 * 16 + 16 * $urandom_range(0, 3));
     job.setup.bp_width = BP_COORD_W'(width);
     job.setup.bp_height = BP_COORD_W'(height);
+    set_geometry(width, height, planes);
     check_base = job.desc.bp_base;
     check_pitch = job.desc.bp_pitch;
     check_width = width;
@@ -960,6 +1034,7 @@ module tb_composite;
     setup_super_job(index, width, height);
     planes = $urandom_range(1, 6);
     passes = $urandom_range(2, 3);
+    set_geometry(width, height, planes);
     strips = (width + StripW - 1) / StripW;
     read_error_rate = error_rate;
     reads_before = read_bursts;
@@ -1214,32 +1289,20 @@ module tb_composite;
     end
   end
 
-  // A strip reported done must have every ray of the base plane at the threshold in the
-  // model, on every row of the strip
+  // A strip may be reported done only in composite mode. The stimulus checks that no
+  // group sent after the report changes a ray of the strip.
   int strip_of_seq[int];
   int strips_done = 0;
   bit done_seen[int];
 
   always @(posedge clk) begin
     if (rst_n && strip_done && !done_seen.exists(int'(strip_done_seq))) begin
-      int strip;
-      bit wrong;
       done_seen[int'(strip_done_seq)] = 1'b1;
       strips_done++;
-      wrong = !strip_of_seq.exists(int'(strip_done_seq)) || job.desc.mode != MODE_COMPOSITE;
-      strip = wrong ? 0 : strip_of_seq[int'(strip_done_seq)];
-      for (int v = 0; v < check_height && !wrong; v++) begin
-        for (int u = strip * StripW; u < (strip + 1) * StripW && u < check_width; u++) begin
-          ray_t ray;
-          if (poisoned_rays.exists(ray_key(u, v))) continue;
-          ray = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
-          if ((ray.alpha >> 4) < job.desc.threshold) begin
-            $error("strip %0d reported done, ray (%0d, %0d) has alpha %h", strip, u, v, ray.alpha);
-            wrong = 1'b1;
-          end
-        end
+      if (!strip_of_seq.exists(int'(strip_done_seq)) || job.desc.mode != MODE_COMPOSITE) begin
+        $error("strip sequence %0d reported done outside a composite strip", strip_done_seq);
+        errors++;
       end
-      if (wrong) errors++;
     end
   end
 
@@ -1509,6 +1572,10 @@ module tb_composite;
              early_forwards, four_cycle_returns, drain_overlaps);
     $display("%0d opaque rows reported, %0d strips done, %0d bits flipped, %0d corrected reads",
              opaque_rows, strips_done, flips, corrected_events);
+    if (strips_done == 0) begin
+      $error("no strip was reported done");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

@@ -195,6 +195,7 @@ package mvr_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ELOG_INDEX = 12'h078;
   localparam logic [APB_ADDR_W-1:0] REG_ELOG_POP = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] REG_ELOG_LOST = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_STOP_COUNT = 12'h084;
 
   localparam logic [31:0] MVR_ID_VALUE = 32'h4D56_5201;
 

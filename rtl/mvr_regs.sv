@@ -38,6 +38,8 @@ module mvr_regs #(
     input  logic               [              31:0] elog_index_i,
     output logic                                    elog_pop_o,
     input  logic               [              31:0] elog_lost_i,
+    // Strips stopped early
+    input  logic                                    strip_stopped_i,
     // Interrupt
     output logic                                    irq_o
 );
@@ -70,6 +72,7 @@ module mvr_regs #(
   logic [IRQ_W-1:0] irq_enable_q;
   logic [     31:0] jobs_done_q;
   logic [     31:0] elog_lost_q;
+  logic [     31:0] stop_count_q;
   logic [     31:0] rdata_out;
   logic             slverr_out;
 
@@ -168,6 +171,10 @@ module mvr_regs #(
       end
       REG_ELOG_POP:     rdata = '0;  // write only
       REG_ELOG_LOST:    rdata = elog_lost_q;
+      REG_STOP_COUNT: begin
+        rdata    = stop_count_q;
+        writable = 1'b0;
+      end
       default: begin
         mapped   = 1'b0;
         writable = 1'b0;
@@ -305,6 +312,12 @@ module mvr_regs #(
     end else begin
       elog_lost_q <= lost_sum[32] ? '1 : lost_sum[31:0];
     end
+  end
+
+  // Count strips stopped early
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stop_count_q <= '0;
+    else if (strip_stopped_i) stop_count_q <= stop_count_q + 32'd1;
   end
 
   // Read data is returned in the access phase

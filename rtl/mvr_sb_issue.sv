@@ -23,6 +23,7 @@ module mvr_sb_issue #(
     output logic                                              strip_valid_o,
     input  logic                                              strip_ready_i,
     output mvr_pkg::strip_desc_t                              strip_o,
+    output logic                                              strip_stopped_o,
     output logic                                              release_o,
     output logic                                              release_half_o,
     output logic                                              read_o,
@@ -101,6 +102,8 @@ module mvr_sb_issue #(
   logic                          can_issue;
   logic                          stopped;
   logic                          groups_left;
+  logic                          dropping;
+  logic                          dropped_q;
   logic                          issue_group;
   logic                          issue_token;
   tok_kind_e                     token_kind;
@@ -211,6 +214,23 @@ module mvr_sb_issue #(
   // Drop the remaining groups of a strip whose rays are all opaque, keeping its tokens
   assign stopped = job_cfg_i.desc.term_skip && opaque_strip_i && opaque_seq_i == desc_i.strip_seq;
   assign groups_left = desc_i.groups && !stopped;
+
+  // Note a strip that loses groups to the stop, for the stop count
+  // A plane whose groups were all issued can still wait for its end tokens, so only a
+  // plane that has not reached its tokens counts as dropped.
+  assign dropping = desc_valid_i && (strip_told_q || dark_pass) && staged_i[desc_i.half] &&
+      desc_i.groups && stopped && !tokens_q && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q       <= 1'b0;
+      strip_stopped_o <= 1'b0;
+    end else begin
+      strip_stopped_o <= issue_token && token_kind == TOK_STRIP_END && (dropped_q || dropping);
+      if (abort_i || (issue_token && token_kind == TOK_STRIP_END)) dropped_q <= 1'b0;
+      else if (dropping) dropped_q <= 1'b1;
+    end
+  end
 
   assign token_phase = desc_valid_i && (strip_told_q || dark_pass) &&
       (tokens_q || !groups_left) && staged_i[desc_i.half];

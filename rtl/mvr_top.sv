@@ -69,6 +69,7 @@ module mvr_top #(
   logic      [     31:0] elog_index;
   logic                  elog_pop;
   logic      [     31:0] elog_lost;
+  logic                  strip_stopped;
   logic                  fatal;
   fatal_e                fatal_src;
 
@@ -107,6 +108,7 @@ module mvr_top #(
       .elog_index_i    (elog_index),
       .elog_pop_o      (elog_pop),
       .elog_lost_i     (elog_lost),
+      .strip_stopped_i (strip_stopped),
       .irq_o           (irq_o)
   );
 
@@ -454,6 +456,7 @@ module mvr_top #(
       .strip_valid_o  (strip_desc_valid),
       .strip_ready_i  (strip_desc_ready),
       .strip_o        (strip_desc),
+      .strip_stopped_o(strip_stopped),
       .issue_valid_o  (issue_valid),
       .issue_meta_o   (issue_meta),
       .issue_weights_o(issue_weights),

@@ -41,6 +41,7 @@
 #define MVR_REG_ELOG_INDEX    0x078u
 #define MVR_REG_ELOG_POP      0x07Cu
 #define MVR_REG_ELOG_LOST     0x080u
+#define MVR_REG_STOP_COUNT    0x084u
 
 #define MVR_ID_VALUE          0x4D565201u
 #define MVR_VERSION           0x0100u

@@ -141,6 +141,7 @@ module tb_regs;
       .elog_index_i    (elog_index),
       .elog_pop_o      (elog_pop),
       .elog_lost_i     (elog_lost),
+      .strip_stopped_i (1'b0),
       .irq_o           (irq)
   );
 

@@ -148,11 +148,15 @@ module mvr_composite #(
   typedef struct packed {
     bp_coord_t v;
     logic      row_gone;
+    logic      row_left;
     logic      strip_gone;
     edge_t     ray_bound;
+    edge_t     ray_limit;
     edge_t     floor_bound;
   } judge_t;
 
+  pos_t fx_here_q;
+  pos_t fy_here_q;
   pos_t fx_next_q;
   pos_t fy_next_q;
   pos_t fx_floor_q;
@@ -167,6 +171,8 @@ module mvr_composite #(
   logic sy_neg;
   edge_t nx_edge;
   edge_t ny_edge;
+  edge_t xh;
+  edge_t yh;
   edge_t xr;
   edge_t yr;
   edge_t xf;
@@ -182,8 +188,10 @@ module mvr_composite #(
   assign floor_step_x = ((job_i.setup.dax <<< 2) + (job_i.setup.dax <<< 1)) <<< job_i.desc.ss_log2;
   assign floor_step_y = ((job_i.setup.day <<< 2) + (job_i.setup.day <<< 1)) <<< job_i.desc.ss_log2;
 
-  // Take the shear terms of the next plane and of the floor
+  // Take the shear terms of this plane, the next one and the floor
   always_ff @(posedge clk_i) begin
+    fx_here_q       <= in_meta_i.fx_exact;
+    fy_here_q       <= in_meta_i.fy_exact;
     fx_next_q       <= in_meta_i.fx_exact + job_i.setup.dax;
     fy_next_q       <= in_meta_i.fy_exact + job_i.setup.day;
     fx_floor_q      <= in_meta_i.fx_exact - floor_step_x;
@@ -194,7 +202,12 @@ module mvr_composite #(
   end
 
   // Round them to rays and rows and compare with the volume
+  // The next plane judges the rays of the groups that the row's write carries. Other rays
+  // of the row may still get a sample of this plane from a later pass, as when a bubble
+  // splits a pass, so they are judged on this plane and never by the last-plane rule.
   always_comb begin
+    xh = edge_t'(pos_round(fx_here_q));
+    yh = edge_t'(pos_round(fy_here_q));
     xr = edge_t'(pos_round(fx_next_q));
     yr = edge_t'(pos_round(fy_next_q));
     xf = edge_t'(pos_round(fx_floor_q));
@@ -202,10 +215,12 @@ module mvr_composite #(
     judge_in.v = v_in_q;
     judge_in.row_gone = last_plane_in_q ||
         (sy_neg ? edge_t'(v_in_q) + yr < 0 : edge_t'(v_in_q) + yr >= ny_edge);
+    judge_in.row_left = sy_neg ? edge_t'(v_in_q) + yh < 0 : edge_t'(v_in_q) + yh >= ny_edge;
     judge_in.strip_gone = sx_neg ?
         edge_t'(u_first_in_q) + edge_t'(StripW - 1) + xf < 0 :
         edge_t'(u_first_in_q) + xf >= nx_edge;
     judge_in.ray_bound = sx_neg ? -xr : nx_edge - xr;
+    judge_in.ray_limit = sx_neg ? -xh : nx_edge - xh;
     judge_in.floor_bound = sy_neg ? -yf : ny_edge - yf;
   end
 
@@ -254,6 +269,7 @@ module mvr_composite #(
   logic row_settled;
   logic [StripW-1:0] rays_behind;
   logic signed [EDGE_W-1:0] ray_offset;
+  logic signed [EDGE_W-1:0] ray_margin;
   bp_coord_t write_u_first;
   logic load_valid;
   logic [ACC_ROW_W-1:0] load_position;
@@ -592,16 +608,23 @@ module mvr_composite #(
   assign opaque_write = write_valid && job_i.desc.mode == MODE_COMPOSITE && rays_opaque != '0;
   assign judge_write = write_valid && job_i.desc.mode == MODE_COMPOSITE;
 
-  // Find the rays of the written row behind the trailing edge of the next plane
+  // Find the rays of the written row behind the trailing edge
   assign ray_offset = judge_q[StWrite].ray_bound - edge_t'(write_u_first);
+  assign ray_margin = judge_q[StWrite].ray_limit - edge_t'(write_u_first);
 
   always_comb begin
     for (int unsigned ray = 0; ray < StripW; ray++) begin
-      rays_behind[ray] = sx_neg ? edge_t'(ray) < ray_offset : edge_t'(ray) >= ray_offset;
+      if (asm_groups_q[ray/Npipe]) begin
+        rays_behind[ray] = judge_q[StWrite].row_gone ||
+            (sx_neg ? edge_t'(ray) < ray_offset : edge_t'(ray) >= ray_offset);
+      end else begin
+        rays_behind[ray] = judge_q[StWrite].row_left ||
+            (sx_neg ? edge_t'(ray) < ray_margin : edge_t'(ray) >= ray_margin);
+      end
     end
   end
 
-  assign row_settled = judge_q[StWrite].row_gone || (rays_opaque | rays_behind) == '1;
+  assign row_settled = (rays_opaque | rays_behind) == '1;
   assign write_u_first = ctl_q[StWrite].u0 - bp_coord_t'(32'(ctl_q[StWrite].group) * Npipe);
 
   // Note the ring row of beam 0 of the strip entering

@@ -329,7 +329,7 @@ module mvr_cover_points
                         REG_WIN_LIMIT_LO, REG_WIN_LIMIT_HI, REG_ABORT_POLICY, REG_WDOG_LIMIT,
                         REG_RSP_TIMEOUT, REG_SCRUB_IVAL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_FATAL,
                         REG_JOBS_DONE, REG_ELOG_COUNT, REG_ELOG_INFO, REG_ELOG_INDEX,
-                        REG_ELOG_POP, REG_ELOG_LOST};
+                        REG_ELOG_POP, REG_ELOG_LOST, REG_STOP_COUNT};
   endfunction
 
   function automatic logic lockable(logic [APB_ADDR_W-1:0] addr);
@@ -340,7 +340,8 @@ module mvr_cover_points
 
   function automatic logic read_only(logic [APB_ADDR_W-1:0] addr);
     return addr inside {REG_ID, REG_BUILD, REG_BUILD_DIM, REG_STATUS, REG_RING_TAIL, REG_FATAL,
-                        REG_JOBS_DONE, REG_ELOG_COUNT, REG_ELOG_INFO, REG_ELOG_INDEX};
+                        REG_JOBS_DONE, REG_ELOG_COUNT, REG_ELOG_INFO, REG_ELOG_INDEX,
+                        REG_STOP_COUNT};
   endfunction
 
   function automatic logic error_resp(logic [1:0] resp);

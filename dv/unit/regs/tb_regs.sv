@@ -12,7 +12,7 @@ module tb_regs;
   typedef logic [APB_ADDR_W-1:0] apb_addr_t;
 
   // Map of every register
-  localparam int unsigned RegCount = 30;
+  localparam int unsigned RegCount = 31;
   localparam apb_addr_t RegList[RegCount] = '{
       REG_ID,
       REG_BUILD,
@@ -43,6 +43,7 @@ module tb_regs;
       REG_ELOG_INDEX,
       REG_ELOG_POP,
       REG_ELOG_LOST,
+      REG_STOP_COUNT,
       12'h0FC
   };
 
@@ -84,6 +85,7 @@ module tb_regs;
   logic fatal;
   fatal_e fatal_src;
   logic record_written;
+  logic strip_stopped;
   logic [IRQ_W-1:0] irq_set;
   logic [4:0] elog_count;
   logic [31:0] elog_info;
@@ -141,7 +143,7 @@ module tb_regs;
       .elog_index_i    (elog_index),
       .elog_pop_o      (elog_pop),
       .elog_lost_i     (elog_lost),
-      .strip_stopped_i (1'b0),
+      .strip_stopped_i (strip_stopped),
       .irq_o           (irq)
   );
 
@@ -167,6 +169,7 @@ module tb_regs;
   logic [31:0] m_irq_status;
   logic [31:0] m_irq_enable;
   logic [31:0] m_jobs;
+  logic [31:0] m_stops;
   logic [31:0] m_lost;
   logic        m_irq;
   logic        m_soft_abort;
@@ -180,7 +183,8 @@ module tb_regs;
 
   function automatic bit is_read_only(apb_addr_t addr);
     return addr inside {REG_ID, REG_BUILD, REG_BUILD_DIM, REG_STATUS, REG_RING_TAIL, REG_FATAL,
-                        REG_JOBS_DONE, REG_ELOG_COUNT, REG_ELOG_INFO, REG_ELOG_INDEX};
+                        REG_JOBS_DONE, REG_ELOG_COUNT, REG_ELOG_INFO, REG_ELOG_INDEX,
+                        REG_STOP_COUNT};
   endfunction
 
   function automatic bit is_lockable(apb_addr_t addr);
@@ -234,6 +238,7 @@ module tb_regs;
       REG_ELOG_INFO: return elog_info & ElogInfoMask;
       REG_ELOG_INDEX: return elog_index;
       REG_ELOG_LOST: return m_lost;
+      REG_STOP_COUNT: return m_stops;
       default: return 32'd0;
     endcase
   endfunction
@@ -269,6 +274,7 @@ module tb_regs;
     m_irq_status   = '0;
     m_irq_enable   = '0;
     m_jobs         = '0;
+    m_stops        = '0;
     m_lost         = '0;
     m_irq          = 1'b0;
     m_soft_abort   = 1'b0;
@@ -321,6 +327,7 @@ module tb_regs;
       end
       m_irq_status = (m_irq_status & ~clear) | 32'(irq_set);
       if (record_written) m_jobs = m_jobs + 32'd1;
+      if (strip_stopped) m_stops = m_stops + 32'd1;
       lost_sum = lost_sum + {1'b0, elog_lost};
       m_lost   = lost_sum[32] ? '1 : lost_sum[31:0];
     end
@@ -458,6 +465,7 @@ module tb_regs;
     #1;
     irq_random    <= ($urandom_range(99) < irq_rate) ? IRQ_W'($urandom) & IRQ_W'($urandom) : '0;
     record_random <= $urandom_range(99) < record_rate;
+    strip_stopped <= $urandom_range(99) < record_rate;
   end
 
   task automatic apb_idle();

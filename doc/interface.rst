@@ -831,24 +831,33 @@ With ``term_skip`` in composite mode, a strip stops early once every ray of it i
 finished, that is, once no ray of the strip can take a further sample. The fetch then
 reads no further brick of the strip, and the issue stage issues none of its remaining
 groups but still sends the strip's end token, and the job's end token after the last
-strip. The next strip then starts. A stop does not change the base plane, the CRC or the
-record other than its cycle count.
+strip. The next strip then starts. A stop does not change the base plane or the CRC.
+Like opacity skipping it removes reads, so an error or an ECC event on data that is no
+longer read does not occur, and the record's counts, flag bit 1 and status can differ
+from those of the same job without ``term_skip``.
 
 The compositor judges the rays of a row each time it writes the row's accumulators after
-the samples of plane m. With rnd(p) = (p + 2\ :sup:`27`) >> 28 for a Q.28 value p, and Fx
-and Fy taken by the formulas of `View setup`_ for any integer plane, including planes
-outside 0 to P-1::
+a pass of plane m. A pass is a run of groups of one row on one plane, and a bubble can
+split the groups of a row and plane into two passes. With rnd(p) = (p + 2\ :sup:`27`) >>
+28 for a Q.28 value p, and Fx and Fy taken by the formulas of `View setup`_ for any
+integer plane, including planes outside 0 to P-1::
 
     xr = rnd(Fx(m + 1))          yr = rnd(Fy(m + 1))
+    xh = rnd(Fx(m))              yh = rnd(Fy(m))
     xf = rnd(Fx(m - 6 * SS))     yf = rnd(Fy(m - 6 * SS))
 
-Ray (u, v) of the written row is finished when any of these holds:
+A ray (u, v) of the written row whose group the pass carries is finished when any of
+these holds:
 
 1. A[15:4] >= ``threshold`` after the write,
 2. u >= BW,
 3. m = P - 1,
 4. sx >= 0 and u + xr >= Nx, or sx < 0 and u + xr < 0,
 5. sy >= 0 and v + yr >= Ny, or sy < 0 and v + yr < 0.
+
+A ray of the row whose group the pass does not carry can still get a sample of plane m
+from another pass. It is finished by rule 1 or 2, or by rules 4 and 5 with xh and yh in
+place of xr and yr, and never by rule 3.
 
 Rules 4 and 5 find rays behind the trailing edge of the sheared volume. With sx >= 0,
 Fx(m) does not decrease as m grows, so u + xr >= Nx means that x >= Nx * 2\ :sup:`28` -
@@ -861,10 +870,14 @@ Rows that no later group writes are settled by the trailing edge of a plane floo
 planes of one block span at most 5 * SS + 1 planes (the last layer's block also carries
 plane P for gradient triggers), and no later block of the strip starts at a lower plane,
 so every group of the strip that is issued after a group of plane m has a plane of
-m - 5 * SS or more. The floor m - 6 * SS lies below that bound. After each write of the strip on plane m, every
+m - 5 * SS or more. The floor m - 6 * SS lies below that bound, and an assertion in the
+compositor checks it in every test. After each write of the strip on plane m, every
 row v of the strip with sy >= 0 and v + yf >= Ny, or with sy < 0 and v + yf < 0, is
 settled. The compositor settles these rows one per cycle from the strip's trailing row
 (``v_last`` for sy >= 0, ``v_first`` otherwise), and a row settled twice counts once.
+The settled marks belong to the strip being counted, by its row within the strip, not
+by ring row. They are cleared when the first row of the next strip is written and when
+the job aborts, and a strip whose count is left unfinished by then does not stop.
 
 The strip stops when every row from ``v_first`` to ``v_last`` of its strip descriptor is
 settled (BH rows in a plain job), or when a write on plane m finds that no ray of the
@@ -873,21 +886,56 @@ u_first + W - 1 + xf < 0, with u_first the strip's first ray.
 
 The rules use Nx, Ny and P of the whole volume also in a supervolume job, because a
 subvolume strip's own samples are a subset of the whole volume's, so a subvolume strip
-with only part of the rows stops by the same rules. Its partial results are stored for
-every row from ``v_first`` to ``v_last`` as usual, so they equal those of the untiled
-volume. Crop, cut, ``skip_en`` and poisoning are not taken into account, because they
-can only remove samples. The flags that answer the fetch's questions are not changed by
-rules 3 to 5.
+with only part of the rows stops by the same rules. A stop drops only groups. The
+strip's rows from ``v_first`` to ``v_last`` are still loaded and stored as usual, so its
+partial results equal those of the untiled volume. Crop, cut, ``skip_en`` and poisoning
+are not taken into account, because they can only remove samples. The flags that answer
+the fetch's questions are not changed by rules 3 to 5.
 
 The stop reaches the issue stage some cycles after the write that completes it, and the
 fetch holds blocks ahead of the slice buffer, so a strip can stop after its last group
 was issued or with some of its later bricks already read. ``STOP_COUNT`` counts, from
 reset, each strip for which the issue stage dropped at least one group because of the
-stop. It increments once per such strip, in the cycle after the strip's end token leaves
-the issue stage, and it is not cleared by an abort. Because the count depends on timing,
-the reference model does not predict it. A test can compare it with 0 and with the
-number of strips of the job, and it can measure the cycles saved from the record's cycle
-count of the same job without ``term_skip``.
+stop. It increments once per such strip, two cycles after the issue stage sends the
+strip's end token and so before the job's record is written. A strip that is aborted
+before its end token is not counted, and the register is cleared only by reset. Because
+the count depends on timing, the reference model does not predict it. A test can
+require a count above 0 only for jobs whose strips stop well before their last layer,
+and it can measure the cycles saved from the record's cycle count of the same job
+without ``term_skip``.
+
+Group dropping
+~~~~~~~~~~~~~~
+
+Group dropping is specified here but not built, so the issue stage issues every group
+that the rules of `Subvolume strips`_ and the walk call for.
+
+A group on plane m and beam v interpolates the samples Sf(u, v, m) of its NPIPE rays and
+of the two rays beside them, and it carries the centres of the beam one step back on
+plane m - 1. A sample Sf(u, v, m) is read by the centres (u, v, m), (u - 1, v, m),
+(u + 1, v, m), (u, v - 1, m), (u, v + 1, m), (u, v, m - 1) and (u, v, m + 1). A group may
+be left out only when both of these hold:
+
+1. every centre that it carries cannot change its ray,
+2. every centre that reads one of its samples is carried by a group that is left out
+   too, or cannot change its ray.
+
+In composite mode a centre cannot change its ray when the ray is finished by the rules
+of `Early strip stop`_, judged by a write that the compositor made before the group would
+be issued. An opaque ray takes no sample, whatever its gradient, so its centres may read
+neighbours that were never computed.
+
+In MIP and MinIP mode no ray is finished by its value, because a later sample can still
+exceed (MIP) or undercut (MinIP) the stored index, and a centre's value is not known
+before its group is issued. Only a ray without a further sample is finished, and the walk
+already leaves out the beams and groups without a sample on their plane or the plane
+before. No group is left out in these modes.
+
+In a subvolume strip the apron rows and layers carry no owned centre, so condition 1
+holds for their groups, and an apron group may be left out when every owned centre that
+reads its samples belongs to a finished ray. The rays of those centres are the ray of the
+sample and its four neighbours in u and v, on the planes m - 1 to m + 1 that the
+subvolume owns.
 
 Supervolumes
 ~~~~~~~~~~~~

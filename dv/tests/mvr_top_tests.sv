@@ -61,7 +61,7 @@ package mvr_top_tests_pkg;
         "super_axes", "super_axes_back", "super_diagonal", "super_oblique", "super_modes", "super_ss4",
             "super_crop_cut", "super_bdelay", "super_empty", "super_integrity", "super_abort",
             "super_errors", "super_long", "super_cycles", "super_cycles_plain", "super_wide", "super_rand",
-            "super_empty_strict", "super_short_strict":
+            "super_empty_strict", "super_short_strict", "super_stop":
           super_tests(name);
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase

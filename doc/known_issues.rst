@@ -10,7 +10,11 @@ listed in ``dv/known_failures.txt``, so they run and report but do not fail
 Features not built
 ------------------
 
-Every feature of the interface specification is built.
+Every feature of the interface specification is built except group dropping (see the
+specification's section of that name). The issue stage issues every group of a strip
+until the strip stops. Building the rule needs the flags of the beams beside each group
+in the issue stage, and a check that no centre that still counts reads a sample that was
+left out, and neither has been built.
 
 Failing tests
 -------------
@@ -333,8 +337,19 @@ Weaknesses
   ``mvr_vfetch``) have not been synthesized since the bitmap runs and the opacity query's
   four blocks were added. The run length adds a compare after the bitmap bit's sum in the
   address walk.
-* Dropping groups whose samples cannot change the result is not built.
-* The early strip stop does not count rays that get no further sample as finished.
+* The early strip stop judges each ray against the trailing edges of the whole volume
+  and its last plane, not against its subvolume's tiles. A subvolume strip of a z tile
+  other than the back one therefore stops only once every ray of its rows is opaque or
+  behind the whole volume's trailing edge. Rays that meet the sheared volume late (its
+  leading edge) are not finished until their own samples make them opaque, so at oblique
+  views a strip stops at the earliest once its last rays have entered the volume and
+  turned opaque. A ray whose x leaves the volume before its y enters is finished only once
+  its x has left, because the rule tests x and y separately.
+* The compositor settles the rows behind the plane floor's edge one per cycle, and the
+  floor lies 6 * SS planes behind the plane written, so a strip can stop up to a layer and
+  some rows later than the rule at its exact plane would allow.
+* ``STOP_COUNT`` depends on timing and is not predicted by the reference model, so the
+  tests compare it only with 0.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and
@@ -380,8 +395,8 @@ Weaknesses
   opaque job reads 191 against 192. With a lead of two or three blocks throughout, the opaque job read
   as many bricks as without ``term_skip``. The compositor answers only for the strip whose
   samples are entering it, and rays that never get a sample (corners of a sheared base
-  plane) never turn opaque, so strips at oblique views rarely stop early. A supervolume
-  strip that holds only part of the rows never stops early.
+  plane) never turn opaque. The early strip stop counts such rays as finished, but the
+  flags that answer the fetch's questions still hold opacity alone.
 * A tiled job is much slower than the same volume untiled: the 48-cubed job of
   ``top/super_cycles`` takes 70,601 cycles in 2x2x2 tiles at MAX_DIM 32, against
   34,443 untiled and 33,384 as one tile with its clear and partial loads, all measured
@@ -405,7 +420,8 @@ Weaknesses
   job needs.
 * The slice buffer's column clamp for tiled strips and its first-layer lag-slice skip are
   exercised only by the top-level supervolume tests, not by a unit test. The early strip
-  stop in the issue stage is covered only by ``top/term_stop``.
+  stop in the issue stage, with its count of stopped strips, is covered only by the
+  top-level tests ``top/term_stop`` and ``top/super_stop``.
 * The testbench's fetch-once check per strip is not applied to supervolume jobs, because
   a strip is walked once per subvolume.
 * The compositor's unit test reads internal signal names of the accumulator banks in

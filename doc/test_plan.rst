@@ -556,9 +556,16 @@ Empty-brick and opacity skipping
        sequence number and are cleared on drain and abort
      - ``top/term_skip``, ``top/skip_abort``, ``unit/vfetch``, ``unit/composite``
      - ``ok_term_skip``
-   * - Early strip stop when every row is opaque
-     - ``top/term_stop``
+   * - Early strip stop once every ray is finished (opaque, behind the trailing edge of the
+       next plane, past the last plane, or in a row behind the plane floor's edge), also
+       in subvolume strips with part of the rows
+     - ``unit/composite`` (sheared volumes at random shear, beams without a sample left
+       out, every group after a reported stop must leave its rays unchanged in the model),
+       ``top/term_stop``, ``top/super_stop``, ``top/super_rand``
      - ``ok_term_skip``
+   * - ``STOP_COUNT`` counts strips that lost groups to the stop
+     - ``top/super_stop``
+     - none
    * - Footprint occupancy from one lookup per run of bitmap bits, with only empty
        neighbouring bricks of used columns sent to the slice buffer
      - ``unit/vfetch`` (the expected brick stream of every skip job)

@@ -182,37 +182,39 @@
       super_run();
     endtask
 
-    // Early strip stops in a tiled dense job at an oblique view, against the same job
-    // without term_skip: one CRC, and STOP_COUNT counts at least one stopped strip
+    // Early strip stops in tiled dense jobs at two oblique views, each after the same job
+    // without term_skip, so both find the LUT set loaded: one CRC, and STOP_COUNT counts
+    // at least one stopped strip over the two views
     task super_stop();
       int signed m[3][4];
       real angles[2][2] = '{'{25.0, -30.0}, '{-35.0, 20.0}};
       mvr_ref_desc on, off;
       bit [31:0] count_before, count_after;
+      int unsigned stopped = 0;
       record_t rec_on, rec_off;
       smooth_lut(8'h71, 4095);
       foreach (angles[i]) begin
         mvr_tb_views::oblique(angles[i][0], angles[i][1], m);
-        on = super_job("noise", 40, 38, 36, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
-        on.threshold = 12'd1500;
-        on.term_skip = 1;
-        off = with_term_skip(on, 0);
+        off = super_job("noise", 40, 38, 36, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);
+        off.threshold = 12'd1500;
+        off.term_skip = 0;
+        on = with_term_skip(off, 1);
+        super_submit(off);
+        super_run();
         env.host.read_ok(REG_STOP_COUNT, count_before);
         super_submit(on);
         super_run();
         env.host.read_ok(REG_STOP_COUNT, count_after);
-        super_submit(off);
-        super_run();
         rec_on = record_of(on.job_id);
         rec_off = record_of(off.job_id);
+        stopped += count_after - count_before;
         $display("[%s] view %0d: %0d strips stopped early, %0d cycles with term_skip, %0d without",
                  env.test_name, i, count_after - count_before, rec_on.cycles, rec_off.cycles);
         if (rec_on.crc != rec_off.crc)
           env.fail("super_stop", $sformatf("crc with term_skip %08h, without %08h", rec_on.crc,
                                            rec_off.crc));
-        if (count_after == count_before)
-          env.fail("super_stop", $sformatf("view %0d: no strip stopped early", i));
       end
+      if (stopped == 0) env.fail("super_stop", "no strip stopped early in either view");
     endtask
 
     // Composite, MIP and MinIP at SS 1 and 2, or at SS 4

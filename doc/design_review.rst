@@ -6,8 +6,7 @@ working concrete cases through it step by step (DR-1 to DR-18). A second review 
 plan added six cases (R2-1 to R2-6). A third review, of a change to the bitmap reads and
 the opacity query, added nine cases (R3-1 to R3-9) against a draft that read every bitmap
 bit once per strip. That reading was not built, so several of its fixes remove the draft's
-text. A fourth review, of the early strip stop for rays that get no further
-sample, added six cases (R4-1 to R4-6). Every finding below is a case that failed on the plan
+text. Every finding below is a case that failed on the plan
 as it stood, and every fix is in the architecture and in the interface specification. A
 test or run that covers a finding must fail on the unfixed design.
 
@@ -188,33 +187,3 @@ Findings
      - Minor
      - The sentence was removed.
      - None, a wording fix.
-   * - R4-1
-     - A bubble splits the groups of a row and plane into two passes. The first write judged every ray of the row on the next plane, so it could settle rays whose sample of this plane was still to come.
-     - Minor
-     - Only the rays of the groups that the pass carries are judged on the next plane. The row's other rays are judged on the pass's own plane and never by the last-plane rule.
-     - ``unit/composite``: random group ranges per pass and beams without samples left out, and every group sent after a reported stop must leave its rays unchanged in the model.
-   * - R4-2
-     - Settled marks kept by ring row could be set late for a strip whose row had already drained and been taken by a later strip, or left by an aborted job.
-     - Serious
-     - Marks are kept by row within the strip being counted and cleared at the next strip's first write and on abort, which the specification states.
-     - ``unit/composite``: back-to-back jobs over the same ring rows, with aborts and resets between them, against the model after every reported stop.
-   * - R4-3
-     - The plane floor m - 6 * SS is safe only if no later group comes back more than 5 * SS planes, which nothing checked.
-     - Minor
-     - An assertion in the compositor checks every row write against the strip's highest floor so far.
-     - ``top/super_45_ss4``, ``top/super_rand``: tiled strips at SS 4 and random SS with the assertion on.
-   * - R4-4
-     - The draft said that a stop changes nothing in the record but its cycle count, but a stop removes reads and so the errors and ECC events on them.
-     - Minor
-     - The specification states that counts, flag bit 1 and status can differ, as with opacity skipping.
-     - None, a wording fix.
-   * - R4-5
-     - A subvolume strip of a front z tile never meets the last-plane rule or its tile's edges, so it stops only by opacity.
-     - Minor
-     - None in the design. The weakness is listed in the known issues, and the specification states that a stopped strip still loads and stores all its rows.
-     - ``top/super_stop``: tiled dense jobs with ``term_skip`` against the same jobs without it.
-   * - R4-6
-     - The draft did not say whether an aborted strip counts in ``STOP_COUNT``, and a test expecting a nonzero count can fail by timing.
-     - Minor
-     - The specification states that an aborted strip is not counted and when a test may require a nonzero count.
-     - ``top/super_stop``, ``unit/regs``.

@@ -922,8 +922,10 @@ be left out only when both of these hold:
 
 In composite mode a centre cannot change its ray when the ray is finished by the rules
 of `Early strip stop`_, judged by a write that the compositor made before the group would
-be issued. An opaque ray takes no sample, whatever its gradient, so its centres may read
-neighbours that were never computed.
+be issued. An opaque ray takes no sample, whatever its gradient. A centre whose neighbour
+group was left out must not read that group's stored word, which may never have been
+written, so the read is suppressed, the neighbour is replaced by the centre's own
+sample, and no ECC event can arise from it.
 
 In MIP and MinIP mode no ray is finished by its value, because a later sample can still
 exceed (MIP) or undercut (MinIP) the stored index, and a centre's value is not known

@@ -563,8 +563,8 @@ Empty-brick and opacity skipping
        out, every group after a reported stop must leave its rays unchanged in the model),
        ``top/term_stop``, ``top/super_stop``, ``top/super_rand``
      - ``ok_term_skip``
-   * - ``STOP_COUNT`` counts strips that lost groups to the stop
-     - ``top/super_stop``
+   * - ``STOP_COUNT`` counts strips that lost groups to the stop, read only, reset to 0
+     - ``top/super_stop``, ``unit/regs`` (random count pulses against the register model)
      - none
    * - Footprint occupancy from one lookup per run of bitmap bits, with only empty
        neighbouring bricks of used columns sent to the slice buffer

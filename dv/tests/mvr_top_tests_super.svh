@@ -183,8 +183,8 @@
     endtask
 
     // Early strip stops in tiled dense jobs at two oblique views, each after the same job
-    // without term_skip, so both find the LUT set loaded: one CRC, and STOP_COUNT counts
-    // at least one stopped strip over the two views
+    // without term_skip: one CRC, and STOP_COUNT counts at least one stopped strip over the
+    // two views. A small job loads the LUT set first, so no measured job pays for the load.
     task super_stop();
       int signed m[3][4];
       real angles[2][2] = '{'{25.0, -30.0}, '{-35.0, 20.0}};
@@ -193,6 +193,9 @@
       int unsigned stopped = 0;
       record_t rec_on, rec_off;
       smooth_lut(8'h71, 4095);
+      mvr_tb_views::oblique(angles[0][0], angles[0][1], m);
+      super_submit(super_job("noise", 8, 8, 8, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71));
+      super_run();
       foreach (angles[i]) begin
         mvr_tb_views::oblique(angles[i][0], angles[i][1], m);
         off = super_job("noise", 40, 38, 36, FMT_U12, MODE_COMPOSITE, 0, m, 8'h71);

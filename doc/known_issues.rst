@@ -350,6 +350,13 @@ Weaknesses
   some rows later than the rule at its exact plane would allow.
 * ``STOP_COUNT`` depends on timing and is not predicted by the reference model, so the
   tests compare it only with 0.
+* In ``top/super_stop`` (40x38x36 noise phantom in 2x2x2 tiles at MAX_DIM 32, two
+  oblique views, each job after its twin without ``term_skip``, ``make test``) no strip
+  of the first view stops and one strip of the second view stops, and the second view's
+  job takes 49,201 cycles with ``term_skip`` against 46,060 without, both bit-exact. The
+  stop saves too little to show against the opacity query's lead in tiled jobs. These
+  figures come from the version of the test without its own LUT-loading job, in which
+  the second view's jobs both found the set loaded.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and

@@ -39,6 +39,13 @@ Failing tests
        cycle, the same job took 6,629 against 6,722. Both images are bit-exact with the
        model, and the job reads 251 bricks with ``term_skip`` against 260 without. Which
        part of the 133 cycles the opacity query's lead costs has not been measured.
+   * - ``top/super_stop``
+     - No strip of the first view's tiled job stops early, so the check that each view
+       stops at least one strip fails. The stop rule judges a subvolume strip against the
+       whole volume's trailing edges and last plane, so a strip of the front z tile stops
+       only once every ray of its rows is opaque, which the noise phantom does not reach
+       there. The second view stops one strip. Both views are bit-exact with and without
+       ``term_skip``.
 
 Targets
 -------
@@ -351,9 +358,9 @@ Weaknesses
 * ``STOP_COUNT`` depends on timing and is not predicted by the reference model, so the
   tests compare it only with 0.
 * In ``top/super_stop`` (40x38x36 noise phantom in 2x2x2 tiles at MAX_DIM 32, two
-  oblique views, each job after its twin without ``term_skip``, ``make test``) no strip
-  of the first view stops and one strip of the second view stops, and the second view's
-  job takes 49,201 cycles with ``term_skip`` against 46,060 without, both bit-exact. The
+  oblique views, each job after its twin without ``term_skip``, ``make test``) the second
+  view's job stops one strip and takes 49,201 cycles with ``term_skip`` against 46,060
+  without, both bit-exact. The
   stop saves too little to show against the opacity query's lead in tiled jobs. These
   figures come from the version of the test without its own LUT-loading job, in which
   the second view's jobs both found the set loaded.

@@ -183,14 +183,13 @@
     endtask
 
     // Early strip stops in tiled dense jobs at two oblique views, each after the same job
-    // without term_skip: one CRC, and STOP_COUNT counts at least one stopped strip over the
-    // two views. A small job loads the LUT set first, so no measured job pays for the load.
+    // without term_skip: one CRC, and STOP_COUNT counts at least one stopped strip in each
+    // view. A small job loads the LUT set first, so no measured job pays for the load.
     task super_stop();
       int signed m[3][4];
       real angles[2][2] = '{'{25.0, -30.0}, '{-35.0, 20.0}};
       mvr_ref_desc on, off;
       bit [31:0] count_before, count_after;
-      int unsigned stopped = 0;
       record_t rec_on, rec_off;
       smooth_lut(8'h71, 4095);
       mvr_tb_views::oblique(angles[0][0], angles[0][1], m);
@@ -210,14 +209,14 @@
         env.host.read_ok(REG_STOP_COUNT, count_after);
         rec_on = record_of(on.job_id);
         rec_off = record_of(off.job_id);
-        stopped += count_after - count_before;
         $display("[%s] view %0d: %0d strips stopped early, %0d cycles with term_skip, %0d without",
                  env.test_name, i, count_after - count_before, rec_on.cycles, rec_off.cycles);
         if (rec_on.crc != rec_off.crc)
           env.fail("super_stop", $sformatf("crc with term_skip %08h, without %08h", rec_on.crc,
                                            rec_off.crc));
+        if (count_after == count_before)
+          env.fail("super_stop", $sformatf("view %0d: no strip stopped early", i));
       end
-      if (stopped == 0) env.fail("super_stop", "no strip stopped early in either view");
     endtask
 
     // Composite, MIP and MinIP at SS 1 and 2, or at SS 4

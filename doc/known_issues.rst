@@ -27,8 +27,8 @@ Failing tests
      - Reason
    * - ``top/throughput_skip``
      - Skipping on still takes more cycles than skipping off on the same three
-       128-cubed jobs: 1,277,156 cycles (61.58% of 8 samples per cycle) with
-       ``skip_en`` and ``term_skip``, against 875,192 (89.86%) without. With skipping
+       128-cubed jobs: 1,270,347 cycles (61.91% of 8 samples per cycle) with
+       ``skip_en`` and ``term_skip``, against 869,650 (90.43%) without. With skipping
        on, the fetch looks up nine bitmap rows per block and reads a bitmap line
        whenever the next row lies in another line, with only four line reads in flight
        on voxel port 0, and the share of each cause has not been measured.
@@ -39,13 +39,6 @@ Failing tests
        cycle, the same job took 6,629 against 6,722. Both images are bit-exact with the
        model, and the job reads 251 bricks with ``term_skip`` against 260 without. Which
        part of the 133 cycles the opacity query's lead costs has not been measured.
-   * - ``top/super_stop``
-     - No strip of the first view's tiled job stops early, so the check that each view
-       stops at least one strip fails. The stop rule judges a subvolume strip against the
-       whole volume's trailing edges and last plane, so a strip of the front z tile stops
-       only once every ray of its rows is opaque, which the noise phantom does not reach
-       there. The second view stops one strip. Both views are bit-exact with and without
-       ``term_skip``.
 
 Targets
 -------
@@ -61,7 +54,7 @@ Targets
      - 89.75%
      - Met. Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
        128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in
-       876,262 cycles against the 40-cycle, full-ready memory. The run leaves
+       876,272 cycles against the 40-cycle, full-ready memory. The run leaves
        ``SCRUB_IVAL`` at its reset value of 1,024, so it also gives the figure with
        scrubbing at the reset interval (DR-17).
    * - Lanes never starved in steady state (W = 32, NPIPE = 8)
@@ -72,11 +65,11 @@ Targets
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - 61.58%
+     - 61.91%
      - Measured by ``make test`` (``top/throughput_skip``), which renders the three jobs
        of ``top/throughput`` on a sphere bitmap with skipping on and then the same jobs
-       with it off in one run: 6,291,456 sample positions in 1,277,156 cycles with 30,836
-       brick reads, against 875,192 cycles (89.86%) and 121,184 brick reads without
+       with it off in one run: 6,291,456 sample positions in 1,270,347 cycles with 30,833
+       brick reads, against 869,650 cycles (90.43%) and 121,184 brick reads without
        skipping. Every job is bit-exact with the model. The sphere's bitmap is not
        dilated, so the images of the two passes differ. The test fails because skipping
        on is slower (see Failing tests). Before the bitmap runs and the opacity query's
@@ -358,12 +351,11 @@ Weaknesses
 * ``STOP_COUNT`` depends on timing and is not predicted by the reference model, so the
   tests compare it only with 0.
 * In ``top/super_stop`` (40x38x36 noise phantom in 2x2x2 tiles at MAX_DIM 32, two
-  oblique views, each job after its twin without ``term_skip``, ``make test``) the second
-  view's job stops one strip and takes 49,201 cycles with ``term_skip`` against 46,060
-  without, both bit-exact. The
-  stop saves too little to show against the opacity query's lead in tiled jobs. These
-  figures come from the version of the test without its own LUT-loading job, in which
-  the second view's jobs both found the set loaded.
+  oblique views, each job after its twin without ``term_skip``, all with the LUT set
+  loaded) each view stops one strip, and the jobs take 46,446 and 49,502 cycles with
+  ``term_skip`` against 42,627 and 46,454 without, all bit-exact. The stop saves too
+  little to show against the opacity query's lead in tiled jobs. Whether the first view
+  stops depends on timing, because its front z tile's strips stop only by opacity.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and

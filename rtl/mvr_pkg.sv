@@ -195,6 +195,7 @@ package mvr_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ELOG_INDEX = 12'h078;
   localparam logic [APB_ADDR_W-1:0] REG_ELOG_POP = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] REG_ELOG_LOST = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_STOP_COUNT = 12'h084;
 
   localparam logic [31:0] MVR_ID_VALUE = 32'h4D56_5201;
 
@@ -313,6 +314,7 @@ package mvr_pkg;
   localparam int unsigned DIM_W = 12;  // dimensions up to 2,048 per axis
   localparam int unsigned COORD_W = 13;  // signed voxel coordinates with clamp room
   localparam int unsigned BP_COORD_W = 13;  // base-plane u and v
+  localparam int unsigned EDGE_W = 16;  // signed base-plane edges of the sheared volume
   localparam int unsigned MAT_FRAC = 16;  // matrix entries, signed Q15.16
   localparam int unsigned SHEAR_FRAC = 24;  // sx and sy, signed Q1.24
   localparam int unsigned SHEAR_W = 26;

@@ -167,9 +167,10 @@ class mvr_tb_env;
     mem.fill_junk(rec_base + REC_BYTES * head, REC_BYTES, head + 99);
     r = model.run_job(mem, slot_addr, head);
     expected.push_back(r);
-    // The strip order of the fetch scoreboard does not hold across subvolumes
-    if (!is_rejection(r.status) && r.view.valid && !r.desc.supervolume) begin
-      mvr_tb_fetch_job tracker = new(r.desc, r.view, cfg.strip_w, mem);
+    // Tiled jobs are checked per subvolume strip, in the tiles the check stage chooses
+    if (!is_rejection(r.status) && r.view.valid) begin
+      mvr_tb_fetch_job tracker = new(r.desc, r.view, cfg.strip_w, mem, cfg.max_dim,
+                                     r.desc.supervolume && !model.full_tiles_fit(r.view));
       fetch_jobs.push_back(tracker);
       fetch_of[r.desc.job_id] = tracker;
     end

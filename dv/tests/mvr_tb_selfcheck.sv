@@ -168,18 +168,19 @@ module mvr_tb_selfcheck (
     end
   endtask
 
-  // Feed the fetch scoreboard every brick once per strip that reaches it, which it must
-  // accept, and then the same with one brick read twice in a strip, which it must refuse
+  // Feed the fetch scoreboard every brick once per strip that reaches it (per subvolume
+  // strip in a tiled job), which it must accept, and then the same with one brick read
+  // twice in a strip, which it must refuse
   function automatic int fetch_reads(mvr_tb_mem mem, mvr_ref_desc desc, mvr_ref_view view,
-                                     bit twice);
-    mvr_tb_fetch_job tracker = new(desc, view, 32, mem);
+                                     bit twice, int max_dim = 0);
+    mvr_tb_fetch_job tracker = new(desc, view, 32, mem, max_dim);
     bit doubled = 0;
-    for (int s = 0; s < tracker.strips; s++)
+    for (int s = 0; s < tracker.passes; s++)
     for (int bz = 0; bz < tracker.brick_count[2]; bz++)
     for (int by = 0; by < tracker.brick_count[1]; by++)
     for (int bx = 0; bx < tracker.brick_count[0]; bx++) begin
       int brick[3] = '{bx, by, bz};
-      if (tracker.meets[tracker.meets_index(s, brick[view.perm[0]], brick[view.perm[2]])]) begin
+      if (tracker.pass_reaches(s, brick)) begin
         void'(tracker.take((bx + by + bz) & 1, desc.brick_addr(bx, by, bz)));
         if (twice && !doubled && s == 0) begin
           void'(tracker.take((bx + by + bz) & 1, desc.brick_addr(bx, by, bz)));
@@ -187,8 +188,9 @@ module mvr_tb_selfcheck (
         end
       end
     end
-    $display("self-check: fetch scoreboard, %s, %0d strips: %s, %0d violations",
-             twice ? "one brick twice" : "legal order", tracker.strips, tracker.summary(),
+    $display("self-check: fetch scoreboard, %s, %0d strips in %0d passes: %s, %0d violations",
+             twice ? "one brick twice" : "legal order", tracker.strips, tracker.passes,
+             tracker.summary(),
              tracker.violations);
     return tracker.violations;
   endfunction
@@ -204,6 +206,13 @@ module mvr_tb_selfcheck (
     view.compute(desc);
     if (fetch_reads(mem, desc, view, 0) != 0) fail("fetch scoreboard refused a legal order");
     if (fetch_reads(mem, desc, view, 1) == 0) fail("fetch scoreboard took a brick read twice");
+
+    // Tiled at MAX_DIM 32, so the strips are walked once per subvolume
+    desc.supervolume = 1;
+    if (fetch_reads(mem, desc, view, 0, 32) != 0)
+      fail("fetch scoreboard refused a legal order of subvolume strips");
+    if (fetch_reads(mem, desc, view, 1, 32) == 0)
+      fail("fetch scoreboard took a brick read twice in a subvolume strip");
   endfunction
 
   // Compare the paged memory image with a byte-wise copy, across beat and page edges

@@ -58,7 +58,7 @@ package mvr_top_tests_pkg;
         "skip_ecc": skip_ecc();
         "throughput_skip": throughput_skip();
         "skip_sparse": skip_sparse();
-        "strip_stop": strip_stop();
+        "strip_stop", "strip_stop_super": strip_stop();
         "super_45_ss2", "super_45_ss4", "super_45_near", "super_fit_edge": super45_tests(name);
         "super_axes", "super_axes_back", "super_diagonal", "super_oblique", "super_modes", "super_ss4",
             "super_crop_cut", "super_bdelay", "super_empty", "super_integrity", "super_abort",

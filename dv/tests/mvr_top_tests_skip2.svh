@@ -182,11 +182,11 @@
       if (slverr) env.fail(label, "STOP_COUNT read answered pslverr");
     endtask
 
-    // An opaque phantom at an oblique view with term_skip, against the same job without it.
-    // STOP_COUNT gives the strips stopped. The fetch's traffic is also searched for a strip
-    // that left out a brick that only this strip reaches, that the job without term_skip
-    // reads, and that opacity skipping can never drop because a ray it feeds never turns
-    // opaque.
+    // An opaque phantom at an oblique view with term_skip, against the same job without it,
+    // tiled when the build's MAX_DIM is small. STOP_COUNT gives the strips stopped. The
+    // fetch's traffic of a plain job is also searched for a strip that left out a brick that
+    // only this strip reaches, that the job without term_skip reads, and that opacity
+    // skipping can never drop because a ray it feeds never turns opaque.
     task strip_stop();
       int signed m[3][4];
       mvr_ref_desc base, on, off;
@@ -198,14 +198,16 @@
       int reads_on[int][int], reads_off[int][int];
       bit [31:0] count_start, count_on, count_off;
       int stops, left_out = 0, witnesses = 0;
+      bit tiled = env.cfg.max_dim < 40;
       string per_strip = "";
       smooth_lut(8'h75, 4095);
       warm_lut(8'h75);
 
       // Dense noise that turns most rays opaque within a few slices
       mvr_tb_views::oblique(24.0, 16.0, m);
-      base = env.make_job("noise", 40, 20, 28, FMT_U12, MODE_COMPOSITE, 0, m, 8'h75);
+      base = env.make_job("noise", 40, 20, tiled ? 40 : 28, FMT_U12, MODE_COMPOSITE, 0, m, 8'h75);
       base.threshold = 12'd1500;
+      base.supervolume = tiled;
       on = own_copy(base, 0, 1);
       off = own_copy(base, 0, 0);
       if (!env.loopback) read_stop_count("strip stop", count_start);
@@ -218,9 +220,11 @@
 
       // Strips whose traffic shows a stop
       tracker = env.fetch_of[off.job_id];
-      own_reads(env.fetch_of[on.job_id], first_on, end_on, reads_on);
-      own_reads(tracker, first_off, end_off, reads_off);
-      for (int s = 0; s < tracker.strips; s++) begin
+      if (!tiled) begin
+        own_reads(env.fetch_of[on.job_id], first_on, end_on, reads_on);
+        own_reads(tracker, first_off, end_off, reads_off);
+      end
+      for (int s = 0; s < tracker.strips && !tiled; s++) begin
         int kept = 0, missing = 0;
         int own[int];
         if (reads_off.exists(s)) own = reads_off[s];
@@ -239,8 +243,9 @@
       end
       $display("[%s] bricks that only a stop can leave out, left out/read without term_skip, per strip:%s",
                env.test_name, per_strip);
-      $display("[%s] STOP_COUNT %0d of %0d strips with term_skip, %0d without; traffic shows %0d strips stopped",
-               env.test_name, stops, tracker.strips, int'(count_off - count_on), left_out);
+      $display("[%s] STOP_COUNT %0d of %0d %s with term_skip, %0d without; traffic shows %0d strips stopped",
+               env.test_name, stops, tracker.passes, tiled ? "subvolume strips" : "strips",
+               int'(count_off - count_on), left_out);
       $display("[%s] %0d cycles with term_skip against %0d without (%0d saved), %0d brick reads against %0d",
                env.test_name, cycles_on, cycles_off, longint'(cycles_off) - longint'(cycles_on),
                bricks_on, bricks_off);
@@ -250,13 +255,13 @@
         env.fail("strip stop", $sformatf("crc %08h with term_skip, %08h without",
                                          record_of(on.job_id).crc, record_of(off.job_id).crc));
       if (stops == 0) env.fail("strip stop", "no strip stopped early (STOP_COUNT did not move)");
-      if (stops > tracker.strips)
+      if (stops > tracker.passes)
         env.fail("strip stop", $sformatf("STOP_COUNT moved by %0d for a job of %0d strips", stops,
-                                         tracker.strips));
+                                         tracker.passes));
       if (count_off != count_on)
         env.fail("strip stop", $sformatf("STOP_COUNT moved by %0d for the job without term_skip",
                                          int'(count_off - count_on)));
-      if (witnesses == 0)
+      if (witnesses == 0 && !tiled)
         env.fail("strip stop", "no strip reads a brick that only a stop can leave out, so the case is weak");
       if (cycles_on > cycles_off)
         env.fail("strip stop", $sformatf("%0d cycles with term_skip, more than the %0d without it",

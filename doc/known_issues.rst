@@ -35,6 +35,21 @@ Failing tests
        cycle, the same job took 6,629 against 6,722. Both images are bit-exact with the
        model, and the job reads 251 bricks with ``term_skip`` against 260 without. Which
        part of the 133 cycles the opacity query's lead costs has not been measured.
+   * - ``top/skip_sparse``
+     - A 44x36x32 12-bit ball that sets 296 of the 792 bitmap bits, at an oblique view,
+       takes 17,119 cycles with ``skip_en`` and 17,321 with ``skip_en`` and ``term_skip``,
+       against 15,837 without skipping (record cycle counts, each job alone after its LUT
+       set was loaded). The skipping jobs read 392 and 391 bricks against 945, and 500
+       bitmap beats each. All three images are bit-exact with the model and equal.
+   * - ``top/strip_stop``
+     - At an oblique view no strip of the opaque 40x20x28 job stops early, because rays
+       that never get a sample never turn opaque, and ``STOP_COUNT`` (offset 0x084) is not
+       built, so its reads answer ``pslverr``. The job takes 7,426 cycles with
+       ``term_skip`` against 7,242 without. Both images are bit-exact with the model.
+   * - ``top/strip_stop_super``
+     - The same check on a 40x20x40 supervolume in the ``CFG_SMALL`` build (six subvolume
+       strips). No strip stops, ``STOP_COUNT`` answers ``pslverr``, and the job takes
+       18,221 cycles with ``term_skip`` against 17,941 without, bit-exact both ways.
 
 Targets
 -------
@@ -406,8 +421,15 @@ Weaknesses
 * The slice buffer's column clamp for tiled strips and its first-layer lag-slice skip are
   exercised only by the top-level supervolume tests, not by a unit test. The early strip
   stop in the issue stage is covered only by ``top/term_stop``.
-* The testbench's fetch-once check per strip is not applied to supervolume jobs, because
-  a strip is walked once per subvolume.
+* In a tiled job the fetch-once check counts each subvolume strip as a strip of its own.
+  Its windows span every plane of the job and the whole tile and apron, so they are wider
+  than the bricks a subvolume strip walks. A read is placed in the earliest subvolume strip
+  that can hold it, so a brick read twice in one subvolume strip passes when a later one
+  (the next strip of the subvolume, or a neighbouring subvolume's apron) also reaches it,
+  and it is caught only when a later read of that port then fits no subvolume strip.
+* ``top/strip_stop`` counts stopped strips from ``STOP_COUNT`` alone. The search of its
+  traffic for a brick that only a stop can leave out is printed and not checked, because
+  a strip can stop after its last group was issued or with its later bricks already read.
 * The compositor's unit test reads internal signal names of the accumulator banks in
   ``mvr_co_lane``, of the strip queue in ``mvr_co_strips`` and of the loader, so a
   restructuring of these can break it without a change in behaviour.

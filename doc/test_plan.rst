@@ -50,7 +50,8 @@ their address. Any test can be run with them, and ``top/regress`` draws them per
 The throughput runs (``+throughput``) switch to a fixed 40-cycle latency with full ready,
 as the performance targets define. Every top-level run
 checks the handshake rules of the ports with concurrent assertions in ``tb_top``, and
-counts brick reads per strip at the memory to check the fetch-once rule.
+counts brick reads per strip at the memory to check the fetch-once rule. In a tiled job
+each subvolume strip counts as a strip of its own, limited to its tile and apron bricks.
 
 Errors, resets and random start state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,7 +512,9 @@ Traversal, view setup and sampling
      - ``top/crop_all``, ``top/random``, ``top/super_crop_cut``, ``unit/classify``
      - ``ok_crop_inside``, ``ok_crop_outside``, ``ok_cut_between``, ``ok_cut_outside``
    * - Brick layout, skewed slots, port by slot, no brick twice in a strip
-     - ``unit/vfetch``, ``unit/traverse``, every top-level run (fetch counts per strip)
+     - ``unit/vfetch``, ``unit/traverse``, every top-level run (fetch counts per strip, and
+       per subvolume strip in every ``top/super_*`` run), ``top/model_only`` (the
+       scoreboard refuses a brick read twice in a strip and in a subvolume strip)
      - ``vox0_ar_stall``, ``vox1_ar_stall``
    * - Beams follow the drift, a ray returns no sooner than four cycles
      - ``unit/slicebuf``, ``unit/gradient``, ``unit/composite``, ``top/throughput``
@@ -570,6 +573,20 @@ Empty-brick and opacity skipping
    * - Skipping on takes no more cycles than skipping off on the same jobs
      - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run),
        ``top/term_skip`` (the dense job's record cycles, both ways)
+     - ``ok_term_skip``
+   * - Skipping a sparse phantom takes fewer cycles and fewer brick reads than not
+       skipping, with the same image
+     - ``top/skip_sparse`` (a ball in 37% of the bricks at an oblique view, with
+       ``skip_en``, with ``skip_en`` and ``term_skip``, and with neither, each job alone
+       on its own copy of the volume after its LUT set is loaded)
+     - ``ok_skip_en``, ``ok_term_skip``
+   * - Strips stop early at an oblique view, counted in ``STOP_COUNT``, and the job is no
+       slower than without ``term_skip``
+     - ``top/strip_stop`` (an opaque phantom, both ways, record cycles of each job alone.
+       The traffic is also searched for a strip that leaves out a brick that only a stop
+       can leave out, because a ray it feeds never turns opaque.), ``top/strip_stop_super``
+       (the same on a supervolume in ``CFG_SMALL``, whose subvolume strips hold part of
+       the rows)
      - ``ok_term_skip``
    * - Opacity sequence RAM counted and logged as ``ARR_ACCUM``
      - ``top/skip_ecc``

@@ -75,10 +75,7 @@
           map_reads++;
     endtask
 
-    // A sparse ball at an oblique view, without skipping, with skip_en, and with skip_en and
-    // term_skip. Each job runs alone on its own copy of the volume after the LUT set is
-    // loaded, and the skipping jobs must take fewer cycles and brick reads than the job
-    // without, with the same image.
+    // Sparse ball at an oblique view without skipping, with skip_en, and with term_skip too
     task skip_sparse();
       int signed m[3][4];
       mvr_ref_desc base, jobs[3];
@@ -182,11 +179,9 @@
       if (slverr) env.fail(label, "STOP_COUNT read answered pslverr");
     endtask
 
-    // An opaque phantom at an oblique view with term_skip, against the same job without it,
-    // tiled when the build's MAX_DIM is small. STOP_COUNT gives the strips stopped. The
-    // fetch's traffic of a plain job is also searched for a strip that left out a brick that
-    // only this strip reaches, that the job without term_skip reads, and that opacity
-    // skipping can never drop because a ray it feeds never turns opaque.
+    // Opaque phantom at an oblique view with and without term_skip, tiled when MAX_DIM is
+    // small. The traffic search for stopped strips is printed only, because a strip can
+    // stop after its last bricks were read.
     task strip_stop();
       int signed m[3][4];
       mvr_ref_desc base, on, off;

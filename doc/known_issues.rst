@@ -427,6 +427,9 @@ Weaknesses
   that can hold it, so a brick read twice in one subvolume strip passes when a later one
   (the next strip of the subvolume, or a neighbouring subvolume's apron) also reaches it,
   and it is caught only when a later read of that port then fits no subvolume strip.
+* ``dv/run_tests.py`` stops with a Python error instead of its summary when a test fails
+  and ``BUILD`` lies outside the repository, because it prints the log path relative to
+  the repository. Runs with a build folder inside the checkout are not affected.
 * ``top/strip_stop`` counts stopped strips from ``STOP_COUNT`` alone. The search of its
   traffic for a brick that only a stop can leave out is printed and not checked, because
   a strip can stop after its last group was issued or with its later bricks already read.

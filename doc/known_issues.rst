@@ -427,6 +427,10 @@ Weaknesses
   that can hold it, so a brick read twice in one subvolume strip passes when a later one
   (the next strip of the subvolume, or a neighbouring subvolume's apron) also reaches it,
   and it is caught only when a later read of that port then fits no subvolume strip.
+* In ``top/term_skip`` the opaque job with ``term_skip`` takes 27,335 record cycles against
+  5,111 for the same job without it (each the first of a pair of jobs, LUT set loaded).
+  The test compares the cycles of the dense job only, so it does not fail on this, and the
+  cause has not been examined.
 * ``dv/run_tests.py`` stops with a Python error instead of its summary when a test fails
   and ``BUILD`` lies outside the repository, because it prints the log path relative to
   the repository. Runs with a build folder inside the checkout are not affected.

@@ -745,16 +745,41 @@ bricks in the same x window of the eight neighbouring brick rows and layers that
 the volume. This includes the apron rows and layers of a subvolume strip, which lie
 outside its tile but inside the volume. Only the block's own bricks are fetched.
 
-For every block the fetch looks up the bitmap bits of the eight neighbouring rows and then
-of the block's own row, in that order, and reads a beat whenever the next bits lie in
-another beat than the last one read. Rows that follow each other in this order and fall
-in one beat share one read, and the block's own bricks use the beat of their own row that
-was read last. Every block starts with a read of its own. A bitmap beat is therefore read
-several times per block and again for later blocks, and an
-erroring bitmap beat is counted and logged once for each read. A test can rely only on
-``uncorrected`` being nonzero after a bitmap error. A bitmap error on a neighbouring row's
-beat makes its bricks count as occupied for the footprint, as it does for the bricks that
-are fetched.
+The fetch walks only the block's own bricks, one a cycle with or without ``skip_en``. It
+looks up each brick's bit together with the bits of the eight bricks in the same column
+of the neighbouring brick rows and layers, and the nine bits reach the slice buffer with
+the brick, so a neighbour costs no cycle of its own.
+
+The bitmap is read in whole 16-byte lines into a line buffer of 32 lines, each tagged by
+its line number. A lookup whose lines are all in the buffer takes one cycle. For each
+line that is missing, the brick waits one cycle while the read is issued, and then waits
+in a queue of up to 32 bricks for the data, so later bricks can look up and issue their
+own reads meanwhile. A line stays in the buffer while any waiting brick needs it. A new
+line replaces the line allocated longest ago among those that no brick needs. The buffer
+is emptied when the first brick of a new strip (a new strip sequence number) enters it
+and after an abort, so no line outlives its strip or its job.
+
+A line is therefore read once per strip as long as it stays in the buffer between its
+uses. The walk visits the brick rows of a layer in turn, and each block needs the three
+rows and three layers around it:
+
+==========  ======================================================================
+Major axis  Lines kept from block to block
+==========  ======================================================================
+Z           The lines of the three rows in each of the three layers
+X           The lines of the three rows, each holding 128 / BX columns (BX <= 128)
+Y           One line or two for each column, holding the three layers and BX rows
+==========  ======================================================================
+
+When the lines of a layer pass do not fit, a line is read again, once for each layer
+that needs it. Line reads share voxel port 0 with the bricks and use any ID that the
+reorder buffer does not hold. An erroring bitmap beat is counted and logged once for
+each read of its line, and a test can rely only on ``uncorrected`` being nonzero after a
+bitmap error. A bitmap error on a neighbouring row's line makes its bricks count as
+occupied for the footprint, as it does for the bricks that are fetched.
+
+The line buffer, its tags and the wait queue are flops without SECDED, as are the
+other small buffers of the fetch.
 
 Compositing
 ~~~~~~~~~~~
@@ -809,18 +834,20 @@ sample.
 The fetch asks the compositor for one beam per cycle, each question naming the strip
 sequence number of its block. The compositor answers in order, and only for the strip
 whose samples are entering it. A question about any other strip answers that no ray is
-opaque. The fetch holds up to four blocks between the traversal and the brick walk, and
-it asks about a block once the slice buffer has taken the block three places before it,
-so the questions of a block overlap the brick reads of the blocks before it. Once an
-answer has named an opaque ray of the strip within the base plane, the fetch waits
-instead until the slice buffer has taken the block just before (with ``skip_en``, the
-block two places before), so that the flags are more recent where they can skip bricks.
+opaque. The fetch holds up to eight blocks between the traversal and the brick walk. It
+asks about a block as soon as the block's plane offsets are known (four cycles after the
+block is taken, one block every four cycles), and judges one brick column per cycle once
+all of the block's answers are in. Asking, answering and judging overlap for the blocks
+held, and none of them waits for the slice buffer. The query therefore keeps pace with a
+walk that spends at least as many cycles on a block as the block has beams, and its
+latency is hidden behind the bricks of the blocks before it.
+
 Because a ray's flag is never cleared within its strip, an answer given early can only
 call fewer rays opaque than a later one, and a block of a strip that the compositor has
 not reached yet is never skipped. The decision for a block is as old as its questions,
-which costs skipped bricks but never changes the image. The compositor answers every question in order, also
-across an abort. An abort drops the blocks held, and the fetch takes and ignores the
-answers still due before it asks about the next block.
+which costs skipped bricks but never changes the image. The compositor answers every
+question in order, also across an abort. An abort drops the blocks held, and the fetch
+takes and ignores the answers still due before it asks about the next block.
 
 Once every ray of every row of a strip is opaque (BH rows), the strip stops early. The
 fetch reads no further brick of the strip, and the issue stage issues none of its

@@ -851,7 +851,6 @@ package mvr_pkg;
   // dz in object order
   localparam int unsigned NEIGHBOUR_N = 9;
   localparam int unsigned NEIGHBOUR_W = 4;
-  localparam int unsigned RUN_W = 5;  // bitmap lookup of up to 32 bricks of one line
   localparam logic [NEIGHBOUR_W-1:0] NEIGHBOUR_SELF = 4'd4;
 
   typedef logic [NEIGHBOUR_N-1:0] neighbours_t;  // one bit per neighbour
@@ -868,11 +867,12 @@ package mvr_pkg;
     axi_addr_t              addr;
     logic                   port;
     logic [BRICK_ROW_W-1:0] map_bit;    // occupancy bitmap bit index
+    logic [BRICK_ROW_W-1:0] stride_y;   // bitmap bits between neighbouring rows
+    logic [BRICK_ROW_W-1:0] stride_z;   // and layers
+    neighbours_t            near_valid; // neighbours inside the volume
+    logic                   fresh;      // first brick of a strip
     logic                   first;      // first and last brick of the block
     logic                   last;
-    logic                   peek;       // bitmap bits only, of the block's rows and layers
-    logic [NEIGHBOUR_W-1:0] neighbour;
-    logic [RUN_W-1:0]       run;        // bricks of a bitmap lookup, less one
   } vf_req_t;
 
   // Brick to the slice buffer, voxels normalised, in object order i + 4j + 16k
@@ -880,6 +880,7 @@ package mvr_pkg;
     brick_pos_t                        pos;
     logic                              peek;
     logic [NEIGHBOUR_W-1:0]            neighbour;
+    neighbours_t                       near_empty;  // empty neighbours of a brick not skipped
     logic                              poisoned;
     logic                              skipped;
     logic [BRICK_VOX-1:0][VOXEL_W-1:0] voxels;

@@ -299,8 +299,8 @@ module mvr_sb_fill #(
   assign peek_slot = SLOT_W'(brick_i.pos.px - bx_first_q);
 
   // Keep the bitmap bits of each column's brick and its neighbours
-  // Neighbour bits arrive ahead of the block's own bricks, so they are all in place by the
-  // time the half is staged.
+  // Neighbour bits arrive with or ahead of the block's own bricks, so they are all in place
+  // by the time the half is staged.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned half = 0; half < 2; half++) begin
@@ -311,7 +311,11 @@ module mvr_sb_fill #(
         for (int unsigned slot = 0; slot < SLOTS; slot++) near_q[half_next_q][slot] <= '0;
       end
       if (accept_peek) near_q[fill_half_q][peek_slot][brick_i.neighbour] <= brick_i.skipped;
-      if (accept_brick) near_q[fill_half_q][SLOT_W'(index_q)][NEIGHBOUR_SELF] <= brick_i.skipped;
+      if (accept_brick) begin
+        near_q[fill_half_q][SLOT_W'(index_q)] <= near_q[fill_half_q][SLOT_W'(index_q)] |
+            brick_i.near_empty;
+        near_q[fill_half_q][SLOT_W'(index_q)][NEIGHBOUR_SELF] <= brick_i.skipped;
+      end
     end
   end
 

@@ -45,21 +45,14 @@ module mvr_vf_addr (
   logic [RowW-1:0] step_vox_q;
   logic [RowW-1:0] step_map_q;
 
-  // Rows of the block and its neighbours, walked in turn
-  logic [3:0] row_step_q;
-  logic [NEIGHBOUR_W-1:0] neighbour;
-  logic signed [2:0] neighbour_y;
-  logic signed [2:0] neighbour_z;
-  logic neighbour_valid;
-  logic [RowW-1:0] neighbour_offset;
-  logic row_done;
-  logic [RowW-1:0] line_vox_start_q;
-  logic [RowW-1:0] line_map_start_q;
-  brick_idx_t obj_x_start_q;
-  brick_idx_t obj_y_start_q;
-  brick_idx_t obj_z_start_q;
+  // Neighbouring rows and layers of the block
+  neighbours_t near_valid_q;
+  neighbours_t near_valid;
   logic [RowW-1:0] stride_y_q;
   logic [RowW-1:0] stride_z_q;
+  logic [STRIP_SEQ_W-1:0] strip_q;
+  logic strip_known_q;
+  logic fresh_q;
   brick_idx_t grid_py;
   brick_idx_t grid_pz;
 
@@ -219,84 +212,59 @@ module mvr_vf_addr (
   assign skew = 3'(obj_x_q + obj_y_q + obj_z_q);
   assign slot = {obj_x_q[IdxW-1:3], skew};
   assign brick_index = line_vox_q + RowW'(slot);
-  // Name the row being walked
-  // With skipping on, the eight neighbouring rows and layers and then the block's own row
-  // are walked for their bitmap bits alone, and the block's own bricks come last.
-  always_comb begin
-    if (row_step_q < 4'd4) neighbour = NEIGHBOUR_W'(row_step_q);
-    else if (row_step_q < 4'd8) neighbour = NEIGHBOUR_W'(row_step_q + 1'b1);
-    else neighbour = NEIGHBOUR_SELF;
-    case (neighbour)
-      4'd0, 4'd3, 4'd6: neighbour_y = -3'sd1;
-      4'd2, 4'd5, 4'd8: neighbour_y = 3'sd1;
-      default: neighbour_y = 3'sd0;
-    endcase
-    case (neighbour)
-      4'd0, 4'd1, 4'd2: neighbour_z = -3'sd1;
-      4'd6, 4'd7, 4'd8: neighbour_z = 3'sd1;
-      default: neighbour_z = 3'sd0;
-    endcase
-    neighbour_valid = !(neighbour_y < 0 && py_q == '0) && !(neighbour_y > 0 && py_q + 1'b1 >= grid_py) &&
-        !(neighbour_z < 0 && pz_q == '0) && !(neighbour_z > 0 && pz_q + 1'b1 >= grid_pz);
-    neighbour_offset = '0;
-    if (neighbour_y < 0) neighbour_offset = neighbour_offset - stride_y_q;
-    if (neighbour_y > 0) neighbour_offset = neighbour_offset + stride_y_q;
-    if (neighbour_z < 0) neighbour_offset = neighbour_offset - stride_z_q;
-    if (neighbour_z > 0) neighbour_offset = neighbour_offset + stride_z_q;
-  end
 
-  // Look up a run of bricks whose bits are consecutive within one bitmap line
-  // Only rows along object x have consecutive bits, so other rows look up one brick at a
-  // time.
-  logic peek;
+  // Name the brick's own bitmap bit
   logic [RowW-1:0] map_bit;
-  logic [RowW-1:0] left;
-  logic [RowW-1:0] line_left;
-  logic [RUN_W-1:0] run;
 
-  assign peek = row_step_q != 4'd9;
-  assign map_bit = line_map_q + RowW'(obj_x_q) + neighbour_offset;
-  assign left = RowW'(bx_last_q - px_q);
-  assign line_left = RowW'(AXI_DATA_W - 1) - RowW'(map_bit[$clog2(AXI_DATA_W)-1:0]);
+  assign map_bit = line_map_q + RowW'(obj_x_q);
 
+  // Find the neighbouring rows and layers inside the volume
   always_comb begin
-    run = '0;
-    if (peek && job_cfg_i.setup.major == AXIS_Z) begin
-      run = RUN_W'(left < line_left ? left : line_left);
-      if (left >= RowW'(2 ** RUN_W) && line_left >= RowW'(2 ** RUN_W)) run = '1;
+    for (int unsigned neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+      int dy;
+      int dz;
+      dy = int'(neighbour % 3) - 1;
+      dz = int'(neighbour / 3) - 1;
+      near_valid[neighbour] = !(dy < 0 && cmd_i.brow == '0) &&
+          !(dy > 0 && cmd_i.brow + 1'b1 >= grid_py) && !(dz < 0 && cmd_i.bz == '0) &&
+          !(dz > 0 && cmd_i.bz + 1'b1 >= grid_pz);
     end
   end
 
-  assign load = state_q == StRun && neighbour_valid && (!req_valid_q || req_ready_i);
-  assign last_brick = px_q + brick_idx_t'(run) == bx_last_q;
-  assign row_done = state_q == StRun && (!neighbour_valid || (load && last_brick));
+  assign load = state_q == StRun && (!req_valid_q || req_ready_i);
+  assign last_brick = px_q == bx_last_q;
 
-  // Walk the block
-  // The first and last marks span every row of the block, so that the bitmap lookup keeps
-  // a line from one row to the next and the own bricks use the line of their own row.
-  logic [3:0] first_step;
-  logic [3:0] first_step_q;
-
-  assign first_step = job_cfg_i.desc.skip_en ? 4'd0 : 4'd9;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) first_step_q <= '0;
-    else if (start) first_step_q <= first_step;
-  end
-
+  // Walk the block's own bricks, one a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= StIdle;
-      row_step_q <= '0;
+      state_q <= StIdle;
     end else begin
-      if (start) row_step_q <= first_step;
-      else if (row_done) row_step_q <= row_step_q + 1'b1;
       case (state_q)
         StIdle: if (start) state_q <= StRowMul;
         StRowMul: if (row_valid) state_q <= StLineMul;
         StLineMul: if (line_valid) state_q <= StRun;
-        default: if (flush_i || (row_done && row_step_q == 4'd9)) state_q <= StIdle;
+        default: if (flush_i || (load && last_brick)) state_q <= StIdle;
       endcase
+    end
+  end
+
+  // Mark the first brick of each strip, and of the first block after an abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strip_known_q <= 1'b0;
+      strip_q       <= '0;
+      fresh_q       <= 1'b0;
+    end else if (flush_i) begin
+      strip_known_q <= 1'b0;
+      fresh_q       <= 1'b0;
+    end else begin
+      if (start) begin
+        strip_known_q <= 1'b1;
+        strip_q       <= cmd_i.strip_seq;
+        fresh_q       <= !strip_known_q || strip_q != cmd_i.strip_seq;
+      end else if (load) begin
+        fresh_q <= 1'b0;
+      end
     end
   end
 
@@ -316,8 +284,7 @@ module mvr_vf_addr (
         bx_first_q <= cmd_i.bx_first;
         bx_last_q  <= cmd_i.bx_last;
       end
-      if (row_done) px_q <= bx_first_q;
-      else if (load) px_q <= px_q + brick_idx_t'(run) + 1'b1;
+      if (load) px_q <= px_q + 1'b1;
     end
   end
 
@@ -326,9 +293,7 @@ module mvr_vf_addr (
       obj_x_q       <= cmd_x;
       obj_y_q       <= cmd_y;
       obj_z_q       <= cmd_z;
-      obj_x_start_q <= cmd_x;
-      obj_y_start_q <= cmd_y;
-      obj_z_start_q <= cmd_z;
+      near_valid_q  <= near_valid;
     end
 
     // Step along x in object axes
@@ -366,24 +331,16 @@ module mvr_vf_addr (
     if (line_valid) begin
       line_vox_q <= line_vox;
       line_map_q <= line_map;
-      line_vox_start_q <= RowW'(line_vox);
-      line_map_start_q <= RowW'(line_map);
     end
 
-    // Return to the block's first brick for the next row
-    if (row_done) begin
-      line_vox_q <= line_vox_start_q;
-      line_map_q <= line_map_start_q;
-      obj_x_q <= obj_x_start_q;
-      obj_y_q <= obj_y_start_q;
-      obj_z_q <= obj_z_start_q;
-    end else if (load) begin
+    // Advance to the next brick
+    if (load) begin
       line_vox_q <= line_vox_q + step_vox_q;
       line_map_q <= line_map_q + step_map_q;
       case (job_cfg_i.setup.major)
         AXIS_X:  obj_y_q <= obj_y_q + 1'b1;
         AXIS_Y:  obj_z_q <= obj_z_q + 1'b1;
-        default: obj_x_q <= obj_x_q + brick_idx_t'(run) + 1'b1;
+        default: obj_x_q <= obj_x_q + 1'b1;
       endcase
     end
   end
@@ -408,11 +365,12 @@ module mvr_vf_addr (
           (AXI_ADDR_W'(brick_index) << (job_cfg_i.desc.format == FMT_U8 ? 6 : 7));
       req_q.port <= slot[0];
       req_q.map_bit <= map_bit;
-      req_q.first <= px_q == bx_first_q && row_step_q == first_step_q;
-      req_q.last <= last_brick && row_step_q == 4'd9;
-      req_q.peek <= peek;
-      req_q.neighbour <= neighbour;
-      req_q.run <= run;
+      req_q.stride_y <= stride_y_q;
+      req_q.stride_z <= stride_z_q;
+      req_q.near_valid <= job_cfg_i.desc.skip_en ? near_valid_q : '0;
+      req_q.fresh <= fresh_q;
+      req_q.first <= px_q == bx_first_q;
+      req_q.last <= last_brick;
     end
   end
 

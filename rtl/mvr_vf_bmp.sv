@@ -1,8 +1,8 @@
 // Occupancy bitmap lookup
 
 module mvr_vf_bmp #(
-    parameter int unsigned LINES = 4,
-    parameter int unsigned QUEUE_DEPTH = 16,
+    parameter int unsigned LINES = 32,
+    parameter int unsigned QUEUE_DEPTH = 32,
     localparam int unsigned IDS = 2 ** mvr_pkg::AXI_ID_W
 ) (
     input  logic                         clk_i,
@@ -19,7 +19,7 @@ module mvr_vf_bmp #(
     output mvr_pkg::vf_req_t             out_o,
     output logic                         out_empty_o,
     output logic                         out_error_o,
-    output logic [   2**mvr_pkg::RUN_W-1:0] out_bits_o,
+    output mvr_pkg::neighbours_t         out_near_o,
     // Line reads on voxel port 0
     output logic                         ar_valid_o,
     input  logic                         ar_ready_i,
@@ -45,73 +45,49 @@ module mvr_vf_bmp #(
   import mvr_pkg::*;
 
   localparam int unsigned LineW = $clog2(LINES);
-  localparam int unsigned CountW = $clog2(LINES + 1);
   localparam int unsigned OffsetW = $clog2(AXI_DATA_W);
+  localparam int unsigned NumW = BRICK_ROW_W - OffsetW;
+  localparam int unsigned SeqW = $clog2(QUEUE_DEPTH) + 1;
   localparam int unsigned IdW = AXI_ID_W;
+  localparam int unsigned Near = NEIGHBOUR_N;
 
   typedef struct packed {
-    vf_req_t            req;
-    logic               use_map;
-    logic               new_line;
-    logic [OffsetW-1:0] offset;
+    vf_req_t                        req;
+    neighbours_t                    need;
+    logic [Near-1:0][LineW-1:0]     line;
+    logic [Near-1:0][OffsetW-1:0]   offset;
   } wait_t;
 
-  // Line buffer, filled in request order
-  axi_data_t                             line_data_q      [LINES];
-  logic      [                LINES-1:0] line_err_q;
-  logic      [                LINES-1:0] line_filled_q;
-  logic      [                LINES-1:0] line_pending_q;
-  logic      [                LINES-1:0] line_over_q;
-  axi_id_t                               line_id_q        [LINES];
-  logic      [  BRICK_ROW_W-OffsetW-1:0] line_num_q       [LINES];
-  logic      [                LineW-1:0] line_wr_q;
-  logic      [                LineW-1:0] line_rd_q;
-  logic      [               CountW-1:0] line_count_q;
-  logic                                  current_q;
-  logic      [                  IDS-1:0] busy_q;
+  // Line buffer
+  axi_data_t                 line_data_q   [LINES];
+  logic      [   LINES-1:0]  line_known_q;
+  logic      [   LINES-1:0]  line_filled_q;
+  logic      [   LINES-1:0]  line_pending_q;
+  logic      [   LINES-1:0]  line_err_q;
+  logic      [   LINES-1:0]  line_over_q;
+  logic      [   LINES-1:0]  line_held_q;
+  axi_id_t                   line_id_q     [LINES];
+  logic      [    NumW-1:0]  line_num_q    [LINES];
+  logic      [    SeqW-1:0]  line_user_q   [LINES];
+  logic      [   LineW-1:0]  victim_q;
+  logic      [     IDS-1:0]  busy_q;
+  logic      [    SeqW-1:0]  push_seq_q;
+  logic      [    SeqW-1:0]  pop_seq_q;
+  logic                      cleared_q;
 
-  // Last line requested
-  logic                                  last_valid_q;
-  logic      [  BRICK_ROW_W-OffsetW-1:0] last_line_q;
-
-  logic      [  BRICK_ROW_W-OffsetW-1:0] in_line;
-  logic                                  need_line;
-  logic                                  id_found;
-  axi_id_t                               free_id;
-  logic                                  can_request;
-  logic                                  in_fire;
-  logic                                  block_open_q;
-  logic                                  block_start;
-  logic                                  request;
-  logic                                  queue_ready;
-  logic                                  queue_valid;
-  logic                                  queue_pop;
-  wait_t                                 queue_in;
-  wait_t                                 queue_out;
-  logic      [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
-
-  logic      [                LineW-1:0] target;
-  logic                                  target_ready;
-  logic                                  out_fire;
-  logic      [                LINES-1:0] r_match;
-  logic                                  r_take;
-  logic                                  r_first;
-  logic                                  beat_err;
-  logic                                  len_err;
-  logic      [                LineW-1:0] r_line;
-  logic                                  release_previous;
-  logic                                  release_target;
-
-  logic                                  ar_valid_q;
-  axi_addr_t                             ar_addr_q;
-  axi_id_t                               ar_id_q;
-  logic      [                     31:0] timer_q;
-  logic                                  timeout_q;
-  logic      [                      1:0] axi_errors_q;
-  logic      [                     31:0] axi_err_index_q;
-  logic                                  drained;
+  logic                      ar_valid_q;
+  axi_addr_t                 ar_addr_q;
+  axi_id_t                   ar_id_q;
+  logic      [   LineW-1:0]  ar_line_q;
+  logic      [        31:0]  timer_q;
+  logic                      timeout_q;
+  logic      [         1:0]  axi_errors_q;
+  logic      [        31:0]  axi_err_index_q;
 
   // Pick a free ID that the reorder buffer will not take next
+  logic    id_found;
+  axi_id_t free_id;
+
   always_comb begin
     id_found = 1'b0;
     free_id  = '0;
@@ -123,71 +99,132 @@ module mvr_vf_bmp #(
     end
   end
 
-  // Decide whether a brick needs a new line
-  // Every block starts with a fresh 16-byte line, so no line outlives its job.
-  // Bricks of one line share a read, and up to LINES reads run ahead of the
-  // bricks that wait for them.
-  // A brick that arrives outside an open block starts one even when it is not marked
-  // first. Reusing the last line there could overwrite a slot whose read is pending.
-  assign in_line = in_i.map_bit[BRICK_ROW_W-1:OffsetW];
-  assign block_start = in_i.first || !block_open_q;
-  assign need_line = job_cfg_i.desc.skip_en && (block_start || !last_valid_q ||
-      in_line != last_line_q);
-  assign can_request = line_count_q != CountW'(LINES) && id_found && (!ar_valid_q || ar_ready_i);
-  assign in_ready_o = !flush_i && queue_ready && (!need_line || can_request);
+  // Name the nine bits of the brick and its neighbours
+  logic [Near-1:0][BRICK_ROW_W-1:0] in_bit;
+  logic [Near-1:0][NumW-1:0]        in_num;
+  neighbours_t                      in_need;
+
+  always_comb begin
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      logic [BRICK_ROW_W-1:0] index;
+      index = in_i.map_bit;
+      if (neighbour % 3 == 0) index = index - in_i.stride_y;
+      if (neighbour % 3 == 2) index = index + in_i.stride_y;
+      if (neighbour / 3 == 0) index = index - in_i.stride_z;
+      if (neighbour / 3 == 2) index = index + in_i.stride_z;
+      in_bit[neighbour]  = index;
+      in_num[neighbour]  = index[BRICK_ROW_W-1:OffsetW];
+      in_need[neighbour] = job_cfg_i.desc.skip_en &&
+          (neighbour == 32'(NEIGHBOUR_SELF) || in_i.near_valid[neighbour]);
+    end
+  end
+
+  // Find each bit's line in the buffer
+  logic [Near-1:0][LineW-1:0] hit_line;
+  neighbours_t                missing;
+  logic [   LINES-1:0]        protect;
+  logic [    NumW-1:0]        miss_num;
+  logic                       miss_found;
+
+  always_comb begin
+    protect    = '0;
+    miss_found = 1'b0;
+    miss_num   = '0;
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      logic found;
+      found = 1'b0;
+      hit_line[neighbour] = '0;
+      for (int unsigned line = 0; line < LINES; line++) begin
+        if (line_known_q[line] && line_num_q[line] == in_num[neighbour]) begin
+          found = 1'b1;
+          hit_line[neighbour] = LineW'(line);
+        end
+      end
+      missing[neighbour] = in_need[neighbour] && !found;
+      if (in_need[neighbour] && found) protect[hit_line[neighbour]] = 1'b1;
+      if (missing[neighbour] && !miss_found) begin
+        miss_found = 1'b1;
+        miss_num   = in_num[neighbour];
+      end
+    end
+  end
+
+  // Choose the line allocated longest ago that no waiting brick needs
+  logic             victim_found;
+  logic [LineW-1:0] victim;
+
+  always_comb begin
+    victim_found = 1'b0;
+    victim       = '0;
+    for (int unsigned step = 0; step < LINES; step++) begin
+      logic [LineW-1:0] line;
+      line = victim_q + LineW'(step);
+      if (!victim_found && !line_held_q[line] && !line_pending_q[line] && !protect[line]) begin
+        victim_found = 1'b1;
+        victim       = line;
+      end
+    end
+  end
+
+  // Issue one missing line a cycle, and queue the brick once all its lines are known
+  // The buffer is emptied in the cycle a strip's first brick arrives, and the brick
+  // looks up its lines from the next cycle.
+  logic  clear;
+  logic  request;
+  logic  queue_ready;
+  logic  queue_valid;
+  logic  queue_pop;
+  logic  in_fire;
+  wait_t queue_in;
+  wait_t queue_out;
+  logic [SeqW-1:0] queue_count;
+
+  assign clear = in_valid_i && in_i.fresh && job_cfg_i.desc.skip_en && !cleared_q && !flush_i;
+  assign request = in_valid_i && !flush_i && !clear && miss_found && victim_found && id_found &&
+      (!ar_valid_q || ar_ready_i);
+  assign in_ready_o = !flush_i && !clear && queue_ready && !miss_found;
   assign in_fire = in_valid_i && in_ready_o;
-  assign request = in_fire && need_line;
 
-  assign queue_in = '{
-          req: in_i,
-          use_map: job_cfg_i.desc.skip_en,
-          new_line: need_line,
-          offset: in_i.map_bit[OffsetW-1:0]
-      };
+  always_comb begin
+    queue_in = '{req: in_i, need: in_need, line: hit_line, offset: '0};
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      queue_in.offset[neighbour] = in_bit[neighbour][OffsetW-1:0];
+    end
+    queue_in.req.stride_y = '0;
+    queue_in.req.stride_z = '0;
+    queue_in.req.map_bit  = '0;
+  end
 
-  mvr_fifo #(
-      .T    (wait_t),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(in_fire),
-      .push_ready_o(queue_ready),
-      .push_data_i (queue_in),
-      .pop_valid_o (queue_valid),
-      .pop_ready_i (queue_pop),
-      .pop_data_o  (queue_out),
-      .count_o     (queue_count)
-  );
+  // Keep the waiting bricks in order, all dropped at once by an abort
+  wait_t queue_q[QUEUE_DEPTH];
 
-  // Track the open block
+  assign queue_count = push_seq_q - pop_seq_q;
+  assign queue_valid = queue_count != '0;
+  assign queue_ready = queue_count != SeqW'(QUEUE_DEPTH);
+  assign queue_out = queue_q[pop_seq_q[SeqW-2:0]];
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) queue_q[push_seq_q[SeqW-2:0]] <= queue_in;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) block_open_q <= 1'b0;
-    else if (flush_i) block_open_q <= 1'b0;
-    else if (in_fire) block_open_q <= job_cfg_i.desc.skip_en && !in_i.last;
+    if (!rst_ni) cleared_q <= 1'b0;
+    else if (flush_i || in_fire) cleared_q <= 1'b0;
+    else if (clear) cleared_q <= 1'b1;
   end
 
   // Issue line reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q   <= 1'b0;
-      last_valid_q <= 1'b0;
-      last_line_q  <= '0;
-    end else begin
-      if (request) ar_valid_q <= 1'b1;
-      else if (ar_ready_i || ar_drop_i) ar_valid_q <= 1'b0;
-      if (request) begin
-        last_valid_q <= 1'b1;
-        last_line_q  <= in_line;
-      end
-      if (flush_i) last_valid_q <= 1'b0;
-    end
+    if (!rst_ni) ar_valid_q <= 1'b0;
+    else if (request) ar_valid_q <= 1'b1;
+    else if (ar_ready_i || ar_drop_i) ar_valid_q <= 1'b0;
   end
 
   always_ff @(posedge clk_i) begin
     if (request) begin
-      ar_addr_q <= job_cfg_i.desc.map_base + (AXI_ADDR_W'(in_line) << 4);
+      ar_addr_q <= job_cfg_i.desc.map_base + (AXI_ADDR_W'(miss_num) << 4);
       ar_id_q   <= free_id;
+      ar_line_q <= victim;
     end
   end
 
@@ -196,6 +233,13 @@ module mvr_vf_bmp #(
   assign ar_id_o    = ar_id_q;
 
   // Match a response to its line
+  logic [LINES-1:0] r_match;
+  logic [LineW-1:0] r_line;
+  logic             r_take;
+  logic             r_first;
+  logic             beat_err;
+  logic             len_err;
+
   always_comb begin
     r_match = '0;
     r_line  = '0;
@@ -214,56 +258,99 @@ module mvr_vf_bmp #(
   assign beat_err = r_first && r_err_i;
   assign len_err = r_first && !r_last_i;
 
-  // Look up the head brick
-  assign target = queue_out.new_line && current_q ? line_rd_q + 1'b1 : line_rd_q;
-  assign target_ready = !queue_out.use_map || line_filled_q[target];
-  assign out_valid_o = queue_valid && target_ready && !flush_i;
+  // Look up the head brick's nine bits
+  neighbours_t head_ready;
+  neighbours_t head_bit;
+  neighbours_t head_err;
+  logic        out_fire;
+  logic        drained;
+
+  always_comb begin
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      head_ready[neighbour] = !queue_out.need[neighbour] || line_filled_q[queue_out.line[neighbour]];
+      head_bit[neighbour]   = line_data_q[queue_out.line[neighbour]][queue_out.offset[neighbour]];
+      head_err[neighbour]   = line_err_q[queue_out.line[neighbour]];
+    end
+  end
+
+  assign out_valid_o = queue_valid && &head_ready && !flush_i;
   assign out_fire = out_valid_o && out_ready_i;
-  assign queue_pop = out_fire || (flush_i && queue_valid);
+  assign queue_pop = out_fire;
   assign out_o = queue_out.req;
-  assign out_error_o = queue_out.use_map && line_err_q[target];
-  assign out_empty_o = queue_out.use_map && !line_err_q[target] &&
-      !line_data_q[target][queue_out.offset];
+  assign out_error_o = queue_out.need[NEIGHBOUR_SELF] && head_err[NEIGHBOUR_SELF];
+  assign out_empty_o = queue_out.need[NEIGHBOUR_SELF] && !head_err[NEIGHBOUR_SELF] &&
+      !head_bit[NEIGHBOUR_SELF];
 
-  // Give the bits of a run of bricks, counting an erroring line as occupied
-  axi_data_t line_shifted;
+  // Count an erroring neighbour line as occupied
+  always_comb begin
+    out_near_o = queue_out.need & ~head_err & ~head_bit;
+    out_near_o[NEIGHBOUR_SELF] = 1'b0;
+  end
 
-  assign line_shifted = line_data_q[target] >> queue_out.offset;
-  assign out_bits_o = !queue_out.use_map || line_err_q[target] ? '1 :
-      line_shifted[2**RUN_W-1:0];
-
-  assign release_previous = out_fire && queue_out.use_map && queue_out.new_line && current_q;
-  assign release_target = out_fire && queue_out.use_map && queue_out.req.last;
   assign drained = flush_i && line_pending_q == '0 && !ar_valid_q;
 
   // Track lines and IDs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_err_q     <= '0;
+      line_known_q   <= '0;
       line_filled_q  <= '0;
       line_pending_q <= '0;
+      line_err_q     <= '0;
       line_over_q    <= '0;
-      line_wr_q      <= '0;
-      line_rd_q      <= '0;
-      line_count_q   <= '0;
-      current_q      <= 1'b0;
+      line_held_q    <= '0;
+      victim_q       <= '0;
       busy_q         <= '0;
-      for (int unsigned line = 0; line < LINES; line++) line_id_q[line] <= '0;
+      push_seq_q     <= '0;
+      pop_seq_q      <= '0;
+      for (int unsigned line = 0; line < LINES; line++) begin
+        line_id_q[line]   <= '0;
+        line_user_q[line] <= '0;
+      end
     end else begin
+      if (clear) line_known_q <= '0;
+
+      // Drop the waiting bricks of an abort
+      if (flush_i) begin
+        pop_seq_q   <= push_seq_q;
+        line_held_q <= '0;
+      end
+
+      // Release the lines whose last user leaves
+      if (queue_pop && !flush_i) begin
+        pop_seq_q <= pop_seq_q + 1'b1;
+        for (int unsigned line = 0; line < LINES; line++) begin
+          if (line_user_q[line] == pop_seq_q) line_held_q[line] <= 1'b0;
+        end
+      end
+
+      // Hold the lines of a queued brick
+      if (in_fire) begin
+        push_seq_q <= push_seq_q + 1'b1;
+        for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+          if (in_need[neighbour]) begin
+            line_held_q[hit_line[neighbour]] <= 1'b1;
+            line_user_q[hit_line[neighbour]] <= push_seq_q;
+          end
+        end
+      end
+
       if (request) begin
-        line_err_q[line_wr_q]     <= 1'b0;
-        line_filled_q[line_wr_q]  <= 1'b0;
-        line_pending_q[line_wr_q] <= 1'b1;
-        line_over_q[line_wr_q]    <= 1'b0;
-        line_id_q[line_wr_q]      <= free_id;
-        line_wr_q                 <= line_wr_q + 1'b1;
-        busy_q[free_id]           <= 1'b1;
+        line_known_q[victim]   <= 1'b1;
+        line_num_q[victim]     <= miss_num;
+        line_filled_q[victim]  <= 1'b0;
+        line_pending_q[victim] <= 1'b1;
+        line_err_q[victim]     <= 1'b0;
+        line_over_q[victim]    <= 1'b0;
+        line_id_q[victim]      <= free_id;
+        victim_q               <= victim + 1'b1;
+        busy_q[free_id]        <= 1'b1;
       end
 
       // Forget a line read that an abort dropped before it was issued
       if (ar_drop_i) begin
-        line_pending_q[line_wr_q-1'b1] <= 1'b0;
-        busy_q[ar_id_q]                <= 1'b0;
+        line_known_q[ar_line_q]   <= 1'b0;
+        line_pending_q[ar_line_q] <= 1'b0;
+        busy_q[ar_id_q]           <= 1'b0;
       end
 
       if (beat_err || len_err) line_err_q[r_line] <= 1'b1;
@@ -274,26 +361,16 @@ module mvr_vf_bmp #(
         busy_q[r_id_i]         <= 1'b0;
       end
 
-      if (out_fire && queue_out.use_map) begin
-        line_rd_q <= release_target ? target + 1'b1 : target;
-        current_q <= !queue_out.req.last;
-      end
-
-      line_count_q <= line_count_q + CountW'(request) - CountW'(release_previous) -
-          CountW'(release_target);
-
       // Forget every line once an abort has no read left
       if (drained) begin
-        line_rd_q     <= line_wr_q;
-        line_count_q  <= '0;
+        line_known_q  <= '0;
         line_filled_q <= '0;
-        current_q     <= 1'b0;
+        line_held_q   <= '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (request) line_num_q[line_wr_q] <= in_line;
     if (r_first) line_data_q[r_line] <= r_data_i;
   end
 
@@ -329,23 +406,37 @@ module mvr_vf_bmp #(
 
   assign axi_errors_o = axi_errors_q;
   assign axi_err_index_o = axi_err_index_q;
-  assign idle_o = !queue_valid && line_pending_q == '0 && !ar_valid_q && line_count_q == '0;
+  assign idle_o = !queue_valid && line_pending_q == '0 && !ar_valid_q;
 
   logic unused_cfg;
-  assign unused_cfg = ^{job_cfg_i, line_shifted};
+  assign unused_cfg = ^job_cfg_i;
+
+  if (2 ** (SeqW - 1) != QUEUE_DEPTH) begin : g_depth_check
+    $error("QUEUE_DEPTH must be a power of two");
+  end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid == (queue_count != '0))
-  else $error("wait queue count out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= SeqW'(QUEUE_DEPTH))
+  else $error("wait queue past its depth");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_count_q <= CountW'(LINES))
-  else $error("more lines than the buffer holds");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !queue_valid)
+  else $error("waiting bricks kept through an abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (line_filled_q & line_pending_q) == '0)
+  else $error("line both filled and pending");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      queue_valid |-> (queue_out.need & ~head_ready) == '0 || !out_valid_o)
+  else $error("brick given out before its lines");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(r_match))
   else $error("two lines wait on one ID");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) request |-> !id_used_i[free_id])
   else $error("line read took an ID of the reorder buffer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request |-> !line_held_q[victim])
+  else $error("line replaced while a brick needs it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (line_over_q & ~line_err_q) == '0)
   else $error("line read of the wrong length not poisoned");
@@ -361,7 +452,7 @@ module mvr_vf_bmp #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_o
+      {out_o, out_empty_o, out_error_o, out_near_o}
   ))
   else $error("brick request changed before acceptance");
 `endif

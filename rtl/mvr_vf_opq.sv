@@ -4,8 +4,7 @@ module mvr_vf_opq #(
     parameter  mvr_pkg::cfg_t CFG   = mvr_pkg::CFG_DEFAULT,
     localparam int unsigned   RAYS  = CFG.strip_w,
     localparam int unsigned   SLOTS = (CFG.strip_w + 14) / 4,
-    parameter  int unsigned   DEPTH = 4,
-    parameter  int unsigned   LEAD  = 3
+    parameter  int unsigned   DEPTH = 8
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -15,7 +14,6 @@ module mvr_vf_opq #(
     input  logic                                           cmd_valid_i,
     output logic                                           cmd_ready_o,
     input  mvr_pkg::block_cmd_t                            cmd_i,
-    input  logic                [                     3:0] ahead_i,
     // Block commands out, with the bricks to skip by their place in the window
     output logic                                           out_valid_o,
     input  logic                                           out_ready_i,
@@ -37,7 +35,7 @@ module mvr_vf_opq #(
   localparam int unsigned PlaneW = PLANE_W + 2;
   localparam int unsigned ProdW = PlaneW + POS_W;
   localparam int unsigned CoordW = BP_COORD_W + 3;
-  localparam int unsigned PendW = 4;
+  localparam int unsigned PendW = 6;
   localparam int unsigned SlotW = $clog2(SLOTS + 1);
   localparam int unsigned EntryW = $clog2(DEPTH);
   localparam int unsigned CountW = $clog2(DEPTH + 1);
@@ -232,45 +230,14 @@ module mvr_vf_opq #(
   // ---------------------------------------------------------------------
 
   // Ask for the beams of the oldest block not yet asked, one a cycle
-  // The questions of a block start once the slice buffer has taken the block LEAD places
-  // before it, so that the brick reads stay ahead of the slice buffer. Once an answer of
-  // the strip names an opaque ray, the lead drops to one block (two with skip_en). The flags only ever turn opaque within a strip, so a later question
-  // skips more bricks, and it pays to wait only where rays have begun to turn opaque.
+  // The questions start as soon as the block's beams are known. A later question could
+  // find more rays opaque, but waiting for the slice buffer would cost fetch cycles.
   entry_t ask_entry;
   logic ask_open;
-  logic [4:0] lead;
-  logic seen_opaque_q;
-  logic [STRIP_SEQ_W-1:0] seen_seq_q;
 
   assign ask_entry = entry_q[ask_q];
-  assign lead = seen_opaque_q && seen_seq_q == ask_entry.cmd.strip_seq ?
-      5'(job_cfg_i.desc.skip_en) + 5'd1 : 5'(LEAD);
-  assign ask_open = !flush_i && !stale_q && unasked_q != '0 && ask_entry.ranged &&
-      (!ask_entry.wanted || 5'(ahead_i) < 5'(unasked_q) + lead);
+  assign ask_open = !flush_i && !stale_q && unasked_q != '0 && ask_entry.ranged;
 
-  // Note the strip whose answers named an opaque ray of its own
-  // Rays past the base plane's width always read as opaque, so they are left out.
-  logic [RAYS-1:0] answer_rays;
-
-  always_comb begin
-    for (int unsigned ray = 0; ray < RAYS; ray++) begin
-      answer_rays[ray] = rsp_rays_i[ray] && wide_t'(ray) <= entry_q[answer_slot].rays_last &&
-          wide_t'(ray) + wide_t'(entry_q[answer_slot].cmd.u_first) <
-          wide_t'(job_cfg_i.setup.bp_width);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seen_opaque_q <= 1'b0;
-      seen_seq_q    <= '0;
-    end else if (flush_i) begin
-      seen_opaque_q <= 1'b0;
-    end else if (rsp_valid_i && answer_found && answer_rays != '0) begin
-      seen_opaque_q <= 1'b1;
-      seen_seq_q    <= entry_q[answer_slot].cmd.strip_seq;
-    end
-  end
   assign asked = ask_open && ask_entry.asked != ask_entry.beams;
   assign ask_done = ask_open && (ask_entry.asked == ask_entry.beams ||
                                  (asked && ask_entry.asked + wide_t'(1) == ask_entry.beams));

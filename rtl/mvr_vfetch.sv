@@ -52,6 +52,7 @@ module mvr_vfetch #(
   localparam int unsigned CountW = TagW + 1;
   localparam int unsigned Slots = (CFG.strip_w + 14) / 4;
   localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned SkipDepth = 8;
 
   typedef enum logic [1:0] {
     SrcPort0,
@@ -61,8 +62,7 @@ module mvr_vfetch #(
 
   typedef struct packed {
     brick_pos_t             pos;
-    logic                   peek;
-    logic [NEIGHBOUR_W-1:0] neighbour;
+    neighbours_t            near_empty;
     source_e                source;
     logic                   skipped;
     logic                   poisoned;
@@ -94,7 +94,7 @@ module mvr_vfetch #(
   skip_t skip_head;
   logic skip_pop;
   logic opaque_skip;
-  logic [2:0] skip_count;
+  logic [$clog2(SkipDepth+1)-1:0] skip_count;
 
   // Address generation
   logic addr_ready_cmd;
@@ -109,7 +109,7 @@ module mvr_vfetch #(
   vf_req_t map_req;
   logic map_empty;
   logic map_error;
-  logic [2**RUN_W-1:0] map_bits;
+  neighbours_t map_near;
   logic map_ar_valid;
   logic map_ar_ready;
   logic map_ar_drop;
@@ -189,21 +189,6 @@ module mvr_vfetch #(
   assign rsp[0] = vox0_rsp_i;
   assign rsp[1] = vox1_rsp_i;
 
-  // Count the blocks taken here that the slice buffer has not taken yet
-  // The traversal hands every block to the slice buffer after the fetch, so the count
-  // cannot go below zero except after an abort, which restarts it.
-  logic [3:0] ahead_q;
-  logic opq_take;
-
-  assign opq_take = cmd_valid_i && run_q && !flush && opq_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ahead_q <= '0;
-    else if (flush) ahead_q <= '0;
-    else if (opq_take && !sb_take_i) ahead_q <= ahead_q + 1'b1;
-    else if (!opq_take && sb_take_i && ahead_q != '0) ahead_q <= ahead_q - 1'b1;
-  end
-
   // Ask the compositor whether the block's rays are all opaque
   mvr_vf_opq #(
       .CFG(CFG)
@@ -215,7 +200,6 @@ module mvr_vfetch #(
       .cmd_valid_i     (cmd_valid_i && run_q && !flush),
       .cmd_ready_o     (opq_ready),
       .cmd_i           (cmd_i),
-      .ahead_i         (ahead_q),
       .out_valid_o     (opq_valid),
       .out_ready_i     (addr_ready_cmd && skip_push_ready),
       .out_o           (opq_cmd),
@@ -250,11 +234,11 @@ module mvr_vfetch #(
   // Keep each walked block's skip decision until its own bricks leave the bitmap lookup
   assign skip_push = opq_valid && skip_push_ready && addr_ready_cmd && !opq_cmd.flush &&
       !opq_cmd.empty;
-  assign skip_pop = map_valid && map_ready && !map_req.peek && map_req.last;
+  assign skip_pop = map_valid && map_ready && map_req.last;
 
   mvr_fifo #(
       .T    (skip_t),
-      .DEPTH(4)
+      .DEPTH(SkipDepth)
   ) u_skip (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -269,8 +253,7 @@ module mvr_vfetch #(
 
   // Read the brick's skip bit by its place in the window
   // The bits are padded to a power of two, so that no place reads past them.
-  assign opaque_skip = skip_valid && !map_req.peek &&
-      skip_head.skip[SlotW'(map_req.pos.px - skip_head.first)];
+  assign opaque_skip = skip_valid && skip_head.skip[SlotW'(map_req.pos.px - skip_head.first)];
 
   // Look up occupancy
   mvr_vf_bmp u_bmp (
@@ -286,7 +269,7 @@ module mvr_vfetch #(
       .out_o          (map_req),
       .out_empty_o    (map_empty),
       .out_error_o    (map_error),
-      .out_bits_o     (map_bits),
+      .out_near_o     (map_near),
       .ar_valid_o     (map_ar_valid),
       .ar_ready_i     (map_ar_ready),
       .ar_drop_i      (map_ar_drop),
@@ -307,142 +290,18 @@ module mvr_vfetch #(
       .idle_o         (map_idle)
   );
 
-  // ---------------------------------------------------------------------
-  // Footprint occupancy
-  // ---------------------------------------------------------------------
-
-  // Gather the bitmap bits of the block's rows and layers, empty bricks marked
-  // A lookup names its first brick's place in the window and a run of bricks after it.
-  logic [NEIGHBOUR_N-1:0][Slots-1:0] near_empty_q;
-  logic [NEIGHBOUR_N-1:0][Slots-1:0] candidate_q;
-  logic [NEIGHBOUR_N-1:0][Slots-1:0] candidate;
-  logic [NEIGHBOUR_N-1:0][Slots-1:0] candidate_left;
-  logic [Slots-1:0] own_skip;
-  logic [SlotW-1:0] lookup_slot;
-  logic lookup;
-  logic own_brick;
-  logic emit_load;
-  logic emit_valid;
-  logic emit_push;
-  logic emit_last;
-  logic emit_done_q;
-  logic emitting_q;
-  logic [NEIGHBOUR_W-1:0] emit_neighbour;
-  logic [SlotW-1:0] emit_slot;
-  order_t emit_entry;
-  logic own_ready;
-
-  assign lookup = map_valid && map_req.peek;
-  assign own_brick = map_valid && !map_req.peek;
-  assign lookup_slot = SlotW'(map_req.pos.px - skip_head.first);
-
-  // Skip a column's neighbours once its own brick is empty or opaque
-  always_comb begin
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      own_skip[slot] = near_empty_q[NEIGHBOUR_SELF][slot] || skip_head.skip[slot];
-    end
-    for (int unsigned row = 0; row < NEIGHBOUR_N; row++) begin
-      candidate[row] = row == 32'(NEIGHBOUR_SELF) ? '0 : near_empty_q[row] & ~own_skip;
-    end
-  end
-
-  // Start the block's neighbour bits when its first own brick is due
-  assign emit_load = own_brick && job_cfg_i.desc.skip_en && !emit_done_q && !emitting_q && !flush;
-
-  // Pick the next neighbour bit to send, by row and then column
-  always_comb begin
-    emit_valid     = 1'b0;
-    emit_neighbour = '0;
-    emit_slot      = '0;
-    for (int row = NEIGHBOUR_N - 1; row >= 0; row--) begin
-      for (int slot = Slots - 1; slot >= 0; slot--) begin
-        if (candidate_q[row][slot]) begin
-          emit_valid     = 1'b1;
-          emit_neighbour = NEIGHBOUR_W'(row);
-          emit_slot      = SlotW'(slot);
-        end
-      end
-    end
-    emit_valid = emit_valid && emitting_q && !flush;
-  end
-
-  assign emit_push = emit_valid && order_push_ready;
-
-  always_comb begin
-    candidate_left = candidate_q;
-    if (emit_push) candidate_left[emit_neighbour][emit_slot] = 1'b0;
-  end
-
-  assign emit_last = emitting_q && candidate_left == '0;
-  assign emit_entry = '{
-          pos: '{px: skip_head.first + brick_idx_t'(emit_slot), py: map_req.pos.py,
-                 pz: map_req.pos.pz},
-          peek: 1'b1,
-          neighbour: emit_neighbour,
-          source: SrcNone,
-          skipped: 1'b1,
-          poisoned: 1'b0
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      near_empty_q <= '0;
-      candidate_q  <= '0;
-      emit_done_q  <= 1'b0;
-      emitting_q   <= 1'b0;
-    end else if (flush) begin
-      near_empty_q <= '0;
-      candidate_q  <= '0;
-      emit_done_q  <= 1'b0;
-      emitting_q   <= 1'b0;
-    end else begin
-      // Keep the empty bricks of each lookup
-      if (lookup) begin
-        for (int unsigned slot = 0; slot < Slots; slot++) begin
-          logic [SlotW-1:0] index;
-          index = SlotW'(slot) - lookup_slot;
-          if (SlotW'(slot) >= lookup_slot && index <= SlotW'(map_req.run)) begin
-            near_empty_q[map_req.neighbour][slot] <= !map_bits[RUN_W'(index)];
-          end
-        end
-      end
-
-      // Send the neighbour bits before the block's own bricks
-      if (emit_load) begin
-        candidate_q <= candidate;
-        emitting_q  <= 1'b1;
-      end
-      if (emitting_q) candidate_q <= candidate_left;
-      if (emit_last) begin
-        emitting_q  <= 1'b0;
-        emit_done_q <= 1'b1;
-      end
-
-      // Forget the block once its last own brick leaves
-      if (own_brick && map_ready && map_req.last) begin
-        near_empty_q <= '0;
-        emit_done_q  <= 1'b0;
-      end
-    end
-  end
-
   // Dispatch each brick to its port or straight to the order queue
-  // Lookups leave no entry, and a block's own bricks wait for its neighbour bits.
-  assign own_ready = !job_cfg_i.desc.skip_en || emit_done_q;
+  // A skipped brick's neighbours cannot skip more samples than the brick itself, so
+  // only a brick that is not skipped carries them.
   assign no_fetch = map_empty || map_error || opaque_skip;
   assign alloc_len = job_cfg_i.desc.format == FMT_U8 ? BeatW'(3) : BeatW'(7);
-  assign map_ready = lookup ? !emitting_q && !emit_load :
-      own_ready && order_push_ready && (no_fetch || alloc_ready[map_req.port]);
-  assign order_push_valid = emit_valid ||
-      (own_brick && own_ready && (no_fetch || alloc_ready[map_req.port]));
-  assign alloc_valid[0] = own_brick && own_ready && !no_fetch && !map_req.port &&
-      order_push_ready;
-  assign alloc_valid[1] = own_brick && own_ready && !no_fetch && map_req.port &&
-      order_push_ready;
-  assign order_in = emit_valid ? emit_entry : '{
+  assign map_ready = order_push_ready && (no_fetch || alloc_ready[map_req.port]);
+  assign order_push_valid = map_valid && (no_fetch || alloc_ready[map_req.port]);
+  assign alloc_valid[0] = map_valid && !no_fetch && !map_req.port && order_push_ready;
+  assign alloc_valid[1] = map_valid && !no_fetch && map_req.port && order_push_ready;
+  assign order_in = '{
           pos: map_req.pos,
-          peek: 1'b0,
-          neighbour: map_req.neighbour,
+          near_empty: map_empty || opaque_skip ? '0 : map_near,
           source: no_fetch ? SrcNone : (map_req.port ? SrcPort1 : SrcPort0),
           skipped: map_empty || opaque_skip,
           poisoned: map_error
@@ -566,8 +425,9 @@ module mvr_vfetch #(
   always_ff @(posedge clk_i) begin
     if (load) begin
       out_q.pos <= order_out.pos;
-      out_q.peek <= order_out.peek;
-      out_q.neighbour <= order_out.neighbour;
+      out_q.peek <= 1'b0;
+      out_q.neighbour <= NEIGHBOUR_SELF;
+      out_q.near_empty <= order_out.near_empty;
       out_q.skipped <= order_out.skipped;
       case (order_out.source)
         SrcPort0: begin
@@ -652,7 +512,8 @@ module mvr_vfetch #(
 
   // Tags and block flags are for checks only
   assign unused_fields = ^{beat_tag, map_req.map_bit, map_req.first, rob_busy[1], rob_next_id[1],
-                          skip_count, map_req.run};
+                          skip_count, map_req.stride_y, map_req.stride_z, map_req.near_valid,
+                          map_req.fresh, sb_take_i};
 
   // Abort and drain
   assign drained = opq_idle && addr_idle && map_idle && (&rob_idle) && !order_valid &&
@@ -684,18 +545,13 @@ module mvr_vfetch #(
   assign idle_o = state_q == StRun && drained && !out_valid_q && !cmd_valid_i;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q != '1)
-  else $error("fetch too far ahead of the slice buffer");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush) map_valid |-> skip_valid)
   else $error("brick or lookup without the skip decision of its block");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) map_valid && map_req.peek |->
-                   map_req.pos.px >= skip_head.first && 32'(lookup_slot) + 32'(map_req.run) < Slots)
-  else $error("lookup outside the block's window");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emitting_q |-> !lookup)
-  else $error("lookup of the next block before the neighbour bits of this one");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) map_valid |->
+                   map_req.pos.px >= skip_head.first &&
+                   32'(map_req.pos.px - skip_head.first) < Slots)
+  else $error("brick outside its block's window");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rob_axi_err[0] && map_axi_errors != '0))
   else $error("two error events on port 0 in one cycle");
@@ -769,7 +625,7 @@ module mvr_vfetch #(
 
   // Empty the queues one entry a cycle during a flush, also the abort proof's invariants
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush && skip_count != '0 |->
-                   32'(skip_count) + flush_cycles <= 4)
+                   32'(skip_count) + flush_cycles <= SkipDepth)
   else $error("skip decisions left late in a flush");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush && order_count != '0 |->

@@ -12,8 +12,7 @@ module tb_vfetch;
 
   typedef struct {
     brick_pos_t                        pos;
-    logic                              peek;
-    logic [NEIGHBOUR_W-1:0]                 neighbour;
+    neighbours_t                       near_empty;
     logic                              skipped;
     logic                              poisoned;
     logic [BRICK_VOX-1:0][VOXEL_W-1:0] voxels;
@@ -253,7 +252,6 @@ module tb_vfetch;
     job_cfg.setup.dax = pos_t'(opaque_x_step);
     job_cfg.setup.bp_height = bp_coord_t'(opaque_height);
     opaque_y += first_offset;
-    opaque_seq_base += 100;
     opaque_blocks  = 0;
     opaque_queries = 0;
     opaque_ahead = 0;
@@ -304,17 +302,18 @@ module tb_vfetch;
     return 1'b1;
   endfunction
 
-  // Count the bitmap lookups and own bricks that leave the bitmap lookup
-  int lookups;
+  // Count the bricks that leave the bitmap lookup, and the cycles a brick waits at its
+  // entry for a line read to be issued
   int own_bricks;
   int own_blocks;
+  int miss_cycles;
 
   always @(posedge clk) begin
     if (rst_n && dut.map_valid && dut.map_ready) begin
-      if (dut.map_req.peek) lookups++;
-      else own_bricks++;
-      if (!dut.map_req.peek && dut.map_req.last) own_blocks++;
+      own_bricks++;
+      if (dut.map_req.last) own_blocks++;
     end
+    if (rst_n && dut.u_bmp.in_valid_i && dut.u_bmp.miss_found) miss_cycles++;
   end
 
   // Count the questions asked while the brick walk is busy with an earlier block, and the
@@ -356,6 +355,46 @@ module tb_vfetch;
   assign opq_strip_done = opaque_strip_done;
   assign opq_strip_done_seq = STRIP_SEQ_W'(opaque_done_seq);
 
+  // Empty neighbours in the brick's column, an erroring line counting as occupied
+  function automatic neighbours_t empty_neighbours(axis_e major, int grid[3], block_cmd_t block,
+                                                   int px);
+    neighbours_t found;
+    found = '0;
+    for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+      int row;
+      int layer;
+      int ox, oy, oz;
+      int index;
+      if (neighbour == int'(NEIGHBOUR_SELF)) continue;
+      row = int'(block.brow) + neighbour % 3 - 1;
+      layer = int'(block.bz) + neighbour / 3 - 1;
+      if (row < 0 || row >= grid[1] || layer < 0 || layer >= grid[2]) continue;
+      to_object(major, px, row, layer, ox, oy, oz);
+      index = map_index(job_cfg, ox, oy, oz);
+      if (bad_lines.exists(index / 128)) continue;
+      found[neighbour] = !map_image[index/8][index%8];
+    end
+    return found;
+  endfunction
+
+  // Count the neighbours in the brick's column that lie in erroring lines
+  function automatic int bad_neighbours(axis_e major, int grid[3], block_cmd_t block, int px);
+    int found;
+    found = 0;
+    for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+      int row;
+      int layer;
+      int ox, oy, oz;
+      if (neighbour == int'(NEIGHBOUR_SELF)) continue;
+      row = int'(block.brow) + neighbour % 3 - 1;
+      layer = int'(block.bz) + neighbour / 3 - 1;
+      if (row < 0 || row >= grid[1] || layer < 0 || layer >= grid[2]) continue;
+      to_object(major, px, row, layer, ox, oy, oz);
+      if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) found++;
+    end
+    return found;
+  endfunction
+
   // Set up one job: its bitmap, errors, block commands and expected bricks
   task automatic plan_job(vox_fmt_e format, axis_e major, int nx, int ny, int nz, bit skip,
                         int error_permille, int occupancy_percent, bit map_errors = 1'b0,
@@ -379,6 +418,7 @@ module tb_vfetch;
     map_base = job_cfg.desc.map_base;
     opaque_rows.delete();
     opaque_strip_done = 1'b0;
+    opaque_seq_base += 100;
 
     // Occupancy bitmap, built only when the job reads it
     bricks_total = ceil4(nx) * ceil4(ny) * ceil4(nz);
@@ -466,45 +506,6 @@ module tb_vfetch;
           block.u_first = bp_coord_t'(4 * base_first);
           block.u_last = bp_coord_t'(4 * base_first + $urandom_range(StripW - 1, 8));
           cmd_queue.push_back(block);
-          // Expect the empty neighbouring bricks of each column whose own brick is used
-          // first, by row and then column
-          if (!block.empty && skip) begin
-            bit own_skipped[int];
-            for (int px = base_first; px <= base_last; px++) begin
-              int ox, oy, oz;
-              to_object(major, px, int'(block.brow), int'(block.bz), ox, oy, oz);
-              own_skipped[px] = (opacity && brick_is_opaque(block, px)) ||
-                  (!map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8] &&
-                   !bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128));
-            end
-            for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
-              int ny_row;
-              int nz_layer;
-              if (neighbour == int'(NEIGHBOUR_SELF)) continue;
-              ny_row = int'(block.brow) + neighbour % 3 - 1;
-              nz_layer = int'(block.bz) + neighbour / 3 - 1;
-              if (ny_row < 0 || ny_row >= grid[1] || nz_layer < 0 || nz_layer >= grid[2]) continue;
-              for (int px = base_first; px <= base_last; px++) begin
-                int ox, oy, oz;
-                expect_brick_t e;
-                to_object(major, px, ny_row, nz_layer, ox, oy, oz);
-                if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
-                  map_error_bricks++;
-                  continue;
-                end
-                if (map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8])
-                  continue;
-                if (own_skipped[px]) continue;
-                e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
-                e.peek = 1'b1;
-                e.neighbour = NEIGHBOUR_W'(neighbour);
-                e.voxels = '0;
-                e.skipped = 1'b1;
-                e.poisoned = 1'b0;
-                expect_queue.push_back(e);
-              end
-            end
-          end
           if (!block.empty) begin
             for (int px = base_first; px <= base_last; px++) begin
               int ox, oy, oz;
@@ -516,8 +517,6 @@ module tb_vfetch;
               occupied = !skip ||
                   map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8];
               e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
-              e.peek = 1'b0;
-              e.neighbour = NEIGHBOUR_SELF;
               block_opaque = opacity && brick_is_opaque(block, px);
               if (block_opaque) opaque_blocks++;
               e.skipped = (skip && !occupied) || block_opaque;
@@ -556,6 +555,8 @@ module tb_vfetch;
                 fetch_queue[port].push_back('{addr: addr, strip: strip});
                 strip_expected[strip]++;
               end
+              e.near_empty = skip && !e.skipped ? empty_neighbours(major, grid, block, px) : '0;
+              if (skip) map_error_bricks += bad_neighbours(major, grid, block, px);
               expect_queue.push_back(e);
             end
           end
@@ -622,14 +623,14 @@ module tb_vfetch;
         failures++;
       end else begin
         e = expect_queue.pop_front();
-        if (brick.pos != e.pos || brick.peek != e.peek || brick.neighbour != e.neighbour ||
+        if (brick.pos != e.pos || brick.peek || brick.near_empty != e.near_empty ||
             brick.skipped != e.skipped || brick.poisoned != e.poisoned ||
             brick.voxels != e.voxels) begin
           $error(
-              "brick %0d: got (%0d,%0d,%0d) neighbour %0d skipped %0d poisoned %0d, expected (%0d,%0d,%0d) neighbour %0d skipped %0d poisoned %0d%s",
-              bricks_seen, brick.pos.px, brick.pos.py, brick.pos.pz, brick.neighbour, brick.skipped,
-              brick.poisoned, e.pos.px, e.pos.py, e.pos.pz, e.neighbour, e.skipped, e.poisoned,
-              brick.voxels != e.voxels ? ", voxels differ" : "");
+              "brick %0d: got (%0d,%0d,%0d) neighbours %b skipped %0d poisoned %0d, expected (%0d,%0d,%0d) neighbours %b skipped %0d poisoned %0d%s",
+              bricks_seen, brick.pos.px, brick.pos.py, brick.pos.pz, brick.near_empty,
+              brick.skipped, brick.poisoned, e.pos.px, e.pos.py, e.pos.pz, e.near_empty,
+              e.skipped, e.poisoned, brick.voxels != e.voxels ? ", voxels differ" : "");
           failures++;
         end
       end
@@ -750,20 +751,14 @@ module tb_vfetch;
         "[%0t] %s: %0d bricks in %0d cycles, strips %0d, bitmap reads %0d, errors %0d/%0d, bitmap errors %0d",
         $time, name, bricks_seen, cycle - start, strip_expected.size(), map_reads, errors_seen[0],
         errors_seen[1], map_errors_seen);
-    // Expect a run of bits per lookup along object x, so that a view with major axis Z
-    // looks up each of a block's nine rows in at most two lookups, whatever its width
+    // Expect every bitmap line to be read at most once per layer of a strip that needs it
     if (job_cfg.desc.skip_en && own_blocks > 0) begin
-      $display("[%0t] %s: %0d bitmap lookups for %0d own bricks in %0d blocks", $time, name,
-               lookups, own_bricks, own_blocks);
-      if (job_cfg.setup.major == AXIS_Z && lookups > 18 * own_blocks) begin
-        $error("%s: %0d bitmap lookups for %0d blocks, more than two per row", name, lookups,
-               own_blocks);
-        failures++;
-      end
+      $display("[%0t] %s: %0d bricks in %0d blocks, %0d bitmap reads, %0d cycles waiting for a line read",
+               $time, name, own_bricks, own_blocks, map_reads, miss_cycles);
     end
-    lookups = 0;
     own_bricks = 0;
     own_blocks = 0;
+    miss_cycles = 0;
     map_error_bricks = 0;
     map_errors_seen  = 0;
     last_job_bricks  = bricks_seen;

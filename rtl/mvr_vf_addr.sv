@@ -1,6 +1,8 @@
 // Brick address generation
 
-module mvr_vf_addr (
+module mvr_vf_addr #(
+    parameter int unsigned WALK_DEPTH = 4
+) (
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                flush_i,
@@ -21,72 +23,44 @@ module mvr_vf_addr (
   localparam int unsigned IdxW = BRICK_IDX_W;
   localparam int unsigned PlaneW = 2 * IdxW;
   localparam int unsigned RowW = BRICK_ROW_W;
+  localparam int unsigned RowLatency = mul_latency(IdxW, IdxW, 1'b0);
+  localparam int unsigned LineLatency = mul_latency(PlaneW, IdxW, 1'b0);
+  localparam int unsigned CountW = $clog2(WALK_DEPTH + 1);
 
-  typedef enum logic [1:0] {
-    StIdle,
-    StRowMul,
-    StLineMul,
-    StRun
-  } state_e;
+  // Block as it leaves the command, and as it is walked
+  typedef struct packed {
+    brick_idx_t  px;
+    brick_idx_t  py;
+    brick_idx_t  pz;
+    brick_idx_t  bx_last;
+    brick_idx_t  obj_x;
+    brick_idx_t  obj_y;
+    brick_idx_t  obj_z;
+    neighbours_t near_valid;
+    logic        fresh;
+  } block_t;
 
-  state_e state_q;
-
-  // Block being walked
-  brick_idx_t px_q;
-  brick_idx_t py_q;
-  brick_idx_t pz_q;
-  brick_idx_t bx_first_q;
-  brick_idx_t bx_last_q;
-  brick_idx_t obj_x_q;
-  brick_idx_t obj_y_q;
-  brick_idx_t obj_z_q;
-  logic [RowW-1:0] line_vox_q;
-  logic [RowW-1:0] line_map_q;
-  logic [RowW-1:0] step_vox_q;
-  logic [RowW-1:0] step_map_q;
-
-  // Neighbouring rows and layers of the block
-  neighbours_t near_valid_q;
-  neighbours_t near_valid;
-  logic [RowW-1:0] stride_y_q;
-  logic [RowW-1:0] stride_z_q;
-  logic [STRIP_SEQ_W-1:0] strip_q;
-  logic strip_known_q;
-  logic fresh_q;
-  brick_idx_t grid_py;
-  brick_idx_t grid_pz;
+  typedef struct packed {
+    block_t          block;
+    logic [RowW-1:0] line_vox;
+    logic [RowW-1:0] line_map;
+    logic [RowW-1:0] step_vox;
+    logic [RowW-1:0] step_map;
+    logic [RowW-1:0] stride_y;
+    logic [RowW-1:0] stride_z;
+  } walk_t;
 
   // Grid sizes in object axes
   brick_idx_t grid_x;
   brick_idx_t grid_y;
   brick_idx_t grid_x_pad;
   brick_idx_t grid_z;
+  brick_idx_t grid_py;
+  brick_idx_t grid_pz;
 
   brick_idx_t cmd_x;
   brick_idx_t cmd_y;
   brick_idx_t cmd_z;
-
-  logic start;
-  logic row_valid;
-  logic [PlaneW-1:0] row_z;
-  logic [PlaneW-1:0] plane_vox;
-  logic [PlaneW-1:0] plane_map;
-  logic line_valid;
-  logic [PlaneW+IdxW-1:0] line_vox;
-  logic [PlaneW+IdxW-1:0] line_map;
-  logic plane_vox_valid;
-  logic plane_map_valid;
-  logic line_map_valid;
-  logic [PlaneW-1:0] row_index;
-
-  brick_idx_t slot;
-  logic [2:0] skew;
-  logic [RowW-1:0] brick_index;
-  logic load;
-  logic last_brick;
-
-  logic req_valid_q;
-  vf_req_t req_q;
 
   assign grid_x = IdxW'((DIM_W'(job_cfg_i.desc.nx) + DIM_W'(3)) >> 2);
   assign grid_y = IdxW'((DIM_W'(job_cfg_i.desc.ny) + DIM_W'(3)) >> 2);
@@ -132,10 +106,70 @@ module mvr_vf_addr (
     endcase
   end
 
-  assign cmd_ready_o = state_q == StIdle && !flush_i;
+  // ---------------------------------------------------------------------
+  // Block setup, one block a cycle through the multipliers
+  // ---------------------------------------------------------------------
+
+  logic [CountW-1:0] setup_count_q;
+  logic [CountW-1:0] walk_count;
+  logic start;
+  logic walk_push;
+  logic walk_ready;
+
+  // Take a block only while its walk entry is sure of a place
+  assign cmd_ready_o = !flush_i && setup_count_q + walk_count < CountW'(WALK_DEPTH);
   assign start = cmd_valid_i && cmd_ready_o && !cmd_i.flush && !cmd_i.empty;
 
+  // Mark the first brick of each strip, and of the first block after an abort
+  logic [STRIP_SEQ_W-1:0] strip_q;
+  logic strip_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strip_known_q <= 1'b0;
+      strip_q       <= '0;
+    end else if (flush_i) begin
+      strip_known_q <= 1'b0;
+    end else if (start) begin
+      strip_known_q <= 1'b1;
+      strip_q       <= cmd_i.strip_seq;
+    end
+  end
+
+  // Find the neighbouring rows and layers inside the volume
+  block_t cmd_block;
+
+  always_comb begin
+    cmd_block = '{
+        px: cmd_i.bx_first,
+        py: cmd_i.brow,
+        pz: cmd_i.bz,
+        bx_last: cmd_i.bx_last,
+        obj_x: cmd_x,
+        obj_y: cmd_y,
+        obj_z: cmd_z,
+        near_valid: '0,
+        fresh: !strip_known_q || strip_q != cmd_i.strip_seq
+    };
+    for (int unsigned neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+      int dy;
+      int dz;
+      dy = int'(neighbour % 3) - 1;
+      dz = int'(neighbour / 3) - 1;
+      cmd_block.near_valid[neighbour] = job_cfg_i.desc.skip_en &&
+          !(dy < 0 && cmd_i.brow == '0) && !(dy > 0 && cmd_i.brow + 1'b1 >= grid_py) &&
+          !(dz < 0 && cmd_i.bz == '0) && !(dz > 0 && cmd_i.bz + 1'b1 >= grid_pz);
+    end
+  end
+
   // Multiply out the row and plane strides
+  logic [PlaneW-1:0] row_z;
+  logic [PlaneW-1:0] plane_vox;
+  logic [PlaneW-1:0] plane_map;
+  logic row_done;
+  logic plane_vox_done;
+  logic plane_map_done;
+
   mvr_mul #(
       .A_W   (IdxW),
       .B_W   (IdxW),
@@ -146,7 +180,7 @@ module mvr_vf_addr (
       .valid_i(start),
       .a_i    (cmd_z),
       .b_i    (grid_y),
-      .valid_o(row_valid),
+      .valid_o(row_done),
       .p_o    (row_z)
   );
 
@@ -160,7 +194,7 @@ module mvr_vf_addr (
       .valid_i(start),
       .a_i    (grid_y),
       .b_i    (grid_x_pad),
-      .valid_o(plane_vox_valid),
+      .valid_o(plane_vox_done),
       .p_o    (plane_vox)
   );
 
@@ -174,11 +208,54 @@ module mvr_vf_addr (
       .valid_i(start),
       .a_i    (grid_y),
       .b_i    (grid_x),
-      .valid_o(plane_map_valid),
+      .valid_o(plane_map_done),
       .p_o    (plane_map)
   );
 
-  assign row_index = row_z + PlaneW'(obj_y_q);
+  // Carry each block beside its products
+  // An abort clears these valid bits at once. Products still in the multipliers then come
+  // out with no valid bit and are ignored.
+  logic   [ RowLatency-1:0] row_valid_q;
+  block_t                   row_block_q [ RowLatency];
+  logic   [LineLatency-1:0] line_valid_q;
+  walk_t                    line_walk_q [LineLatency];
+  logic                     row_valid;
+  block_t                   row_block;
+  logic [PlaneW-1:0]        row_index;
+  walk_t                    row_walk;
+
+  assign row_valid = row_valid_q[RowLatency-1];
+  assign row_block = row_block_q[RowLatency-1];
+  assign row_index = row_z + PlaneW'(row_block.obj_y);
+
+  // Step along x in object axes, and between rows and layers of the bitmap
+  always_comb begin
+    row_walk = '0;
+    row_walk.block = row_block;
+    case (job_cfg_i.setup.major)
+      AXIS_X: begin
+        row_walk.step_vox = RowW'(grid_x_pad);
+        row_walk.step_map = RowW'(grid_x);
+        row_walk.stride_y = RowW'(plane_map);
+        row_walk.stride_z = RowW'(1);
+      end
+      AXIS_Y: begin
+        row_walk.step_vox = RowW'(plane_vox);
+        row_walk.step_map = RowW'(plane_map);
+        row_walk.stride_y = RowW'(1);
+        row_walk.stride_z = RowW'(grid_x);
+      end
+      default: begin
+        row_walk.stride_y = RowW'(grid_x);
+        row_walk.stride_z = RowW'(plane_map);
+      end
+    endcase
+  end
+
+  logic [PlaneW+IdxW-1:0] line_vox;
+  logic [PlaneW+IdxW-1:0] line_map;
+  logic line_vox_done;
+  logic line_map_done;
 
   mvr_mul #(
       .A_W   (PlaneW),
@@ -190,7 +267,7 @@ module mvr_vf_addr (
       .valid_i(row_valid),
       .a_i    (row_index),
       .b_i    (grid_x_pad),
-      .valid_o(line_valid),
+      .valid_o(line_vox_done),
       .p_o    (line_vox)
   );
 
@@ -204,146 +281,139 @@ module mvr_vf_addr (
       .valid_i(row_valid),
       .a_i    (row_index),
       .b_i    (grid_x),
-      .valid_o(line_map_valid),
+      .valid_o(line_map_done),
       .p_o    (line_map)
   );
 
-  // Skew the slot within its group of eight
-  assign skew = 3'(obj_x_q + obj_y_q + obj_z_q);
-  assign slot = {obj_x_q[IdxW-1:3], skew};
-  assign brick_index = line_vox_q + RowW'(slot);
-
-  // Name the brick's own bitmap bit
-  logic [RowW-1:0] map_bit;
-
-  assign map_bit = line_map_q + RowW'(obj_x_q);
-
-  // Find the neighbouring rows and layers inside the volume
-  always_comb begin
-    for (int unsigned neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
-      int dy;
-      int dz;
-      dy = int'(neighbour % 3) - 1;
-      dz = int'(neighbour / 3) - 1;
-      near_valid[neighbour] = !(dy < 0 && cmd_i.brow == '0) &&
-          !(dy > 0 && cmd_i.brow + 1'b1 >= grid_py) && !(dz < 0 && cmd_i.bz == '0) &&
-          !(dz > 0 && cmd_i.bz + 1'b1 >= grid_pz);
-    end
-  end
-
-  assign load = state_q == StRun && (!req_valid_q || req_ready_i);
-  assign last_brick = px_q == bx_last_q;
-
-  // Walk the block's own bricks, one a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StIdle;
-    end else begin
-      case (state_q)
-        StIdle: if (start) state_q <= StRowMul;
-        StRowMul: if (row_valid) state_q <= StLineMul;
-        StLineMul: if (line_valid) state_q <= StRun;
-        default: if (flush_i || (load && last_brick)) state_q <= StIdle;
-      endcase
-    end
-  end
-
-  // Mark the first brick of each strip, and of the first block after an abort
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strip_known_q <= 1'b0;
-      strip_q       <= '0;
-      fresh_q       <= 1'b0;
+      row_valid_q  <= '0;
+      line_valid_q <= '0;
     end else if (flush_i) begin
-      strip_known_q <= 1'b0;
-      fresh_q       <= 1'b0;
+      row_valid_q  <= '0;
+      line_valid_q <= '0;
     end else begin
-      if (start) begin
-        strip_known_q <= 1'b1;
-        strip_q       <= cmd_i.strip_seq;
-        fresh_q       <= !strip_known_q || strip_q != cmd_i.strip_seq;
-      end else if (load) begin
-        fresh_q <= 1'b0;
-      end
-    end
-  end
-
-  // Step the brick position within the block
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      px_q       <= '0;
-      py_q       <= '0;
-      pz_q       <= '0;
-      bx_first_q <= '0;
-      bx_last_q  <= '0;
-    end else begin
-      if (start) begin
-        px_q       <= cmd_i.bx_first;
-        py_q       <= cmd_i.brow;
-        pz_q       <= cmd_i.bz;
-        bx_first_q <= cmd_i.bx_first;
-        bx_last_q  <= cmd_i.bx_last;
-      end
-      if (load) px_q <= px_q + 1'b1;
+      row_valid_q  <= {row_valid_q[RowLatency-2:0], start};
+      line_valid_q <= {line_valid_q[LineLatency-2:0], row_valid};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start) begin
-      obj_x_q       <= cmd_x;
-      obj_y_q       <= cmd_y;
-      obj_z_q       <= cmd_z;
-      near_valid_q  <= near_valid;
+    row_block_q[0]  <= cmd_block;
+    line_walk_q[0]  <= row_walk;
+    for (int unsigned stage = 1; stage < RowLatency; stage++) begin
+      row_block_q[stage] <= row_block_q[stage-1];
     end
-
-    // Step along x in object axes
-    if (row_valid) begin
-      case (job_cfg_i.setup.major)
-        AXIS_X: begin
-          step_vox_q <= RowW'(grid_x_pad);
-          step_map_q <= RowW'(grid_x);
-        end
-        AXIS_Y: begin
-          step_vox_q <= RowW'(plane_vox);
-          step_map_q <= RowW'(plane_map);
-        end
-        default: begin
-          step_vox_q <= '0;
-          step_map_q <= '0;
-        end
-      endcase
-      case (job_cfg_i.setup.major)
-        AXIS_X: begin
-          stride_y_q <= RowW'(plane_map);
-          stride_z_q <= RowW'(1);
-        end
-        AXIS_Y: begin
-          stride_y_q <= RowW'(1);
-          stride_z_q <= RowW'(grid_x);
-        end
-        default: begin
-          stride_y_q <= RowW'(grid_x);
-          stride_z_q <= RowW'(plane_map);
-        end
-      endcase
+    for (int unsigned stage = 1; stage < LineLatency; stage++) begin
+      line_walk_q[stage] <= line_walk_q[stage-1];
     end
+  end
 
-    if (line_valid) begin
-      line_vox_q <= line_vox;
-      line_map_q <= line_map;
+  // Queue the block for its walk with its first brick's row
+  walk_t walk_in;
+  walk_t walk_head;
+  logic  walk_valid;
+  logic  walk_pop;
+
+  always_comb begin
+    walk_in = line_walk_q[LineLatency-1];
+    walk_in.line_vox = RowW'(line_vox);
+    walk_in.line_map = RowW'(line_map);
+  end
+
+  assign walk_push = line_valid_q[LineLatency-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) setup_count_q <= '0;
+    else if (flush_i) setup_count_q <= '0;
+    else setup_count_q <= setup_count_q + CountW'(start) - CountW'(walk_push);
+  end
+
+  // Drop every queued block at once in an abort
+  walk_t             walk_q   [WALK_DEPTH];
+  logic [CountW-1:0] walk_wr_q;
+  logic [CountW-1:0] walk_rd_q;
+
+  assign walk_count = walk_wr_q - walk_rd_q;
+  assign walk_valid = walk_count != '0;
+  assign walk_ready = walk_count != CountW'(WALK_DEPTH);
+  assign walk_head = walk_q[walk_rd_q[CountW-2:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wr_q <= '0;
+      walk_rd_q <= '0;
+    end else if (flush_i) begin
+      walk_rd_q <= walk_wr_q;
+    end else begin
+      if (walk_push) walk_wr_q <= walk_wr_q + 1'b1;
+      if (walk_pop) walk_rd_q <= walk_rd_q + 1'b1;
     end
+  end
 
-    // Advance to the next brick
-    if (load) begin
-      line_vox_q <= line_vox_q + step_vox_q;
-      line_map_q <= line_map_q + step_map_q;
+  always_ff @(posedge clk_i) begin
+    if (walk_push) walk_q[walk_wr_q[CountW-2:0]] <= walk_in;
+  end
+
+  // ---------------------------------------------------------------------
+  // Brick walk, one brick a cycle
+  // ---------------------------------------------------------------------
+
+  logic    walking_q;
+  walk_t   walk_cur_q;
+  logic    req_valid_q;
+  vf_req_t req_q;
+  logic  load;
+  logic  last_brick;
+  logic  first_q;
+
+  assign load = walking_q && (!req_valid_q || req_ready_i) && !flush_i;
+  assign last_brick = walk_cur_q.block.px == walk_cur_q.block.bx_last;
+  assign walk_pop = walk_valid && (!walking_q || (load && last_brick)) && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q <= 1'b0;
+      first_q   <= 1'b0;
+    end else if (flush_i) begin
+      walking_q <= 1'b0;
+    end else begin
+      if (walk_pop) begin
+        walking_q <= 1'b1;
+        first_q   <= 1'b1;
+      end else if (load) begin
+        first_q <= 1'b0;
+        if (last_brick) walking_q <= 1'b0;
+      end
+    end
+  end
+
+  // Advance to the next brick
+  always_ff @(posedge clk_i) begin
+    if (walk_pop) begin
+      walk_cur_q <= walk_head;
+    end else if (load) begin
+      walk_cur_q.block.px <= walk_cur_q.block.px + 1'b1;
+      walk_cur_q.line_vox <= walk_cur_q.line_vox + walk_cur_q.step_vox;
+      walk_cur_q.line_map <= walk_cur_q.line_map + walk_cur_q.step_map;
       case (job_cfg_i.setup.major)
-        AXIS_X:  obj_y_q <= obj_y_q + 1'b1;
-        AXIS_Y:  obj_z_q <= obj_z_q + 1'b1;
-        default: obj_x_q <= obj_x_q + 1'b1;
+        AXIS_X:  walk_cur_q.block.obj_y <= walk_cur_q.block.obj_y + 1'b1;
+        AXIS_Y:  walk_cur_q.block.obj_z <= walk_cur_q.block.obj_z + 1'b1;
+        default: walk_cur_q.block.obj_x <= walk_cur_q.block.obj_x + 1'b1;
       endcase
     end
   end
+
+  // Skew the slot within its group of eight
+  brick_idx_t slot;
+  logic [2:0] skew;
+  logic [RowW-1:0] brick_index;
+  logic [RowW-1:0] map_bit;
+
+  assign skew = 3'(walk_cur_q.block.obj_x + walk_cur_q.block.obj_y + walk_cur_q.block.obj_z);
+  assign slot = {walk_cur_q.block.obj_x[IdxW-1:3], skew};
+  assign brick_index = walk_cur_q.line_vox + RowW'(slot);
+  assign map_bit = walk_cur_q.line_map + RowW'(walk_cur_q.block.obj_x);
 
   // Present one request at a time
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,27 +430,28 @@ module mvr_vf_addr (
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      req_q.pos <= '{px: px_q, py: py_q, pz: pz_q};
+      req_q.pos <= '{px: walk_cur_q.block.px, py: walk_cur_q.block.py, pz: walk_cur_q.block.pz};
       req_q.addr <= job_cfg_i.desc.vol_base +
           (AXI_ADDR_W'(brick_index) << (job_cfg_i.desc.format == FMT_U8 ? 6 : 7));
       req_q.port <= slot[0];
       req_q.map_bit <= map_bit;
-      req_q.stride_y <= stride_y_q;
-      req_q.stride_z <= stride_z_q;
-      req_q.near_valid <= job_cfg_i.desc.skip_en ? near_valid_q : '0;
-      req_q.fresh <= fresh_q;
-      req_q.first <= px_q == bx_first_q;
+      req_q.stride_y <= walk_cur_q.stride_y;
+      req_q.stride_z <= walk_cur_q.stride_z;
+      req_q.near_valid <= walk_cur_q.block.near_valid;
+      req_q.fresh <= walk_cur_q.block.fresh && first_q;
+      req_q.first <= first_q;
       req_q.last <= last_brick;
     end
   end
 
   assign req_valid_o = req_valid_q;
   assign req_o = req_q;
-  assign idle_o = state_q == StIdle && !req_valid_q;
+  assign idle_o = setup_count_q == '0 && !walk_valid && !walking_q && !req_valid_q;
 
   // The parallel multipliers finish together, so one valid serves all
   logic unused_fields;
-  assign unused_fields = ^{cmd_i, job_cfg_i, plane_vox_valid, plane_map_valid, line_map_valid};
+  assign unused_fields = ^{cmd_i, job_cfg_i, row_done, plane_vox_done, plane_map_done,
+                          line_vox_done, line_map_done, walk_ready};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> cmd_i.bx_first <= cmd_i.bx_last)
@@ -392,8 +463,15 @@ module mvr_vf_addr (
   ))
   else $error("brick request changed before acceptance");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StRowMul |-> !line_valid)
-  else $error("multiplier results out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) walk_push |-> walk_ready)
+  else $error("walk queue overrun");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      setup_count_q == CountW'($countones({row_valid_q, line_valid_q})))
+  else $error("blocks in setup out of step with the pipeline");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> idle_o)
+  else $error("address generator busy after an abort");
 `endif
 
 endmodule

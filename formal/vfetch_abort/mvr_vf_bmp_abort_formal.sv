@@ -60,6 +60,7 @@ module mvr_vf_bmp_abort_formal #(
       .out_o        (),
       .out_empty_o  (),
       .out_error_o  (),
+      .out_near_o   (),
       .ar_valid_o   (ar_valid),
       .ar_ready_i   (ar_ready),
       .ar_drop_i    (ar_drop_i),
@@ -133,17 +134,11 @@ module mvr_vf_bmp_abort_formal #(
   `include "abort_checks.svh"
 
   // Keep the lines, IDs and wait queue in step, so that induction closes
-  localparam int unsigned Lines = 4;
-  localparam int unsigned LineW = $clog2(Lines);
-  localparam int unsigned Depth = 16;
-  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned Lines = 32;
+  localparam int unsigned Depth = 32;
 
-  logic [  Ids-1:0] waiting;
-  logic [  Ids-1:0] line_ids;
-  logic [Depth-1:0] queued;
-  logic [Depth-1:0] new_lines;
-  logic [LineW-1:0] line_ahead [Lines];
-  logic [ PtrW-1:0] slot_ahead [Depth];
+  logic [Ids-1:0] waiting;
+  logic [Ids-1:0] line_ids;
 
   assign waiting = ar_valid ? Ids'(1) << ar_id : '0;
 
@@ -151,82 +146,35 @@ module mvr_vf_bmp_abort_formal #(
     line_ids = '0;
     for (int line = 0; line < Lines; line++) begin
       if (dut.line_pending_q[line]) line_ids[dut.line_id_q[line]] = 1'b1;
-      line_ahead[line] = LineW'(line) - dut.line_rd_q;
-    end
-    for (int slot = 0; slot < Depth; slot++) begin
-      slot_ahead[slot] = PtrW'(slot) - dut.u_queue.read_ptr;
-      queued[slot] = 32'(slot_ahead[slot]) < 32'(dut.u_queue.count);
-      new_lines[slot] = queued[slot] && dut.u_queue.entries[slot].new_line;
     end
   end
 
   ap_request_free :
-  assert property (@(posedge clk_i) !rst_ni || !dut.request || !dut.line_pending_q[dut.line_wr_q]);
-  ap_line_window :
-  assert property (@(posedge clk_i)
-      !rst_ni || dut.line_wr_q == dut.line_rd_q + dut.line_count_q[LineW-1:0]);
-  ap_line_count :
-  assert property (@(posedge clk_i) !rst_ni || 32'(dut.line_count_q) <= Lines);
+  assert property (@(posedge clk_i) !rst_ni || !dut.request || !dut.line_pending_q[dut.victim]);
   ap_filled_done :
   assert property (@(posedge clk_i) !rst_ni || (dut.line_filled_q & dut.line_pending_q) == '0);
-  ap_current_filled :
-  assert property (@(posedge clk_i)
-      !rst_ni || !dut.current_q || (dut.line_count_q != '0 && dut.line_filled_q[dut.line_rd_q]));
-  ap_count_queue :
-  assert property (@(posedge clk_i)
-      !rst_ni || flush_i || 32'(dut.line_count_q) == 32'(dut.current_q) + $countones(new_lines));
-  ap_head_current :
-  assert property (@(posedge clk_i)
-      !rst_ni || flush_i || !dut.queue_valid || !dut.queue_out.use_map || dut.queue_out.new_line ||
-      dut.current_q);
-  ap_tail_open :
-  assert property (@(posedge clk_i)
-      !rst_ni || flush_i || dut.u_queue.count == '0 || dut.block_open_q == (
-      dut.u_queue.entries[dut.u_queue.write_ptr-1'b1].use_map &&
-      !dut.u_queue.entries[dut.u_queue.write_ptr-1'b1].req.last));
-  ap_empty_open :
-  assert property (@(posedge clk_i)
-      !rst_ni || flush_i || dut.u_queue.count != '0 || !dut.block_open_q || dut.current_q);
-  ap_queue_ptr :
-  assert property (@(posedge clk_i) !rst_ni ||
-      (32'(dut.u_queue.count) <= Depth &&
-       dut.u_queue.write_ptr == dut.u_queue.read_ptr + dut.u_queue.count[PtrW-1:0]));
+  ap_queue_count :
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.queue_count) <= Depth);
   ap_queue_drain :
-  assert property (@(posedge clk_i) !rst_ni || !flush_i || dut.u_queue.count == '0 ||
-      32'(dut.u_queue.count) + 32'(flush_age_q) <= Depth);
+  assert property (@(posedge clk_i) !rst_ni || !flush_i || dut.queue_count == '0 ||
+      flush_age_q == '0);
   ap_busy_lines :
   assert property (@(posedge clk_i) !rst_ni || dut.busy_q == line_ids);
   ap_busy_split :
   assert property (@(posedge clk_i) !rst_ni || (dut.busy_q & ~flight_q) == waiting);
   ap_ar_line :
   assert property (@(posedge clk_i) !rst_ni || !ar_valid ||
-      (dut.line_pending_q[dut.line_wr_q-1'b1] && dut.line_id_q[dut.line_wr_q-1'b1] == ar_id));
+      (dut.line_pending_q[dut.ar_line_q] && dut.line_id_q[dut.ar_line_q] == ar_id));
   ap_wait_age :
   assert property (@(posedge clk_i)
       !rst_ni || !flush_i || !ar_valid || 32'(wait_q) == 32'(flush_age_q));
 
   for (genvar line = 0; line < Lines; line++) begin : g_line
-    ap_pending_window :
-    assert property (@(posedge clk_i) !rst_ni || !dut.line_pending_q[line] ||
-        32'(line_ahead[line]) < 32'(dut.line_count_q));
     for (genvar other = line + 1; other < Lines; other++) begin : g_other
       ap_ids_differ :
       assert property (@(posedge clk_i) !rst_ni || !dut.line_pending_q[line] ||
           !dut.line_pending_q[other] || dut.line_id_q[line] != dut.line_id_q[other]);
     end
-  end
-
-  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
-    localparam int unsigned Previous = (slot + Depth - 1) % Depth;
-
-    ap_new_line_map :
-    assert property (@(posedge clk_i) !rst_ni || !queued[slot] ||
-        !dut.u_queue.entries[slot].new_line || dut.u_queue.entries[slot].use_map);
-    ap_same_block :
-    assert property (@(posedge clk_i) !rst_ni || !queued[slot] ||
-        PtrW'(slot) == dut.u_queue.read_ptr ||
-        !dut.u_queue.entries[slot].use_map || dut.u_queue.entries[slot].new_line ||
-        (dut.u_queue.entries[Previous].use_map && !dut.u_queue.entries[Previous].req.last));
   end
 
   for (genvar id = 0; id < Ids; id++) begin : g_id

@@ -233,11 +233,11 @@ module mvr_vfetch_abort_formal #(
   ap_order_bound :
   assert property (@(posedge clk_i) !rst_ni || 32'(dut.order_count) <= 64);
   ap_skip_bound :
-  assert property (@(posedge clk_i) !rst_ni || 32'(dut.skip_count) <= 4);
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.skip_count) <= 8);
   ap_skip_age :
   assert property (@(posedge clk_i)
       !rst_ni || !dut.flush || dut.skip_count == '0 ||
-      32'(dut.skip_count) + 32'(flush_age_q) <= 4);
+      32'(dut.skip_count) + 32'(flush_age_q) <= 8);
   ap_packed_flushed :
   assert property (@(posedge clk_i) !rst_ni || !flush_q || !dut.flush || dut.packed_valid == '0);
   ap_abort_age :
@@ -251,39 +251,16 @@ module mvr_vfetch_abort_formal #(
   ap_port_lock :
   assert property (@(posedge clk_i) !rst_ni || !dut.run_q || ar_hold_q[0] == dut.ar0_lock_q);
 
-  // Walk the address generator to idle through its two multiplies
-  logic [1:0] addr_state;
-
-  assign addr_state = dut.u_addr.state_q;
-
+  // Empty the address generator in the first cycle of an abort
   ap_addr_dropped :
-  assert property (@(posedge clk_i) !rst_ni || !flush_q || !dut.flush || !dut.u_addr.req_valid_q);
-  ap_addr_row :
-  assert property (@(posedge clk_i) !rst_ni || $countones(
-      dut.u_addr.u_mul_row.valid_q
-  ) == 32'(addr_state == 2'd1));
-  ap_addr_line :
-  assert property (@(posedge clk_i) !rst_ni || $countones(
-      dut.u_addr.u_mul_line_vox.valid_q
-  ) == 32'(addr_state == 2'd2));
-  ap_addr_run :
-  assert property (@(posedge clk_i)
-      !rst_ni || !dut.flush || addr_state != 2'd3 ||
-      32'(flush_age_q) <= RowLatency + LineLatency + 1);
-
-  for (genvar stage = 0; stage < RowLatency; stage++) begin : g_row_stage
-    ap_addr_row_age :
-    assert property (@(posedge clk_i)
-        !rst_ni || !dut.flush || addr_state != 2'd1 || !dut.u_addr.u_mul_row.valid_q[stage] ||
-        32'(flush_age_q) <= stage);
-  end
-
-  for (genvar stage = 0; stage < LineLatency; stage++) begin : g_line_stage
-    ap_addr_line_age :
-    assert property (@(posedge clk_i)
-        !rst_ni || !dut.flush || addr_state != 2'd2 || !dut.u_addr.u_mul_line_vox.valid_q[stage] ||
-        32'(flush_age_q) <= RowLatency + stage);
-  end
+  assert property (@(posedge clk_i) !rst_ni || !flush_q || !dut.flush || dut.u_addr.idle_o);
+  ap_addr_setup :
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_addr.setup_count_q) == $countones(
+      {dut.u_addr.row_valid_q, dut.u_addr.line_valid_q}
+  ));
+  ap_addr_queue :
+  assert property (@(posedge clk_i) !rst_ni ||
+      32'(dut.u_addr.setup_count_q) + 32'(dut.u_addr.walk_count) <= 4);
 
   // Walk the opacity query to idle through its multiplier
   // No command is taken during an abort, so the multiplier gets at most the three
@@ -312,12 +289,12 @@ module mvr_vfetch_abort_formal #(
   ap_opq_order :
   assert property (@(posedge clk_i) !rst_ni ||
       (dut.u_opq.unasked_q <= dut.u_opq.unjudged_q && dut.u_opq.unjudged_q <= dut.u_opq.count_q &&
-       32'(dut.u_opq.count_q) <= 4));
+       32'(dut.u_opq.count_q) <= 8));
   ap_opq_range_bound :
-  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.range_count) <= 4);
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.range_count) <= 8);
   ap_opq_range_age :
   assert property (@(posedge clk_i) !rst_ni || !dut.flush || dut.u_opq.range_count == '0 ||
-      32'(dut.u_opq.range_count) + 32'(flush_age_q) <= 4);
+      32'(dut.u_opq.range_count) + 32'(flush_age_q) <= 8);
   ap_opq_stale :
   assert property (@(posedge clk_i) !rst_ni || !dut.u_opq.stale_q ||
       (dut.flush && dut.u_opq.count_q == '0));

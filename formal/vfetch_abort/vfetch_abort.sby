@@ -15,10 +15,10 @@
 # cut to free values, and the fetch runs with 2 outstanding bursts per port.
 # rob: one reorder buffer at the built size (32 entries, 4-bit IDs, 16
 # outstanding bursts of up to 8 beats), unbounded by k-induction (depth 12).
-# bmp: the bitmap lookup at the built size (4 lines, a 16-entry wait queue),
-# unbounded by k-induction (depth 4), for any order of first and last marks on
-# the bricks. The harness checks the wait queue's entries, so the queue is read
-# as flops rather than as a memory.
+# bmp: the bitmap lookup at the built size (32 lines, a 32-entry wait queue),
+# unbounded by k-induction (depth 4), for any bricks, strip marks and neighbour
+# masks. The line buffer and the wait queue are read as flops rather than as
+# memories.
 # fetch: the whole fetch, unbounded by k-induction (depth 4). The induction rests
 # on invariants of the opacity query (its multiplier and the answers due) and of the
 # skip-decision queue, which are also assertions in the RTL.

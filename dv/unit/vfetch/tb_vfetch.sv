@@ -9,6 +9,7 @@ module tb_vfetch;
   localparam int StripW = CFG_DEFAULT.strip_w;
   localparam int Watchdog = 800_000;
   localparam int AbortBound = 1500;
+  localparam real LookupTarget = 1.0;
 
   typedef struct {
     brick_pos_t                        pos;
@@ -307,6 +308,9 @@ module tb_vfetch;
   int own_bricks;
   int own_blocks;
   int miss_cycles;
+  int last_miss_cycles;
+  int line_wait_cycles;
+  int last_line_wait_cycles;
 
   always @(posedge clk) begin
     if (rst_n && dut.map_valid && dut.map_ready) begin
@@ -314,6 +318,9 @@ module tb_vfetch;
       if (dut.map_req.last) own_blocks++;
     end
     if (rst_n && dut.u_bmp.in_valid_i && dut.u_bmp.miss_found) miss_cycles++;
+    if (rst_n && ((dut.u_bmp.in_valid_i && (dut.u_bmp.miss_found || dut.u_bmp.clear)) ||
+                  (dut.u_bmp.queue_valid && !(&dut.u_bmp.head_ready))))
+      line_wait_cycles++;
   end
 
   // Count the questions asked while the brick walk is busy with an earlier block, and the
@@ -758,7 +765,10 @@ module tb_vfetch;
     end
     own_bricks = 0;
     own_blocks = 0;
+    last_miss_cycles = miss_cycles;
+    last_line_wait_cycles = line_wait_cycles;
     miss_cycles = 0;
+    line_wait_cycles = 0;
     map_error_bricks = 0;
     map_errors_seen  = 0;
     last_job_bricks  = bricks_seen;
@@ -859,6 +869,25 @@ module tb_vfetch;
     if (cycles_per_brick > 6.0) begin
       $error("brick rate %0.2f cycles per brick misses the target", cycles_per_brick);
       failures++;
+    end
+
+    // Bitmap lookup rate with every brick empty, so that no brick read hides it
+    // Every cycle beyond one per brick must be a cycle in which the lookup waited for a
+    // line read to be issued or to return, or emptied its lines at a strip start.
+    foreach (majors[m]) begin
+      real rate;
+      plan_job(FMT_U16, majors[m], 96, 64, 32, 1'b1, 0, 0);
+      finish_job($sformatf("lookup rate %s", majors[m].name()));
+      cycles_per_brick = real'(last_brick_cycle - first_brick_cycle) / real'(last_job_bricks - 1);
+      rate = real'(last_brick_cycle - first_brick_cycle - longint'(last_line_wait_cycles)) /
+          real'(last_job_bricks - 1);
+      $display("[%0t] lookup rate %s: %0.2f cycles per brick, %0.2f without the %0d cycles waiting for lines",
+               $time, majors[m].name(), cycles_per_brick, rate, last_line_wait_cycles);
+      if (rate > LookupTarget) begin
+        $error("lookup rate %0.2f cycles per brick misses the target of %0.2f", rate,
+               LookupTarget);
+        failures++;
+      end
     end
     mem_mode = MEM_RANDOM;
     ready_always = 1'b0;

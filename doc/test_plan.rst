@@ -133,7 +133,7 @@ and a failed, undecided or broken task fails the run.
    * - ``vfetch_abort`` rob and rob_slow
      - Reorder buffer idle within 20 and 176 cycles of an abort
      - Unbounded (k-induction, k = 12)
-   * - ``vfetch_abort`` bmp
+   * - ``vfetch_abort`` bmp (32 lines, 32 waiting bricks)
      - Bitmap lookup idle within 20 cycles of an abort
      - Unbounded (k-induction, k = 4)
    * - ``vfetch_abort`` fetch and fetch_slow
@@ -559,13 +559,21 @@ Empty-brick and opacity skipping
    * - Early strip stop when every row is opaque
      - ``top/term_stop``
      - ``ok_term_skip``
-   * - Footprint occupancy from one lookup per run of bitmap bits, with only empty
-       neighbouring bricks of used columns sent to the slice buffer
+   * - Footprint occupancy of each brick and its eight neighbours sent with the brick,
+       empty neighbours only for bricks not skipped
      - ``unit/vfetch`` (the expected brick stream of every skip job)
      - ``ok_skip_en``
-   * - Opacity questions of several blocks in flight, overlapping the brick walk
+   * - Bitmap lookup of one brick a cycle whenever its lines are in the line buffer, each
+       line read once per strip while it stays in the buffer
+     - ``unit/vfetch`` (the lookup rate jobs of every major axis with an empty bitmap
+       and a 40-cycle memory, which count the cycles spent waiting for line reads and
+       report the line reads of each job)
+     - ``ok_skip_en``
+   * - Opacity questions of several blocks in flight, overlapping the brick walk, and a
+       dense job no slower with ``term_skip``
      - ``unit/vfetch`` (the opacity jobs count the questions asked during the walk of
-       an earlier block and the blocks held at once)
+       an earlier block and require four blocks held at once. A dense job is walked
+       with and without ``term_skip`` against the 40-cycle memory.)
      - ``ok_term_skip``
    * - Skipping on takes no more cycles than skipping off on the same jobs
      - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run),

@@ -64,12 +64,13 @@ module mvr_vf_opq #(
   logic [EntryW-1:0] ask_q;
   logic [EntryW-1:0] judge_q;
   logic [EntryW-1:0] head_q;
+  logic [EntryW-1:0] retire_q;
   logic [CountW-1:0] count_q;
+  logic [CountW-1:0] waiting_q;
   logic [CountW-1:0] unasked_q;
   logic [CountW-1:0] unjudged_q;
   logic [PendW-1:0] pending_q;
   logic stale_q;
-  logic [SlotW-1:0] slot_q;
 
   logic accept;
   logic wanted;
@@ -80,6 +81,7 @@ module mvr_vf_opq #(
   logic judge_step;
   logic judge_done;
   logic out_fire;
+  logic retire;
   logic strip_stopped;
 
   // Query only blocks that fetch bricks in a composite job with term_skip
@@ -93,79 +95,67 @@ module mvr_vf_opq #(
   // A sample's footprint reaches one step past its interpolation cell on both sides, so
   // a plane one step outside pm_first .. pm_last can still read the layer's voxels. The
   // multiplier takes Fy and then Fx of both end planes on four cycles in a row.
-  logic [1:0] mul_index_q;
-  logic mul_busy_q;
-  logic [2:0] mul_due_q;
+  localparam int unsigned MulLatency = mul_latency(PlaneW, POS_W, 1'b1);
+  localparam int unsigned DueW = $clog2(MulLatency + 1);
+
+  logic [DueW-1:0] mul_due_q;
   logic mul_in;
   logic mul_valid;
-  logic [1:0] result_index_q;
-  logic signed [PlaneW-1:0] mul_plane;
-  pos_t mul_step;
-  pos_t mul_base;
-  logic signed [ProdW-1:0] product;
-  logic signed [ProdW-1:0] offset;
-  wide_t plane_cell;
-  plane_idx_t mul_first;
-  plane_idx_t mul_last;
-  block_cmd_t mul_cmd_q;
+  logic signed [PlaneW-1:0] plane_first;
+  logic signed [PlaneW-1:0] plane_last;
+  logic signed [3:0][ProdW-1:0] product;
+  logic [3:0] product_valid;
   wide_t edge_q[4];
   logic bounds_due_q;
 
-  // Take a block while a place is free, no stale product or answer is due, and the
-  // multiplier is between blocks
-  assign cmd_ready_o = !flush_i && !stale_q && !mul_busy_q && count_q != CountW'(DEPTH);
+  // Take a block while a place is free and no stale product or answer is due
+  assign cmd_ready_o = !flush_i && !stale_q && count_q != CountW'(DEPTH);
   assign accept = cmd_valid_i && cmd_ready_o;
-  assign mul_in = (accept && wanted) || mul_busy_q;
-  assign mul_first = mul_busy_q ? mul_cmd_q.pm_first : cmd_i.pm_first;
-  assign mul_last = mul_busy_q ? mul_cmd_q.pm_last : cmd_i.pm_last;
+  assign mul_in = accept && wanted;
+  assign plane_first = PlaneW'(cmd_i.pm_first) - PlaneW'(1 << job_cfg_i.desc.ss_log2);
+  assign plane_last = PlaneW'(cmd_i.pm_last) + PlaneW'(1 << job_cfg_i.desc.ss_log2);
 
-  always_comb begin
-    if (mul_index_q[0]) mul_plane = PlaneW'(mul_last) + PlaneW'(1 << job_cfg_i.desc.ss_log2);
-    else mul_plane = PlaneW'(mul_first) - PlaneW'(1 << job_cfg_i.desc.ss_log2);
-    mul_step = mul_index_q[1] ? job_cfg_i.setup.dax : job_cfg_i.setup.day;
+  // Form Fy and then Fx of both end planes side by side
+  for (genvar term = 0; term < 4; term++) begin : g_mul
+    mvr_mul #(
+        .A_W   (PlaneW),
+        .B_W   (POS_W),
+        .SIGNED(1'b1)
+    ) u_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(mul_in),
+        .a_i    (term % 2 == 0 ? plane_first : plane_last),
+        .b_i    (term < 2 ? job_cfg_i.setup.day : job_cfg_i.setup.dax),
+        .valid_o(product_valid[term]),
+        .p_o    (product[term])
+    );
   end
 
-  mvr_mul #(
-      .A_W   (PlaneW),
-      .B_W   (POS_W),
-      .SIGNED(1'b1)
-  ) u_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(mul_in),
-      .a_i    (mul_plane),
-      .b_i    (mul_step),
-      .valid_o(mul_valid),
-      .p_o    (product)
-  );
-
-  // Take the cell of each product, y first
-  assign mul_base = result_index_q[1] ? job_cfg_i.setup.x0 + job_cfg_i.setup.ax0 :
-      job_cfg_i.setup.y0 + job_cfg_i.setup.ay0;
-  assign offset = ProdW'(mul_base) + product;
-  assign plane_cell = wide_t'(offset >>> POS_FRAC);
+  assign mul_valid = product_valid[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mul_index_q    <= '0;
-      mul_busy_q     <= 1'b0;
-      mul_due_q      <= '0;
-      result_index_q <= '0;
-      bounds_due_q   <= 1'b0;
+      mul_due_q    <= '0;
+      bounds_due_q <= 1'b0;
     end else begin
-      if (mul_in) begin
-        mul_index_q <= mul_index_q + 1'b1;
-        mul_busy_q  <= mul_index_q != 2'd3;
-      end
-      mul_due_q <= mul_due_q + 3'(mul_in) - 3'(mul_valid);
-      if (mul_valid) result_index_q <= result_index_q + 1'b1;
-      bounds_due_q <= mul_valid && result_index_q == 2'd3 && !flush_i && !stale_q;
+      mul_due_q    <= mul_due_q + DueW'(mul_in) - DueW'(mul_valid);
+      bounds_due_q <= mul_valid && !flush_i && !stale_q;
     end
   end
 
+  // Take the cell of each product
   always_ff @(posedge clk_i) begin
-    if (accept && wanted) mul_cmd_q <= cmd_i;
-    if (mul_valid) edge_q[result_index_q] <= plane_cell;
+    if (mul_valid) begin
+      for (int unsigned term = 0; term < 4; term++) begin
+        pos_t base;
+        logic signed [ProdW-1:0] offset;
+        base = term < 2 ? job_cfg_i.setup.y0 + job_cfg_i.setup.ay0 :
+            job_cfg_i.setup.x0 + job_cfg_i.setup.ax0;
+        offset = ProdW'(base) + product[term];
+        edge_q[term] <= wide_t'(offset >>> POS_FRAC);
+      end
+    end
   end
 
   // Name the oldest block still waiting for its plane offsets
@@ -251,10 +241,10 @@ module mvr_vf_opq #(
   // its answers.
   always_comb begin
     answer_found = 1'b0;
-    answer_slot  = head_q;
+    answer_slot  = retire_q;
     for (int unsigned age = 0; age < DEPTH; age++) begin
       logic [EntryW-1:0] slot;
-      slot = head_q + EntryW'(age);
+      slot = retire_q + EntryW'(age);
       if (!answer_found && CountW'(age) < count_q &&
           entry_q[slot].answered != entry_q[slot].asked) begin
         answer_found = 1'b1;
@@ -267,13 +257,9 @@ module mvr_vf_opq #(
   // Judge
   // ---------------------------------------------------------------------
 
-  // Judge one brick column a cycle from the opaque rays of all queried beams
+  // Judge every brick column of a block in one cycle from the opaque rays of all its beams
   entry_t judge_entry;
-  wide_t brick_x;
-  wide_t ray_low;
-  wide_t ray_high;
-  logic [RAYS-1:0] needed;
-  logic column_opaque;
+  logic [SLOTS-1:0] column_opaque;
   logic [SlotW-1:0] judge_slots;
   logic judge_ready;
 
@@ -283,22 +269,28 @@ module mvr_vf_opq #(
       judge_entry.answered == judge_entry.beams;
 
   always_comb begin
-    brick_x  = wide_t'({judge_entry.cmd.bx_first + brick_idx_t'(slot_q), 2'b00});
-    ray_low  = brick_x + judge_entry.col_low;
-    ray_high = brick_x + judge_entry.col_high;
-    if (ray_low < 0) ray_low = '0;
-    if (ray_high > judge_entry.rays_last) ray_high = judge_entry.rays_last;
-    needed = '0;
-    for (int unsigned ray = 0; ray < RAYS; ray++) begin
-      if (wide_t'(ray) >= ray_low && wide_t'(ray) <= ray_high) needed[ray] = 1'b1;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      wide_t brick_x;
+      wide_t ray_low;
+      wide_t ray_high;
+      logic [RAYS-1:0] needed;
+      brick_x  = wide_t'({judge_entry.cmd.bx_first + brick_idx_t'(slot), 2'b00});
+      ray_low  = brick_x + judge_entry.col_low;
+      ray_high = brick_x + judge_entry.col_high;
+      if (ray_low < 0) ray_low = '0;
+      if (ray_high > judge_entry.rays_last) ray_high = judge_entry.rays_last;
+      needed = '0;
+      for (int unsigned ray = 0; ray < RAYS; ray++) begin
+        if (wide_t'(ray) >= ray_low && wide_t'(ray) <= ray_high) needed[ray] = 1'b1;
+      end
+      column_opaque[slot] = judge_entry.wanted && judge_entry.beams != '0 &&
+          SlotW'(slot) < judge_slots && ray_low <= ray_high &&
+          (needed & ~opaque_q[judge_q]) == '0;
     end
-    column_opaque = judge_entry.wanted && judge_entry.beams != '0 && ray_low <= ray_high &&
-        (needed & ~opaque_q[judge_q]) == '0;
   end
 
-  // A block that asks nothing is judged in one cycle with nothing to skip
   assign judge_step = judge_ready;
-  assign judge_done = judge_ready && (judge_entry.beams == '0 || slot_q == judge_slots - 1'b1);
+  assign judge_done = judge_ready;
 
   // ---------------------------------------------------------------------
   // Entries
@@ -312,11 +304,12 @@ module mvr_vf_opq #(
       ask_q     <= '0;
       judge_q   <= '0;
       head_q    <= '0;
+      retire_q  <= '0;
       count_q   <= '0;
+      waiting_q <= '0;
       unasked_q <= '0;
       unjudged_q <= '0;
       pending_q <= '0;
-      slot_q    <= '0;
       for (int unsigned slot = 0; slot < DEPTH; slot++) begin
         entry_q[slot]  <= '0;
         opaque_q[slot] <= '0;
@@ -331,10 +324,11 @@ module mvr_vf_opq #(
         ask_q     <= '0;
         judge_q   <= '0;
         head_q    <= '0;
+        retire_q  <= '0;
         count_q   <= '0;
+        waiting_q <= '0;
         unasked_q <= '0;
         unjudged_q <= '0;
-        slot_q    <= '0;
         for (int unsigned slot = 0; slot < DEPTH; slot++) entry_q[slot].ranged <= 1'b0;
       end else begin
         // Take a block
@@ -370,15 +364,14 @@ module mvr_vf_opq #(
           opaque_q[answer_slot] <= opaque_q[answer_slot] & rsp_rays_i;
         end
 
-        if (judge_step) begin
-          skip_q[judge_q][slot_q] <= column_opaque;
-          slot_q <= judge_done ? '0 : slot_q + 1'b1;
-        end
+        if (judge_step) skip_q[judge_q] <= column_opaque;
         if (judge_done) judge_q <= judge_q + 1'b1;
 
         if (out_fire) head_q <= head_q + 1'b1;
+        if (retire) retire_q <= retire_q + 1'b1;
 
-        count_q    <= count_q + CountW'(accept) - CountW'(out_fire);
+        count_q    <= count_q + CountW'(accept) - CountW'(retire);
+        waiting_q  <= waiting_q + CountW'(accept) - CountW'(out_fire);
         unasked_q  <= unasked_q + CountW'(accept) - CountW'(ask_done);
         unjudged_q <= unjudged_q + CountW'(accept) - CountW'(judge_done);
       end
@@ -389,22 +382,30 @@ module mvr_vf_opq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stale_q <= 1'b0;
     else stale_q <= (flush_i || stale_q) && !(pending_q == PendW'(rsp_valid_i) &&
-        mul_due_q == 3'(mul_valid) && !mul_busy_q);
+        mul_due_q == DueW'(mul_valid));
   end
 
   // Drop every brick of a strip whose rays are all opaque
   assign strip_stopped = job_cfg_i.desc.term_skip && strip_done_i &&
       strip_done_seq_i == entry_q[head_q].cmd.strip_seq;
 
-  assign out_valid_o = !flush_i && count_q > unjudged_q;
+  // Give out the oldest block at once, judged or not
+  // A block whose answers are not all in yet skips no brick, so the brick walk never waits
+  // for the compositor. It stays held until its answers have been taken.
+  logic head_judged;
+
+  assign head_judged = waiting_q > unjudged_q;
+  assign retire = !flush_i && count_q > waiting_q && count_q > unjudged_q;
+  assign out_valid_o = !flush_i && waiting_q != '0;
   assign out_o = entry_q[head_q].cmd;
-  assign out_skip_o = out_o.flush || out_o.empty ? '0 : (strip_stopped ? '1 : skip_q[head_q]);
-  assign idle_o = count_q == '0 && !range_valid && mul_due_q == '0 && !mul_busy_q && !stale_q;
+  assign out_skip_o = out_o.flush || out_o.empty ? '0 :
+      (strip_stopped ? '1 : (head_judged ? skip_q[head_q] : '0));
+  assign idle_o = count_q == '0 && !range_valid && mul_due_q == '0 && !stale_q;
 
   // Fields read elsewhere
   logic unused_cfg;
-  assign unused_cfg = ^{job_cfg_i, range_count, range_ready, mul_cmd_q, range_cmd, ask_entry,
-                       judge_entry};
+  assign unused_cfg = ^{job_cfg_i, range_count, range_ready, range_cmd, ask_entry, judge_entry,
+                       product_valid};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) bounds_due_q |-> range_valid)
@@ -429,7 +430,7 @@ module mvr_vf_opq #(
   else $error("brick window wider than the skip vector");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) unasked_q <= unjudged_q &&
-                   unjudged_q <= count_q)
+                   unjudged_q <= count_q && waiting_q <= count_q)
   else $error("blocks out of order between asking, judging and output");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -440,16 +441,9 @@ module mvr_vf_opq #(
 
   // Multiplier bookkeeping, also the abort proof's invariants
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(mul_due_q) == $countones(
-      u_mul.valid_q
+      g_mul[0].u_mul.valid_q
   ))
   else $error("products due differ from the multiplier's pipeline");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_busy_q == (mul_index_q != '0))
-  else $error("multiplier busy out of step with its operand index");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mul_index_q == result_index_q + 2'(mul_due_q))
-  else $error("product index out of step with the operand index");
 
   // Count the cycles of a flush
   int unsigned flush_cycles;
@@ -460,18 +454,14 @@ module mvr_vf_opq #(
     else flush_cycles <= flush_cycles + 1;
   end
 
-  // Drain within three cycles of the multiplier's latency during a flush
+  // Drain within the multiplier's latency during a flush
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && flush_cycles != 0 |->
                    count_q == '0)
   else $error("blocks kept through a flush");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && mul_busy_q |->
-                   flush_cycles < 32'(mul_index_q))
-  else $error("multiplier took a new command during a flush");
-
-  for (genvar stage = 0; stage < mul_latency(PlaneW, POS_W, 1'b1); stage++) begin : g_mul_stage
-    assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && u_mul.valid_q[stage] |->
-                     flush_cycles <= stage + 3)
+  for (genvar stage = 0; stage < MulLatency; stage++) begin : g_mul_stage
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flush_i && g_mul[0].u_mul.valid_q[stage] |-> flush_cycles <= stage)
     else $error("product still in the multiplier late in a flush");
   end
 `endif

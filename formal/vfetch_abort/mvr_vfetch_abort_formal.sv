@@ -262,27 +262,16 @@ module mvr_vfetch_abort_formal #(
   assert property (@(posedge clk_i) !rst_ni ||
       32'(dut.u_addr.setup_count_q) + 32'(dut.u_addr.walk_count) <= 4);
 
-  // Walk the opacity query to idle through its multiplier
-  // No command is taken during an abort, so the multiplier gets at most the three
-  // products left of the one before it and is empty three cycles past its latency.
+  // Walk the opacity query to idle through its multipliers
+  // No command is taken during an abort, so the multipliers are empty after their latency.
   localparam int unsigned OpqMulLatency = mvr_pkg::mul_latency(
       mvr_pkg::PLANE_W + 2, mvr_pkg::POS_W, 1'b1
   );
 
   ap_opq_due :
   assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.mul_due_q) == $countones(
-      dut.u_opq.u_mul.valid_q
+      dut.u_opq.g_mul[0].u_mul.valid_q
   ));
-  ap_opq_busy :
-  assert property (@(posedge clk_i)
-      !rst_ni || dut.u_opq.mul_busy_q == (dut.u_opq.mul_index_q != '0));
-  ap_opq_index :
-  assert property (@(posedge clk_i) !rst_ni ||
-      dut.u_opq.mul_index_q == dut.u_opq.result_index_q + 2'(dut.u_opq.mul_due_q));
-  ap_opq_busy_age :
-  assert property (@(posedge clk_i)
-      !rst_ni || !dut.flush || !dut.u_opq.mul_busy_q ||
-      32'(flush_age_q) < 32'(dut.u_opq.mul_index_q));
   ap_opq_held :
   assert property (@(posedge clk_i)
       !rst_ni || !dut.flush || flush_age_q == '0 || dut.u_opq.count_q == '0);
@@ -313,8 +302,8 @@ module mvr_vfetch_abort_formal #(
   for (genvar stage = 0; stage < OpqMulLatency; stage++) begin : g_opq_stage
     ap_opq_stage_age :
     assert property (@(posedge clk_i)
-        !rst_ni || !dut.flush || !dut.u_opq.u_mul.valid_q[stage] ||
-        32'(flush_age_q) <= stage + 3);
+        !rst_ni || !dut.flush || !dut.u_opq.g_mul[0].u_mul.valid_q[stage] ||
+        32'(flush_age_q) <= stage);
   end
 
   // Issue no address during an abort but one already waiting on the port, and take every beat

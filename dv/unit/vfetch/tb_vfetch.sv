@@ -14,6 +14,8 @@ module tb_vfetch;
   typedef struct {
     brick_pos_t                        pos;
     neighbours_t                       near_empty;
+    bit                                maybe_fetched;
+    logic [BRICK_VOX-1:0][VOXEL_W-1:0] fetched_voxels;
     logic                              skipped;
     logic                              poisoned;
     logic [BRICK_VOX-1:0][VOXEL_W-1:0] voxels;
@@ -117,6 +119,8 @@ module tb_vfetch;
   int            errors_seen       [2];
   int            strays_seen       [2] = '{0, 0};
   int            map_reads;
+  int            optional_fetch    [2]      [axi_addr_t][$];
+  int            opaque_fetched;
   int            map_error_bricks;
   int            map_errors_seen;
   bit            bad_lines         [int];
@@ -222,7 +226,7 @@ module tb_vfetch;
   endfunction
 
   // Shear constants as the view setup forms them for a random sy, in Q.28
-  task automatic plan_opacity(int dims[3], int strips);
+  task automatic plan_opacity(int dims[3], int strips, bit dense);
     longint sx;
     longint sy;
     longint planes;
@@ -266,6 +270,11 @@ module tb_vfetch;
     end
     opaque_done_seq   = opaque_seq_base + $urandom_range(strips - 1, 0);
     opaque_strip_done = 1'b1;
+    // Leave every ray of a dense job transparent
+    if (dense) begin
+      foreach (opaque_rows[strip, v]) opaque_rows[strip][v] = '0;
+      opaque_strip_done = 1'b0;
+    end
     $display("[%0t] opacity: SS %0d, sy %0d, %0d rows, strip %0d done", $time, ss, sy,
              opaque_height, opaque_done_seq - opaque_seq_base);
   endtask
@@ -405,7 +414,8 @@ module tb_vfetch;
   // Set up one job: its bitmap, errors, block commands and expected bricks
   task automatic plan_job(vox_fmt_e format, axis_e major, int nx, int ny, int nz, bit skip,
                         int error_permille, int occupancy_percent, bit map_errors = 1'b0,
-                        bit opacity = 1'b0, bit sparse = 1'b0, bit map_long = 1'b0);
+                        bit opacity = 1'b0, bit sparse = 1'b0, bit map_long = 1'b0,
+                        bit dense = 1'b0);
     int dims[3];
     int grid[3];
     int strips;
@@ -426,6 +436,9 @@ module tb_vfetch;
     opaque_rows.delete();
     opaque_strip_done = 1'b0;
     opaque_seq_base += 100;
+    optional_fetch[0].delete();
+    optional_fetch[1].delete();
+    opaque_fetched = 0;
 
     // Occupancy bitmap, built only when the job reads it
     bricks_total = ceil4(nx) * ceil4(ny) * ceil4(nz);
@@ -476,7 +489,7 @@ module tb_vfetch;
     foreach (grid[i]) grid[i] = ceil4(dims[i]);
     strips = (grid[0] - 2) / StripBricks + 1;
     if (strips < 1) strips = 1;
-    if (opacity) plan_opacity(dims, strips);
+    if (opacity) plan_opacity(dims, strips, dense);
 
     for (int strip = 0; strip < strips; strip++) begin
       int base_first;
@@ -529,8 +542,14 @@ module tb_vfetch;
               e.skipped = (skip && !occupied) || block_opaque;
               e.poisoned = 1'b0;
               e.voxels = '0;
+              e.maybe_fetched = 1'b0;
               if (block_opaque) begin
-                // Bricks of an opaque block are not fetched
+                // A block that leaves the query before its answers are in is fetched whole
+                int port;
+                port = ((ox / 8) * 8 + (ox + oy + oz) % 8) % 2;
+                e.maybe_fetched = 1'b1;
+                for (int v = 0; v < BRICK_VOX; v++) e.fetched_voxels[v] = normalise(format, addr, v);
+                optional_fetch[port][addr].push_back(strip);
               end else if (skip && bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
                 e.skipped  = 1'b0;
                 e.poisoned = 1'b1;
@@ -630,6 +649,12 @@ module tb_vfetch;
         failures++;
       end else begin
         e = expect_queue.pop_front();
+        // Take a brick of a block given out unjudged as fetched
+        if (e.maybe_fetched && !brick.skipped) begin
+          e.skipped = 1'b0;
+          e.voxels = e.fetched_voxels;
+          opaque_fetched++;
+        end
         if (brick.pos != e.pos || brick.peek || brick.near_empty != e.near_empty ||
             brick.skipped != e.skipped || brick.poisoned != e.poisoned ||
             brick.voxels != e.voxels) begin
@@ -664,7 +689,19 @@ module tb_vfetch;
       end else if (!stop_checks) begin
         expect_fetch_t f;
         string key;
-        if (fetch_queue[port].size() == 0) begin
+        if ((fetch_queue[port].size() == 0 || fetch_queue[port][0].addr != req.ar.addr) &&
+            optional_fetch[port].exists(req.ar.addr) &&
+            optional_fetch[port][req.ar.addr].size() != 0) begin
+          f = '{addr: req.ar.addr, strip: optional_fetch[port][req.ar.addr].pop_front()};
+          strip_expected[f.strip]++;
+          key = $sformatf("%0d:%h", f.strip, req.ar.addr);
+          if (strip_seen.exists(key)) begin
+            $error("strip %0d fetched brick %h twice", f.strip, req.ar.addr);
+            failures++;
+          end
+          strip_seen[key] = 1'b1;
+          strip_fetched[f.strip]++;
+        end else if (fetch_queue[port].size() == 0) begin
           $error("port %0d: unexpected fetch of %h", port, req.ar.addr);
           failures++;
         end else begin
@@ -845,14 +882,16 @@ module tb_vfetch;
                24, 9), 1'b0, 0, 100, 1'b0, 1'b1);
       $display("[%0t] %0d bricks expected skipped as opaque", $time, opaque_blocks);
       finish_job($sformatf("opacity %s", majors[m].name()));
+      $display("[%0t] %0d of them fetched, their blocks given out before their answers were in",
+               $time, opaque_fetched);
       $display("[%0t] %0d queries answered, %0d of them during the walk of an earlier block, at most %0d blocks held",
                $time, opaque_queries, opaque_ahead, opaque_held_max);
-      if (opaque_ahead == 0 || opaque_held_max < 3) begin
-        $error("opacity queries never overlapped the brick walk or held three blocks");
+      if (opaque_ahead == 0 || opaque_held_max < 4) begin
+        $error("opacity queries never overlapped the brick walk or held four blocks");
         failures++;
       end
-      if (opaque_blocks == 0) begin
-        $error("no brick was opaque");
+      if (opaque_blocks == 0 || opaque_fetched == opaque_blocks) begin
+        $error("no brick was skipped as opaque");
         failures++;
       end
     end
@@ -889,6 +928,41 @@ module tb_vfetch;
         failures++;
       end
     end
+
+    // A dense job with term_skip takes no more cycles than the same job without it
+    begin
+      block_cmd_t    saved_cmds[$];
+      expect_brick_t saved_bricks[$];
+      expect_fetch_t saved_fetches[2][$];
+      int            saved_strips[int];
+      longint        start;
+      longint        with_skip;
+      longint        without_skip;
+      plan_job(FMT_U16, AXIS_Z, 64, 48, 24, 1'b0, 0, 100, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
+      saved_cmds = cmd_queue;
+      saved_bricks = expect_queue;
+      saved_fetches = fetch_queue;
+      saved_strips = strip_expected;
+      start = cycle;
+      finish_job("dense term_skip");
+      with_skip = last_brick_cycle - start;
+      job_cfg.desc.term_skip = 1'b0;
+      expect_queue = saved_bricks;
+      fetch_queue = saved_fetches;
+      strip_expected = saved_strips;
+      cmd_queue = saved_cmds;
+      start = cycle;
+      finish_job("dense plain");
+      without_skip = last_brick_cycle - start;
+      $display("[%0t] dense job: last brick after %0d cycles with term_skip, %0d without",
+               $time, with_skip, without_skip);
+      if (with_skip > without_skip) begin
+        $error("dense job slower with term_skip: %0d cycles against %0d", with_skip,
+               without_skip);
+        failures++;
+      end
+    end
+    job_cfg = '0;
     mem_mode = MEM_RANDOM;
     ready_always = 1'b0;
 
@@ -975,9 +1049,11 @@ module tb_vfetch;
 
     // Beats on the ID of a waiting read address, of bitmap lines and of bricks, are dropped as
     // stray beats, and every brick arrives whole
+    // The line buffer reads few lines, so the job is one whose lines are read again for
+    // each layer.
     early_left = 200;
     strays_seen = '{0, 0};
-    plan_job(FMT_U12, AXIS_Y, 40, 36, 24, 1'b1, 0, 70);
+    plan_job(FMT_U12, AXIS_X, 96, 64, 32, 1'b1, 0, 70);
     finish_job("early beats");
     early_left = 0;
     $display("[%0t] early beats: %0d on bitmap lines, %0d/%0d on bricks, %0d/%0d stray events",

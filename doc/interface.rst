@@ -835,12 +835,12 @@ The fetch asks the compositor for one beam per cycle, each question naming the s
 sequence number of its block. The compositor answers in order, and only for the strip
 whose samples are entering it. A question about any other strip answers that no ray is
 opaque. The fetch holds up to eight blocks between the traversal and the brick walk. It
-asks about a block as soon as the block's plane offsets are known (four cycles after the
-block is taken, one block every four cycles), and judges one brick column per cycle once
-all of the block's answers are in. Asking, answering and judging overlap for the blocks
-held, and none of them waits for the slice buffer. The query therefore keeps pace with a
-walk that spends at least as many cycles on a block as the block has beams, and its
-latency is hidden behind the bricks of the blocks before it.
+takes one block a cycle, asks about a block as soon as the block's plane offsets are
+known, and judges all brick columns of a block in the cycle after its last answer.
+Asking, answering and judging overlap for the blocks held, and none of them waits for the
+slice buffer. The brick walk takes the oldest block whenever it is free. A block whose
+answers are not all in by then skips no brick for opacity, and it stays held until its
+answers have been taken, so the query never delays the walk.
 
 Because a ray's flag is never cleared within its strip, an answer given early can only
 call fewer rays opaque than a later one, and a block of a strip that the compositor has

@@ -149,8 +149,12 @@ module mvr_vf_bmp #(
     end
   end
 
-  // Choose the line allocated longest ago that no waiting brick needs
+  // Replace the line allocated longest ago, passing over the lines of the brick itself
+  // The choice depends on the lookup order alone, so that the line reads and their error
+  // counts do not change with response timing. A line that a waiting brick still needs is
+  // not passed over but waited for.
   logic             victim_found;
+  logic             victim_free;
   logic [LineW-1:0] victim;
 
   always_comb begin
@@ -159,11 +163,12 @@ module mvr_vf_bmp #(
     for (int unsigned step = 0; step < LINES; step++) begin
       logic [LineW-1:0] line;
       line = victim_q + LineW'(step);
-      if (!victim_found && !line_held_q[line] && !line_pending_q[line] && !protect[line]) begin
+      if (!victim_found && !protect[line]) begin
         victim_found = 1'b1;
         victim       = line;
       end
     end
+    victim_free = victim_found && !line_held_q[victim] && !line_pending_q[victim];
   end
 
   // Issue one missing line a cycle, and queue the brick once all its lines are known
@@ -180,7 +185,7 @@ module mvr_vf_bmp #(
   logic [SeqW-1:0] queue_count;
 
   assign clear = in_valid_i && in_i.fresh && job_cfg_i.desc.skip_en && !cleared_q && !flush_i;
-  assign request = in_valid_i && !flush_i && !clear && miss_found && victim_found && id_found &&
+  assign request = in_valid_i && !flush_i && !clear && miss_found && victim_free && id_found &&
       (!ar_valid_q || ar_ready_i);
   assign in_ready_o = !flush_i && !clear && queue_ready && !miss_found;
   assign in_fire = in_valid_i && in_ready_o;

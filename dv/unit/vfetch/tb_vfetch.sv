@@ -119,6 +119,8 @@ module tb_vfetch;
   int            errors_seen       [2];
   int            strays_seen       [2] = '{0, 0};
   int            map_reads;
+  int            last_map_reads;
+  int            last_map_errors;
   int            optional_fetch    [2]      [axi_addr_t][$];
   int            opaque_fetched;
   int            map_error_bricks;
@@ -806,6 +808,8 @@ module tb_vfetch;
     last_line_wait_cycles = line_wait_cycles;
     miss_cycles = 0;
     line_wait_cycles = 0;
+    last_map_reads   = map_reads;
+    last_map_errors  = map_errors_seen;
     map_error_bricks = 0;
     map_errors_seen  = 0;
     last_job_bricks  = bricks_seen;
@@ -870,9 +874,39 @@ module tb_vfetch;
     end
 
     // Bitmap lines that answer with an error poison their bricks
-    plan_job(FMT_U16, AXIS_Z, $urandom_range(40, 20), $urandom_range(40, 20), $urandom_range(24, 12
-             ), 1'b1, 0, 70, 1'b1);
-    finish_job("bitmap errors");
+    // The same job against the fixed 40-cycle memory reads the same lines and counts the
+    // same errors, because the lines kept depend on the lookup order alone
+    begin
+      block_cmd_t    saved_cmds[$];
+      expect_brick_t saved_bricks[$];
+      expect_fetch_t saved_fetches[2][$];
+      int            saved_strips[int];
+      int            reads;
+      int            events;
+      int            error_bricks;
+      plan_job(FMT_U16, AXIS_X, 96, 64, 32, 1'b1, 0, 70, 1'b1);
+      saved_cmds = cmd_queue;
+      saved_bricks = expect_queue;
+      saved_fetches = fetch_queue;
+      saved_strips = strip_expected;
+      error_bricks = map_error_bricks;
+      finish_job("bitmap errors");
+      reads = last_map_reads;
+      events = last_map_errors;
+      mem_mode = MEM_FIXED40;
+      expect_queue = saved_bricks;
+      fetch_queue = saved_fetches;
+      strip_expected = saved_strips;
+      map_error_bricks = error_bricks;
+      cmd_queue = saved_cmds;
+      finish_job("bitmap errors, fixed latency");
+      mem_mode = MEM_RANDOM;
+      if (last_map_reads != reads || last_map_errors != events) begin
+        $error("bitmap errors: %0d line reads and %0d error events, against %0d and %0d with the fixed latency",
+               reads, events, last_map_reads, last_map_errors);
+        failures++;
+      end
+    end
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
 

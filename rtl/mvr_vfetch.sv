@@ -69,8 +69,10 @@ module mvr_vfetch #(
   } order_t;
 
   typedef struct packed {
-    brick_idx_t          first;
-    logic [2**SlotW-1:0] skip;
+    brick_idx_t             first;
+    logic [2**SlotW-1:0]    skip;
+    logic                   stoppable;
+    logic [STRIP_SEQ_W-1:0] strip_seq;
   } skip_t;
 
   typedef enum logic {
@@ -244,7 +246,12 @@ module mvr_vfetch #(
       .rst_ni      (rst_ni),
       .push_valid_i(skip_push && !flush),
       .push_ready_o(skip_push_ready),
-      .push_data_i ('{first: opq_cmd.bx_first, skip: (2 ** SlotW)'(opq_skip)}),
+      .push_data_i ('{
+          first: opq_cmd.bx_first,
+          skip: (2 ** SlotW)'(opq_skip),
+          stoppable: job_cfg_i.desc.term_skip && job_cfg_i.desc.mode == MODE_COMPOSITE,
+          strip_seq: opq_cmd.strip_seq
+      }),
       .pop_valid_o (skip_valid),
       .pop_ready_i (skip_pop || (flush && skip_valid)),
       .pop_data_o  (skip_head),
@@ -252,8 +259,10 @@ module mvr_vfetch #(
   );
 
   // Read the brick's skip bit by its place in the window
-  // The bits are padded to a power of two, so that no place reads past them.
-  assign opaque_skip = skip_valid && skip_head.skip[SlotW'(map_req.pos.px - skip_head.first)];
+  // The bits are padded to a power of two, so that no place reads past them. A strip that
+  // has stopped since its block left the opacity query skips the rest of its bricks here.
+  assign opaque_skip = skip_valid && (skip_head.skip[SlotW'(map_req.pos.px - skip_head.first)] ||
+      (skip_head.stoppable && opq_strip_done_i && opq_strip_done_seq_i == skip_head.strip_seq));
 
   // Look up occupancy
   mvr_vf_bmp u_bmp (

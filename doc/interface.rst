@@ -748,34 +748,49 @@ outside its tile but inside the volume. Only the block's own bricks are fetched.
 The fetch walks only the block's own bricks, one a cycle with or without ``skip_en``. It
 looks up each brick's bit together with the bits of the eight bricks in the same column
 of the neighbouring brick rows and layers, and the nine bits reach the slice buffer with
-the brick, so a neighbour costs no cycle of its own.
+the brick, so a neighbour costs no cycle of its own. A neighbour outside the volume is
+not looked up and counts as occupied, so no line outside the bitmap region is read. A
+brick that is later skipped for opacity is looked up all the same.
 
 The bitmap is read in whole 16-byte lines into a line buffer of 32 lines, each tagged by
 its line number. A lookup whose lines are all in the buffer takes one cycle. For each
 line that is missing, the brick waits one cycle while the read is issued, and then waits
 in a queue of up to 32 bricks for the data, so later bricks can look up and issue their
-own reads meanwhile. A line stays in the buffer while any waiting brick needs it. A new
-line replaces the line allocated longest ago among those that no brick needs. The buffer
-is emptied when the first brick of a new strip (a new strip sequence number) enters it
-and after an abort, so no line outlives its strip or its job.
+own reads meanwhile. A line read takes any port 0 ID that the reorder buffer neither
+holds nor takes next, so up to 16 line reads can be outstanding.
 
-A line is therefore read once per strip as long as it stays in the buffer between its
-uses. The walk visits the brick rows of a layer in turn, and each block needs the three
-rows and three layers around it:
+A missing line replaces the line allocated longest ago, passing over the lines of the
+brick being looked up. When that line is still needed by a waiting brick or its read is
+outstanding, the lookup waits until it is free rather than choose another. The lines in
+the buffer, and with them the line reads and their error counts, therefore depend only
+on the order of the lookups and not on response timing. When the first brick of a new
+strip (a new strip sequence number) arrives, every tag is forgotten, so that later
+lookups hit only lines read for the new strip. The data of lines still needed by
+waiting bricks of the older strip is kept for them until they leave. An abort drops the
+waiting bricks and forgets every line once its reads have drained.
 
-==========  ======================================================================
-Major axis  Lines kept from block to block
-==========  ======================================================================
-Z           The lines of the three rows in each of the three layers
-X           The lines of the three rows, each holding 128 / BX columns (BX <= 128)
-Y           One line or two for each column, holding the three layers and BX rows
-==========  ======================================================================
+A line is read once per strip as long as it stays in the buffer between its uses. The
+walk visits the brick rows of a layer in turn, and each block needs its columns in the
+three rows and three layers around it. A block's window holds up to (W + 14) / 4 columns
+(11 at W = 32, 19 at W = 64):
 
-When the lines of a layer pass do not fit, a line is read again, once for each layer
-that needs it. Line reads share voxel port 0 with the bricks and use any ID that the
-reorder buffer does not hold. An erroring bitmap beat is counted and logged once for
-each read of its line, and a test can rely only on ``uncorrected`` being nonzero after a
-bitmap error. A bitmap error on a neighbouring row's line makes its bricks count as
+==========  ==================================  ==================================
+Major axis  Lines kept from block to block      Each line read once per strip
+            while                               while
+==========  ==================================  ==================================
+Z           Always (at most 18 lines)           Three layers fit in 32 lines
+                                                (BX * BY <= 1,280)
+X           Four rows of the window fit         The window's lines of every row of
+            (BX <= 64 at W = 32, BX <= 32 at    the strip fit, which holds only
+            W = 64)                             for very small volumes
+Y           The window's lines fit (BX <= 64    As from block to block
+            at W = 32, BX <= 42 at W = 64)
+==========  ==================================  ==================================
+
+Where the lines do not fit, a line is read again for each block or layer that needs it,
+and with major axis X or Y and BX >= 128 every lookup misses. An erroring bitmap beat is
+counted and logged once for each read of its line, and every lookup that hits that line
+takes the error. A bitmap error on a neighbouring row's line makes its bricks count as
 occupied for the footprint, as it does for the bricks that are fetched.
 
 The line buffer, its tags and the wait queue are flops without SECDED, as are the
@@ -850,9 +865,11 @@ question in order, also across an abort. An abort drops the blocks held, and the
 takes and ignores the answers still due before it asks about the next block.
 
 Once every ray of every row of a strip is opaque (BH rows), the strip stops early. The
-fetch reads no further brick of the strip, and the issue stage issues none of its
+fetch issues no further brick read of the strip, and the issue stage issues none of its
 remaining groups but still sends the strip's end token, and the job's end token after
-the last strip. The next strip then starts. A supervolume strip that holds only part of
+the last strip. The next strip then starts. Bricks whose reads were issued before the
+stop still arrive, and bricks still waiting in the bitmap lookup are delivered as
+skipped, with their line reads completed. A supervolume strip that holds only part of
 the rows does not stop early.
 
 Supervolumes

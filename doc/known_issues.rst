@@ -319,20 +319,30 @@ Weaknesses
   layer outside that layer's window, does not mark it. The per-sample flag does not reach
   the record, so images, status and counts are unchanged. The slice-buffer and gradient
   unit tests report the lanes affected.
-* With ``skip_en`` an erroring bitmap beat is counted once per read, and the bitmap bits
-  of neighbouring brick rows and layers are read again for each block. Keeping bitmap
-  lines in a buffer so that each bit is read once per strip is not built. A run of bits
-  is looked up in one cycle only along object x, so views with major axis X or Y still
-  take ten cycles per brick column of a block (eight neighbouring rows, the own row and
-  the own brick), one more than before the own row was looked up first. A bitmap line is
-  kept from one row of a block to the next only while the rows fall in it, and with
-  major axis Y every brick of a row lies in a line of its own. In ``unit/vfetch`` such
-  jobs read about one bitmap line per lookup, with four line reads in flight.
-* The bitmap lookup keeps its four 128-bit lines in plain flops without SECDED.
+* With ``skip_en`` a bitmap line is read once per strip only while it stays in the
+  32-line buffer between its uses. A layer pass whose lines do not fit reads a line again
+  for each layer that needs it. With major axis X each line holds one brick row of a few
+  columns, so a line is read about once per layer of the strip. In the lookup rate jobs
+  of ``unit/vfetch`` (96x64x32, empty bitmap, 40-cycle memory, seed 1) the lookup took
+  1.04, 1.06 and 1.52 cycles per brick for major axes X, Y and Z, and 0.98, 0.98 and 0.96
+  cycles per brick without the cycles spent waiting for line reads. With major axis Z
+  each strip there reads the whole bitmap once (24 lines), and the wait queue of 32
+  bricks is too short to hide a 40-cycle read at each new row line. An erroring bitmap
+  beat is counted once per read of its line.
+* The bitmap lookup keeps its 32 lines (4,096 bits), their tags and its wait queue of 32
+  bricks in plain flops without SECDED. It reads nine bits a cycle from the lines, with
+  nine compares of every tag.
 * The changed fetch units (``mvr_vf_addr``, ``mvr_vf_bmp``, ``mvr_vf_opq`` and
-  ``mvr_vfetch``) have not been synthesized since the bitmap runs and the opacity query's
-  four blocks were added. The run length adds a compare after the bitmap bit's sum in the
-  address walk.
+  ``mvr_vfetch``) have not been synthesized since the line buffer, the pipelined block
+  setup and the eight blocks of the opacity query were added.
+* The slice buffer still takes a neighbour's bitmap bit as an entry of its own, which its
+  unit test drives, but the fetch no longer sends such entries. It sends a brick's empty
+  neighbours with the brick.
+* The opacity query asks about a block as soon as it is taken, and the brick walk takes a
+  block whose answers are not yet in with nothing to skip. The fetch runs ahead of the
+  compositor by the blocks held in the address walk, the bitmap lookup and the reorder
+  buffers, so the flags that decide a block are older than with the earlier lead of one
+  to three blocks behind the slice buffer, and fewer bricks are skipped for opacity.
 * Dropping groups whose samples cannot change the result is not built.
 * The early strip stop does not count rays that get no further sample as finished.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
@@ -372,16 +382,10 @@ Weaknesses
   pending line reads. It rests on the lookup's own proof, whose memory returns beats only
   on line reads in flight, because the fetch sends every other port 0 beat to the reorder
   buffer.
-* With ``term_skip`` the fetch asks about a block three blocks ahead of the slice buffer,
-  and only one block ahead (two with ``skip_en``) once an answer of the strip has named an
-  opaque ray, so small volumes skip few bricks. In ``top/term_skip`` the dense job reads
-  251 bricks with ``term_skip`` against 260 without, in 6,347 against 6,214 cycles (record
-  cycle counts, each job alone after the LUT set was loaded, see Failing tests), and the
-  opaque job reads 191 against 192. With a lead of two or three blocks throughout, the opaque job read
-  as many bricks as without ``term_skip``. The compositor answers only for the strip whose
-  samples are entering it, and rays that never get a sample (corners of a sheared base
-  plane) never turn opaque, so strips at oblique views rarely stop early. A supervolume
-  strip that holds only part of the rows never stops early.
+* The compositor answers only for the strip whose samples are entering it, and rays that
+  never get a sample (corners of a sheared base plane) never turn opaque, so strips at
+  oblique views rarely stop early. A supervolume strip that holds only part of the rows
+  never stops early.
 * A tiled job is much slower than the same volume untiled: the 48-cubed job of
   ``top/super_cycles`` takes 70,601 cycles in 2x2x2 tiles at MAX_DIM 32, against
   34,443 untiled and 33,384 as one tile with its clear and partial loads, all measured

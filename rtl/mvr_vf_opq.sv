@@ -4,7 +4,9 @@ module mvr_vf_opq #(
     parameter  mvr_pkg::cfg_t CFG   = mvr_pkg::CFG_DEFAULT,
     localparam int unsigned   RAYS  = CFG.strip_w,
     localparam int unsigned   SLOTS = (CFG.strip_w + 14) / 4,
-    parameter  int unsigned   DEPTH = 8
+    parameter  int unsigned   DEPTH = 8,
+    parameter  int unsigned   LEAD  = 2,
+    localparam int unsigned   ENTRY_W = $clog2(DEPTH)
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -14,19 +16,21 @@ module mvr_vf_opq #(
     input  logic                                           cmd_valid_i,
     output logic                                           cmd_ready_o,
     input  mvr_pkg::block_cmd_t                            cmd_i,
-    // Block commands out, with the bricks to skip by their place in the window
+    // Block commands out, each with its entry
     output logic                                           out_valid_o,
     input  logic                                           out_ready_i,
     output mvr_pkg::block_cmd_t                            out_o,
-    output logic                [               SLOTS-1:0] out_skip_o,
+    output logic                [             ENTRY_W-1:0] out_entry_o,
+    // Bricks to skip of the block whose bricks reach the reorder buffers
+    input  logic                [             ENTRY_W-1:0] disp_entry_i,
+    output logic                [               SLOTS-1:0] disp_skip_o,
+    input  logic                                           disp_done_i,
     // Opaque flags of the compositor
     output logic                                           query_valid_o,
     output mvr_pkg::bp_coord_t                             query_v_o,
     output logic                [mvr_pkg::STRIP_SEQ_W-1:0] query_seq_o,
     input  logic                                           rsp_valid_i,
     input  logic                [                RAYS-1:0] rsp_rays_i,
-    input  logic                                           strip_done_i,
-    input  logic                [mvr_pkg::STRIP_SEQ_W-1:0] strip_done_seq_i,
     output logic                                           idle_o
 );
 
@@ -37,7 +41,7 @@ module mvr_vf_opq #(
   localparam int unsigned CoordW = BP_COORD_W + 3;
   localparam int unsigned PendW = 6;
   localparam int unsigned SlotW = $clog2(SLOTS + 1);
-  localparam int unsigned EntryW = $clog2(DEPTH);
+  localparam int unsigned EntryW = ENTRY_W;
   localparam int unsigned CountW = $clog2(DEPTH + 1);
 
   typedef logic signed [CoordW-1:0] wide_t;
@@ -60,6 +64,8 @@ module mvr_vf_opq #(
   entry_t entry_q[DEPTH];
   logic [RAYS-1:0] opaque_q[DEPTH];
   logic [SLOTS-1:0] skip_q[DEPTH];
+  logic [DEPTH-1:0] judged_q;
+  logic [DEPTH-1:0] done_q;
   logic [EntryW-1:0] write_q;
   logic [EntryW-1:0] ask_q;
   logic [EntryW-1:0] judge_q;
@@ -82,7 +88,6 @@ module mvr_vf_opq #(
   logic judge_done;
   logic out_fire;
   logic retire;
-  logic strip_stopped;
 
   // Query only blocks that fetch bricks in a composite job with term_skip
   assign wanted = job_cfg_i.desc.term_skip && job_cfg_i.desc.mode == MODE_COMPOSITE &&
@@ -220,13 +225,26 @@ module mvr_vf_opq #(
   // ---------------------------------------------------------------------
 
   // Ask for the beams of the oldest block not yet asked, one a cycle
-  // The questions start as soon as the block's beams are known. A later question could
-  // find more rays opaque, but waiting for the slice buffer would cost fetch cycles.
+  // The questions of a block start once fewer than LEAD older blocks still have bricks to
+  // send to the reorder buffers, so that the answers are as recent as the brick walk
+  // allows. A block whose answers come too late skips nothing, so the walk never waits.
   entry_t ask_entry;
   logic ask_open;
+  logic [CountW-1:0] ask_age;
+  logic [CountW-1:0] ahead;
 
   assign ask_entry = entry_q[ask_q];
-  assign ask_open = !flush_i && !stale_q && unasked_q != '0 && ask_entry.ranged;
+  assign ask_age = count_q - unasked_q;
+
+  always_comb begin
+    ahead = '0;
+    for (int unsigned age = 0; age < DEPTH; age++) begin
+      if (CountW'(age) < ask_age && !done_q[retire_q + EntryW'(age)]) ahead = ahead + 1'b1;
+    end
+  end
+
+  assign ask_open = !flush_i && !stale_q && unasked_q != '0 && ask_entry.ranged &&
+      (!ask_entry.wanted || ahead < CountW'(LEAD));
 
   assign asked = ask_open && ask_entry.asked != ask_entry.beams;
   assign ask_done = ask_open && (ask_entry.asked == ask_entry.beams ||
@@ -310,6 +328,8 @@ module mvr_vf_opq #(
       unasked_q <= '0;
       unjudged_q <= '0;
       pending_q <= '0;
+      judged_q  <= '0;
+      done_q    <= '0;
       for (int unsigned slot = 0; slot < DEPTH; slot++) begin
         entry_q[slot]  <= '0;
         opaque_q[slot] <= '0;
@@ -341,6 +361,8 @@ module mvr_vf_opq #(
           entry_q[write_q].beams    <= '0;
           opaque_q[write_q]         <= '1;
           skip_q[write_q]           <= '0;
+          judged_q[write_q]         <= 1'b0;
+          done_q[write_q]           <= 1'b0;
           write_q                   <= write_q + 1'b1;
         end
 
@@ -364,7 +386,18 @@ module mvr_vf_opq #(
           opaque_q[answer_slot] <= opaque_q[answer_slot] & rsp_rays_i;
         end
 
-        if (judge_step) skip_q[judge_q] <= column_opaque;
+        if (judge_step) begin
+          skip_q[judge_q]   <= column_opaque;
+          judged_q[judge_q] <= 1'b1;
+        end
+
+        // Mark a block done once its last brick has been sent, or as it leaves when it
+        // sends none or asks nothing
+        if (out_fire && (!entry_q[head_q].wanted || entry_q[head_q].cmd.flush ||
+                         entry_q[head_q].cmd.empty)) begin
+          done_q[head_q] <= 1'b1;
+        end
+        if (disp_done_i) done_q[disp_entry_i] <= 1'b1;
         if (judge_done) judge_q <= judge_q + 1'b1;
 
         if (out_fire) head_q <= head_q + 1'b1;
@@ -385,21 +418,16 @@ module mvr_vf_opq #(
         mul_due_q == DueW'(mul_valid));
   end
 
-  // Drop every brick of a strip whose rays are all opaque
-  assign strip_stopped = job_cfg_i.desc.term_skip && strip_done_i &&
-      strip_done_seq_i == entry_q[head_q].cmd.strip_seq;
-
-  // Give out the oldest block at once, judged or not
-  // A block whose answers are not all in yet skips no brick, so the brick walk never waits
-  // for the compositor. It stays held until its answers have been taken.
-  logic head_judged;
-
-  assign head_judged = waiting_q > unjudged_q;
-  assign retire = !flush_i && count_q > waiting_q && count_q > unjudged_q;
+  // Give out the oldest block at once, and keep it until its bricks have been sent
+  // A block with no brick to send, or none to judge, is done when it leaves.
+  assign retire = !flush_i && count_q > waiting_q && judged_q[retire_q] && done_q[retire_q];
   assign out_valid_o = !flush_i && waiting_q != '0;
   assign out_o = entry_q[head_q].cmd;
-  assign out_skip_o = out_o.flush || out_o.empty ? '0 :
-      (strip_stopped ? '1 : (head_judged ? skip_q[head_q] : '0));
+  assign out_entry_o = head_q;
+
+  // Skip nothing for a block whose answers are not all in
+  assign disp_skip_o = judged_q[disp_entry_i] ? skip_q[disp_entry_i] : '0;
+
   assign idle_o = count_q == '0 && !range_valid && mul_due_q == '0 && !stale_q;
 
   // Fields read elsewhere

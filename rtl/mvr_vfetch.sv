@@ -53,6 +53,7 @@ module mvr_vfetch #(
   localparam int unsigned Slots = (CFG.strip_w + 14) / 4;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned SkipDepth = 8;
+  localparam int unsigned OpqEntryW = 3;
 
   typedef enum logic [1:0] {
     SrcPort0,
@@ -70,7 +71,7 @@ module mvr_vfetch #(
 
   typedef struct packed {
     brick_idx_t             first;
-    logic [2**SlotW-1:0]    skip;
+    logic [OpqEntryW-1:0]   entry;
     logic                   stoppable;
     logic [STRIP_SEQ_W-1:0] strip_seq;
   } skip_t;
@@ -88,6 +89,7 @@ module mvr_vfetch #(
   logic opq_ready;
   logic opq_valid;
   block_cmd_t opq_cmd;
+  logic [OpqEntryW-1:0] opq_entry;
   logic [Slots-1:0] opq_skip;
   logic opq_idle;
   logic skip_push;
@@ -205,14 +207,15 @@ module mvr_vfetch #(
       .out_valid_o     (opq_valid),
       .out_ready_i     (addr_ready_cmd && skip_push_ready),
       .out_o           (opq_cmd),
-      .out_skip_o      (opq_skip),
+      .out_entry_o     (opq_entry),
+      .disp_entry_i    (skip_head.entry),
+      .disp_skip_o     (opq_skip),
+      .disp_done_i     (skip_pop && skip_head.stoppable),
       .query_valid_o   (opq_query_valid_o),
       .query_v_o       (opq_query_v_o),
       .query_seq_o     (opq_query_seq_o),
       .rsp_valid_i     (opq_rsp_valid_i),
       .rsp_rays_i      (opq_rsp_rays_i),
-      .strip_done_i    (opq_strip_done_i),
-      .strip_done_seq_i(opq_strip_done_seq_i),
       .idle_o          (opq_idle)
   );
 
@@ -248,7 +251,7 @@ module mvr_vfetch #(
       .push_ready_o(skip_push_ready),
       .push_data_i ('{
           first: opq_cmd.bx_first,
-          skip: (2 ** SlotW)'(opq_skip),
+          entry: opq_entry,
           stoppable: job_cfg_i.desc.term_skip && job_cfg_i.desc.mode == MODE_COMPOSITE,
           strip_seq: opq_cmd.strip_seq
       }),
@@ -258,11 +261,15 @@ module mvr_vfetch #(
       .count_o     (skip_count)
   );
 
-  // Read the brick's skip bit by its place in the window
-  // The bits are padded to a power of two, so that no place reads past them. A strip that
-  // has stopped since its block left the opacity query skips the rest of its bricks here.
-  assign opaque_skip = skip_valid && (skip_head.skip[SlotW'(map_req.pos.px - skip_head.first)] ||
-      (skip_head.stoppable && opq_strip_done_i && opq_strip_done_seq_i == skip_head.strip_seq));
+  // Read the brick's skip bit by its place in the window, when its bricks are sent
+  // The bits are padded to a power of two, so that no place reads past them. A stopped
+  // strip skips the rest of its bricks here.
+  logic [2**SlotW-1:0] opq_skip_padded;
+
+  assign opq_skip_padded = (2 ** SlotW)'(opq_skip);
+  assign opaque_skip = skip_valid && skip_head.stoppable &&
+      (opq_skip_padded[SlotW'(map_req.pos.px - skip_head.first)] ||
+       (opq_strip_done_i && opq_strip_done_seq_i == skip_head.strip_seq));
 
   // Look up occupancy
   mvr_vf_bmp u_bmp (

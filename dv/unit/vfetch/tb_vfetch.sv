@@ -771,6 +771,7 @@ module tb_vfetch;
     repeat (20) @(posedge clk);
     while (!idle) @(posedge clk);
     foreach (strip_expected[strip]) begin
+      if (!strip_fetched.exists(strip)) strip_fetched[strip] = 0;
       if (strip_fetched[strip] != strip_expected[strip]) begin
         $error("%s: strip %0d fetched %0d bricks, expected %0d", name, strip, strip_fetched[strip],
                strip_expected[strip]);

@@ -849,13 +849,14 @@ sample.
 The fetch asks the compositor for one beam per cycle, each question naming the strip
 sequence number of its block. The compositor answers in order, and only for the strip
 whose samples are entering it. A question about any other strip answers that no ray is
-opaque. The fetch holds up to eight blocks between the traversal and the brick walk. It
-takes one block a cycle, asks about a block as soon as the block's plane offsets are
-known, and judges all brick columns of a block in the cycle after its last answer.
+opaque. The fetch holds up to eight blocks from the traversal until their last brick has
+been sent to the reorder buffers, and it takes one block a cycle. It asks about a block
+once its plane offsets are known and fewer than two older blocks still have bricks to
+send, and it judges all brick columns of a block in the cycle after its last answer.
 Asking, answering and judging overlap for the blocks held, and none of them waits for the
-slice buffer. The brick walk takes the oldest block whenever it is free. A block whose
-answers are not all in by then skips no brick for opacity, and it stays held until its
-answers have been taken, so the query never delays the walk.
+slice buffer. The brick walk takes the oldest block whenever it is free, and each brick
+is decided when it is sent to the reorder buffers. A block whose answers are not all in
+by then skips no brick for opacity, so the query never delays the walk.
 
 Because a ray's flag is never cleared within its strip, an answer given early can only
 call fewer rays opaque than a later one, and a block of a strip that the compositor has

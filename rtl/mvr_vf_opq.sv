@@ -246,8 +246,13 @@ module mvr_vf_opq #(
   assign ask_open = !flush_i && !stale_q && unasked_q != '0 && ask_entry.ranged &&
       (!ask_entry.wanted || ahead < CountW'(LEAD));
 
-  assign asked = ask_open && ask_entry.asked != ask_entry.beams;
-  assign ask_done = ask_open && (ask_entry.asked == ask_entry.beams ||
+  // Stop asking about a block whose bricks have all been sent, since its answers can no
+  // longer skip any, so that thin blocks do not hold their places for their questions
+  logic ask_cut;
+
+  assign ask_cut = ask_open && done_q[ask_q];
+  assign asked = ask_open && !ask_cut && ask_entry.asked != ask_entry.beams;
+  assign ask_done = ask_open && (ask_cut || ask_entry.asked == ask_entry.beams ||
                                  (asked && ask_entry.asked + wide_t'(1) == ask_entry.beams));
 
   assign query_valid_o = asked;
@@ -379,6 +384,7 @@ module mvr_vf_opq #(
         end
 
         if (asked) entry_q[ask_q].asked <= ask_entry.asked + wide_t'(1);
+        if (ask_cut) entry_q[ask_q].beams <= ask_entry.asked;
         if (ask_done) ask_q <= ask_q + 1'b1;
 
         if (rsp_valid_i && answer_found) begin

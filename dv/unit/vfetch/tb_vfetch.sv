@@ -1085,11 +1085,13 @@ module tb_vfetch;
     // Beats on the ID of a waiting read address, of bitmap lines and of bricks, are dropped as
     // stray beats, and every brick arrives whole
     // The line buffer reads few lines, so the job is one whose lines are read again for
-    // each layer.
-    early_left = 200;
+    // each layer, run up to four times until a line read got an early beat.
     strays_seen = '{0, 0};
-    plan_job(FMT_U12, AXIS_X, 96, 64, 32, 1'b1, 0, 70);
-    finish_job("early beats");
+    for (int trial = 0; trial < 4 && early_map_sent == 0; trial++) begin
+      early_left = 200;
+      plan_job(FMT_U12, AXIS_X, 96, 64, 32, 1'b1, 0, 70);
+      finish_job("early beats");
+    end
     early_left = 0;
     $display("[%0t] early beats: %0d on bitmap lines, %0d/%0d on bricks, %0d/%0d stray events",
              $time, early_map_sent, early_brick_sent[0], early_brick_sent[1], strays_seen[0],

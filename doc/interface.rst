@@ -783,8 +783,12 @@ Z           Always (at most 18 lines)           Three layers fit in 32 lines
 X           Four rows of the window fit         The window's lines of every row of
             (BX <= 64 at W = 32, BX <= 32 at    the strip fit, which holds only
             W = 64)                             for very small volumes
-Y           The window's lines fit (BX <= 64    As from block to block
-            at W = 32, BX <= 42 at W = 64)
+Y           The window's lines fit (BX <= 62    As from block to block
+            at W = 32). At W = 64 the lines
+            can exceed 32 at any BX where a
+            column's three layers straddle a
+            line, as in whole layers of
+            power-of-two volumes
 ==========  ==================================  ==================================
 
 Where the lines do not fit, a line is read again for each block or layer that needs it,
@@ -856,7 +860,9 @@ send, and it judges all brick columns of a block in the cycle after its last ans
 Asking, answering and judging overlap for the blocks held, and none of them waits for the
 slice buffer. The brick walk takes the oldest block whenever it is free, and each brick
 is decided when it is sent to the reorder buffers. A block whose answers are not all in
-by then skips no brick for opacity, so the query never delays the walk.
+by then skips no brick for opacity, so the query never delays the walk. No further
+question is asked about a block whose bricks have all been sent, and its place is freed
+once the answers already asked have been taken.
 
 Because a ray's flag is never cleared within its strip, an answer given early can only
 call fewer rays opaque than a later one, and a block of a strip that the compositor has

@@ -549,15 +549,18 @@ Empty-brick and opacity skipping
    * - Bitmap layout, 4x4x4 footprint, empty bricks not fetched
      - ``top/skip_footprint`` (with ``dv/model/mvr_skip_check.py``), ``unit/vfetch``
      - ``ok_skip_en``
-   * - Bitmap read errors make the bricks count as occupied and poisoned
-     - ``top/skip_errors``, ``unit/vfetch``
+   * - Bitmap read errors make the bricks count as occupied and poisoned, and the line
+       reads and their error counts do not change with response timing
+     - ``top/skip_errors``, ``unit/vfetch`` (a bitmap error job with major axis X, whose
+       lines are replaced, under the random and the fixed 40-cycle memory)
      - ``vox0_r_error``
    * - Opacity skipping leaves the base plane and CRC unchanged, flags carry the strip
        sequence number and are cleared on drain and abort
      - ``top/term_skip``, ``top/skip_abort``, ``unit/vfetch``, ``unit/composite``
      - ``ok_term_skip``
-   * - Early strip stop when every row is opaque
-     - ``top/term_stop``
+   * - Early strip stop when every row is opaque, also for blocks already past the
+       opacity query
+     - ``top/term_stop``, ``unit/vfetch`` (the opacity jobs' stopped strip)
      - ``ok_term_skip``
    * - Footprint occupancy of each brick and its eight neighbours sent with the brick,
        empty neighbours only for bricks not skipped

@@ -29,12 +29,14 @@ Failing tests
        whenever the next row lies in another line, with only four line reads in flight
        on voxel port 0, and the share of each cause has not been measured.
    * - ``top/term_skip``
-     - The dense job takes 6,347 cycles with ``term_skip`` against 6,214 without it (record
-       cycle counts of ``make test``), so the check that opacity skipping costs no cycles
-       fails. On the fetch's own branch, before the base-plane writer sent one beat a
-       cycle, the same job took 6,629 against 6,722. Both images are bit-exact with the
-       model, and the job reads 251 bricks with ``term_skip`` against 260 without. Which
-       part of the 133 cycles the opacity query's lead costs has not been measured.
+     - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
+       cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).
+       The checks that ``term_skip`` reads fewer bricks fail: the dense job reads 260
+       bricks both ways (251 with ``term_skip`` before), and the opaque job 192 both ways
+       (191 before). The fetch no longer waits for the slice buffer before it asks about a
+       block, and these volumes have so few blocks per strip that the fetch sends every
+       brick of a strip before the compositor has named an opaque ray of it. Both images
+       are bit-exact with the model.
 
 Targets
 -------
@@ -338,11 +340,13 @@ Weaknesses
 * The slice buffer still takes a neighbour's bitmap bit as an entry of its own, which its
   unit test drives, but the fetch no longer sends such entries. It sends a brick's empty
   neighbours with the brick.
-* The opacity query asks about a block as soon as it is taken, and the brick walk takes a
-  block whose answers are not yet in with nothing to skip. The fetch runs ahead of the
-  compositor by the blocks held in the address walk, the bitmap lookup and the reorder
-  buffers, so the flags that decide a block are older than with the earlier lead of one
-  to three blocks behind the slice buffer, and fewer bricks are skipped for opacity.
+* The opacity query asks about a block once fewer than two older blocks still have bricks
+  to send to the reorder buffers, and a brick whose block's answers are not yet in is not
+  skipped for opacity. The walk therefore never waits for the compositor, but the flags
+  that decide a block are as old as the walk's lead over the compositor, and a block
+  whose bricks are sent quickly (skipped by the bitmap, or few bricks) skips nothing for
+  opacity. In the opacity jobs of ``unit/vfetch`` (seed 1) 56, 97 and 48 of the bricks
+  the flags call opaque were fetched for this reason.
 * Dropping groups whose samples cannot change the result is not built.
 * The early strip stop does not count rays that get no further sample as finished.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and

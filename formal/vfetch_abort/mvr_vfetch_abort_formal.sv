@@ -279,6 +279,23 @@ module mvr_vfetch_abort_formal #(
   assert property (@(posedge clk_i) !rst_ni ||
       (dut.u_opq.unasked_q <= dut.u_opq.unjudged_q && dut.u_opq.unjudged_q <= dut.u_opq.count_q &&
        32'(dut.u_opq.count_q) <= 8));
+  ap_opq_waiting :
+  assert property (@(posedge clk_i) !rst_ni || dut.u_opq.waiting_q <= dut.u_opq.count_q);
+  ap_opq_ring :
+  assert property (@(posedge clk_i) !rst_ni ||
+      dut.u_opq.write_q == dut.u_opq.retire_q + dut.u_opq.count_q[2:0] &&
+      dut.u_opq.head_q == dut.u_opq.write_q - dut.u_opq.waiting_q[2:0] &&
+      dut.u_opq.judge_q == dut.u_opq.write_q - dut.u_opq.unjudged_q[2:0] &&
+      dut.u_opq.ask_q == dut.u_opq.write_q - dut.u_opq.unasked_q[2:0]);
+
+  // The oldest live blocks are judged and the youngest not, with no gap between
+  for (genvar age = 0; age < 8; age++) begin : g_opq_judged
+    ap_opq_judged :
+    assert property (@(posedge clk_i) !rst_ni || 32'(age) >= 32'(dut.u_opq.count_q) ||
+        dut.u_opq.judged_q[dut.u_opq.retire_q+3'(age)] ==
+        (32'(age) < 32'(dut.u_opq.count_q) - 32'(dut.u_opq.unjudged_q)));
+  end
+
   ap_opq_range_bound :
   assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.range_count) <= 8);
   ap_opq_range_age :

@@ -296,6 +296,13 @@ the clock with at least 0.5 ns of setup slack left for routing.
        the registers was found. The routed netlist was still undecided when its run
        was stopped after 5 minutes, and again after 200 s with the reset named
        (``rst_ni`` low for two cycles), which ``make equiv`` does not do.
+   * - Abort proof of the bitmap lookup
+     - ``make formal FORMAL_FILTER=vf`` was run only for the ``bmp`` and ``fetch`` tasks of
+       ``formal/vfetch_abort`` after the line buffer was added. ``fetch`` passes (k = 4,
+       238 s). ``bmp``, at the built size of 32 lines and 32 waiting bricks, passed its
+       base case but its induction was still undecided when the 600 s limit of the run
+       ended it, so the check fails. The ``rob``, ``rob_slow``, ``fetch_slow`` and
+       ``cover`` tasks were not run again.
 
 Weaknesses
 ----------

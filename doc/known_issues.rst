@@ -29,7 +29,9 @@ Failing tests
        skipping on against 352,374 with it off. The second and third jobs take 81 and 73
        cycles fewer with skipping on. Only the first pass loads the LUT set of the jobs,
        because the second pass finds it loaded, which may account for the first job's
-       6,503 cycles. This has not been checked.
+       6,503 cycles. ``top/throughput``, whose first job also loads the set, renders the
+       same jobs without skipping in 876,265 cycles on this design, 249 more than with
+       skipping. The LUT load's share has not been measured.
    * - ``top/term_skip``
      - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
        cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).
@@ -54,14 +56,14 @@ Targets
      - 89.75%
      - Met. Measured by ``make test`` (``top/throughput``): 6,291,456 samples of three
        128-cubed 12-bit jobs at oblique views, one with a narrow last strip, in
-       876,262 cycles against the 40-cycle, full-ready memory. The run leaves
+       876,265 cycles against the 40-cycle, full-ready memory. The run leaves
        ``SCRUB_IVAL`` at its reset value of 1,024, so it also gives the figure with
        scrubbing at the reset interval (DR-17).
    * - Lanes never starved in steady state (W = 32, NPIPE = 8)
      - 0.18% starved
-     - Not met. The issue-stage monitor of ``top/throughput`` counts 1,554 of
+     - Not met. The issue-stage monitor of ``top/throughput`` counts 1,557 of
        about 857,000 steady-state cycles without a group to issue: 1,051 waiting for a plane
-       descriptor and 503 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
+       descriptor and 506 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)

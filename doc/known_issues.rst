@@ -303,7 +303,8 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``formal/vfetch_abort`` after the line buffer was added. ``fetch`` passes (k = 4,
        238 s). ``bmp``, at the built size of 32 lines and 32 waiting bricks, passed its
        base case but its induction was still undecided when the 600 s limit of the run
-       ended it, so the check fails. The ``rob``, ``rob_slow``, ``fetch_slow`` and
+       ended it, and again when a second run was stopped after more than 15 minutes, so
+       the check fails. The ``rob``, ``rob_slow``, ``fetch_slow`` and
        ``cover`` tasks were not run again.
 
 Weaknesses

@@ -747,16 +747,60 @@ bricks in the same x window of the eight neighbouring brick rows and layers that
 the volume. This includes the apron rows and layers of a subvolume strip, which lie
 outside its tile but inside the volume. Only the block's own bricks are fetched.
 
-For every block the fetch looks up the bitmap bits of the eight neighbouring rows and then
-of the block's own row, in that order, and reads a beat whenever the next bits lie in
-another beat than the last one read. Rows that follow each other in this order and fall
-in one beat share one read, and the block's own bricks use the beat of their own row that
-was read last. Every block starts with a read of its own. A bitmap beat is therefore read
-several times per block and again for later blocks, and an
-erroring bitmap beat is counted and logged once for each read. A test can rely only on
-``uncorrected`` being nonzero after a bitmap error. A bitmap error on a neighbouring row's
-beat makes its bricks count as occupied for the footprint, as it does for the bricks that
-are fetched.
+The fetch walks only the block's own bricks, one a cycle with or without ``skip_en``. It
+looks up each brick's bit together with the bits of the eight bricks in the same column
+of the neighbouring brick rows and layers, and the nine bits reach the slice buffer with
+the brick, so a neighbour costs no cycle of its own. A neighbour outside the volume is
+not looked up and counts as occupied, so no line outside the bitmap region is read. A
+brick that is later skipped for opacity is looked up all the same.
+
+The bitmap is read in whole 16-byte lines into a line buffer of 32 lines, each tagged by
+its line number. A lookup whose lines are all in the buffer takes one cycle. For each
+line that is missing, the brick waits one cycle while the read is issued, and then waits
+in a queue of up to 32 bricks for the data, so later bricks can look up and issue their
+own reads meanwhile. A line read takes any port 0 ID that the reorder buffer neither
+holds nor takes next, so up to 16 line reads can be outstanding.
+
+A missing line replaces the line allocated longest ago, passing over the lines of the
+brick being looked up. When that line is still needed by a waiting brick or its read is
+outstanding, the lookup waits until it is free rather than choose another. The lines in
+the buffer, and with them the line reads and their error counts, therefore depend only
+on the order of the lookups and not on response timing. When the first brick of a new
+strip (a new strip sequence number) arrives, every tag is forgotten, so that later
+lookups hit only lines read for the new strip. The data of lines still needed by
+waiting bricks of the older strip is kept for them until they leave. An abort drops the
+waiting bricks and forgets every line once its reads have drained.
+
+A line is read once per strip as long as it stays in the buffer between its uses. The
+walk visits the brick rows of a layer in turn, and each block needs its columns in the
+three rows and three layers around it. A block's window holds up to (W + 14) / 4 columns
+(11 at W = 32, 19 at W = 64):
+
+==========  ==================================  ==================================
+Major axis  Lines kept from block to block      Each line read once per strip
+            while                               while
+==========  ==================================  ==================================
+Z           Always (at most 18 lines)           Three layers fit in 32 lines
+                                                (BX * BY <= 1,280)
+X           Four rows of the window fit         The window's lines of every row of
+            (BX <= 64 at W = 32, BX <= 32 at    the strip fit, which holds only
+            W = 64)                             for very small volumes
+Y           The window's lines fit (BX <= 62    As from block to block
+            at W = 32). At W = 64 the lines
+            can exceed 32 at any BX where a
+            column's three layers straddle a
+            line, as in whole layers of
+            power-of-two volumes
+==========  ==================================  ==================================
+
+Where the lines do not fit, a line is read again for each block or layer that needs it,
+and with major axis X or Y and BX >= 128 every lookup misses. An erroring bitmap beat is
+counted and logged once for each read of its line, and every lookup that hits that line
+takes the error. A bitmap error on a neighbouring row's line makes its bricks count as
+occupied for the footprint, as it does for the bricks that are fetched.
+
+The line buffer, its tags and the wait queue are flops without SECDED, as are the
+other small buffers of the fetch.
 
 Compositing
 ~~~~~~~~~~~
@@ -811,27 +855,34 @@ sample.
 The fetch asks the compositor for one beam per cycle, each question naming the strip
 sequence number of its block. The compositor answers in order, and only for the strip
 whose samples are entering it. A question about any other strip answers that no ray is
-opaque. The fetch holds up to four blocks between the traversal and the brick walk, and
-it asks about a block once the slice buffer has taken the block three places before it,
-so the questions of a block overlap the brick reads of the blocks before it. Once an
-answer has named an opaque ray of the strip within the base plane, the fetch waits
-instead until the slice buffer has taken the block just before (with ``skip_en``, the
-block two places before), so that the flags are more recent where they can skip bricks.
+opaque. The fetch holds up to eight blocks from the traversal until their last brick has
+been sent to the reorder buffers, and it takes one block a cycle. It asks about a block
+once its plane offsets are known and fewer than two older blocks still have bricks to
+send, and it judges all brick columns of a block in the cycle after its last answer.
+Asking, answering and judging overlap for the blocks held, and none of them waits for the
+slice buffer. The brick walk takes the oldest block whenever it is free, and each brick
+is decided when it is sent to the reorder buffers. A block whose answers are not all in
+by then skips no brick for opacity, so the query never delays the walk. No further
+question is asked about a block whose bricks have all been sent, and its place is freed
+once the answers already asked have been taken.
+
 Because a ray's flag is never cleared within its strip, an answer given early can only
 call fewer rays opaque than a later one, and a block of a strip that the compositor has
 not reached yet is never skipped. The decision for a block is as old as its questions,
-which costs skipped bricks but never changes the image. The compositor answers every question in order, also
-across an abort. An abort drops the blocks held, and the fetch takes and ignores the
-answers still due before it asks about the next block.
+which costs skipped bricks but never changes the image. The compositor answers every
+question in order, also across an abort. An abort drops the blocks held, and the fetch
+takes and ignores the answers still due before it asks about the next block.
 
 Early strip stop
 ~~~~~~~~~~~~~~~~
 
 With ``term_skip`` in composite mode, a strip stops early once every ray of it is
 finished, that is, once no ray of the strip can take a further sample. The fetch then
-reads no further brick of the strip, and the issue stage issues none of its remaining
-groups but still sends the strip's end token, and the job's end token after the last
-strip. The next strip then starts. A stop does not change the base plane or the CRC.
+issues no further brick read of the strip, and the issue stage issues none of its
+remaining groups but still sends the strip's end token, and the job's end token after
+the last strip. The next strip then starts. Bricks whose reads were issued before the
+stop still arrive, and bricks still waiting in the bitmap lookup are delivered as
+skipped, with their line reads completed. A stop does not change the base plane or the CRC.
 Like opacity skipping it removes reads, so an error or an ECC event on data that is no
 longer read does not occur, and the record's counts, flag bit 1 and status can differ
 from those of the same job without ``term_skip``.

@@ -27,33 +27,24 @@ Failing tests
      - Reason
    * - ``top/throughput_skip``
      - Skipping on still takes more cycles than skipping off on the same three
-       128-cubed jobs: 1,270,347 cycles (61.91% of 8 samples per cycle) with
-       ``skip_en`` and ``term_skip``, against 869,650 (90.43%) without. With skipping
-       on, the fetch looks up nine bitmap rows per block and reads a bitmap line
-       whenever the next row lies in another line, with only four line reads in flight
-       on voxel port 0, and the share of each cause has not been measured.
+       128-cubed jobs, by 0.7%: 876,016 cycles (89.77% of 8 samples per cycle) with
+       ``skip_en`` and ``term_skip``, against 869,654 (90.43%) without. The whole
+       difference lies in the first job, which ends 358,877 cycles into its pass with
+       skipping on against 352,374 with it off. The second and third jobs take 81 and 73
+       cycles fewer with skipping on. Only the first pass loads the LUT set of the jobs,
+       because the second pass finds it loaded, which may account for the first job's
+       6,503 cycles. ``top/throughput``, whose first job also loads the set, renders the
+       same jobs without skipping in 876,265 cycles on this design, 249 more than with
+       skipping. The LUT load's share has not been measured.
    * - ``top/term_skip``
-     - The dense job takes 6,347 cycles with ``term_skip`` against 6,214 without it (record
-       cycle counts of ``make test``), so the check that opacity skipping costs no cycles
-       fails. On the fetch's own branch, before the base-plane writer sent one beat a
-       cycle, the same job took 6,629 against 6,722. Both images are bit-exact with the
-       model, and the job reads 251 bricks with ``term_skip`` against 260 without. Which
-       part of the 133 cycles the opacity query's lead costs has not been measured.
-   * - ``top/skip_sparse``
-     - A 44x36x32 12-bit ball that sets 296 of the 792 bitmap bits, at an oblique view,
-       takes 17,119 cycles with ``skip_en`` and 17,321 with ``skip_en`` and ``term_skip``,
-       against 15,837 without skipping (record cycle counts, each job alone after its LUT
-       set was loaded). The skipping jobs read 392 and 391 bricks against 945, and 500
-       bitmap beats each. All three images are bit-exact with the model and equal.
-   * - ``top/strip_stop``
-     - At an oblique view no strip of the opaque 40x20x28 job stops early, because rays
-       that never get a sample never turn opaque, and ``STOP_COUNT`` (offset 0x084) is not
-       built, so its reads answer ``pslverr``. The job takes 7,426 cycles with
-       ``term_skip`` against 7,242 without. Both images are bit-exact with the model.
-   * - ``top/strip_stop_super``
-     - The same check on a 40x20x40 supervolume in the ``CFG_SMALL`` build (six subvolume
-       strips). No strip stops, ``STOP_COUNT`` answers ``pslverr``, and the job takes
-       18,221 cycles with ``term_skip`` against 17,941 without, bit-exact both ways.
+     - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
+       cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).
+       The checks that ``term_skip`` reads fewer bricks fail: the dense job reads 260
+       bricks both ways (251 with ``term_skip`` before), and the opaque job 192 both ways
+       (191 before). The fetch no longer waits for the slice buffer before it asks about a
+       block, and these volumes have so few blocks per strip that the fetch sends every
+       brick of a strip before the compositor has named an opaque ray of it. Both images
+       are bit-exact with the model.
 
 Targets
 -------
@@ -76,21 +67,21 @@ Targets
        scrubbing at the reset interval (DR-17).
    * - Lanes never starved in steady state (W = 32, NPIPE = 8)
      - 0.18% starved
-     - Not met. The issue-stage monitor of ``top/throughput`` counts 1,554 of
+     - Not met. The issue-stage monitor of ``top/throughput`` counts 1,557 of
        about 857,000 steady-state cycles without a group to issue: 1,051 waiting for a plane
-       descriptor and 503 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
+       descriptor and 506 for staged voxels at strip starts. Most of these come from nearly empty layers of the edge
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - 61.91%
+     - 89.77%
      - Measured by ``make test`` (``top/throughput_skip``), which renders the three jobs
        of ``top/throughput`` on a sphere bitmap with skipping on and then the same jobs
-       with it off in one run: 6,291,456 sample positions in 1,270,347 cycles with 30,833
-       brick reads, against 869,650 cycles (90.43%) and 121,184 brick reads without
+       with it off in one run: 6,291,456 sample positions in 876,016 cycles with 31,091
+       brick reads, against 869,654 cycles (90.43%) and 121,184 brick reads without
        skipping. Every job is bit-exact with the model. The sphere's bitmap is not
        dilated, so the images of the two passes differ. The test fails because skipping
-       on is slower (see Failing tests). Before the bitmap runs and the opacity query's
-       lead were built the same jobs took 2,826,555 cycles (27.82%).
+       on is slower (see Failing tests). With nine bitmap rows looked up per block the
+       same jobs took 1,277,156 cycles (61.58%).
    * - Supervolume two x tiles wide (no target)
      - 0.339 cycles per sample
      - Measured by ``make perf`` (``top/super_wide``): a 600x24x20 12-bit sphere at an
@@ -366,6 +357,14 @@ the clock with at least 0.5 ns of setup slack left for routing.
        the registers was found. The routed netlist was still undecided when its run
        was stopped after 5 minutes, and again after 200 s with the reset named
        (``rst_ni`` low for two cycles), which ``make equiv`` does not do.
+   * - Abort proof of the bitmap lookup
+     - ``make formal FORMAL_FILTER=vf`` was run only for the ``bmp`` and ``fetch`` tasks of
+       ``formal/vfetch_abort`` after the line buffer was added. ``fetch`` passes (k = 4,
+       238 s). ``bmp``, at the built size of 32 lines and 32 waiting bricks, passed its
+       base case but its induction was still undecided when the 600 s limit of the run
+       ended it, and again when a second run was stopped after more than 15 minutes, so
+       the check fails. The ``rob``, ``rob_slow``, ``fetch_slow`` and
+       ``cover`` tasks were not run again.
 
 Weaknesses
 ----------
@@ -414,20 +413,33 @@ Weaknesses
   layer outside that layer's window, does not mark it. The per-sample flag does not reach
   the record, so images, status and counts are unchanged. The slice-buffer and gradient
   unit tests report the lanes affected.
-* With ``skip_en`` an erroring bitmap beat is counted once per read, and the bitmap bits
-  of neighbouring brick rows and layers are read again for each block. Keeping bitmap
-  lines in a buffer so that each bit is read once per strip is not built. A run of bits
-  is looked up in one cycle only along object x, so views with major axis X or Y still
-  take ten cycles per brick column of a block (eight neighbouring rows, the own row and
-  the own brick), one more than before the own row was looked up first. A bitmap line is
-  kept from one row of a block to the next only while the rows fall in it, and with
-  major axis Y every brick of a row lies in a line of its own. In ``unit/vfetch`` such
-  jobs read about one bitmap line per lookup, with four line reads in flight.
-* The bitmap lookup keeps its four 128-bit lines in plain flops without SECDED.
+* With ``skip_en`` a bitmap line is read once per strip only while it stays in the
+  32-line buffer between its uses. A layer pass whose lines do not fit reads a line again
+  for each layer that needs it. With major axis X each line holds one brick row of a few
+  columns, so a line is read about once per layer of the strip. In the lookup rate jobs
+  of ``unit/vfetch`` (96x64x32, empty bitmap, 40-cycle memory, seed 1) the lookup took
+  1.04, 1.06 and 1.52 cycles per brick for major axes X, Y and Z, and 0.98, 0.98 and 0.96
+  cycles per brick without the cycles spent waiting for line reads. With major axis Z
+  each strip there reads the whole bitmap once (24 lines), and the wait queue of 32
+  bricks is too short to hide a 40-cycle read at each new row line. An erroring bitmap
+  beat is counted once per read of its line.
+* The bitmap lookup keeps its 32 lines (4,096 bits), their tags and its wait queue of 32
+  bricks in plain flops without SECDED. It reads nine bits a cycle from the lines, with
+  nine compares of every tag.
 * The changed fetch units (``mvr_vf_addr``, ``mvr_vf_bmp``, ``mvr_vf_opq`` and
-  ``mvr_vfetch``) have not been synthesized since the bitmap runs and the opacity query's
-  four blocks were added. The run length adds a compare after the bitmap bit's sum in the
-  address walk.
+  ``mvr_vfetch``) have not been synthesized since the line buffer, the pipelined block
+  setup and the eight blocks of the opacity query were added.
+* The slice buffer still takes a neighbour's bitmap bit as an entry of its own, which its
+  unit test drives, but the fetch no longer sends such entries. It sends a brick's empty
+  neighbours with the brick.
+* The opacity query asks about a block once fewer than two older blocks still have bricks
+  to send to the reorder buffers, and a brick whose block's answers are not yet in is not
+  skipped for opacity. The walk therefore never waits for the compositor, but the flags
+  that decide a block are as old as the walk's lead over the compositor, and a block
+  whose bricks are sent quickly (skipped by the bitmap, or few bricks) skips nothing for
+  opacity. In the opacity jobs of ``unit/vfetch`` (seed 1) 56, 97 and 48 of the bricks
+  the flags call opaque were fetched for this reason.
+* Dropping groups whose samples cannot change the result is not built.
 * The early strip stop judges each ray against the trailing edges of the whole volume
   and its last plane, not against its subvolume's tiles. A subvolume strip of a z tile
   other than the back one therefore stops only once every ray of its rows is opaque or
@@ -484,16 +496,10 @@ Weaknesses
   pending line reads. It rests on the lookup's own proof, whose memory returns beats only
   on line reads in flight, because the fetch sends every other port 0 beat to the reorder
   buffer.
-* With ``term_skip`` the fetch asks about a block three blocks ahead of the slice buffer,
-  and only one block ahead (two with ``skip_en``) once an answer of the strip has named an
-  opaque ray, so small volumes skip few bricks. In ``top/term_skip`` the dense job reads
-  251 bricks with ``term_skip`` against 260 without, in 6,347 against 6,214 cycles (record
-  cycle counts, each job alone after the LUT set was loaded, see Failing tests), and the
-  opaque job reads 191 against 192. With a lead of two or three blocks throughout, the opaque job read
-  as many bricks as without ``term_skip``. The compositor answers only for the strip whose
-  samples are entering it, and rays that never get a sample (corners of a sheared base
-  plane) never turn opaque. The early strip stop counts such rays as finished, but the
-  flags that answer the fetch's questions still hold opacity alone.
+* The compositor answers only for the strip whose samples are entering it, and rays that
+  never get a sample (corners of a sheared base plane) never turn opaque. The early strip
+  stop counts such rays as finished, but the flags that answer the fetch's questions
+  still hold opacity alone.
 * A tiled job is much slower than the same volume untiled: the 48-cubed job of
   ``top/super_cycles`` takes 70,601 cycles in 2x2x2 tiles at MAX_DIM 32, against
   34,443 untiled and 33,384 as one tile with its clear and partial loads, all measured

@@ -134,7 +134,7 @@ and a failed, undecided or broken task fails the run.
    * - ``vfetch_abort`` rob and rob_slow
      - Reorder buffer idle within 20 and 176 cycles of an abort
      - Unbounded (k-induction, k = 12)
-   * - ``vfetch_abort`` bmp
+   * - ``vfetch_abort`` bmp (32 lines, 32 waiting bricks)
      - Bitmap lookup idle within 20 cycles of an abort
      - Unbounded (k-induction, k = 4)
    * - ``vfetch_abort`` fetch and fetch_slow
@@ -664,8 +664,10 @@ Empty-brick and opacity skipping
    * - Bitmap layout, 4x4x4 footprint, empty bricks not fetched
      - ``top/skip_footprint`` (with ``dv/model/mvr_skip_check.py``), ``unit/vfetch``
      - ``ok_skip_en``
-   * - Bitmap read errors make the bricks count as occupied and poisoned
-     - ``top/skip_errors``, ``unit/vfetch``
+   * - Bitmap read errors make the bricks count as occupied and poisoned, and the line
+       reads and their error counts do not change with response timing
+     - ``top/skip_errors``, ``unit/vfetch`` (a bitmap error job with major axis X, whose
+       lines are replaced, under the random and the fixed 40-cycle memory)
      - ``vox0_r_error``
    * - Opacity skipping leaves the base plane and CRC unchanged, flags carry the strip
        sequence number and are cleared on drain and abort
@@ -676,18 +678,27 @@ Empty-brick and opacity skipping
        in subvolume strips with part of the rows
      - ``unit/composite`` (sheared volumes at random shear, beams without a sample left
        out, every group after a reported stop must leave its rays unchanged in the model),
-       ``top/term_stop``, ``top/super_stop``, ``top/super_rand``
+       ``top/term_stop``, ``top/super_stop``, ``top/super_rand``,
+       ``unit/vfetch`` (the opacity jobs' stopped strip)
      - ``ok_term_skip``
    * - ``STOP_COUNT`` counts strips that lost groups to the stop, read only, reset to 0
      - ``top/super_stop``, ``unit/regs`` (random count pulses against the register model)
      - none
-   * - Footprint occupancy from one lookup per run of bitmap bits, with only empty
-       neighbouring bricks of used columns sent to the slice buffer
+   * - Footprint occupancy of each brick and its eight neighbours sent with the brick,
+       empty neighbours only for bricks not skipped
      - ``unit/vfetch`` (the expected brick stream of every skip job)
      - ``ok_skip_en``
-   * - Opacity questions of several blocks in flight, overlapping the brick walk
+   * - Bitmap lookup of one brick a cycle whenever its lines are in the line buffer, each
+       line read once per strip while it stays in the buffer
+     - ``unit/vfetch`` (the lookup rate jobs of every major axis with an empty bitmap
+       and a 40-cycle memory, which count the cycles spent waiting for line reads and
+       report the line reads of each job)
+     - ``ok_skip_en``
+   * - Opacity questions of several blocks in flight, overlapping the brick walk, and a
+       dense job no slower with ``term_skip``
      - ``unit/vfetch`` (the opacity jobs count the questions asked during the walk of
-       an earlier block and the blocks held at once)
+       an earlier block and require four blocks held at once. A dense job is walked
+       with and without ``term_skip`` against the 40-cycle memory.)
      - ``ok_term_skip``
    * - Skipping on takes no more cycles than skipping off on the same jobs
      - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run),

@@ -233,11 +233,11 @@ module mvr_vfetch_abort_formal #(
   ap_order_bound :
   assert property (@(posedge clk_i) !rst_ni || 32'(dut.order_count) <= 64);
   ap_skip_bound :
-  assert property (@(posedge clk_i) !rst_ni || 32'(dut.skip_count) <= 4);
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.skip_count) <= 8);
   ap_skip_age :
   assert property (@(posedge clk_i)
       !rst_ni || !dut.flush || dut.skip_count == '0 ||
-      32'(dut.skip_count) + 32'(flush_age_q) <= 4);
+      32'(dut.skip_count) + 32'(flush_age_q) <= 8);
   ap_packed_flushed :
   assert property (@(posedge clk_i) !rst_ni || !flush_q || !dut.flush || dut.packed_valid == '0);
   ap_abort_age :
@@ -251,73 +251,56 @@ module mvr_vfetch_abort_formal #(
   ap_port_lock :
   assert property (@(posedge clk_i) !rst_ni || !dut.run_q || ar_hold_q[0] == dut.ar0_lock_q);
 
-  // Walk the address generator to idle through its two multiplies
-  logic [1:0] addr_state;
-
-  assign addr_state = dut.u_addr.state_q;
-
+  // Empty the address generator in the first cycle of an abort
   ap_addr_dropped :
-  assert property (@(posedge clk_i) !rst_ni || !flush_q || !dut.flush || !dut.u_addr.req_valid_q);
-  ap_addr_row :
-  assert property (@(posedge clk_i) !rst_ni || $countones(
-      dut.u_addr.u_mul_row.valid_q
-  ) == 32'(addr_state == 2'd1));
-  ap_addr_line :
-  assert property (@(posedge clk_i) !rst_ni || $countones(
-      dut.u_addr.u_mul_line_vox.valid_q
-  ) == 32'(addr_state == 2'd2));
-  ap_addr_run :
-  assert property (@(posedge clk_i)
-      !rst_ni || !dut.flush || addr_state != 2'd3 ||
-      32'(flush_age_q) <= RowLatency + LineLatency + 1);
+  assert property (@(posedge clk_i) !rst_ni || !flush_q || !dut.flush || dut.u_addr.idle_o);
+  ap_addr_setup :
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_addr.setup_count_q) == $countones(
+      {dut.u_addr.row_valid_q, dut.u_addr.line_valid_q}
+  ));
+  ap_addr_queue :
+  assert property (@(posedge clk_i) !rst_ni ||
+      32'(dut.u_addr.setup_count_q) + 32'(dut.u_addr.walk_count) <= 4);
 
-  for (genvar stage = 0; stage < RowLatency; stage++) begin : g_row_stage
-    ap_addr_row_age :
-    assert property (@(posedge clk_i)
-        !rst_ni || !dut.flush || addr_state != 2'd1 || !dut.u_addr.u_mul_row.valid_q[stage] ||
-        32'(flush_age_q) <= stage);
-  end
-
-  for (genvar stage = 0; stage < LineLatency; stage++) begin : g_line_stage
-    ap_addr_line_age :
-    assert property (@(posedge clk_i)
-        !rst_ni || !dut.flush || addr_state != 2'd2 || !dut.u_addr.u_mul_line_vox.valid_q[stage] ||
-        32'(flush_age_q) <= RowLatency + stage);
-  end
-
-  // Walk the opacity query to idle through its multiplier
-  // No command is taken during an abort, so the multiplier gets at most the three
-  // products left of the one before it and is empty three cycles past its latency.
+  // Walk the opacity query to idle through its multipliers
+  // No command is taken during an abort, so the multipliers are empty after their latency.
   localparam int unsigned OpqMulLatency = mvr_pkg::mul_latency(
       mvr_pkg::PLANE_W + 2, mvr_pkg::POS_W, 1'b1
   );
 
   ap_opq_due :
   assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.mul_due_q) == $countones(
-      dut.u_opq.u_mul.valid_q
+      dut.u_opq.g_mul[0].u_mul.valid_q
   ));
-  ap_opq_busy :
-  assert property (@(posedge clk_i)
-      !rst_ni || dut.u_opq.mul_busy_q == (dut.u_opq.mul_index_q != '0));
-  ap_opq_index :
-  assert property (@(posedge clk_i) !rst_ni ||
-      dut.u_opq.mul_index_q == dut.u_opq.result_index_q + 2'(dut.u_opq.mul_due_q));
-  ap_opq_busy_age :
-  assert property (@(posedge clk_i)
-      !rst_ni || !dut.flush || !dut.u_opq.mul_busy_q ||
-      32'(flush_age_q) < 32'(dut.u_opq.mul_index_q));
   ap_opq_held :
   assert property (@(posedge clk_i)
       !rst_ni || !dut.flush || flush_age_q == '0 || dut.u_opq.count_q == '0);
   ap_opq_order :
   assert property (@(posedge clk_i) !rst_ni ||
       (dut.u_opq.unasked_q <= dut.u_opq.unjudged_q && dut.u_opq.unjudged_q <= dut.u_opq.count_q &&
-       32'(dut.u_opq.count_q) <= 4));
+       32'(dut.u_opq.count_q) <= 8));
+  ap_opq_waiting :
+  assert property (@(posedge clk_i) !rst_ni || dut.u_opq.waiting_q <= dut.u_opq.count_q);
+  ap_opq_ring :
+  assert property (@(posedge clk_i) !rst_ni ||
+      dut.u_opq.write_q == dut.u_opq.retire_q + dut.u_opq.count_q[2:0] &&
+      dut.u_opq.head_q == dut.u_opq.write_q - dut.u_opq.waiting_q[2:0] &&
+      dut.u_opq.judge_q == dut.u_opq.write_q - dut.u_opq.unjudged_q[2:0] &&
+      dut.u_opq.ask_q == dut.u_opq.write_q - dut.u_opq.unasked_q[2:0]);
+
+  // The oldest live blocks are judged and the youngest not, with no gap between
+  for (genvar age = 0; age < 8; age++) begin : g_opq_judged
+    ap_opq_judged :
+    assert property (@(posedge clk_i) !rst_ni || 32'(age) >= 32'(dut.u_opq.count_q) ||
+        dut.u_opq.judged_q[dut.u_opq.retire_q+3'(age)] ==
+        (32'(age) < 32'(dut.u_opq.count_q) - 32'(dut.u_opq.unjudged_q)));
+  end
+
   ap_opq_range_bound :
-  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.range_count) <= 4);
+  assert property (@(posedge clk_i) !rst_ni || 32'(dut.u_opq.range_count) <= 8);
   ap_opq_range_age :
   assert property (@(posedge clk_i) !rst_ni || !dut.flush || dut.u_opq.range_count == '0 ||
-      32'(dut.u_opq.range_count) + 32'(flush_age_q) <= 4);
+      32'(dut.u_opq.range_count) + 32'(flush_age_q) <= 8);
   ap_opq_stale :
   assert property (@(posedge clk_i) !rst_ni || !dut.u_opq.stale_q ||
       (dut.flush && dut.u_opq.count_q == '0));
@@ -336,8 +319,8 @@ module mvr_vfetch_abort_formal #(
   for (genvar stage = 0; stage < OpqMulLatency; stage++) begin : g_opq_stage
     ap_opq_stage_age :
     assert property (@(posedge clk_i)
-        !rst_ni || !dut.flush || !dut.u_opq.u_mul.valid_q[stage] ||
-        32'(flush_age_q) <= stage + 3);
+        !rst_ni || !dut.flush || !dut.u_opq.g_mul[0].u_mul.valid_q[stage] ||
+        32'(flush_age_q) <= stage);
   end
 
   // Issue no address during an abort but one already waiting on the port, and take every beat

@@ -9,11 +9,13 @@ module tb_vfetch;
   localparam int StripW = CFG_DEFAULT.strip_w;
   localparam int Watchdog = 800_000;
   localparam int AbortBound = 1500;
+  localparam real LookupTarget = 1.0;
 
   typedef struct {
     brick_pos_t                        pos;
-    logic                              peek;
-    logic [NEIGHBOUR_W-1:0]                 neighbour;
+    neighbours_t                       near_empty;
+    bit                                maybe_fetched;
+    logic [BRICK_VOX-1:0][VOXEL_W-1:0] fetched_voxels;
     logic                              skipped;
     logic                              poisoned;
     logic [BRICK_VOX-1:0][VOXEL_W-1:0] voxels;
@@ -117,6 +119,10 @@ module tb_vfetch;
   int            errors_seen       [2];
   int            strays_seen       [2] = '{0, 0};
   int            map_reads;
+  int            last_map_reads;
+  int            last_map_errors;
+  int            optional_fetch    [2]      [axi_addr_t][$];
+  int            opaque_fetched;
   int            map_error_bricks;
   int            map_errors_seen;
   bit            bad_lines         [int];
@@ -222,7 +228,7 @@ module tb_vfetch;
   endfunction
 
   // Shear constants as the view setup forms them for a random sy, in Q.28
-  task automatic plan_opacity(int dims[3], int strips);
+  task automatic plan_opacity(int dims[3], int strips, bit dense);
     longint sx;
     longint sy;
     longint planes;
@@ -253,7 +259,6 @@ module tb_vfetch;
     job_cfg.setup.dax = pos_t'(opaque_x_step);
     job_cfg.setup.bp_height = bp_coord_t'(opaque_height);
     opaque_y += first_offset;
-    opaque_seq_base += 100;
     opaque_blocks  = 0;
     opaque_queries = 0;
     opaque_ahead = 0;
@@ -267,6 +272,11 @@ module tb_vfetch;
     end
     opaque_done_seq   = opaque_seq_base + $urandom_range(strips - 1, 0);
     opaque_strip_done = 1'b1;
+    // Leave every ray of a dense job transparent
+    if (dense) begin
+      foreach (opaque_rows[strip, v]) opaque_rows[strip][v] = '0;
+      opaque_strip_done = 1'b0;
+    end
     $display("[%0t] opacity: SS %0d, sy %0d, %0d rows, strip %0d done", $time, ss, sy,
              opaque_height, opaque_done_seq - opaque_seq_base);
   endtask
@@ -304,17 +314,24 @@ module tb_vfetch;
     return 1'b1;
   endfunction
 
-  // Count the bitmap lookups and own bricks that leave the bitmap lookup
-  int lookups;
+  // Count the bricks that leave the bitmap lookup, and the cycles a brick waits at its
+  // entry for a line read to be issued
   int own_bricks;
   int own_blocks;
+  int miss_cycles;
+  int last_miss_cycles;
+  int line_wait_cycles;
+  int last_line_wait_cycles;
 
   always @(posedge clk) begin
     if (rst_n && dut.map_valid && dut.map_ready) begin
-      if (dut.map_req.peek) lookups++;
-      else own_bricks++;
-      if (!dut.map_req.peek && dut.map_req.last) own_blocks++;
+      own_bricks++;
+      if (dut.map_req.last) own_blocks++;
     end
+    if (rst_n && dut.u_bmp.in_valid_i && dut.u_bmp.miss_found) miss_cycles++;
+    if (rst_n && ((dut.u_bmp.in_valid_i && (dut.u_bmp.miss_found || dut.u_bmp.clear)) ||
+                  (dut.u_bmp.queue_valid && !(&dut.u_bmp.head_ready))))
+      line_wait_cycles++;
   end
 
   // Count the questions asked while the brick walk is busy with an earlier block, and the
@@ -356,10 +373,51 @@ module tb_vfetch;
   assign opq_strip_done = opaque_strip_done;
   assign opq_strip_done_seq = STRIP_SEQ_W'(opaque_done_seq);
 
+  // Empty neighbours in the brick's column, an erroring line counting as occupied
+  function automatic neighbours_t empty_neighbours(axis_e major, int grid[3], block_cmd_t block,
+                                                   int px);
+    neighbours_t found;
+    found = '0;
+    for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+      int row;
+      int layer;
+      int ox, oy, oz;
+      int index;
+      if (neighbour == int'(NEIGHBOUR_SELF)) continue;
+      row = int'(block.brow) + neighbour % 3 - 1;
+      layer = int'(block.bz) + neighbour / 3 - 1;
+      if (row < 0 || row >= grid[1] || layer < 0 || layer >= grid[2]) continue;
+      to_object(major, px, row, layer, ox, oy, oz);
+      index = map_index(job_cfg, ox, oy, oz);
+      if (bad_lines.exists(index / 128)) continue;
+      found[neighbour] = !map_image[index/8][index%8];
+    end
+    return found;
+  endfunction
+
+  // Count the neighbours in the brick's column that lie in erroring lines
+  function automatic int bad_neighbours(axis_e major, int grid[3], block_cmd_t block, int px);
+    int found;
+    found = 0;
+    for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+      int row;
+      int layer;
+      int ox, oy, oz;
+      if (neighbour == int'(NEIGHBOUR_SELF)) continue;
+      row = int'(block.brow) + neighbour % 3 - 1;
+      layer = int'(block.bz) + neighbour / 3 - 1;
+      if (row < 0 || row >= grid[1] || layer < 0 || layer >= grid[2]) continue;
+      to_object(major, px, row, layer, ox, oy, oz);
+      if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) found++;
+    end
+    return found;
+  endfunction
+
   // Set up one job: its bitmap, errors, block commands and expected bricks
   task automatic plan_job(vox_fmt_e format, axis_e major, int nx, int ny, int nz, bit skip,
                         int error_permille, int occupancy_percent, bit map_errors = 1'b0,
-                        bit opacity = 1'b0, bit sparse = 1'b0, bit map_long = 1'b0);
+                        bit opacity = 1'b0, bit sparse = 1'b0, bit map_long = 1'b0,
+                        bit dense = 1'b0);
     int dims[3];
     int grid[3];
     int strips;
@@ -379,6 +437,10 @@ module tb_vfetch;
     map_base = job_cfg.desc.map_base;
     opaque_rows.delete();
     opaque_strip_done = 1'b0;
+    opaque_seq_base += 100;
+    optional_fetch[0].delete();
+    optional_fetch[1].delete();
+    opaque_fetched = 0;
 
     // Occupancy bitmap, built only when the job reads it
     bricks_total = ceil4(nx) * ceil4(ny) * ceil4(nz);
@@ -429,7 +491,7 @@ module tb_vfetch;
     foreach (grid[i]) grid[i] = ceil4(dims[i]);
     strips = (grid[0] - 2) / StripBricks + 1;
     if (strips < 1) strips = 1;
-    if (opacity) plan_opacity(dims, strips);
+    if (opacity) plan_opacity(dims, strips, dense);
 
     for (int strip = 0; strip < strips; strip++) begin
       int base_first;
@@ -466,45 +528,6 @@ module tb_vfetch;
           block.u_first = bp_coord_t'(4 * base_first);
           block.u_last = bp_coord_t'(4 * base_first + $urandom_range(StripW - 1, 8));
           cmd_queue.push_back(block);
-          // Expect the empty neighbouring bricks of each column whose own brick is used
-          // first, by row and then column
-          if (!block.empty && skip) begin
-            bit own_skipped[int];
-            for (int px = base_first; px <= base_last; px++) begin
-              int ox, oy, oz;
-              to_object(major, px, int'(block.brow), int'(block.bz), ox, oy, oz);
-              own_skipped[px] = (opacity && brick_is_opaque(block, px)) ||
-                  (!map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8] &&
-                   !bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128));
-            end
-            for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
-              int ny_row;
-              int nz_layer;
-              if (neighbour == int'(NEIGHBOUR_SELF)) continue;
-              ny_row = int'(block.brow) + neighbour % 3 - 1;
-              nz_layer = int'(block.bz) + neighbour / 3 - 1;
-              if (ny_row < 0 || ny_row >= grid[1] || nz_layer < 0 || nz_layer >= grid[2]) continue;
-              for (int px = base_first; px <= base_last; px++) begin
-                int ox, oy, oz;
-                expect_brick_t e;
-                to_object(major, px, ny_row, nz_layer, ox, oy, oz);
-                if (bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
-                  map_error_bricks++;
-                  continue;
-                end
-                if (map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8])
-                  continue;
-                if (own_skipped[px]) continue;
-                e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
-                e.peek = 1'b1;
-                e.neighbour = NEIGHBOUR_W'(neighbour);
-                e.voxels = '0;
-                e.skipped = 1'b1;
-                e.poisoned = 1'b0;
-                expect_queue.push_back(e);
-              end
-            end
-          end
           if (!block.empty) begin
             for (int px = base_first; px <= base_last; px++) begin
               int ox, oy, oz;
@@ -516,15 +539,19 @@ module tb_vfetch;
               occupied = !skip ||
                   map_image[map_index(job_cfg, ox, oy, oz)/8][map_index(job_cfg, ox, oy, oz)%8];
               e.pos = '{px: brick_idx_t'(px), py: block.brow, pz: block.bz};
-              e.peek = 1'b0;
-              e.neighbour = NEIGHBOUR_SELF;
               block_opaque = opacity && brick_is_opaque(block, px);
               if (block_opaque) opaque_blocks++;
               e.skipped = (skip && !occupied) || block_opaque;
               e.poisoned = 1'b0;
               e.voxels = '0;
+              e.maybe_fetched = 1'b0;
               if (block_opaque) begin
-                // Bricks of an opaque block are not fetched
+                // A block that leaves the query before its answers are in is fetched whole
+                int port;
+                port = ((ox / 8) * 8 + (ox + oy + oz) % 8) % 2;
+                e.maybe_fetched = 1'b1;
+                for (int v = 0; v < BRICK_VOX; v++) e.fetched_voxels[v] = normalise(format, addr, v);
+                optional_fetch[port][addr].push_back(strip);
               end else if (skip && bad_lines.exists(map_index(job_cfg, ox, oy, oz) / 128)) begin
                 e.skipped  = 1'b0;
                 e.poisoned = 1'b1;
@@ -556,6 +583,8 @@ module tb_vfetch;
                 fetch_queue[port].push_back('{addr: addr, strip: strip});
                 strip_expected[strip]++;
               end
+              e.near_empty = skip && !e.skipped ? empty_neighbours(major, grid, block, px) : '0;
+              if (skip) map_error_bricks += bad_neighbours(major, grid, block, px);
               expect_queue.push_back(e);
             end
           end
@@ -622,14 +651,20 @@ module tb_vfetch;
         failures++;
       end else begin
         e = expect_queue.pop_front();
-        if (brick.pos != e.pos || brick.peek != e.peek || brick.neighbour != e.neighbour ||
+        // Take a brick of a block given out unjudged as fetched
+        if (e.maybe_fetched && !brick.skipped) begin
+          e.skipped = 1'b0;
+          e.voxels = e.fetched_voxels;
+          opaque_fetched++;
+        end
+        if (brick.pos != e.pos || brick.peek || brick.near_empty != e.near_empty ||
             brick.skipped != e.skipped || brick.poisoned != e.poisoned ||
             brick.voxels != e.voxels) begin
           $error(
-              "brick %0d: got (%0d,%0d,%0d) neighbour %0d skipped %0d poisoned %0d, expected (%0d,%0d,%0d) neighbour %0d skipped %0d poisoned %0d%s",
-              bricks_seen, brick.pos.px, brick.pos.py, brick.pos.pz, brick.neighbour, brick.skipped,
-              brick.poisoned, e.pos.px, e.pos.py, e.pos.pz, e.neighbour, e.skipped, e.poisoned,
-              brick.voxels != e.voxels ? ", voxels differ" : "");
+              "brick %0d: got (%0d,%0d,%0d) neighbours %b skipped %0d poisoned %0d, expected (%0d,%0d,%0d) neighbours %b skipped %0d poisoned %0d%s",
+              bricks_seen, brick.pos.px, brick.pos.py, brick.pos.pz, brick.near_empty,
+              brick.skipped, brick.poisoned, e.pos.px, e.pos.py, e.pos.pz, e.near_empty,
+              e.skipped, e.poisoned, brick.voxels != e.voxels ? ", voxels differ" : "");
           failures++;
         end
       end
@@ -656,7 +691,19 @@ module tb_vfetch;
       end else if (!stop_checks) begin
         expect_fetch_t f;
         string key;
-        if (fetch_queue[port].size() == 0) begin
+        if ((fetch_queue[port].size() == 0 || fetch_queue[port][0].addr != req.ar.addr) &&
+            optional_fetch[port].exists(req.ar.addr) &&
+            optional_fetch[port][req.ar.addr].size() != 0) begin
+          f = '{addr: req.ar.addr, strip: optional_fetch[port][req.ar.addr].pop_front()};
+          strip_expected[f.strip]++;
+          key = $sformatf("%0d:%h", f.strip, req.ar.addr);
+          if (strip_seen.exists(key)) begin
+            $error("strip %0d fetched brick %h twice", f.strip, req.ar.addr);
+            failures++;
+          end
+          strip_seen[key] = 1'b1;
+          strip_fetched[f.strip]++;
+        end else if (fetch_queue[port].size() == 0) begin
           $error("port %0d: unexpected fetch of %h", port, req.ar.addr);
           failures++;
         end else begin
@@ -724,6 +771,7 @@ module tb_vfetch;
     repeat (20) @(posedge clk);
     while (!idle) @(posedge clk);
     foreach (strip_expected[strip]) begin
+      if (!strip_fetched.exists(strip)) strip_fetched[strip] = 0;
       if (strip_fetched[strip] != strip_expected[strip]) begin
         $error("%s: strip %0d fetched %0d bricks, expected %0d", name, strip, strip_fetched[strip],
                strip_expected[strip]);
@@ -750,20 +798,19 @@ module tb_vfetch;
         "[%0t] %s: %0d bricks in %0d cycles, strips %0d, bitmap reads %0d, errors %0d/%0d, bitmap errors %0d",
         $time, name, bricks_seen, cycle - start, strip_expected.size(), map_reads, errors_seen[0],
         errors_seen[1], map_errors_seen);
-    // Expect a run of bits per lookup along object x, so that a view with major axis Z
-    // looks up each of a block's nine rows in at most two lookups, whatever its width
+    // Expect every bitmap line to be read at most once per layer of a strip that needs it
     if (job_cfg.desc.skip_en && own_blocks > 0) begin
-      $display("[%0t] %s: %0d bitmap lookups for %0d own bricks in %0d blocks", $time, name,
-               lookups, own_bricks, own_blocks);
-      if (job_cfg.setup.major == AXIS_Z && lookups > 18 * own_blocks) begin
-        $error("%s: %0d bitmap lookups for %0d blocks, more than two per row", name, lookups,
-               own_blocks);
-        failures++;
-      end
+      $display("[%0t] %s: %0d bricks in %0d blocks, %0d bitmap reads, %0d cycles waiting for a line read",
+               $time, name, own_bricks, own_blocks, map_reads, miss_cycles);
     end
-    lookups = 0;
     own_bricks = 0;
     own_blocks = 0;
+    last_miss_cycles = miss_cycles;
+    last_line_wait_cycles = line_wait_cycles;
+    miss_cycles = 0;
+    line_wait_cycles = 0;
+    last_map_reads   = map_reads;
+    last_map_errors  = map_errors_seen;
     map_error_bricks = 0;
     map_errors_seen  = 0;
     last_job_bricks  = bricks_seen;
@@ -828,9 +875,39 @@ module tb_vfetch;
     end
 
     // Bitmap lines that answer with an error poison their bricks
-    plan_job(FMT_U16, AXIS_Z, $urandom_range(40, 20), $urandom_range(40, 20), $urandom_range(24, 12
-             ), 1'b1, 0, 70, 1'b1);
-    finish_job("bitmap errors");
+    // The same job against the fixed 40-cycle memory reads the same lines and counts the
+    // same errors, because the lines kept depend on the lookup order alone
+    begin
+      block_cmd_t    saved_cmds[$];
+      expect_brick_t saved_bricks[$];
+      expect_fetch_t saved_fetches[2][$];
+      int            saved_strips[int];
+      int            reads;
+      int            events;
+      int            error_bricks;
+      plan_job(FMT_U16, AXIS_X, 96, 64, 32, 1'b1, 0, 70, 1'b1);
+      saved_cmds = cmd_queue;
+      saved_bricks = expect_queue;
+      saved_fetches = fetch_queue;
+      saved_strips = strip_expected;
+      error_bricks = map_error_bricks;
+      finish_job("bitmap errors");
+      reads = last_map_reads;
+      events = last_map_errors;
+      mem_mode = MEM_FIXED40;
+      expect_queue = saved_bricks;
+      fetch_queue = saved_fetches;
+      strip_expected = saved_strips;
+      map_error_bricks = error_bricks;
+      cmd_queue = saved_cmds;
+      finish_job("bitmap errors, fixed latency");
+      mem_mode = MEM_RANDOM;
+      if (last_map_reads != reads || last_map_errors != events) begin
+        $error("bitmap errors: %0d line reads and %0d error events, against %0d and %0d with the fixed latency",
+               reads, events, last_map_reads, last_map_errors);
+        failures++;
+      end
+    end
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
 
@@ -840,14 +917,16 @@ module tb_vfetch;
                24, 9), 1'b0, 0, 100, 1'b0, 1'b1);
       $display("[%0t] %0d bricks expected skipped as opaque", $time, opaque_blocks);
       finish_job($sformatf("opacity %s", majors[m].name()));
+      $display("[%0t] %0d of them fetched, their blocks given out before their answers were in",
+               $time, opaque_fetched);
       $display("[%0t] %0d queries answered, %0d of them during the walk of an earlier block, at most %0d blocks held",
                $time, opaque_queries, opaque_ahead, opaque_held_max);
-      if (opaque_ahead == 0 || opaque_held_max < 3) begin
-        $error("opacity queries never overlapped the brick walk or held three blocks");
+      if (opaque_ahead == 0 || opaque_held_max < 4) begin
+        $error("opacity queries never overlapped the brick walk or held four blocks");
         failures++;
       end
-      if (opaque_blocks == 0) begin
-        $error("no brick was opaque");
+      if (opaque_blocks == 0 || opaque_fetched == opaque_blocks) begin
+        $error("no brick was skipped as opaque");
         failures++;
       end
     end
@@ -865,6 +944,60 @@ module tb_vfetch;
       $error("brick rate %0.2f cycles per brick misses the target", cycles_per_brick);
       failures++;
     end
+
+    // Bitmap lookup rate with every brick empty, so that no brick read hides it
+    // Every cycle beyond one per brick must be a cycle in which the lookup waited for a
+    // line read to be issued or to return, or emptied its lines at a strip start.
+    foreach (majors[m]) begin
+      real rate;
+      plan_job(FMT_U16, majors[m], 96, 64, 32, 1'b1, 0, 0);
+      finish_job($sformatf("lookup rate %s", majors[m].name()));
+      cycles_per_brick = real'(last_brick_cycle - first_brick_cycle) / real'(last_job_bricks - 1);
+      rate = real'(last_brick_cycle - first_brick_cycle - longint'(last_line_wait_cycles)) /
+          real'(last_job_bricks - 1);
+      $display("[%0t] lookup rate %s: %0.2f cycles per brick, %0.2f without the %0d cycles waiting for lines",
+               $time, majors[m].name(), cycles_per_brick, rate, last_line_wait_cycles);
+      if (rate > LookupTarget) begin
+        $error("lookup rate %0.2f cycles per brick misses the target of %0.2f", rate,
+               LookupTarget);
+        failures++;
+      end
+    end
+
+    // A dense job with term_skip takes no more cycles than the same job without it
+    begin
+      block_cmd_t    saved_cmds[$];
+      expect_brick_t saved_bricks[$];
+      expect_fetch_t saved_fetches[2][$];
+      int            saved_strips[int];
+      longint        start;
+      longint        with_skip;
+      longint        without_skip;
+      plan_job(FMT_U16, AXIS_Z, 64, 48, 24, 1'b0, 0, 100, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
+      saved_cmds = cmd_queue;
+      saved_bricks = expect_queue;
+      saved_fetches = fetch_queue;
+      saved_strips = strip_expected;
+      start = cycle;
+      finish_job("dense term_skip");
+      with_skip = last_brick_cycle - start;
+      job_cfg.desc.term_skip = 1'b0;
+      expect_queue = saved_bricks;
+      fetch_queue = saved_fetches;
+      strip_expected = saved_strips;
+      cmd_queue = saved_cmds;
+      start = cycle;
+      finish_job("dense plain");
+      without_skip = last_brick_cycle - start;
+      $display("[%0t] dense job: last brick after %0d cycles with term_skip, %0d without",
+               $time, with_skip, without_skip);
+      if (with_skip > without_skip) begin
+        $error("dense job slower with term_skip: %0d cycles against %0d", with_skip,
+               without_skip);
+        failures++;
+      end
+    end
+    job_cfg = '0;
     mem_mode = MEM_RANDOM;
     ready_always = 1'b0;
 
@@ -951,10 +1084,14 @@ module tb_vfetch;
 
     // Beats on the ID of a waiting read address, of bitmap lines and of bricks, are dropped as
     // stray beats, and every brick arrives whole
-    early_left = 200;
+    // The line buffer reads few lines, so the job is one whose lines are read again for
+    // each layer, run up to four times until a line read got an early beat.
     strays_seen = '{0, 0};
-    plan_job(FMT_U12, AXIS_Y, 40, 36, 24, 1'b1, 0, 70);
-    finish_job("early beats");
+    for (int trial = 0; trial < 4 && early_map_sent == 0; trial++) begin
+      early_left = 200;
+      plan_job(FMT_U12, AXIS_X, 96, 64, 32, 1'b1, 0, 70);
+      finish_job("early beats");
+    end
     early_left = 0;
     $display("[%0t] early beats: %0d on bitmap lines, %0d/%0d on bricks, %0d/%0d stray events",
              $time, early_map_sent, early_brick_sent[0], early_brick_sent[1], strays_seen[0],

@@ -15,3 +15,6 @@ tool_versions = poppy --version; gatesyn --version; laypnr -version; eqcheck --v
 
 # Simulation: build only, so a mutant that does not compile is told from a killed one
 SIM_BUILD_TEMPLATE := poppy sim --lint-only -f {filelist} {cfiles} --top {top}
+
+# Simulation: the end-of-run report of one cover point, its label and hit count
+SIM_COVER_LINE := ^COVER (\w+) (\d+)$$

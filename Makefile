@@ -45,7 +45,7 @@ lint-%:
 
 test:
 	+@$(PYTHON) dv/run_tests.py --template '$(SIM_TEMPLATE)' --jobs $(JOBS) \
-	  --out $(BUILD)/test --timeout 1800 --filter '$(FILTER)'
+	  --out $(BUILD)/test --timeout 1800 --filter '$(FILTER)' --cover-line '$(SIM_COVER_LINE)'
 
 # Random regression on more seeds, outside CI
 SEEDS ?= 20

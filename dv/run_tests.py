@@ -19,6 +19,8 @@ ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 TIMES_TABLE = ROOT / "dv" / "tests" / "run_times.txt"
 TIMES_FILE = "times.json"
+COVER_POINTS = ROOT / "dv" / "tb" / "mvr_cover_points.sv"
+COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
 
 
 def read_lines(path):
@@ -215,6 +217,43 @@ def save_times(tests, outdir):
     return 0
 
 
+def cover_names():
+    """Labels of the test plan's cover points, outside macro bodies."""
+    code = []
+    in_define = False
+    for text in COVER_POINTS.read_text(errors="replace").splitlines():
+        text = text.split("//", 1)[0].rstrip()
+        if in_define or text.lstrip().startswith("`define"):
+            in_define = text.endswith("\\")
+            continue
+        code.append(text)
+    names = []
+    for name in COVER_LABEL.findall("\n".join(code)):
+        if name not in names:
+            names.append(name)
+    return names
+
+
+def cover_check(outdir, tests, pattern):
+    """Sum each cover point's hits over the logs of the run; return the points never hit."""
+    names = cover_names()
+    if not names:
+        print(f"FAILED: {COVER_POINTS.relative_to(ROOT)} names no cover point")
+        return None
+    hits = dict.fromkeys(names, 0)
+    line = re.compile(pattern, re.M)
+    for test in tests:
+        log = outdir / (test["name"].replace("/", "__") + ".log")
+        if not log.is_file():
+            continue
+        for name, count in line.findall(log.read_text(errors="replace")):
+            if name in hits:
+                hits[name] += int(count)
+    missed = [name for name, count in hits.items() if count == 0]
+    print(f"cover points: {len(names) - len(missed)} of {len(names)} hit by the run")
+    return missed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--template", default="",
@@ -233,6 +272,10 @@ def main():
                         help="run every top-level test on this many seeds instead of its own")
     parser.add_argument("--seed-base", type=int, default=100,
                         help="the seeds of --seeds follow this number")
+    parser.add_argument("--cover-line", default="",
+                        help="regular expression of the simulator's report of a cover point,"
+                             " with its label and hit count as groups; a run of the whole"
+                             " test list then fails on a cover point that no test hits")
     parser.add_argument("--save-times", action="store_true",
                         help="copy the CPU seconds of the last run to "
                              + str(TIMES_TABLE.relative_to(ROOT)) + " and run nothing")
@@ -331,8 +374,19 @@ def main():
     for name in sorted(failed):
         print(f"FAILED: {name}" + (" (wall-clock limit)" if name in timed_out else ""))
     print(f"{len(expected_fail)} known failures listed in dv/known_failures.txt")
-    print(f"{passed} passed, {len(failed)} failed")
-    return 1 if failed else 0
+
+    # Check the test plan's cover points over the whole list
+    missed = []
+    whole = not opts.filter and opts.seeds == 0 and opts.manifest == "dv/tests/manifest.txt"
+    if opts.cover_line and whole:
+        missed = cover_check(outdir, tests, opts.cover_line)
+        if missed is None:
+            missed = ["(no cover points)"]
+        for name in missed:
+            print(f"FAILED: cover point {name} was hit by no test")
+    print(f"{passed} passed, {len(failed)} failed"
+          + (f", {len(missed)} cover points missed" if missed else ""))
+    return 1 if failed or missed else 0
 
 
 if __name__ == "__main__":

@@ -710,10 +710,12 @@ def main():
     elif not names:
         log(f"FAILED: {rel(COVER_POINTS)} names no cover point")
     else:
+        # The runs of this list are a subset, so a point they miss is only reported here.
+        # make test fails on a point that no test of the whole list hits.
         missed = [name for name, count in hits.items() if count == 0]
-        for name in missed:
-            log(f"FAILED: cover point {name} was never hit")
-    cover_failed = not names or missed
+        log(f"coverage: {len(names) - len(missed)} of {len(names)} cover points hit by this "
+            f"list; make test checks them over every test")
+    cover_failed = not names
     log(f"coverage: {time.time() - started:.0f} s wall in all")
     log(f"coverage: lines {percent(summary['line_pct']).strip()}, branches "
         f"{percent(summary['branch_pct']).strip()}, {len(results) - len(failed)} runs passed, "

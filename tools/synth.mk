@@ -16,6 +16,7 @@ SYNTH_MARGIN ?= 0.5
 
 PNR_CONFIG ?= syn/config.mk
 PNR_OUT    ?= build/pnr
+PNR_CORES  ?= $(SYNTH_JOBS)
 PNR_UNITS  ?= skid rr_arb_8 fifo mul_12x12 ram_sp_4096x36 regs crc32 axi_shared
 EQUIV_UNITS ?= $(PNR_UNITS)
 
@@ -120,7 +121,7 @@ endef
 pnr_one = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) DESIGN_NAME=$(2) FLOW_VARIANT=$(1) \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_OUT)/$(1)/netlist.v \
-  WORK_HOME=$(CURDIR)/$(PNR_OUT) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(SYNTH_JOBS)
+  WORK_HOME=$(CURDIR)/$(PNR_OUT) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES)
 
 define pnr_all
 set -e; test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD-flow-scripts flow folder"; exit 1; }; \
@@ -140,9 +141,13 @@ mkdir -p $(PNR_OUT); for unit in $(PNR_UNITS); do \
 done
 endef
 
-# Prove a unit's synthesized netlist, and its routed netlist where one exists, equal to the RTL
-# The checker refuses inputs in its working folder, so it runs in the unit's folder and
-# reads everything from equiv/ below it.
+# Prove a unit's synthesized netlist equal to the RTL, then its routed netlist equal to the
+# synthesized one register by register
+# The routed netlist goes through the chain because its buffers and resized cells hide the
+# synthesis stages that guide the checker, and the CRC's routed netlist was still undecided
+# against the RTL after 600 s, where the same pair of netlists took 3 s. The checker refuses
+# inputs in its working folder, so it runs in the unit's folder and reads everything from
+# equiv/ below it.
 define equiv_one_sh
 name=$$1; top=$$2; shift 2; parameters=; \
 for word in "$$@"; do case $$word in *=*) parameters="$$parameters -G $$word" ;; esac; done; \
@@ -151,36 +156,72 @@ $(SYNTH_TOOL) ref --top $$top $(foreach lib,$(KIT_CELLS) $(KIT_MACROS),--lib $(l
   -o $$out/equiv/ref.v --findings $$out/equiv/ref.findings -f $$out/sources.f \
   > $$out/equiv/ref.log 2>&1 || { echo "equiv: $$name reference FAILED"; exit 1; }; \
 cp $$out/netlist.v $$out/equiv/synth.v; \
-routed=$(PNR_OUT)/results/ihp-sg13g2/mildura_vr/$$name/6_final.v; \
-kinds=synth; if [ -s $$routed ]; then cp $$routed $$out/equiv/routed.v; kinds="synth routed"; fi; \
-status=0; \
-for kind in $$kinds; do \
-  { echo "input_paths:"; \
-    echo "  - [equiv/ref.v, equiv/ref.v.boxes]"; \
-    echo "  - [equiv/$$kind.v, equiv/ref.v.boxes]"; \
-    echo "verilog_design1_top: $$top"; \
-    echo "verilog_design2_top: $$top"; \
-    echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(KIT_CELLS) $(KIT_MACROS)))]"; \
-    echo "mode: replace"; \
-    echo "golden_x: free"; \
-    echo "coarse_cells: true"; \
-    echo "clock: [clk_i]"; \
-    echo "hints: [equiv/stages]"; \
-    echo "budget_wall_s: $(EQUIV_BUDGET)"; \
-    echo "report_json: equiv/$$kind.json"; } > $$out/equiv/$$kind.yaml; \
-  if (cd $$out && $(EQUIV_TOOL) --config equiv/$$kind.yaml > equiv/$$kind.log 2>&1); then \
-    echo "equiv: $$name $$kind netlist equal to the RTL"; \
-  else \
-    echo "equiv: $$name $$kind netlist NOT PROVED, see $$out/equiv/$$kind.log"; status=1; \
+libraries="[$(subst $(space),$(comma) ,$(strip $(KIT_CELLS) $(KIT_MACROS)))]"; \
+golden_x=free; \
+if echo " $(EQUIV_DONT_CARE_UNITS) " | grep -q " $$name " && grep -q "^x " $$out/equiv/ref.findings; then \
+  golden_x=dont_care; \
+  echo "equiv: $$name reference holds x ($$(grep -m 1 "^x " $$out/equiv/ref.findings | cut -c3-)), so an x may take any value"; \
+fi; \
+{ echo "input_paths:"; \
+  echo "  - [equiv/ref.v, equiv/ref.v.boxes]"; \
+  echo "  - [equiv/synth.v, equiv/ref.v.boxes]"; \
+  echo "verilog_design1_top: $$top"; \
+  echo "verilog_design2_top: $$top"; \
+  echo "liberty_files: $$libraries"; \
+  echo "mode: replace"; \
+  echo "golden_x: $$golden_x"; \
+  echo "coarse_cells: true"; \
+  echo "clock: [clk_i]"; \
+  echo "hints: [equiv/stages]"; \
+  echo "budget_wall_s: $(EQUIV_BUDGET)"; \
+  echo "threads: $(EQUIV_THREADS)"; \
+  echo "report_json: equiv/synth.json"; } > $$out/equiv/synth.yaml; \
+synth_proved=no; \
+if (cd $$out && $(EQUIV_TOOL) --config equiv/synth.yaml > equiv/synth.log 2>&1); then \
+  synth_proved=yes; echo "equiv: $$name synth netlist equal to the RTL"; \
+else \
+  echo "equiv: $$name synth netlist NOT PROVED, see $$out/equiv/synth.log"; \
+fi; \
+results=$(PNR_OUT)/results/ihp-sg13g2/mildura_vr/$$name; \
+if [ ! -s $$results/6_final.v ]; then \
+  if echo " $(PNR_UNITS) " | grep -q " $$name "; then \
+    echo "equiv: $$name has no routed netlist, run make pnr first"; exit 1; \
   fi; \
-done; \
-exit $$status
+  test $$synth_proved = yes; exit $$?; \
+fi; \
+cmp -s $$results/1_2_yosys.v $$out/netlist.v || \
+  { echo "equiv: $$name was laid out from another netlist, run make pnr again"; exit 1; }; \
+cp $$results/6_final.v $$out/equiv/routed.v; \
+{ echo "input_paths:"; \
+  echo "  - equiv/synth.v"; \
+  echo "  - equiv/routed.v"; \
+  echo "verilog_design1_top: $$top"; \
+  echo "verilog_design2_top: $$top"; \
+  echo "liberty_files: $$libraries"; \
+  echo "registers: paired"; \
+  echo "clock: [clk_i]"; \
+  echo "budget_wall_s: $(EQUIV_BUDGET)"; \
+  echo "threads: $(EQUIV_THREADS)"; \
+  echo "report_json: equiv/routed.json"; } > $$out/equiv/routed.yaml; \
+if (cd $$out && $(EQUIV_TOOL) --config equiv/routed.yaml > equiv/routed.log 2>&1); then \
+  echo "equiv: $$name routed netlist equal to the synth netlist, register by register"; \
+else \
+  echo "equiv: $$name routed netlist NOT PROVED against the synth netlist, see $$out/equiv/routed.log"; \
+  exit 1; \
+fi; \
+if [ $$synth_proved = yes ]; then echo "equiv: $$name routed netlist equal to the RTL"; else exit 1; fi
 endef
 
 comma := ,
 empty :=
 space := $(empty) $(empty)
 EQUIV_BUDGET ?= 900
+EQUIV_THREADS ?= $(SYNTH_JOBS)
+
+# Units whose reference reads past the end of a table, which simulation gives as x and
+# synthesis fills freely. The netlist can match no x held free, so the checker gets no
+# answer, and these units are compared with an x of the reference as a don't-care.
+EQUIV_DONT_CARE_UNITS ?= crc32
 
 # Synthesize the units again with the stages that guide the checker, then prove them
 define equiv_all

@@ -277,21 +277,38 @@ the clock with at least 0.5 ns of setup slack left for routing.
        DMA's 32-beat buffer takes five 64x32 dual-port macros, half of whose words are
        unused.
    * - Layout
-     - ``make pnr`` lays out ``skid``, ``rr_arb_8``, ``fifo``, ``mul_12x12``,
-       ``ram_sp_4096x36``, ``regs``, ``crc32`` and ``axi_shared`` with every net routed,
-       no DRC violation and no negative slack at either corner. No other unit has been
-       laid out with the current layout configuration, so the layout requirement is
-       unmet for the rest of ``syn/units.txt``, ``ras`` and the traversal sequencer
-       among them. The hold repair does not keep its full 0.2 ns margin everywhere.
-       ``ram_sp_4096x36``, ``regs``, ``crc32`` and ``axi_shared`` end with 0.191 to
-       0.198 ns of hold slack at one corner.
-   * - Equivalence of ``crc32``
-     - ``make equiv`` proves the routed netlists of the other laid-out units equal to
-       the RTL, but the checker gives no answer for ``crc32``, so the check fails. The
-       synthesized netlist ended undecided after 8 minutes because no relation between
-       the registers was found. The routed netlist was still undecided when its run
-       was stopped after 5 minutes, and again after 200 s with the reset named
-       (``rst_ni`` low for two cycles), which ``make equiv`` does not do.
+     - ``make pnr`` lays out every unit of ``PNR_UNITS`` with every net routed, no DRC
+       violation and no negative slack at either corner, each on its first attempt and
+       at the default configuration (``syn/README.rst`` gives the figures). The units
+       below have not been laid out, so the layout requirement is unmet for them. They
+       were not started, because the time set for the layout work ran out on a shared
+       machine with three cores, so no attempt has failed. Each of these units is
+       past 40,000 cells, so it may be laid out at a reduced configuration or by its
+       parts. The cell counts are from ``make synth``, and that of ``top`` from
+       ``make synth-top``.
+
+       ==================  ==================  ================================
+       Unit                Cells (synthesis)   State
+       ==================  ==================  ================================
+       ``classify``        76,784              not started
+       ``vfetch``          88,683              not started
+       ``interp``          120,353             not started
+       ``illum``           192,540             not started
+       ``composite``       393,717             not started
+       ``gradient``        435,787             not started
+       ``slicebuf``        791,898             not started
+       ``top``             2,280,386           not started
+       ==================  ==================  ================================
+
+       The hold repair does not keep its full 0.2 ns margin everywhere. Eighteen of the
+       23 laid-out units end with 0.141 to 0.198 ns of hold slack at one corner or both,
+       least ``frontend`` (0.141 ns at the slow corner), then ``warp`` (0.172 ns at the fast
+       corner), ``ram_dp_1024x32`` and ``gradient_lane`` (0.182 ns).
+   * - Gate-level top-level test
+     - The synthesized netlist of the top level has not been run in the simulator, at
+       any configuration, so neither the top-level test on it nor the check that every
+       control output is known after reset from an unknown start has been made, and no
+       make target for it exists. The time went to the unit layouts.
 
 Weaknesses
 ----------
@@ -303,6 +320,12 @@ Weaknesses
   ``mvr_ram_flops`` and a read of the zero-byte table in ``mvr_crc32`` can index past
   the end of the array. The indices stay in range in every use found by reading, but no
   assertion checks it.
+* The equivalence proof of ``crc32`` takes the x of that zero-byte table read as a
+  don't-care, because no netlist can match it when it is held free, and with it held
+  free the checker gave no answer after 8 minutes. The routed netlist is therefore
+  proved equal to the RTL only for byte counts of 16 or less. Byte counts of 17 to 31
+  are refused by the assertion on ``bytes_i`` in simulation alone. A table padded to 32
+  entries would let the proof hold the x free.
 * When several error events arrive in one cycle, only the first is logged. The others are
   counted in the record and in ``ELOG_LOST``, but their arrays and indices are not kept.
 * Error counts pass through logic with no register from a merged event output through the

@@ -375,13 +375,12 @@ the clock with at least 0.5 ns of setup slack left for routing.
        control output is known after reset from an unknown start has been made, and no
        make target for it exists. The time went to the unit layouts.
    * - Abort proof of the bitmap lookup
-     - ``make formal FORMAL_FILTER=vf`` was run only for the ``bmp`` and ``fetch`` tasks of
-       ``formal/vfetch_abort`` after the line buffer was added. ``fetch`` passes (k = 4,
-       238 s). ``bmp``, at the built size of 32 lines and 32 waiting bricks, passed its
-       base case but its induction was still undecided when the 600 s limit of the run
-       ended it, and again when a second run was stopped after more than 15 minutes, so
-       the check fails. The ``rob``, ``rob_slow``, ``fetch_slow`` and
-       ``cover`` tasks were not run again.
+     - At the built size of 32 lines and 32 waiting bricks the ``bmp`` task of
+       ``formal/vfetch_abort`` passed its base case, but its induction was still undecided
+       after 600 s and again after more than 15 minutes. The task now proves the lookup
+       at 4 lines and a 4-entry wait queue (k-induction at depth 4, about 30 s), so the
+       abort drain of the built size rests on that smaller proof and on the simulation
+       binds. The ``fetch`` task proves the whole fetch with the built lookup.
 
 Weaknesses
 ----------

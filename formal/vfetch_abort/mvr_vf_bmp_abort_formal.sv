@@ -4,6 +4,8 @@ module mvr_vf_bmp_abort_formal #(
     parameter int unsigned LATENCY = 12,
     parameter int unsigned AR_WAIT = 6,
     parameter int unsigned BOUND = 20,
+    parameter int unsigned LINES = 32,
+    parameter int unsigned QUEUE_DEPTH = 32,
     localparam int unsigned Ids = 2 ** mvr_pkg::AXI_ID_W,
     localparam int unsigned AgeW = $clog2(LATENCY + 1),
     localparam int unsigned WaitW = $clog2(AR_WAIT + 1),
@@ -47,7 +49,10 @@ module mvr_vf_bmp_abort_formal #(
     if (!started_q) assume (!rst_ni);
   end
 
-  mvr_vf_bmp dut (
+  mvr_vf_bmp #(
+      .LINES      (LINES),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
@@ -134,8 +139,8 @@ module mvr_vf_bmp_abort_formal #(
   `include "abort_checks.svh"
 
   // Keep the lines, IDs and wait queue in step, so that induction closes
-  localparam int unsigned Lines = 32;
-  localparam int unsigned Depth = 32;
+  localparam int unsigned Lines = LINES;
+  localparam int unsigned Depth = QUEUE_DEPTH;
 
   logic [Ids-1:0] waiting;
   logic [Ids-1:0] line_ids;

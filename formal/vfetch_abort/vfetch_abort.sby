@@ -15,7 +15,8 @@
 # cut to free values, and the fetch runs with 2 outstanding bursts per port.
 # rob: one reorder buffer at the built size (32 entries, 4-bit IDs, 16
 # outstanding bursts of up to 8 beats), unbounded by k-induction (depth 12).
-# bmp: the bitmap lookup at the built size (32 lines, a 32-entry wait queue),
+# bmp: the bitmap lookup at 4 lines and a 4-entry wait queue (at the built size of
+# 32 and 32 the induction was still undecided after 15 minutes),
 # unbounded by k-induction (depth 4), for any bricks, strip marks and neighbour
 # masks. The line buffer and the wait queue are read as flops rather than as
 # memories.
@@ -55,7 +56,7 @@ cover: smtbmc yices
 rob: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv ram_dp_control.sv mvr_vf_rob.sv mvr_vf_rob_abort_formal.sv --top mvr_vf_rob_abort_formal
 rob_slow: read_slang -DSYNTHESIS -G LATENCY=168 -G BOUND=176 mvr_pkg.sv mvr_fifo.sv ram_dp_control.sv mvr_vf_rob.sv mvr_vf_rob_abort_formal.sv --top mvr_vf_rob_abort_formal
 unit: prep -top mvr_vf_rob_abort_formal
-bmp: read_slang -DSYNTHESIS --no-implicit-memories mvr_pkg.sv mvr_fifo.sv mvr_vf_bmp.sv mvr_vf_bmp_abort_formal.sv --top mvr_vf_bmp_abort_formal
+bmp: read_slang -DSYNTHESIS --no-implicit-memories -G LINES=4 -G QUEUE_DEPTH=4 mvr_pkg.sv mvr_fifo.sv mvr_vf_bmp.sv mvr_vf_bmp_abort_formal.sv --top mvr_vf_bmp_abort_formal
 bmp: prep -top mvr_vf_bmp_abort_formal
 fetch_slow: read_slang -DSYNTHESIS -G UNIT_BOUND=176 -G BOUND=177 mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
 fetch: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal

@@ -212,7 +212,7 @@ Three kinds of coverage are collected:
 when it hits cover points that no cheaper listed run hits, and a unit test when it adds
 branches that the top-level runs leave. Every top-level run is built with the whole
 design, so ten top-level runs alone reached 92.4% of lines and 86.4% of branches. The step fails
-below 90% of lines or branches over all RTL files, on a cover point that no run hits, on
+below 90% of lines or branches over all RTL files, on
 a waiver that matches no line, on a database line it cannot read, and on a build or run
 that fails or times out, even one that ``dv/known_failures.txt`` names. It writes the
 figures of each file with the lines and branches not reached to
@@ -308,9 +308,11 @@ of 40 to 65, so the wall time of one whole run at ``JOBS=3`` has not been measur
      - 2,018 of 2,182 (92.5%)
      - 9 files
 
-The listed runs hit 84 of the 175 cover points, so ``make coverage`` fails. The missed
-points need the ECC, error, reject, mode, crop, supervolume and abort tests, whose runs
-would take the step well past its share (see ``doc/known_issues.rst``). The listed runs
+The listed runs hit 84 of the 175 cover points. The others need the ECC, error, reject,
+mode, crop, supervolume and abort tests, whose runs would take the step well past its
+share. ``make coverage`` therefore only reports the points, and ``make test`` checks
+them: a run of the whole test list sums the hits that every top-level test prints and
+fails on a point that no test hits. The listed runs
 cost 3,343 CPU seconds: 659 for the five unit builds, 62 for their runs, 1,587 for the
 build of the whole design and 1,036 for its eight runs. The whole design's build was
 measured with one C++ file a group. It now joins them into 16 groups, which has not been

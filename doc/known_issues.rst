@@ -25,17 +25,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/throughput_skip``
-     - Skipping on still takes more cycles than skipping off on the same three
-       128-cubed jobs, by 0.7%: 876,016 cycles (89.77% of 8 samples per cycle) with
-       ``skip_en`` and ``term_skip``, against 869,654 (90.43%) without. The whole
-       difference lies in the first job, which ends 358,877 cycles into its pass with
-       skipping on against 352,374 with it off. The second and third jobs take 81 and 73
-       cycles fewer with skipping on. Only the first pass loads the LUT set of the jobs,
-       because the second pass finds it loaded, which may account for the first job's
-       6,503 cycles. ``top/throughput``, whose first job also loads the set, renders the
-       same jobs without skipping in 876,265 cycles on this design, 249 more than with
-       skipping. The LUT load's share has not been measured.
    * - ``top/term_skip``
      - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
        cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).
@@ -73,14 +62,16 @@ Targets
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - 89.77%
-     - Measured by ``make test`` (``top/throughput_skip``), which renders the three jobs
-       of ``top/throughput`` on a sphere bitmap with skipping on and then the same jobs
-       with it off in one run: 6,291,456 sample positions in 876,016 cycles with 31,091
-       brick reads, against 869,654 cycles (90.43%) and 121,184 brick reads without
-       skipping. Every job is bit-exact with the model. The sphere's bitmap is not
-       dilated, so the images of the two passes differ. The test fails because skipping
-       on is slower (see Failing tests). With nine bitmap rows looked up per block the
+     - 90.72%
+     - Measured by ``make test`` (``top/throughput_skip``). A small job first loads the LUT
+       set of the jobs, so that neither pass pays for its load. The test then renders the
+       three jobs of ``top/throughput`` on a sphere bitmap with skipping on, and the same
+       jobs with it off, in one run: 6,291,456 sample positions in 866,838 cycles with
+       31,078 brick reads, against 869,667 cycles (90.43%) and 121,184 brick reads without
+       skipping. The test fails if skipping on takes more cycles. Every job is bit-exact
+       with the model. The sphere's bitmap is not dilated, so the images of the two passes
+       differ. Before the LUT set was loaded ahead of both passes, the skipping pass paid
+       for the load and took 876,016 cycles. With nine bitmap rows looked up per block the
        same jobs took 1,277,156 cycles (61.58%).
    * - Supervolume two x tiles wide (no target)
      - 0.339 cycles per sample

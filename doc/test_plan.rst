@@ -703,7 +703,7 @@ Empty-brick and opacity skipping
        with and without ``term_skip`` against the 40-cycle memory.)
      - ``ok_term_skip``
    * - Skipping on takes no more cycles than skipping off on the same jobs
-     - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run),
+     - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run after a small job has loaded their LUT set),
        ``top/term_skip`` (the dense job's record cycles, both ways)
      - ``ok_term_skip``
    * - Skipping a sparse phantom takes fewer cycles and fewer brick reads than not

@@ -430,15 +430,24 @@
       longint unsigned cycles[2];
       int unsigned reads[2] = '{0, 0};
 
+      mvr_ref_desc warm;
+
       env.set_throughput();
       mvr_tb_views::oblique(views[0][0], views[0][1], m);
       first = env.make_job("sphere", 128, 128, 128, FMT_U12, MODE_COMPOSITE, 0, m, 8'h70, 1, 0);
 
+      // Load the jobs' LUT set with a small job first, so that neither pass loads it
+      warm = env.make_job("sphere", 16, 16, 16, FMT_U12, MODE_COMPOSITE, 0, m, 8'h70, 1, 0);
+      env.submit(warm);
+      env.doorbell();
+      env.wait_and_check(2000);
+      if (env.loopback) return;
+
       // Run the three jobs with skipping on, then the same jobs with it off
       for (int pass = 0; pass < 2; pass++) begin
         longint unsigned start_cycle = 0, end_cycle, after;
-        after = pass == 0 ? 0 : env.shr.last_write_response(jobs[0][2].bp_base,
-                                                              jobs[0][2].bp_size);
+        after = pass == 0 ? env.shr.last_write_response(warm.bp_base, warm.bp_size)
+                          : env.shr.last_write_response(jobs[0][2].bp_base, jobs[0][2].bp_size);
         $display("[throughput_skip] pass %0d, skipping %s", pass, pass == 0 ? "on" : "off");
         foreach (views[i]) begin
           mvr_tb_views::oblique(views[i][0], views[i][1], m);

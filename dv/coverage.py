@@ -15,7 +15,7 @@ from collections import defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from runproc import Slots, run_measured  # noqa: E402
+from runproc import Slots, cover_labels, run_measured  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
@@ -23,7 +23,6 @@ MANIFEST = ROOT / "dv" / "tests" / "manifest.txt"
 RUN_LIST = ROOT / "dv" / "coverage_tests.txt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 COVER_POINTS = ROOT / "dv" / "tb" / "mvr_cover_points.sv"
-COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
 BLOCK_WORD = re.compile(r"\b(begin|end|function|endfunction|task|endtask|case|casez|casex|"
                         r"endcase|fork|join|join_any|join_none)\b")
 
@@ -461,36 +460,6 @@ def score(points, waivers, rtl_files, compiled, attempted, target):
     return rows
 
 
-# Names of the test plan's cover points, in file order
-def cover_names():
-    if not COVER_POINTS.is_file():
-        return None
-    code = []
-    in_define = False
-    for text in COVER_POINTS.read_text(errors="replace").splitlines():
-        text = text.split("//", 1)[0].rstrip()
-
-        # Skip macro bodies, whose labels are parameters
-        if in_define or text.lstrip().startswith("`define"):
-            in_define = text.endswith("\\")
-            continue
-        code.append(text)
-
-    # Take every label, which may stand on the line above its cover
-    names = []
-    text = "\n".join(code)
-    for name in COVER_LABEL.findall(text):
-        if name not in names:
-            names.append(name)
-
-    # Refuse a cover without a label, which the database could not name
-    statements = len(re.findall(r"\bcover\s+property\b", text))
-    if statements != len(names):
-        raise SystemExit(f"coverage: {rel(COVER_POINTS)} has {statements} cover statements "
-                         f"but {len(names)} distinct labels")
-    return names
-
-
 # Sum the hits of each cover point over every instance and run
 def cover_hits(points, names):
     hits = {name: 0 for name in names}
@@ -674,7 +643,7 @@ def main():
     text = report(rows, opts.target)
 
     # Count the cover points
-    names = cover_names()
+    names = cover_labels(COVER_POINTS) if COVER_POINTS.is_file() else None
     hits = None
     if names:
         hits = cover_hits(points, names)

@@ -13,14 +13,13 @@ import sys
 import time
 from pathlib import Path
 
-from runproc import Slots, run_measured
+from runproc import Slots, cover_labels, run_measured
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 TIMES_TABLE = ROOT / "dv" / "tests" / "run_times.txt"
 TIMES_FILE = "times.json"
 COVER_POINTS = ROOT / "dv" / "tb" / "mvr_cover_points.sv"
-COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
 
 
 def read_lines(path):
@@ -217,26 +216,9 @@ def save_times(tests, outdir):
     return 0
 
 
-def cover_names():
-    """Labels of the test plan's cover points, outside macro bodies."""
-    code = []
-    in_define = False
-    for text in COVER_POINTS.read_text(errors="replace").splitlines():
-        text = text.split("//", 1)[0].rstrip()
-        if in_define or text.lstrip().startswith("`define"):
-            in_define = text.endswith("\\")
-            continue
-        code.append(text)
-    names = []
-    for name in COVER_LABEL.findall("\n".join(code)):
-        if name not in names:
-            names.append(name)
-    return names
-
-
 def cover_check(outdir, tests, pattern):
     """Sum each cover point's hits over the logs of the run; return the points never hit."""
-    names = cover_names()
+    names = cover_labels(COVER_POINTS)
     if not names:
         print(f"FAILED: {COVER_POINTS.relative_to(ROOT)} names no cover point")
         return None

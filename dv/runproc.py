@@ -163,3 +163,31 @@ class Slots:
                     self.cond.notify_all()
             else:
                 os.write(self.write_fd, token)
+
+
+# Labels of the cover points of a file, in file order, outside macro bodies
+def cover_labels(path):
+    code = []
+    in_define = False
+    for text in path.read_text(errors="replace").splitlines():
+        text = text.split("//", 1)[0].rstrip()
+
+        # Skip macro bodies, whose labels are parameters
+        if in_define or text.lstrip().startswith("`define"):
+            in_define = text.endswith("\\")
+            continue
+        code.append(text)
+
+    # Take every label, which may stand on the line above its cover
+    names = []
+    text = "\n".join(code)
+    for name in re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M):
+        if name not in names:
+            names.append(name)
+
+    # Refuse a cover without a label, which no report could name
+    statements = len(re.findall(r"\bcover\s+property\b", text))
+    if statements != len(names):
+        raise SystemExit(f"{path.name} has {statements} cover statements but {len(names)}"
+                         " distinct labels")
+    return names

@@ -25,6 +25,13 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top/super_stop``
+     - In the first view no subvolume strip stops early: 43,368 cycles with ``term_skip``
+       against 42,670 without (record cycle counts of the CI run, seed 1), bit-exact both
+       ways. The early strip stop judges rays against the trailing edges of the whole
+       volume, so the strips of a front z tile stop only once every ray of their rows is
+       opaque, and whether that happens before their last groups issue depends on timing.
+       The test requires a stop in each view, so it fails.
    * - ``top/term_skip``
      - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
        cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).

@@ -468,7 +468,9 @@ Weaknesses
   loaded) each view stops one strip, and the jobs take 46,446 and 49,502 cycles with
   ``term_skip`` against 42,627 and 46,454 without, all bit-exact. The stop saves too
   little to show against the opacity query's lead in tiled jobs. Whether the first view
-  stops depends on timing, because its front z tile's strips stop only by opacity.
+  stops depends on timing, because its front z tile's strips stop only by opacity. On
+  the merged design in the CI run it stopped none (see Failing tests), and the second
+  view stopped one strip in 46,123 cycles against 46,418 without ``term_skip``.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and

@@ -32,6 +32,15 @@ Failing tests
        volume, so the strips of a front z tile stop only once every ray of their rows is
        opaque, and whether that happens before their last groups issue depends on timing.
        The test requires a stop in each view, so it fails.
+   * - ``top/skip_ecc``
+     - The test arms single-bit flips of the opacity sequence RAM for two dense jobs with
+       ``term_skip`` and requires a corrected event in each record. In the CI run of the
+       merged design only the first job got a flip (1 flip, 1 read, 1 corrected event over
+       both jobs), so the second record counts none. The fetch now asks about a block
+       before the compositor has written most of its rows, and the RAM is read only for
+       rows written in the current strip, so such a small job reads few words. The same
+       test passed under Verilator in ``make coverage``, whose random stream differs. The
+       cause has not been examined further.
    * - ``top/term_skip``
      - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
        cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).

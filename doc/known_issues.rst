@@ -173,33 +173,22 @@ Targets
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
 
    * - CI run within half an hour on 8 cores, 100 minutes on 2
-     - 37.2 minutes on 8 cores, about 129 minutes on 2 (estimate)
-     - Met on 8 cores only with little to spare, and not met on 2. ``.ci/run`` on a clean
-       clone with an empty HOME took 37 minutes 11 seconds on this 8-core machine, which
-       also ran one other simulation for about ten of them. ``make ci`` runs lint, test,
-       elab, mutants and formal side by side within ``JOBS`` cores. ``make test`` took
-       2,224 s and 15,520 CPU seconds over its 178 tests (14,575 of them in the top-level
-       tests, the longest ``top/render_warp`` at 532), ``make mutants`` 439 s and 840 CPU
-       seconds, and ``make formal`` 333 s and 586 CPU seconds. A run on 2 cores was not
-       made. From the tests' CPU times, longest first, ``make test`` alone takes about
-       129 minutes on 2 cores, which is past CI's limit of two hours, so the top-level
-       tests must get cheaper before CI can move to a 2-core machine.
-       ``dv/tests/run_times.txt`` holds the CPU seconds of that run, written by
-       ``make times``, and orders a fresh checkout's tests.
-
-       The simulator's build threads are now capped at its simulation threads (see
-       ``tools/README.rst``). After that change ``make test`` was started in full at
-       ``JOBS=3`` on a machine whose load average from other work stayed between 40 and
-       68, and it was stopped after 16 of its 178 tests, so no new CPU sum of the whole
-       test step exists and ``dv/tests/run_times.txt`` was not refreshed. The 15 of those
-       tests that finished took 3,743 CPU seconds against 3,962 in the table, 5.5% less,
-       with single tests between 38% less (``top/super_cycles_plain``) and 22% more
-       (``top/accuracy``). These are CPU sums of single runs, not a two-core run, and
-       the load differs between the two runs. ``top/throughput_skip`` reached the
-       1,800-second wall-clock limit in that run and gave no figures. So ``make test``
-       still needs about 14,700 CPU seconds, well above the 8,000 that would leave room
-       for coverage in CI. ``make mutants`` and ``make formal`` were not run again, and
-       their runners show no runs beyond the table's tests and the proofs' tasks.
+     - 43.1 minutes on 8 cores, about 163 minutes on 2 (estimate)
+     - Not met. ``.ci/run`` on a clean clone of the merged design (before the last
+       test and documentation commits) with an empty HOME took 2,584 s on this 8-core
+       machine, with coverage now one of the six targets of ``make ci``. ``make test``
+       took 2,579 s and 14,152 CPU seconds over its 182 tests (longest
+       ``top/throughput_skip``, 761 s), ``make coverage`` 1,088 s and 2,120 CPU seconds,
+       ``make mutants`` 819 s and 1,152 CPU seconds, and ``make formal`` 1,992 s and
+       1,901 CPU seconds (its ``vfetch_abort:cover`` task alone 1,486 s). A run on 2
+       cores with ``taskset`` was started and stopped unfinished, so the 2-core figure
+       is the CPU sum of about 19,600 seconds over two cores, about 163 minutes. That is
+       past CI's hard limit of two hours, so CI cannot move to a 2-core machine until
+       the top-level tests get cheaper. Most of a top-level test's CPU time goes into
+       the design itself (the reference model alone costs about 8 CPU seconds a test),
+       and the simulator's compile threads take a large share of a short test. The
+       simulator's build threads are capped at its simulation threads
+       (``tools/README.rst``), which saved about 5% of CPU time in a sample of 15 tests.
 
 The base-plane writer now sends one beat a cycle. The figures of
 ``top/render_warp``, ``top/errors``, ``top/last_beat_error``, ``top/last_beat_ecc`` and

@@ -1657,9 +1657,11 @@ that it holds a value. Registers of one class are named by their role.
    * - ``mvr_vfetch``, ``mvr_vf_*``
      - Output brick, object coordinates, line and step addresses, request payload,
        command copy, plane-edge products, waiting address with its ID, length and burst
-       index, read side-band pipeline, line data and numbers, and voxel assembly
+       index, read side-band pipeline, line data and numbers, the bitmap lookup's wait
+       queue and the opacity query's multiplier terms, and voxel assembly
      - The address walk's state, the request, brick and address valid bits, the ID busy
-       bits, line pending bits and read pipeline valid bits
+       bits, line pending bits, the wait queue's sequence counts, the query's valid bits
+       and read pipeline valid bits
    * - ``mvr_warp``, ``mvr_wp_*``
      - Job copy, burst and row addresses, signature pipeline, fixed-point positions,
        spans and steps, clipped box of the walk, tap metadata, filter pipeline, pixel
@@ -1760,6 +1762,16 @@ that it holds a value. Registers of one class are named by their role.
      - Opaque query rows, sequence numbers and forwarded entries (``mvr_co_opaque``:
        ``row_q``, ``want_q``, ``forward_entry_q``)
      - Follow the reset query valid bits
+   * -
+     - Strip descriptor queue of the early strip stop (``mvr_co_opaque``: ``queue_q``)
+     - Entries read only below the reset count ``queue_count_q``
+   * -
+     - Shear terms, row and first ray of the early strip stop and their delay line
+       (``mvr_composite``: ``fx_here_q``, ``fy_here_q``, ``fx_next_q``, ``fy_next_q``,
+       ``fx_floor_q``, ``fy_floor_q``, ``v_in_q``, ``u_first_in_q``, ``last_plane_in_q``,
+       ``judge_q``)
+     - Taken from the entering sample every cycle and read only at a row write, which the
+       reset valid pipeline marks
    * -
      - Writer base (``mvr_co_strips``: ``writer_base_q``)
      - Written at every job start, before the job's first row reaches the writer

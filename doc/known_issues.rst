@@ -545,9 +545,6 @@ Weaknesses
   5,111 for the same job without it (each the first of a pair of jobs, LUT set loaded).
   The test compares the cycles of the dense job only, so it does not fail on this, and the
   cause has not been examined.
-* ``dv/run_tests.py`` stops with a Python error instead of its summary when a test fails
-  and ``BUILD`` lies outside the repository, because it prints the log path relative to
-  the repository. Runs with a build folder inside the checkout are not affected.
 * ``top/strip_stop`` counts stopped strips from ``STOP_COUNT`` alone. The search of its
   traffic for a brick that only a stop can leave out is printed and not checked, because
   a strip can stop after its last group was issued or with its later bricks already read.

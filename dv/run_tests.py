@@ -22,6 +22,14 @@ TIMES_FILE = "times.json"
 COVER_POINTS = ROOT / "dv" / "tb" / "mvr_cover_points.sv"
 
 
+# Show a log path relative to the checkout when it lies inside it
+def shown(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
 def read_lines(path):
     lines = []
     for raw in path.read_text().splitlines():
@@ -315,10 +323,10 @@ def main():
                 note = ""
                 if verdict == "TIMEOUT":
                     timed_out.add(name)
-                    note = f"  wall-clock limit of {opts.timeout} s, see {log.relative_to(ROOT)}"
+                    note = f"  wall-clock limit of {opts.timeout} s, see {shown(log)}"
                     verdict = "FAIL"
                 elif verdict == "FAIL":
-                    note = f"  (known issue: {known[name]})" if name in known else f"  see {log.relative_to(ROOT)}"
+                    note = f"  (known issue: {known[name]})" if name in known else f"  see {shown(log)}"
                 results[name] = (verdict, seconds, cpu, threads[name])
                 print(f"{verdict} {name} {seconds:.1f} s, {cpu:.1f} s CPU{note}", flush=True)
                 for line in post_output.splitlines()[1:]:

@@ -83,6 +83,18 @@ if {[info exists env(SYNTH_THREADS)]} {
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 
+# Raise the memory limit for the units of SYNTH_MEMORY_LIMITS
+# The fetch's wait queue is a 9,280-bit array of flops by design, over the default of 4,096.
+if {[info exists env(SYNTH_MEMORY_LIMITS)]} {
+  foreach entry $env(SYNTH_MEMORY_LIMITS) {
+    lassign [split $entry =] limit_unit limit_bits
+    if {$limit_unit eq $unit_name} {
+      progress "$unit_name: memory limit $limit_bits bits"
+      set_memory_limit $limit_bits
+    }
+  }
+}
+
 # Aim inside the period
 # Synthesis trades any spare time for area, so a run aimed at the full period leaves every
 # path just inside it. The aim of 0.95 keeps about 0.5 ns of setup slack for the layout.

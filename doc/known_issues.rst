@@ -339,8 +339,8 @@ the clock with at least 0.5 ns of setup slack left for routing.
      - ``make pnr`` lays out every unit of ``PNR_UNITS`` with every net routed, no DRC
        violation and no negative slack at either corner, each on its first attempt and
        at the default configuration (``syn/README.rst`` gives the figures). The units
-       below have not been laid out, so the layout requirement is unmet for them. They
-       were not started, because the time set for the layout work ran out on a shared
+       below have not been laid out, so the layout requirement is unmet for them. All but
+       ``vfetch`` were not started, because the time set for the layout work ran out on a shared
        machine with three cores, so no attempt has failed. Each of these units is
        past 40,000 cells, so it may be laid out at a reduced configuration or by its
        parts. The cell counts are from ``make synth``, and that of ``top`` from
@@ -349,9 +349,8 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ==================  ==================  ================================
        Unit                Cells (synthesis)   State
        ==================  ==================  ================================
-       ``classify``        76,784              not started
-       ``vfetch``          88,683              not started
-       ``interp``          120,353             not started
+       ``vfetch``          248,863             attempt 1 stopped after the
+                                               floorplan, no figure
        ``illum``           192,540             not started
        ``composite``       393,717             not started
        ``gradient``        435,787             not started
@@ -359,10 +358,28 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``top``             2,280,386           not started
        ==================  ==================  ================================
 
-       The hold repair does not keep its full 0.2 ns margin everywhere. Eighteen of the
-       23 laid-out units end with 0.141 to 0.198 ns of hold slack at one corner or both,
-       least ``frontend`` (0.141 ns at the slow corner), then ``warp`` (0.172 ns at the fast
-       corner), ``ram_dp_1024x32`` and ``gradient_lane`` (0.182 ns).
+       The fetch's first attempt at the default configuration was stopped 17 minutes in,
+       after the floorplan, when the time set for the layout work ran out, so no attempt
+       at it has given a routed figure. Its synthesis needs the memory limit raised to
+       take the 9,280-bit wait queue, and the unit then misses the clock by 0.10 ns by
+       the layout estimate (``make synth``), from the address stage's request register
+       through the bitmap lookup's tag compares and victim choice into the line read
+       register. Summing each neighbour's line address beside the tag compares, so that
+       no adder follows the choice, made the estimate worse (-0.58 ns) and was not kept.
+       A reduced configuration leaves the lookup as it is, because its 32 lines and
+       32-brick queue do not depend on ``cfg_t``. The lookup would have to be pipelined.
+
+       The GDS merge of ``classify`` was stopped after 17 minutes at 6.4 GB, because
+       the shared machine had 4 GB left. Routing, the router's DRC count and the corner
+       reports were complete, and ``make equiv`` proved the routed netlist, but this run
+       left no merged GDS of the unit.
+
+       The hold repair does not keep its full 0.2 ns margin everywhere. Twenty of the
+       25 laid-out units end with 0.081 to 0.198 ns of hold slack at one corner or both,
+       least ``classify`` (0.081 ns at the fast corner), then ``frontend`` (0.141 ns at
+       the slow corner), ``classify`` at the slow corner (0.170 ns), ``warp`` (0.172 ns
+       at the fast corner), ``interp`` (0.174 ns at the fast corner),
+       ``ram_dp_1024x32`` and ``gradient_lane`` (0.182 ns).
    * - Gate-level top-level test
      - The synthesized netlist of the top level has not been run in the simulator, at
        any configuration, so neither the top-level test on it nor the check that every

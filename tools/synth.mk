@@ -242,3 +242,5 @@ sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | grep -E -- "$$pattern" | \
 sed -e 's/#.*//' -e '/^ *$$/d' $(SYNTH_UNITS) | grep -E -- "$$pattern" | \
   xargs -L 1 sh -c '$(equiv_one_sh)' equiv
 endef
+
+include tools/gate.mk

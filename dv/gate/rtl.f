@@ -1,0 +1,3 @@
+-f rtl/mvr_top.f
+-f rtl/models.f
+-f dv/gate/bench.f

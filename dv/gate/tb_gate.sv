@@ -20,7 +20,7 @@ module tb_gate;
   // Assert reset with an edge, so the asynchronous resets act before the first clock
   initial begin
     ctrl.rst_n = 1;
-    #1 ctrl.rst_n = 0;
+    #2 ctrl.rst_n = 0;
   end
   assign rst_n = ctrl.rst_n;
   assign ctrl.irq = irq;
@@ -122,6 +122,15 @@ module tb_gate;
     shr.req.b_ready
   };
 
+  // Count the control outputs that are unknown before reset
+  // None would be if the simulator gave the registers a start value, which this test forbids.
+  int unsigned unknown_before_reset = 0;
+  initial begin
+    #1;
+    for (int signal = 0; signal < CONTROLS; signal++)
+      if ($isunknown(controls[signal])) unknown_before_reset++;
+  end
+
   // Sample the control outputs on both clock edges once reset is released
   // A sample taken in the middle of a time step could see a glitch of the zero-delay netlist,
   // so each edge reads the values that settled before it.
@@ -145,7 +154,7 @@ module tb_gate;
   // Report progress while the slow netlist runs
   always @(posedge clk) begin
     if (cycles != 0 && cycles % 5_000 == 0)
-      $display("[%s] cycle %0d, %0d jobs checked, %0d control samples known", test_name, cycles,
+      $display("[%s] cycle %0d, %0d jobs checked, %0d control output samples", test_name, cycles,
                env == null ? 0 : env.jobs_checked, control_samples);
   end
 
@@ -191,8 +200,13 @@ module tb_gate;
     env.check_fetches();
     $display("[%s] %0d jobs submitted, %0d checked, %0d cycles", test_name, env.jobs_submitted,
              env.jobs_checked, cycles);
+    $display("[%s] control outputs: %0d of %0d unknown before reset", test_name,
+             unknown_before_reset, CONTROLS);
     $display("[%s] control outputs: %0d samples since reset release, %0d unknown", test_name,
              control_samples, unknown_samples);
+    if (unknown_before_reset == 0)
+      $fatal(1, "%s seed %0d: every control output was known before reset, so the run did not start from x",
+             test_name, seed);
     if (unknown_samples != 0 || control_samples == 0)
       $fatal(1, "%s seed %0d: %0d unknown control output samples", test_name, seed,
              unknown_samples);

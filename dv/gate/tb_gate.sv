@@ -123,7 +123,7 @@ module tb_gate;
   };
 
   // Count the control outputs that are unknown before reset
-  // None would be if the simulator gave the registers a start value, which this test forbids.
+  // A run whose registers were given a start value shows none, and the test then fails.
   int unsigned unknown_before_reset = 0;
   initial begin
     #1;
@@ -132,8 +132,6 @@ module tb_gate;
   end
 
   // Sample the control outputs on both clock edges once reset is released
-  // A sample taken in the middle of a time step could see a glitch of the zero-delay netlist,
-  // so each edge reads the values that settled before it.
   bit released = 0;
   longint unsigned control_samples = 0;
   int unsigned unknown_samples = 0;

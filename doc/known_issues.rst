@@ -363,11 +363,6 @@ the clock with at least 0.5 ns of setup slack left for routing.
        23 laid-out units end with 0.141 to 0.198 ns of hold slack at one corner or both,
        least ``frontend`` (0.141 ns at the slow corner), then ``warp`` (0.172 ns at the fast
        corner), ``ram_dp_1024x32`` and ``gradient_lane`` (0.182 ns).
-   * - Gate-level top-level test
-     - The synthesized netlist of the top level has not been run in the simulator, at
-       any configuration, so neither the top-level test on it nor the check that every
-       control output is known after reset from an unknown start has been made, and no
-       make target for it exists. The time went to the unit layouts.
    * - Abort proof of the bitmap lookup
      - At the built size of 32 lines and 32 waiting bricks the ``bmp`` task of
        ``formal/vfetch_abort`` passed its base case, but its induction was still undecided
@@ -379,6 +374,19 @@ the clock with at least 0.5 ns of setup slack left for routing.
 Weaknesses
 ----------
 
+* The gate-level test (``make gate-test``) runs one test, ``top/smoke`` on seed 1, on
+  the netlist of one reduced configuration (NPIPE 4, strip width 16, MAX_DIM 32), which
+  is not a configuration of the specification. The netlist of the default configuration
+  has not been simulated, and no run uses the cells' delays, so hold times, glitches and
+  the reset's recovery are not checked in simulation. The check of known outputs covers
+  the control outputs alone. Addresses and data are checked only through the reference
+  model's comparison of the job's memory traffic, image, CRC and record.
+* Synthesis refuses a memory built from flops above 4,096 bits, and the bitmap lookup's
+  wait queue (32 entries of 290 bits, 9,280 bits at every configuration) is above that
+  limit. ``make synth SYNTH_FILTER='^vfetch'`` fails with this error as the design
+  stands, and ``make synth-top``, which was not run again, reads the same queue.
+  ``make gate-test`` raises the limit to 16,384 bits for its own run, and the other two
+  targets keep the default limit.
 * Most of the CPU time of a top-level test goes into the design itself, not the
   testbench. ``top/crop_all`` with the reference model alone (``+loopback``, no job
   reaches the design) took 7.9 CPU seconds, about the cost of a test that stops at once,

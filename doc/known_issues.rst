@@ -376,11 +376,17 @@ Weaknesses
 
 * The gate-level test (``make gate-test``) runs one test, ``top/smoke`` on seed 1, on
   the netlist of one reduced configuration (NPIPE 4, strip width 16, MAX_DIM 32), which
-  is not a configuration of the specification. The netlist of the default configuration
+  is not a configuration of the specification. ``top/modes`` has also passed on it once
+  (``GATE_TEST=modes``), and no other test has been run on a netlist. The netlist of the default configuration
   has not been simulated, and no run uses the cells' delays, so hold times, glitches and
   the reset's recovery are not checked in simulation. The check of known outputs covers
   the control outputs alone. Addresses and data are checked only through the reference
-  model's comparison of the job's memory traffic, image, CRC and record.
+  model's comparison of the job's memory traffic, image, CRC and record. Tests with a
+  plain volume above 32 voxels along an axis can't run at this configuration, because
+  the check stage rejects such a job. ``top/errors_reset`` is one of them: on the RTL
+  with ``make gate-rtl GATE_TEST=errors_reset`` both jobs were rejected and the test
+  waited for voxel reads until its cycle watchdog, so a reset in traffic has not been
+  run on the netlist.
 * Synthesis refuses a memory built from flops above 4,096 bits, and the bitmap lookup's
   wait queue (32 entries of 290 bits, 9,280 bits at every configuration) is above that
   limit. ``make synth SYNTH_FILTER='^vfetch'`` fails with this error as the design

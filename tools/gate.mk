@@ -27,7 +27,7 @@ $(GATE_OUT)/netlist.v: $(GATE_RTL) $(GATE_CFG_FILE) $(SYNTH_SCRIPT) $(SYNTH_SDC)
 	test -n "$$cfg" || { echo "gate: no GATE_CFG value in $(GATE_CFG_FILE)"; exit 1; }; \
 	echo "gate: synthesizing mvr_top with CFG $$cfg, $(GATE_THREADS) threads"; \
 	start=$$(date +%s); \
-	if SYNTH_THREADS=$(GATE_THREADS) SYNTH_MEMORY_LIMIT=$(GATE_MEMORY_LIMIT) \
+	if SYNTH_THREADS=$(GATE_THREADS) SYNTH_MEMORY_LIMITS=gate=$(GATE_MEMORY_LIMIT) \
 	    SYNTH_KEEP_MODULES='$(SYNTH_KEEP_MODULES)' \
 	    $(SYNTH_TOOL) $(SYNTH_SCRIPT) gate mvr_top $(GATE_OUT)/synth $(SYNTH_SDC) \
 	    rtl/mvr_top.f "{CFG=$$cfg}" "" > $(GATE_OUT)/synth.log 2>&1; then :; else \

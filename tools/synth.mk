@@ -15,7 +15,7 @@ SYNTH_TOP   ?= top
 SYNTH_MARGIN ?= 0.5
 
 # Units whose flop arrays are larger than the default memory limit, as unit=bits
-export SYNTH_MEMORY_LIMITS ?= vfetch=16384
+export SYNTH_MEMORY_LIMITS ?= vfetch=16384 top=16384
 
 PNR_CONFIG ?= syn/config.mk
 PNR_OUT    ?= build/pnr

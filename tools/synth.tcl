@@ -115,11 +115,6 @@ if {$kept ne ""} {
   set_keep_hierarchy -ports {*}$kept
 }
 
-# Raise the limit for memories built from flops when asked
-if {[info exists env(SYNTH_MEMORY_LIMIT)] && $env(SYNTH_MEMORY_LIMIT) ne ""} {
-  set_memory_limit $env(SYNTH_MEMORY_LIMIT)
-}
-
 # Read the design
 set read_options [list -top $top]
 foreach parameter $parameters {

@@ -406,10 +406,9 @@ Weaknesses
   run on the netlist.
 * Synthesis refuses a memory built from flops above 4,096 bits, and the bitmap lookup's
   wait queue (32 entries of 290 bits, 9,280 bits at every configuration) is above that
-  limit. ``make synth SYNTH_FILTER='^vfetch'`` fails with this error as the design
-  stands, and ``make synth-top``, which was not run again, reads the same queue.
-  ``make gate-test`` raises the limit to 16,384 bits for its own run, and the other two
-  targets keep the default limit.
+  limit. ``make synth``, ``make synth-top`` and ``make gate-test`` raise the limit to
+  16,384 bits for the fetch, the whole design and the gate-level netlist alone (see
+  ``tools/``). ``make synth-top`` has not been run since the queue grew.
 * Most of the CPU time of a top-level test goes into the design itself, not the
   testbench. ``top/crop_all`` with the reference model alone (``+loopback``, no job
   reaches the design) took 7.9 CPU seconds, about the cost of a test that stops at once,

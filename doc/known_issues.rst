@@ -50,6 +50,12 @@ Failing tests
        block, and these volumes have so few blocks per strip that the fetch sends every
        brick of a strip before the compositor has named an opaque ray of it. Both images
        are bit-exact with the model.
+   * - ``top/drop_rows``
+     - Group dropping is not built, so the issue stage issues every group of the opaque
+       rows. The job with ``term_skip`` takes 21,563 record cycles against 21,483 without
+       it (seed 1), although the model leaves out 57.9% of its samples for opacity and the
+       test requires a saving of at least a quarter of that share. The images are
+       bit-exact and no strip stops, as the test requires.
 
 Targets
 -------

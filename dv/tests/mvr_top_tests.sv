@@ -65,6 +65,7 @@ package mvr_top_tests_pkg;
             "super_errors", "super_long", "super_cycles", "super_cycles_plain", "super_wide", "super_rand",
             "super_empty_strict", "super_short_strict", "super_stop":
           super_tests(name);
+        "drop_rows", "drop_modes", "drop_edges", "drop_super", "drop_abort": drop_tests(name);
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -869,5 +870,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_plan.svh"
 `include "mvr_top_tests_cover.svh"
 `include "mvr_top_tests_regress.svh"
+`include "mvr_top_tests_drop.svh"
   endclass
 endpackage

@@ -724,6 +724,52 @@ Empty-brick and opacity skipping
      - ``top/skip_ecc``
      - ``ecc_corr_accum``
 
+Group dropping
+~~~~~~~~~~~~~~
+
+Each test runs its jobs alone on their own copies of the volume after a small job has
+loaded the LUT set, with and without ``term_skip``, and both jobs are checked bit for
+bit against the model. The phantoms hold dense noise that turns a ray opaque within a few
+samples next to clear or faint voxels whose rays never do at the job's threshold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Groups whose rays and neighbour beams are opaque are left out in composite mode,
+       which saves cycles without changing the image or stopping a strip
+     - ``top/drop_rows`` (a 72x40x36 job seen along z whose low 24 rows are opaque and
+       whose high rows are clear, so every strip keeps rays to the end. The job with
+       ``term_skip`` must give the same CRC, leave ``STOP_COUNT`` unchanged and take
+       fewer record cycles, at least a quarter of the share of samples that the model
+       leaves out for opacity fewer.)
+     - ``ok_term_skip``
+   * - No group is left out in MIP and MinIP, and a composite job at SS 4 gives one image
+       with and without ``term_skip``
+     - ``top/drop_modes`` (the same phantom in MIP and MinIP at threshold 1500, with
+       ``term_skip`` at least 98% of the cycles without, and a composite job at SS 4 on
+       a stepped block at an oblique view)
+     - ``ok_mip``, ``ok_minip``, ``ok_term_skip``
+   * - A group left out next to an issued one in u, v and m, and the gradients of rays that
+       are not opaque beside it, with no read of a gradient store word that was never
+       written
+     - ``top/drop_edges`` (a block whose front face steps in depth off the brick and group
+       grid, in faint noise, at two oblique views with both signs of sy. Every word of the
+       gradient stores is scribbled with a single-bit error after a reset, so that a read
+       of an unwritten word is counted, and both records must count no ECC event.)
+     - ``ok_term_skip``
+   * - Subvolume strips with ``term_skip`` equal the untiled job
+     - ``top/drop_super`` (a 48x44x44 job at MAX_DIM 32 whose opaque slabs cross the x, y
+       and z seams, at two oblique views, with the partial-result traffic checked)
+     - ``ok_super``, ``ok_term_skip``
+   * - An abort of a job that leaves out groups, and the same job next, bit-exact
+     - ``top/drop_abort`` (``CTRL.abort`` at 15%, 35% and 60% of the job's record cycles
+       after its first voxel read, each followed by the same job to its end)
+     - ``ctrl_abort_write``, ``record_aborted``
+
 Supervolumes
 ~~~~~~~~~~~~
 

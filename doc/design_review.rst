@@ -11,7 +11,10 @@ drafts of two changes. The first keeps bitmap lines in a 32-line buffer,
 looks up a brick's nine footprint bits with the brick, and asks the opacity questions
 without waiting for the slice buffer (R4-1 to R4-10). The second counts rays that get no
 further sample as finished in the early strip stop, also in partial strips, and
-specifies group dropping without building it (R4-11 to R4-18). Every finding below is a
+specifies group dropping without building it (R4-11 to R4-18). A fifth review added
+nine cases (R5-1 to R5-9) against the drafts of three changes made side by side: the
+fetch's repeated opacity rounds with a hold of the walk, the early strip stop judged
+against the subvolume's own bounds, and group dropping as built. Every finding below is a
 case that failed on the plan or draft as it stood. Every fix is in the architecture and
 in the interface specification, except in rows marked open, which give the reason. A
 test or run that covers a finding must fail on the unfixed design. For the R4 rows the
@@ -285,3 +288,48 @@ Findings
      - Serious
      - A centre whose neighbour group was left out does not read that group's stored word. The read is suppressed and the neighbour is replaced by the centre's own sample, so no ECC event arises from it.
      - None, group dropping is not built.
+   * - R5-1
+     - The stop draft said that the flags answering the questions hold rule 1 alone, while opacity skipping sets a flag also for a ray at u >= BW and the group dropping draft builds its copy from rule 1 and u >= BW. With rule 1 alone a group or brick that holds a ray past BW is never left out.
+     - Minor
+     - The flags hold rules 1 and 2, and rules 3 to 5 of the early strip stop never change them.
+     - ``top/drop_rows``: the last strip of a 72-ray base plane holds rays past BW, with the same CRC both ways. ``unit/composite`` checks the flag answers against its model.
+   * - R5-2
+     - With the stop judged against the subvolume's trailing bounds, rays on the leading side that are never owned (u < u_lo in the first strip of an inner x tile with sx >= 0) are never finished unless opaque, so their rows never settle and that strip never stops.
+     - Minor
+     - Open. A leading-edge rule needs Fx at the subvolume's last owned plane per strip. The known issues list it as a weakness.
+     - ``top/super_stop`` and ``top/drop_super`` (tiled jobs with ``term_skip``, bit-exact). No test requires a stop in such a strip.
+   * - R5-3
+     - The stop draft said that a finished ray's later samples belong to a subvolume that loads its partial accumulators, without saying what happens when that subvolume strip is not live.
+     - Minor
+     - The specification states that a strip that is not live takes no sample and stores nothing, so the stored partials stay as the finishing strip wrote them.
+     - None, a wording fix.
+   * - R5-4
+     - The fetch and the issue stage took answers from one in-order port by counting four cycles, but the compositor's answer latency was not a rule. A delayed answer, or the answers still due at an abort, could be taken by the wrong asker, and an answer of the fetch ORed into the issue stage's copy marks rays opaque that are not.
+     - Serious
+     - Each question carries its asker and the strip sequence number it is about, the answer returns the asker, and each asker takes only its own answers, also those still due after an abort.
+     - ``top/drop_abort`` (``CTRL.abort`` at three points of a job that leaves out groups, then the same job bit-exact), ``top/drop_rows``, ``top/drop_edges``. Passed on the group dropping branch before the two askers were joined, not yet run on the joined design.
+   * - R5-5
+     - The issue stage's question did not name a strip. After an early stop of strip S, an answer about a mostly opaque beam of S could be ORed into the emptied copy of strip S + 1, and groups of S + 1 left out before their rays took a sample.
+     - Serious
+     - Every question names the strip sequence number of the strip being issued, and the compositor answers only for the strip whose samples enter it.
+     - ``top/drop_rows`` and ``top/drop_abort`` (three strips per job back to back, bit-exact both ways).
+   * - R5-6
+     - The group dropping draft named beams v - 1, v and v + 1 while the issue stage walks cell rows and carries the previous plane's centres one beam back, which the shear can move by one more row. If beam v is a cell row, the carried centres can lie on base-plane row v - 2, which the rule does not check.
+     - Minor
+     - Pending the designer's answer.
+     - ``top/drop_edges``: a stepped opaque block at views with sy of 0.386 and -0.506, bit-exact with and without ``term_skip``. Passed on the group dropping branch.
+   * - R5-7
+     - The issue stage could ask only in cycles the fetch left free, and the fetch's repeated rounds ask every beam of a block back to back, so the issue stage got about 5 of 45 cycles. Its copy falls behind, and its wait for a beam's flags after a group was left out had no bound.
+     - Minor
+     - The two askers alternate when both ask, so each gets at least every other cycle, and the fetch's rounds take part in the same alternation.
+     - ``top/drop_rows`` (the job with ``term_skip`` must save at least a quarter of the share of samples that opacity leaves out, 15.8% against 14.5% required on the group dropping branch). Not yet run on the joined design.
+   * - R5-8
+     - A group that both the group rule and the early strip stop would drop is credited to whichever reaches it first, so whether ``STOP_COUNT`` counts a fully opaque strip depends on timing and on the groups of its first and last beams, which the group rule never leaves out.
+     - Minor
+     - Pending the designer's answer.
+     - ``top/strip_stop`` (requires a count above 0), ``top/drop_rows`` (requires an unchanged count where no strip can stop).
+   * - R5-9
+     - The walk's hold compares the fetch's count of blocks with the last block the slice buffer took, counted from reset or the end of an abort, but the draft did not say that the slice buffer takes blocks without bricks, when both counts restart after an abort, or the count's width. Counts one block apart make the hold either never act or act on the block the slice buffer needs next, which then waits until the order queue drains below one window.
+     - Minor
+     - Pending the designer's answer.
+     - ``top/drop_abort`` and ``top/skip_abort`` (aborts of jobs with ``term_skip``, each followed by a job to its end), not yet run on the opacity rounds branch.

@@ -316,20 +316,20 @@ Findings
    * - R5-6
      - The group dropping draft named beams v - 1, v and v + 1 while the issue stage walks cell rows and carries the previous plane's centres one beam back, which the shear can move by one more row. If beam v is a cell row, the carried centres can lie on base-plane row v - 2, which the rule does not check.
      - Minor
-     - Pending the designer's answer.
+     - A beam is the base-plane row of its rays on every plane, so the carried centres lie on row v - 1 (or v + 1 when the walk runs toward lower rows), which the rule checks.
      - ``top/drop_edges``: a stepped opaque block at views with sy of 0.386 and -0.506, bit-exact with and without ``term_skip``. Passed on the group dropping branch.
    * - R5-7
      - The issue stage could ask only in cycles the fetch left free, and the fetch's repeated rounds ask every beam of a block back to back, so the issue stage got about 5 of 45 cycles. Its copy falls behind, and its wait for a beam's flags after a group was left out had no bound.
      - Minor
-     - The two askers alternate when both ask, so each gets at least every other cycle, and the fetch's rounds take part in the same alternation.
+     - A question of the fetch waits for the port's ready. When both units ask about beams that the issue stage is missing, the port takes them in turn, so the issue stage's question is taken within two cycles. The issue stage's refresh of beams it already holds is taken only in cycles the fetch leaves free.
      - ``top/drop_rows`` (the job with ``term_skip`` must save at least a quarter of the share of samples that opacity leaves out, 15.8% against 14.5% required on the group dropping branch). Not yet run on the joined design.
    * - R5-8
      - A group that both the group rule and the early strip stop would drop is credited to whichever reaches it first, so whether ``STOP_COUNT`` counts a fully opaque strip depends on timing and on the groups of its first and last beams, which the group rule never leaves out.
      - Minor
-     - Pending the designer's answer.
+     - Once the stop reaches the issue stage it takes every remaining group of the strip, also those the group rule would leave out, and the strip counts when the stop finds a plane with groups not yet walked. Before that, groups are left out by the group rule alone and are not counted.
      - ``top/strip_stop`` (requires a count above 0), ``top/drop_rows`` (requires an unchanged count where no strip can stop).
    * - R5-9
      - The walk's hold compares the fetch's count of blocks with the last block the slice buffer took, counted from reset or the end of an abort, but the draft did not say that the slice buffer takes blocks without bricks, when both counts restart after an abort, or the count's width. Counts one block apart make the hold either never act or act on the block the slice buffer needs next, which then waits until the order queue drains below one window.
      - Minor
-     - Pending the designer's answer.
+     - The traversal gives every block to both units, also blocks without bricks, flush blocks and blocks of strips that are not live. Both counts are 8 bits wide, compared modulo 256 as a signed difference, and restart at 0 in every cycle of the fetch's abort, before the next job gives a block to either unit.
      - ``top/drop_abort`` and ``top/skip_abort`` (aborts of jobs with ``term_skip``, each followed by a job to its end), not yet run on the opacity rounds branch.

@@ -385,6 +385,13 @@ the clock with at least 0.5 ns of setup slack left for routing.
 Weaknesses
 ----------
 
+* ``top/drop_abort`` places its three aborts at a share of the job's record cycles after
+  its first voxel read. Nothing at the ports shows whether groups were being left out or
+  flag questions were waiting at that cycle, so the test covers an abort during group
+  dropping only as far as the job's opaque rows make it likely.
+* ``top/drop_super`` checks tiled jobs with ``term_skip`` bit for bit, but group dropping
+  as built leaves out no group of a subvolume strip, so the test checks the early strip
+  stop and opacity skipping at the seams and not group dropping.
 * Most of the CPU time of a top-level test goes into the design itself, not the
   testbench. ``top/crop_all`` with the reference model alone (``+loopback``, no job
   reaches the design) took 7.9 CPU seconds, about the cost of a test that stops at once,

@@ -743,9 +743,9 @@ samples next to clear or faint voxels whose rays never do at the job's threshold
        which saves cycles without changing the image or stopping a strip
      - ``top/drop_rows`` (a 72x40x36 job seen along z whose low 24 rows are opaque and
        whose high rows are clear, so every strip keeps rays to the end. The job with
-       ``term_skip`` must give the same CRC, leave ``STOP_COUNT`` unchanged and take
-       fewer record cycles, at least a quarter of the share of samples that the model
-       leaves out for opacity fewer.)
+       ``term_skip`` must give the same CRC, leave ``STOP_COUNT`` unchanged and save at
+       least a quarter of the share of samples that the model leaves out for opacity in
+       record cycles. Jobs that leave out no group differ by up to 1% in cycles.)
      - ``ok_term_skip``
    * - No group is left out in MIP and MinIP, and a composite job at SS 4 gives one image
        with and without ``term_skip``

@@ -745,7 +745,8 @@ samples next to clear or faint voxels whose rays never do at the job's threshold
        whose high rows are clear, so every strip keeps rays to the end. The job with
        ``term_skip`` must give the same CRC, leave ``STOP_COUNT`` unchanged and save at
        least a quarter of the share of samples that the model leaves out for opacity in
-       record cycles. Jobs that leave out no group differ by up to 1% in cycles.)
+       record cycles. The MIP and MinIP pairs of ``top/drop_modes``, which leave out no
+       group, differ by up to 1.5% in record cycles under ``make test``.)
      - ``ok_term_skip``
    * - No group is left out in MIP and MinIP, and a composite job at SS 4 gives one image
        with and without ``term_skip``

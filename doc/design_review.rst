@@ -14,7 +14,9 @@ further sample as finished in the early strip stop, also in partial strips, and
 specifies group dropping without building it (R4-11 to R4-18). A fifth review added
 nine cases (R5-1 to R5-9) against the drafts of three changes made side by side: the
 fetch's repeated opacity rounds with a hold of the walk, the early strip stop judged
-against the subvolume's own bounds, and group dropping as built. Every finding below is a
+against the subvolume's own bounds, and group dropping as built. Their tests were run on
+each change alone, not on the three joined, and of them only ``top/drop_rows`` was seen
+to fail on the design before the changes. Every finding below is a
 case that failed on the plan or draft as it stood. Every fix is in the architecture and
 in the interface specification, except in rows marked open, which give the reason. A
 test or run that covers a finding must fail on the unfixed design. For the R4 rows the
@@ -332,4 +334,4 @@ Findings
      - The walk's hold compares the fetch's count of blocks with the last block the slice buffer took, counted from reset or the end of an abort, but the draft did not say that the slice buffer takes blocks without bricks, when both counts restart after an abort, or the count's width. Counts one block apart make the hold either never act or act on the block the slice buffer needs next, which then waits until the order queue drains below one window.
      - Minor
      - The traversal gives every block to both units, also blocks without bricks, flush blocks and blocks of strips that are not live. Both counts are 8 bits wide, compared modulo 256 as a signed difference, and restart at 0 in every cycle of the fetch's abort, before the next job gives a block to either unit.
-     - ``top/drop_abort`` and ``top/skip_abort`` (aborts of jobs with ``term_skip``, each followed by a job to its end), not yet run on the opacity rounds branch.
+     - ``top/drop_abort`` and ``top/skip_abort`` (aborts of jobs with ``term_skip``, each followed by a job to its end). ``top/drop_abort`` passed on the opacity rounds branch, with every next job bit-exact and reading as many bricks as the first.

@@ -50,6 +50,12 @@ Failing tests
        block, and these volumes have so few blocks per strip that the fetch sends every
        brick of a strip before the compositor has named an opaque ray of it. Both images
        are bit-exact with the model.
+   * - ``top/drop_rows``
+     - Group dropping is not built, so the issue stage issues every group of the opaque
+       rows. The job with ``term_skip`` takes 21,563 record cycles against 21,483 without
+       it (seed 1), although the model leaves out 57.9% of its samples for opacity and the
+       test requires a saving of at least a quarter of that share. The images are
+       bit-exact and no strip stops, as the test requires.
 
 Targets
 -------
@@ -409,6 +415,13 @@ Weaknesses
   limit. ``make synth``, ``make synth-top`` and ``make gate-test`` raise the limit to
   16,384 bits for the fetch, the whole design and the gate-level netlist alone (see
   ``tools/``). ``make synth-top`` has not been run since the queue grew.
+* ``top/drop_abort`` places its three aborts at a share of the job's record cycles after
+  its first voxel read. Nothing at the ports shows whether groups were being left out or
+  flag questions were waiting at that cycle, so the test covers an abort during group
+  dropping only as far as the job's opaque rows make it likely.
+* ``top/drop_super`` checks tiled jobs with ``term_skip`` bit for bit, but group dropping
+  as built leaves out no group of a subvolume strip, so the test checks the early strip
+  stop and opacity skipping at the seams and not group dropping.
 * Most of the CPU time of a top-level test goes into the design itself, not the
   testbench. ``top/crop_all`` with the reference model alone (``+loopback``, no job
   reaches the design) took 7.9 CPU seconds, about the cost of a test that stops at once,

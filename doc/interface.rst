@@ -856,22 +856,50 @@ The fetch asks the compositor for one beam per cycle, each question naming the s
 sequence number of its block. The compositor answers in order, and only for the strip
 whose samples are entering it. A question about any other strip answers that no ray is
 opaque. The fetch holds up to eight blocks from the traversal until their last brick has
-been sent to the reorder buffers, and it takes one block a cycle. It asks about a block
-once its plane offsets are known and fewer than two older blocks still have bricks to
-send, and it judges all brick columns of a block in the cycle after its last answer.
+been sent to the reorder buffers, and it takes one block a cycle. It first asks about a
+block once its plane offsets are known and fewer than two older blocks still have bricks
+to send, and it judges all brick columns of a block in the cycle after its last answer.
 Asking, answering and judging overlap for the blocks held, and none of them waits for the
 slice buffer. The brick walk takes the oldest block whenever it is free, and each brick
-is decided when it is sent to the reorder buffers. A block whose answers are not all in
-by then skips no brick for opacity, so the query never delays the walk. No further
-question is asked about a block whose bricks have all been sent, and its place is freed
-once the answers already asked have been taken.
+is decided when it is sent to the reorder buffers. A block whose first answers are not
+all in by then skips no brick for opacity. No first question is asked about a block whose
+bricks have all been sent, and its place is freed once the answers already asked have
+been taken.
+
+The fetch asks again about the oldest block that still has bricks to send whenever no
+first question is due and no answer is outstanding, provided that block has been judged.
+Such a round asks every beam of the block in turn, and no first question is asked until
+its last answer is in. In the next cycle the block's columns are judged on the round's
+answers, and every column found opaque is added to those found before. The next round
+then starts at once for the oldest block still sending. A block whose bricks wait at the
+walk is therefore decided on answers at most one round old, that is, its number of beams
+plus the answer latency in cycles. A block keeps its place until a round that asks about
+it has been judged.
+
+In a composite job with ``term_skip`` the walk also holds a brick that is to be read
+while both of these hold:
+
+* its block lies two or more blocks after the last block that the slice buffer has
+  taken, counting every block of the traversal (those without bricks too) from reset or
+  the end of an abort, and
+* at least (W + 14) / 4 bricks (one block's window) wait in the fetch's order queue for
+  the slice buffer.
+
+A brick that is skipped is never held. The slice buffer takes a block only once one of
+its two block stages is free, so without the hold the walk would run up to the depth of
+the order queue (2 * ``rob_depth`` bricks) ahead of the issue stage, and its decisions
+would be that much older. The hold never waits for the compositor. It ends when the slice
+buffer takes a block or the order queue falls below one window, so the slice buffer
+always has the bricks of its next block in the fetch.
 
 Because a ray's flag is never cleared within its strip, an answer given early can only
-call fewer rays opaque than a later one, and a block of a strip that the compositor has
-not reached yet is never skipped. The decision for a block is as old as its questions,
-which costs skipped bricks but never changes the image. The compositor answers every
-question in order, also across an abort. An abort drops the blocks held, and the fetch
-takes and ignores the answers still due before it asks about the next block.
+call fewer rays opaque than a later one, and adding the columns of a later round to those
+of an earlier one is safe. A block of a strip that the compositor has not reached yet is
+not skipped until a round asked after the compositor reached it. The decision for a brick
+is as old as the last round judged before it was sent, which costs skipped bricks but
+never changes the image. The compositor answers every question in order, also across an
+abort. An abort drops the blocks held and the round in progress, and the fetch takes and
+ignores the answers still due before it asks about the next block.
 
 Early strip stop
 ~~~~~~~~~~~~~~~~

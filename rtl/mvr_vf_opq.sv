@@ -78,6 +78,14 @@ module mvr_vf_opq #(
   logic [PendW-1:0] pending_q;
   logic stale_q;
 
+  // Refresh round of the oldest block still sending
+  logic refresh_busy_q;
+  logic refresh_judge_q;
+  logic [EntryW-1:0] refresh_slot_q;
+  wide_t refresh_asked_q;
+  wide_t refresh_answered_q;
+  logic [RAYS-1:0] refresh_opaque_q;
+
   logic accept;
   logic wanted;
   logic asked;
@@ -243,8 +251,8 @@ module mvr_vf_opq #(
     end
   end
 
-  assign ask_open = !flush_i && !stale_q && unasked_q != '0 && ask_entry.ranged &&
-      (!ask_entry.wanted || ahead < CountW'(LEAD));
+  assign ask_open = !flush_i && !stale_q && !refresh_busy_q && unasked_q != '0 &&
+      ask_entry.ranged && (!ask_entry.wanted || ahead < CountW'(LEAD));
 
   // Stop asking about a block whose bricks have all been sent, since its answers can no
   // longer skip any, so that thin blocks do not hold their places for their questions
@@ -255,9 +263,42 @@ module mvr_vf_opq #(
   assign ask_done = ask_open && (ask_cut || ask_entry.asked == ask_entry.beams ||
                                  (asked && ask_entry.asked + wide_t'(1) == ask_entry.beams));
 
-  assign query_valid_o = asked;
-  assign query_v_o = bp_coord_t'(ask_entry.v_first + ask_entry.asked);
-  assign query_seq_o = ask_entry.cmd.strip_seq;
+  // Ask again about the oldest block still sending whenever no first question is due
+  // Its bricks may wait at the walk for the slice buffer, and the compositor's flags have
+  // moved on since its first answers. A round runs alone, so that its answers need no tag.
+  entry_t refresh_entry;
+  logic [EntryW-1:0] refresh_pick;
+  logic refresh_found;
+  logic refresh_start;
+  logic refresh_asked;
+  logic refresh_answer;
+  logic refresh_last;
+
+  always_comb begin
+    refresh_found = 1'b0;
+    refresh_pick  = retire_q;
+    for (int unsigned age = 0; age < DEPTH; age++) begin
+      logic [EntryW-1:0] slot;
+      slot = retire_q + EntryW'(age);
+      if (!refresh_found && CountW'(age) < count_q && !done_q[slot]) begin
+        refresh_found = 1'b1;
+        refresh_pick  = slot;
+      end
+    end
+  end
+
+  assign refresh_entry = entry_q[refresh_busy_q ? refresh_slot_q : refresh_pick];
+  assign refresh_start = !flush_i && !stale_q && !refresh_busy_q && !ask_open &&
+      pending_q == '0 && refresh_found && judged_q[refresh_pick] &&
+      entry_q[refresh_pick].wanted && entry_q[refresh_pick].beams != '0;
+  assign refresh_asked = !flush_i && refresh_busy_q && refresh_asked_q != refresh_entry.beams;
+  assign refresh_answer = refresh_busy_q && rsp_valid_i;
+  assign refresh_last = refresh_answer && refresh_answered_q + wide_t'(1) == refresh_entry.beams;
+
+  assign query_valid_o = asked || refresh_asked;
+  assign query_v_o = refresh_busy_q ? bp_coord_t'(refresh_entry.v_first + refresh_asked_q) :
+      bp_coord_t'(ask_entry.v_first + ask_entry.asked);
+  assign query_seq_o = refresh_busy_q ? refresh_entry.cmd.strip_seq : ask_entry.cmd.strip_seq;
 
   // Give each answer to the oldest block that still waits for one
   // Answers come back in question order, and every block before that one has all of
@@ -286,10 +327,17 @@ module mvr_vf_opq #(
   logic [SlotW-1:0] judge_slots;
   logic judge_ready;
 
-  assign judge_entry = entry_q[judge_q];
+  // A refresh round's result takes the judge in the cycle after its last answer, and a
+  // first judgement waits for it
+  logic [EntryW-1:0] judge_slot;
+  logic [RAYS-1:0] judge_opaque;
+
+  assign judge_slot = refresh_judge_q ? refresh_slot_q : judge_q;
+  assign judge_opaque = refresh_judge_q ? refresh_opaque_q : opaque_q[judge_q];
+  assign judge_entry = entry_q[judge_slot];
   assign judge_slots = SlotW'(judge_entry.cmd.bx_last - judge_entry.cmd.bx_first + 1'b1);
-  assign judge_ready = !flush_i && unjudged_q > unasked_q &&
-      judge_entry.answered == judge_entry.beams;
+  assign judge_ready = !flush_i && !refresh_judge_q && unjudged_q > unasked_q &&
+      entry_q[judge_q].answered == entry_q[judge_q].beams;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -308,7 +356,7 @@ module mvr_vf_opq #(
       end
       column_opaque[slot] = judge_entry.wanted && judge_entry.beams != '0 &&
           SlotW'(slot) < judge_slots && ray_low <= ray_high &&
-          (needed & ~opaque_q[judge_q]) == '0;
+          (needed & ~judge_opaque) == '0;
     end
   end
 
@@ -342,7 +390,7 @@ module mvr_vf_opq #(
       end
     end else begin
       // Count answers due, also across an abort
-      pending_q <= pending_q + PendW'(asked) - PendW'(rsp_valid_i);
+      pending_q <= pending_q + PendW'(query_valid_o) - PendW'(rsp_valid_i);
 
       if (flush_i) begin
         write_q   <= '0;
@@ -387,7 +435,7 @@ module mvr_vf_opq #(
         if (ask_cut) entry_q[ask_q].beams <= ask_entry.asked;
         if (ask_done) ask_q <= ask_q + 1'b1;
 
-        if (rsp_valid_i && answer_found) begin
+        if (rsp_valid_i && !refresh_busy_q && answer_found) begin
           entry_q[answer_slot].answered <= entry_q[answer_slot].answered + wide_t'(1);
           opaque_q[answer_slot] <= opaque_q[answer_slot] & rsp_rays_i;
         end
@@ -396,6 +444,9 @@ module mvr_vf_opq #(
           skip_q[judge_q]   <= column_opaque;
           judged_q[judge_q] <= 1'b1;
         end
+
+        // Add the columns a refresh round finds opaque, since flags only grow in a strip
+        if (refresh_judge_q) skip_q[refresh_slot_q] <= skip_q[refresh_slot_q] | column_opaque;
 
         // Mark a block done once its last brick has been sent, or as it leaves when it
         // sends none or asks nothing
@@ -417,6 +468,37 @@ module mvr_vf_opq #(
     end
   end
 
+  // Run a refresh round and judge it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refresh_busy_q     <= 1'b0;
+      refresh_judge_q    <= 1'b0;
+      refresh_slot_q     <= '0;
+      refresh_asked_q    <= '0;
+      refresh_answered_q <= '0;
+      refresh_opaque_q   <= '0;
+    end else if (flush_i) begin
+      refresh_busy_q  <= 1'b0;
+      refresh_judge_q <= 1'b0;
+    end else begin
+      refresh_judge_q <= refresh_last;
+      if (refresh_start) begin
+        refresh_busy_q     <= 1'b1;
+        refresh_slot_q     <= refresh_pick;
+        refresh_asked_q    <= '0;
+        refresh_answered_q <= '0;
+        refresh_opaque_q   <= '1;
+      end else begin
+        if (refresh_last) refresh_busy_q <= 1'b0;
+        if (refresh_asked) refresh_asked_q <= refresh_asked_q + wide_t'(1);
+        if (refresh_answer) begin
+          refresh_answered_q <= refresh_answered_q + wide_t'(1);
+          refresh_opaque_q   <= refresh_opaque_q & rsp_rays_i;
+        end
+      end
+    end
+  end
+
   // Drop the answers and products of an abort before the next block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stale_q <= 1'b0;
@@ -426,7 +508,8 @@ module mvr_vf_opq #(
 
   // Give out the oldest block at once, and keep it until its bricks have been sent
   // A block with no brick to send, or none to judge, is done when it leaves.
-  assign retire = !flush_i && count_q > waiting_q && judged_q[retire_q] && done_q[retire_q];
+  assign retire = !flush_i && count_q > waiting_q && judged_q[retire_q] && done_q[retire_q] &&
+      !((refresh_busy_q || refresh_judge_q) && refresh_slot_q == retire_q);
   assign out_valid_o = !flush_i && waiting_q != '0;
   assign out_o = entry_q[head_q].cmd;
   assign out_entry_o = head_q;
@@ -439,7 +522,7 @@ module mvr_vf_opq #(
   // Fields read elsewhere
   logic unused_cfg;
   assign unused_cfg = ^{job_cfg_i, range_count, range_ready, range_cmd, ask_entry, judge_entry,
-                       product_valid};
+                       refresh_entry, product_valid};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) bounds_due_q |-> range_valid)
@@ -453,7 +536,7 @@ module mvr_vf_opq #(
   else $error("opacity answer without a query");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i || stale_q)
-      rsp_valid_i |-> answer_found)
+      rsp_valid_i && !refresh_busy_q |-> answer_found)
   else $error("opacity answer for no block");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q != '1)
@@ -472,6 +555,10 @@ module mvr_vf_opq #(
       out_o
   ))
   else $error("block command changed before acceptance");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i || stale_q) refresh_busy_q |->
+                   32'(pending_q) == 32'(refresh_asked_q - refresh_answered_q))
+  else $error("first answers due during a refresh round");
 
   // Multiplier bookkeeping, also the abort proof's invariants
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(mul_due_q) == $countones(

@@ -213,6 +213,8 @@ module tb_vfetch;
   int opaque_queries;
   int opaque_ahead;
   int opaque_held_max;
+  int refresh_rounds;
+  bit repeat_only;
   bit block_opaque;
   longint opaque_y;
   longint opaque_step;
@@ -263,6 +265,7 @@ module tb_vfetch;
     opaque_queries = 0;
     opaque_ahead = 0;
     opaque_held_max = 0;
+    refresh_rounds = 0;
     for (int strip = 0; strip < strips; strip++) begin
       for (int v = 0; v < opaque_height; v++) begin
         opaque_rows[opaque_seq_base+strip][v] = '1;
@@ -341,6 +344,7 @@ module tb_vfetch;
       if (!dut.u_addr.idle_o) opaque_ahead++;
       if (int'(dut.u_opq.count_q) > opaque_held_max) opaque_held_max = int'(dut.u_opq.count_q);
     end
+    if (rst_n && dut.u_opq.refresh_start) refresh_rounds++;
   end
 
   // Answer queries four cycles later, as the compositor does
@@ -358,7 +362,8 @@ module tb_vfetch;
         if (int'(opq_query_v) >= opaque_height) begin
           $error("query of beam %0d outside the %0d rows", opq_query_v, opaque_height);
           failures++;
-        end else if (opaque_rows.exists(int'(opq_query_seq))) begin
+        end else if (opaque_rows.exists(int'(opq_query_seq)) &&
+                     (!repeat_only || dut.u_opq.refresh_busy_q)) begin
           opaque = opaque_rows[int'(opq_query_seq)][int'(opq_query_v)];
         end
       end
@@ -929,6 +934,21 @@ module tb_vfetch;
         $error("no brick was skipped as opaque");
         failures++;
       end
+    end
+
+    // Flags that answer only repeated questions, so every opacity skip comes from a refresh
+    // round of a block already judged once
+    plan_job(FMT_U16, AXIS_Z, $urandom_range(40, 24), $urandom_range(40, 24),
+             $urandom_range(24, 12), 1'b0, 0, 100, 1'b0, 1'b1);
+    opaque_strip_done = 1'b0;
+    repeat_only = 1'b1;
+    finish_job("opacity on repeated questions");
+    repeat_only = 1'b0;
+    $display("[%0t] %0d refresh rounds, %0d of %0d opaque bricks skipped", $time, refresh_rounds,
+             opaque_blocks - opaque_fetched, opaque_blocks);
+    if (refresh_rounds == 0 || opaque_fetched == opaque_blocks) begin
+      $error("no brick was skipped on the answers of a refresh round");
+      failures++;
     end
     job_cfg = '0;
 

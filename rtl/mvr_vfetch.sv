@@ -3,7 +3,8 @@
 module mvr_vfetch #(
     parameter mvr_pkg::cfg_t CFG = mvr_pkg::CFG_DEFAULT,
     parameter type axi_req_t = mvr_pkg::axi_req_t,
-    parameter type axi_rsp_t = mvr_pkg::axi_rsp_t
+    parameter type axi_rsp_t = mvr_pkg::axi_rsp_t,
+    parameter int unsigned LEAD_BLOCKS = 2
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -54,6 +55,7 @@ module mvr_vfetch #(
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned SkipDepth = 8;
   localparam int unsigned OpqEntryW = 3;
+  localparam int unsigned NumberW = 8;
 
   typedef enum logic [1:0] {
     SrcPort0,
@@ -74,6 +76,7 @@ module mvr_vfetch #(
     logic [OpqEntryW-1:0]   entry;
     logic                   stoppable;
     logic [STRIP_SEQ_W-1:0] strip_seq;
+    logic [NumberW-1:0]     number;
   } skip_t;
 
   typedef enum logic {
@@ -99,6 +102,10 @@ module mvr_vfetch #(
   logic skip_pop;
   logic opaque_skip;
   logic [$clog2(SkipDepth+1)-1:0] skip_count;
+  logic [NumberW-1:0] sent_blocks_q;
+  logic [NumberW-1:0] taken_blocks_q;
+  logic signed [NumberW-1:0] lead;
+  logic hold;
 
   // Address generation
   logic addr_ready_cmd;
@@ -253,7 +260,8 @@ module mvr_vfetch #(
           first: opq_cmd.bx_first,
           entry: opq_entry,
           stoppable: job_cfg_i.desc.term_skip && job_cfg_i.desc.mode == MODE_COMPOSITE,
-          strip_seq: opq_cmd.strip_seq
+          strip_seq: opq_cmd.strip_seq,
+          number: sent_blocks_q
       }),
       .pop_valid_o (skip_valid),
       .pop_ready_i (skip_pop || (flush && skip_valid)),
@@ -270,6 +278,28 @@ module mvr_vfetch #(
   assign opaque_skip = skip_valid && skip_head.stoppable &&
       (opq_skip_padded[SlotW'(map_req.pos.px - skip_head.first)] ||
        (opq_strip_done_i && opq_strip_done_seq_i == skip_head.strip_seq));
+
+  // Number the blocks that leave the query and those the slice buffer takes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_blocks_q  <= '0;
+      taken_blocks_q <= '0;
+    end else if (flush) begin
+      sent_blocks_q  <= '0;
+      taken_blocks_q <= '0;
+    end else begin
+      if (opq_valid && addr_ready_cmd && skip_push_ready) sent_blocks_q <= sent_blocks_q + 1'b1;
+      if (sb_take_i) taken_blocks_q <= taken_blocks_q + 1'b1;
+    end
+  end
+
+  // Hold a brick read of an opacity job while its block lies LEAD_BLOCKS after the slice
+  // buffer's last block and a window of bricks waits for the slice buffer
+  // Without it the walk runs the order queue's depth ahead of the issue stage, and its
+  // decisions are that much older. The window of bricks left keeps the slice buffer fed.
+  assign lead = NumberW'(skip_head.number - taken_blocks_q);
+  assign hold = !flush && skip_valid && skip_head.stoppable && !map_empty && !map_error &&
+      !opaque_skip && lead >= $signed(NumberW'(LEAD_BLOCKS)) && 32'(order_count) >= Slots;
 
   // Look up occupancy
   mvr_vf_bmp u_bmp (
@@ -311,10 +341,10 @@ module mvr_vfetch #(
   // only a brick that is not skipped carries them.
   assign no_fetch = map_empty || map_error || opaque_skip;
   assign alloc_len = job_cfg_i.desc.format == FMT_U8 ? BeatW'(3) : BeatW'(7);
-  assign map_ready = order_push_ready && (no_fetch || alloc_ready[map_req.port]);
-  assign order_push_valid = map_valid && (no_fetch || alloc_ready[map_req.port]);
-  assign alloc_valid[0] = map_valid && !no_fetch && !map_req.port && order_push_ready;
-  assign alloc_valid[1] = map_valid && !no_fetch && map_req.port && order_push_ready;
+  assign map_ready = order_push_ready && !hold && (no_fetch || alloc_ready[map_req.port]);
+  assign order_push_valid = map_valid && !hold && (no_fetch || alloc_ready[map_req.port]);
+  assign alloc_valid[0] = map_valid && !hold && !no_fetch && !map_req.port && order_push_ready;
+  assign alloc_valid[1] = map_valid && !hold && !no_fetch && map_req.port && order_push_ready;
   assign order_in = '{
           pos: map_req.pos,
           near_empty: map_empty || opaque_skip ? '0 : map_near,
@@ -529,7 +559,7 @@ module mvr_vfetch #(
   // Tags and block flags are for checks only
   assign unused_fields = ^{beat_tag, map_req.map_bit, map_req.first, rob_busy[1], rob_next_id[1],
                           skip_count, map_req.stride_y, map_req.stride_z, map_req.near_valid,
-                          map_req.fresh, sb_take_i};
+                          map_req.fresh};
 
   // Abort and drain
   assign drained = opq_idle && addr_idle && map_idle && (&rob_idle) && !order_valid &&

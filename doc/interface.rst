@@ -855,7 +855,10 @@ sample.
 The fetch asks the compositor for one beam per cycle, each question naming the strip
 sequence number of its block. The compositor answers in order, and only for the strip
 whose samples are entering it. A question about any other strip answers that no ray is
-opaque. The fetch holds up to eight blocks from the traversal until their last brick has
+opaque. A question is taken only when the query port's ready is asserted, and the fetch
+keeps it, unchanged, until it is taken. Only an abort withdraws a question. The port
+gives the fetch its own answers alone, in the order of its questions, whatever their
+latency. The fetch holds up to eight blocks from the traversal until their last brick has
 been sent to the reorder buffers, and it takes one block a cycle. It first asks about a
 block once its plane offsets are known and fewer than two older blocks still have bricks
 to send, and it judges all brick columns of a block in the cycle after its last answer.
@@ -873,24 +876,32 @@ its last answer is in. In the next cycle the block's columns are judged on the r
 answers, and every column found opaque is added to those found before. The next round
 then starts at once for the oldest block still sending. A block whose bricks wait at the
 walk is therefore decided on answers at most one round old, that is, its number of beams
-plus the answer latency in cycles. A block keeps its place until a round that asks about
-it has been judged.
+plus the answer latency in cycles, and the cycles its questions wait for the port. A
+block keeps its place until a round that asks about it has been judged.
 
 In a composite job with ``term_skip`` the walk also holds a brick that is to be read
 while both of these hold:
 
-* its block lies two or more blocks after the last block that the slice buffer has
-  taken, counting every block of the traversal (those without bricks too) from reset or
-  the end of an abort, and
+* its block's number exceeds the count of blocks that the slice buffer has taken by two
+  or more, and
 * at least (W + 14) / 4 bricks (one block's window) wait in the fetch's order queue for
   the slice buffer.
 
-A brick that is skipped is never held. The slice buffer takes a block only once one of
-its two block stages is free, so without the hold the walk would run up to the depth of
-the order queue (2 * ``rob_depth`` bricks) ahead of the issue stage, and its decisions
-would be that much older. The hold never waits for the compositor. It ends when the slice
-buffer takes a block or the order queue falls below one window, so the slice buffer
-always has the bricks of its next block in the fetch.
+The fetch numbers the blocks it gives to the walk from 0, so the block that the slice
+buffer fills, the next block and the one after it are never held. A brick that is
+skipped is never held either. The number and the count are 8 bits wide, and their
+difference is taken modulo 256 and read as a signed number. The traversal gives every
+block to both units, also a block without bricks, a flush block and a block of a strip
+that is not live, so the two advance alike. Both restart at 0 in every cycle of the
+fetch's abort. The traversal gives no block to either unit until the next job starts,
+which is after every unit has finished its abort.
+
+The slice buffer takes a block only once one of its two block stages is free, so without
+the hold the walk would run up to the depth of the order queue (2 * ``rob_depth``
+bricks) ahead of the issue stage, and its decisions would be that much older. The hold
+never waits for the compositor. It ends when the slice buffer takes a block or the order
+queue falls below one window, so the slice buffer always has the bricks of its next
+block in the fetch.
 
 Because a ray's flag is never cleared within its strip, an answer given early can only
 call fewer rays opaque than a later one, and adding the columns of a later round to those

@@ -383,6 +383,7 @@ module mvr_top #(
       .cmd_i        (vf_blk),
       .sb_take_i    (sb_blk_valid && sb_blk_ready),
       .opq_query_valid_o(opq_query_valid),
+      .opq_query_ready_i(1'b1),
       .opq_query_v_o(opq_query_v),
       .opq_query_seq_o(opq_query_seq),
       .opq_rsp_valid_i(opq_rsp_valid),

@@ -27,6 +27,7 @@ module mvr_vf_opq #(
     input  logic                                           disp_done_i,
     // Opaque flags of the compositor
     output logic                                           query_valid_o,
+    input  logic                                           query_ready_i,
     output mvr_pkg::bp_coord_t                             query_v_o,
     output logic                [mvr_pkg::STRIP_SEQ_W-1:0] query_seq_o,
     input  logic                                           rsp_valid_i,
@@ -77,6 +78,7 @@ module mvr_vf_opq #(
   logic [CountW-1:0] unjudged_q;
   logic [PendW-1:0] pending_q;
   logic stale_q;
+  logic query_wait_q;
 
   // Refresh round of the oldest block still sending
   logic refresh_busy_q;
@@ -88,7 +90,9 @@ module mvr_vf_opq #(
 
   logic accept;
   logic wanted;
+  logic ask_valid;
   logic asked;
+  logic query_fire;
   logic ask_done;
   logic answer_found;
   logic [EntryW-1:0] answer_slot;
@@ -256,10 +260,12 @@ module mvr_vf_opq #(
 
   // Stop asking about a block whose bricks have all been sent, since its answers can no
   // longer skip any, so that thin blocks do not hold their places for their questions
+  // A question that waits for the port is kept until taken.
   logic ask_cut;
 
-  assign ask_cut = ask_open && done_q[ask_q];
-  assign asked = ask_open && !ask_cut && ask_entry.asked != ask_entry.beams;
+  assign ask_cut = ask_open && done_q[ask_q] && !query_wait_q;
+  assign ask_valid = ask_open && !ask_cut && ask_entry.asked != ask_entry.beams;
+  assign asked = ask_valid && query_ready_i;
   assign ask_done = ask_open && (ask_cut || ask_entry.asked == ask_entry.beams ||
                                  (asked && ask_entry.asked + wide_t'(1) == ask_entry.beams));
 
@@ -270,6 +276,7 @@ module mvr_vf_opq #(
   logic [EntryW-1:0] refresh_pick;
   logic refresh_found;
   logic refresh_start;
+  logic refresh_valid;
   logic refresh_asked;
   logic refresh_answer;
   logic refresh_last;
@@ -291,11 +298,13 @@ module mvr_vf_opq #(
   assign refresh_start = !flush_i && !stale_q && !refresh_busy_q && !ask_open &&
       pending_q == '0 && refresh_found && judged_q[refresh_pick] &&
       entry_q[refresh_pick].wanted && entry_q[refresh_pick].beams != '0;
-  assign refresh_asked = !flush_i && refresh_busy_q && refresh_asked_q != refresh_entry.beams;
+  assign refresh_valid = !flush_i && refresh_busy_q && refresh_asked_q != refresh_entry.beams;
+  assign refresh_asked = refresh_valid && query_ready_i;
   assign refresh_answer = refresh_busy_q && rsp_valid_i;
   assign refresh_last = refresh_answer && refresh_answered_q + wide_t'(1) == refresh_entry.beams;
 
-  assign query_valid_o = asked || refresh_asked;
+  assign query_valid_o = ask_valid || refresh_valid;
+  assign query_fire = asked || refresh_asked;
   assign query_v_o = refresh_busy_q ? bp_coord_t'(refresh_entry.v_first + refresh_asked_q) :
       bp_coord_t'(ask_entry.v_first + ask_entry.asked);
   assign query_seq_o = refresh_busy_q ? refresh_entry.cmd.strip_seq : ask_entry.cmd.strip_seq;
@@ -390,7 +399,7 @@ module mvr_vf_opq #(
       end
     end else begin
       // Count answers due, also across an abort
-      pending_q <= pending_q + PendW'(query_valid_o) - PendW'(rsp_valid_i);
+      pending_q <= pending_q + PendW'(query_fire) - PendW'(rsp_valid_i);
 
       if (flush_i) begin
         write_q   <= '0;
@@ -499,6 +508,12 @@ module mvr_vf_opq #(
     end
   end
 
+  // Note a question left waiting for the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) query_wait_q <= 1'b0;
+    else query_wait_q <= query_valid_o && !query_ready_i;
+  end
+
   // Drop the answers and products of an abort before the next block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stale_q <= 1'b0;
@@ -541,6 +556,14 @@ module mvr_vf_opq #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q != '1)
   else $error("too many opacity queries outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      query_valid_o && !query_ready_i |=> query_valid_o && $stable(
+      query_v_o
+  ) && $stable(
+      query_seq_o
+  ))
+  else $error("opacity question changed before the port took it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> cmd_i.flush || cmd_i.empty ||
                    cmd_i.bx_last - cmd_i.bx_first < brick_idx_t'(SLOTS))

@@ -16,6 +16,7 @@ module mvr_vfetch #(
     input  logic                                             sb_take_i,
     // Opaque flags of the compositor
     output logic                                             opq_query_valid_o,
+    input  logic                                             opq_query_ready_i,
     output mvr_pkg::bp_coord_t                               opq_query_v_o,
     output logic                  [mvr_pkg::STRIP_SEQ_W-1:0] opq_query_seq_o,
     input  logic                                             opq_rsp_valid_i,
@@ -219,6 +220,7 @@ module mvr_vfetch #(
       .disp_skip_o     (opq_skip),
       .disp_done_i     (skip_pop && skip_head.stoppable),
       .query_valid_o   (opq_query_valid_o),
+      .query_ready_i   (opq_query_ready_i),
       .query_v_o       (opq_query_v_o),
       .query_seq_o     (opq_query_seq_o),
       .rsp_valid_i     (opq_rsp_valid_i),

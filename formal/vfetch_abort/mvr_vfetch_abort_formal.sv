@@ -22,6 +22,8 @@ module mvr_vfetch_abort_formal #(
     input logic                                 cmd_valid_i,
     input mvr_pkg::block_cmd_t                  cmd_i,
     input logic                                 brick_ready_i,
+    input logic                                 sb_take_i,
+    input logic                                 opq_ready_i,
     input logic                                 abort_i,
     input logic                [Ports-1:0]      ar_ready_i,
     input logic                [Ports-1:0]      r_valid_i,
@@ -62,14 +64,15 @@ module mvr_vfetch_abort_formal #(
     if (!started_q) assume (!rst_ni);
   end
 
-  // Answer opacity queries as the compositor does, with no group opaque
+  // Answer the opacity questions that the port takes, as the compositor does, with no group
+  // opaque
   localparam int unsigned OpqLatency = 4;
   logic opq_query_valid;
   logic [OpqLatency-1:0] opq_answer_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) opq_answer_q <= '0;
-    else opq_answer_q <= {opq_answer_q[OpqLatency-2:0], opq_query_valid};
+    else opq_answer_q <= {opq_answer_q[OpqLatency-2:0], opq_query_valid && opq_ready_i};
   end
 
   mvr_vfetch #(
@@ -81,8 +84,9 @@ module mvr_vfetch_abort_formal #(
       .cmd_valid_i         (cmd_valid_i),
       .cmd_ready_o         (cmd_ready),
       .cmd_i               (cmd_i),
-      .sb_take_i           (1'b0),
+      .sb_take_i           (sb_take_i),
       .opq_query_valid_o   (opq_query_valid),
+      .opq_query_ready_i   (opq_ready_i),
       .opq_query_v_o       (),
       .opq_query_seq_o     (),
       .opq_rsp_valid_i     (opq_answer_q[OpqLatency-1]),

@@ -50,6 +50,8 @@ module tb_vfetch;
   logic         [ 1:0] axi_stray;
   ecc_event_t   [ 1:0] rob_ecc;
   logic                opq_query_valid;
+  logic                opq_query_ready;
+  logic                opq_query_fire;
   bp_coord_t           opq_query_v;
   logic [STRIP_SEQ_W-1:0] opq_query_seq;
   logic                opq_rsp_valid;
@@ -67,6 +69,7 @@ module tb_vfetch;
       .cmd_i        (cmd),
       .sb_take_i    (sb_take),
       .opq_query_valid_o(opq_query_valid),
+      .opq_query_ready_i(opq_query_ready),
       .opq_query_v_o(opq_query_v),
       .opq_query_seq_o(opq_query_seq),
       .opq_rsp_valid_i(opq_rsp_valid),
@@ -340,15 +343,21 @@ module tb_vfetch;
   // Count the questions asked while the brick walk is busy with an earlier block, and the
   // blocks that the opacity query holds at once
   always @(posedge clk) begin
-    if (rst_n && opq_query_valid) begin
+    if (rst_n && opq_query_fire) begin
       if (!dut.u_addr.idle_o) opaque_ahead++;
       if (int'(dut.u_opq.count_q) > opaque_held_max) opaque_held_max = int'(dut.u_opq.count_q);
     end
     if (rst_n && dut.u_opq.refresh_start) refresh_rounds++;
   end
 
-  // Answer queries four cycles later, as the compositor does
+  // Take questions while the port's ready is up, at random unless the job wants full ready,
+  // and answer them four cycles later, as the compositor does
   logic [3:0] answer_valid_q;
+
+  assign opq_query_fire = opq_query_valid && opq_query_ready;
+
+  always @(posedge clk) opq_query_ready <= ready_always || $urandom_range(3, 0) != 0;
+
   logic [StripW-1:0] answer_rays_q[4];
 
   always @(posedge clk) begin
@@ -357,7 +366,7 @@ module tb_vfetch;
     end else begin
       logic [StripW-1:0] opaque;
       opaque = '0;
-      if (opq_query_valid) begin
+      if (opq_query_fire) begin
         opaque_queries++;
         if (int'(opq_query_v) >= opaque_height) begin
           $error("query of beam %0d outside the %0d rows", opq_query_v, opaque_height);
@@ -367,7 +376,7 @@ module tb_vfetch;
           opaque = opaque_rows[int'(opq_query_seq)][int'(opq_query_v)];
         end
       end
-      answer_valid_q   <= {answer_valid_q[2:0], opq_query_valid};
+      answer_valid_q   <= {answer_valid_q[2:0], opq_query_fire};
       answer_rays_q[0] <= opaque;
       for (int stage = 1; stage < 4; stage++) answer_rays_q[stage] <= answer_rays_q[stage-1];
     end

@@ -477,7 +477,7 @@ module mvr_vf_opq #(
     end
   end
 
-  // Run a refresh round and judge it
+  // Run a refresh round
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refresh_busy_q     <= 1'b0;

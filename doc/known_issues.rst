@@ -26,30 +26,20 @@ Failing tests
    * - Test
      - Reason
    * - ``top/super_stop``
-     - In the first view no subvolume strip stops early: 43,368 cycles with ``term_skip``
-       against 42,670 without (record cycle counts of the CI run, seed 1), bit-exact both
-       ways. The early strip stop judges rays against the trailing edges of the whole
+     - In the first view no subvolume strip stops early: 43,147 cycles with ``term_skip``
+       against 42,670 without (record cycle counts, seed 1), bit-exact both ways. The early strip stop judges rays against the trailing edges of the whole
        volume, so the strips of a front z tile stop only once every ray of their rows is
        opaque, and whether that happens before their last groups issue depends on timing.
        The test requires a stop in each view, so it fails.
-   * - ``top/skip_ecc``
-     - The test arms single-bit flips of the opacity sequence RAM for two dense jobs with
-       ``term_skip`` and requires a corrected event in each record. In the CI run of the
-       merged design only the first job got a flip (1 flip, 1 read, 1 corrected event over
-       both jobs), so the second record counts none. The fetch now asks about a block
-       before the compositor has written most of its rows, and the RAM is read only for
-       rows written in the current strip, so such a small job reads few words. The same
-       test passed under Verilator in ``make coverage``, whose random stream differs. The
-       cause has not been examined further.
    * - ``top/term_skip``
-     - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
-       cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).
-       The checks that ``term_skip`` reads fewer bricks fail: the dense job reads 260
-       bricks both ways (251 with ``term_skip`` before), and the opaque job 192 both ways
-       (191 before). The fetch no longer waits for the slice buffer before it asks about a
-       block, and these volumes have so few blocks per strip that the fetch sends every
-       brick of a strip before the compositor has named an opaque ray of it. Both images
-       are bit-exact with the model.
+     - The dense job passes both checks: 257 brick reads with ``term_skip`` against 260
+       without, in 6,144 record cycles against 6,213 (seed 1). The opaque job reads 192
+       bricks both ways, so its check that ``term_skip`` reads fewer bricks fails. Both
+       images are bit-exact with the model. A probe of the dense job's answers showed its
+       rays turning opaque only in the last of the five brick layers of each strip, with
+       the rays at the volume's edges never opaque, while the walk runs at least a layer
+       ahead of the compositor, because the slice buffer needs the next layer's bricks
+       before it issues the last planes of a layer. The opaque job was not probed.
 
 Targets
 -------
@@ -82,9 +72,10 @@ Targets
      - Measured by ``make test`` (``top/throughput_skip``). A small job first loads the LUT
        set of the jobs, so that neither pass pays for its load. The test then renders the
        three jobs of ``top/throughput`` on a sphere bitmap with skipping on, and the same
-       jobs with it off, in one run: 6,291,456 sample positions in 866,838 cycles with
-       31,078 brick reads, against 869,667 cycles (90.43%) and 121,184 brick reads without
-       skipping. The test fails if skipping on takes more cycles. Every job is bit-exact
+       jobs with it off, in one run: 6,291,456 sample positions in 866,844 cycles with
+       30,833 brick reads, against 869,667 cycles (90.43%) and 121,184 brick reads without
+       skipping (866,838 cycles and 31,078 reads before the opacity query's repeated
+       rounds and the walk's hold). The test fails if skipping on takes more cycles. Every job is bit-exact
        with the model. The sphere's bitmap is not dilated, so the images of the two passes
        differ. Before the LUT set was loaded ahead of both passes, the skipping pass paid
        for the load and took 876,016 cycles. With nine bitmap rows looked up per block the
@@ -167,7 +158,14 @@ Targets
        queue's split cycle counter were added, the six tasks of ``formal/rob`` and
        ``formal/recq`` were run again and pass (``make formal FORMAL_FILTER='^(rob|recq):'``,
        200 s). The six tasks of ``formal/vfetch_abort``, which read the reorder buffer too,
-       were run again and pass (1,176 s with one job on the loaded machine).
+       were run again and pass (1,176 s with one job on the loaded machine). After the
+       opacity query's repeated rounds, the walk's hold and the query port's ready were
+       added, the fetch harness drives the ready and the slice buffer's block takes as
+       free inputs and answers only the questions taken. On that design ``rob``, ``bmp``,
+       ``fetch`` and ``fetch_slow`` pass (``make formal`` with ``FORMAL_FILTER`` set to
+       ``vf`` and then to the last two tasks, 140, 71, 246 and 289 s). ``rob_slow`` passed on the design before the ready (the reorder buffer
+       has not changed since), and the ``cover`` task was stopped unfinished at depth 12
+       to leave the cores to the tests, so it has not been run on this design.
        Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
@@ -440,13 +438,24 @@ Weaknesses
 * The slice buffer still takes a neighbour's bitmap bit as an entry of its own, which its
   unit test drives, but the fetch no longer sends such entries. It sends a brick's empty
   neighbours with the brick.
-* The opacity query asks about a block once fewer than two older blocks still have bricks
-  to send to the reorder buffers, and a brick whose block's answers are not yet in is not
-  skipped for opacity. The walk therefore never waits for the compositor, but the flags
-  that decide a block are as old as the walk's lead over the compositor, and a block
-  whose bricks are sent quickly (skipped by the bitmap, or few bricks) skips nothing for
-  opacity. In the opacity jobs of ``unit/vfetch`` (seed 1) 56, 97 and 48 of the bricks
-  the flags call opaque were fetched for this reason.
+* The opacity query first asks about a block once fewer than two older blocks still have
+  bricks to send, and a brick whose block has no judgement yet is not skipped for
+  opacity. Repeated rounds refresh only the oldest block still sending, so a block
+  whose bricks are sent quickly (skipped by the bitmap, or few bricks) is decided on its
+  first answers or on none. In the three opacity jobs of ``unit/vfetch`` (seed 1, with
+  the query port's ready drawn at random) 0 of 45, 0 of 336 and 33 of 99 bricks that the
+  flags call opaque were fetched for this reason. In its job whose flags answer only the
+  questions of repeated rounds, 24 of 244 such bricks were skipped in 55 rounds (seed 1),
+  28 of 252 (seed 7) and 22 of 318 (seed 42).
+* The query port's ready is tied high in this design, so its waits are exercised only by
+  ``unit/vfetch`` and by the fetch's abort proof, which draw it at random.
+* The walk's hold in jobs with ``term_skip`` is measured not to cost cycles in the tests
+  listed in ``doc/test_plan.rst``, but no proof bounds its cost. It keeps one block's
+  window of bricks in the order queue, which covers the 40-cycle memory of the tests
+  only while the slice buffer takes bricks more slowly than one a cycle. The block
+  counts behind it restart at an abort of the fetch and assume that the slice buffer
+  takes no block while the fetch aborts. A wrong count can only hold bricks longer, and
+  never for good, because the hold ends once the order queue falls below one window.
 * Dropping groups whose samples cannot change the result is not built.
 * The early strip stop judges each ray against the trailing edges of the whole volume
   and its last plane, not against its subvolume's tiles. A subvolume strip of a z tile
@@ -463,12 +472,15 @@ Weaknesses
   tests compare it only with 0.
 * In ``top/super_stop`` (40x38x36 noise phantom in 2x2x2 tiles at MAX_DIM 32, two
   oblique views, each job after its twin without ``term_skip``, all with the LUT set
-  loaded) each view stops one strip, and the jobs take 46,446 and 49,502 cycles with
-  ``term_skip`` against 42,627 and 46,454 without, all bit-exact. The stop saves too
-  little to show against the opacity query's lead in tiled jobs. Whether the first view
-  stops depends on timing, because its front z tile's strips stop only by opacity. On
-  the merged design in the CI run it stopped none (see Failing tests), and the second
-  view stopped one strip in 46,123 cycles against 46,418 without ``term_skip``.
+  loaded) the first view stops no strip and the second one strip (seed 1). With the
+  opacity query's repeated rounds and the walk's hold, the jobs with ``term_skip`` read
+  1,367 and 1,391 bricks against 1,848 and 1,884 without, but take 43,147 and 46,476
+  cycles against 42,670 and 46,325, all bit-exact. So tiled jobs with ``term_skip`` are
+  still up to 1.1% slower (43,368 against 42,670 and 46,123 against 46,418 in the CI run
+  before the rounds and the hold). The test prints the cycles but does not compare them,
+  and the share of the hold, the rounds and the stop in the difference has not been
+  measured. Whether the first view stops depends on timing, because its front z tile's
+  strips stop only by opacity.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and
@@ -541,10 +553,14 @@ Weaknesses
   that can hold it, so a brick read twice in one subvolume strip passes when a later one
   (the next strip of the subvolume, or a neighbouring subvolume's apron) also reaches it,
   and it is caught only when a later read of that port then fits no subvolume strip.
-* In ``top/term_skip`` the opaque job with ``term_skip`` takes 27,335 record cycles against
-  5,111 for the same job without it (each the first of a pair of jobs, LUT set loaded).
-  The test compares the cycles of the dense job only, so it does not fail on this, and the
-  cause has not been examined.
+* In ``top/term_skip`` the opaque job with ``term_skip`` takes 27,324 record cycles against
+  5,078 for the same job without it, and the sparse job after it 50,354 against 7,721
+  (seed 1). The test compares the cycles of the dense job only, so it does not fail on
+  this. The pair with ``term_skip`` runs first, while the sparse job's LUT set (0x72) has
+  not been loaded yet, so the pairs do not differ in ``term_skip`` alone. A probe of the
+  brick walk (seed 1) found the opaque job's bricks sent over 9,568 cycles, with none for
+  6,124 cycles between its two strips, against 27,265 record cycles in that run. The cause
+  has not been examined further.
 * ``dv/run_tests.py`` stops with a Python error instead of its summary when a test fails
   and ``BUILD`` lies outside the repository, because it prints the log path relative to
   the repository. Runs with a build folder inside the checkout are not affected.

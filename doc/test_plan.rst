@@ -702,6 +702,22 @@ Empty-brick and opacity skipping
        an earlier block and require four blocks held at once. A dense job is walked
        with and without ``term_skip`` against the 40-cycle memory.)
      - ``ok_term_skip``
+   * - Repeated rounds of questions about the oldest block still sending, whose opaque
+       columns are added to the block's skips
+     - ``unit/vfetch`` (a job whose flags answer only the questions of repeated rounds
+       must skip at least one brick for opacity)
+     - ``ok_term_skip``
+   * - A question waits unchanged until the query port's ready takes it, and only the
+       questions taken are answered
+     - ``unit/vfetch`` (ready drawn at random in every job but the rate jobs, with the
+       RTL's check that a waiting question stays unchanged), ``formal/vfetch_abort``
+       (ready and the slice buffer's block takes free)
+     - none
+   * - The walk's hold two blocks after the slice buffer's last block costs no cycles
+       and reads fewer bricks of a dense phantom
+     - ``top/term_skip`` (the dense job's brick reads and record cycles, both ways),
+       ``top/throughput_skip``, ``top/super_stop`` (cycles printed, not checked)
+     - ``ok_term_skip``
    * - Skipping on takes no more cycles than skipping off on the same jobs
      - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run after a small job has loaded their LUT set),
        ``top/term_skip`` (the dense job's record cycles, both ways)

@@ -434,7 +434,9 @@ Weaknesses
   nine compares of every tag.
 * The changed fetch units (``mvr_vf_addr``, ``mvr_vf_bmp``, ``mvr_vf_opq`` and
   ``mvr_vfetch``) have not been synthesized since the line buffer, the pipelined block
-  setup and the eight blocks of the opacity query were added.
+  setup and the eight blocks of the opacity query were added. The repeated rounds put a
+  multiplexer in front of the query's column judge, which already judges every column of
+  a block in one cycle, and their timing is not known either.
 * The slice buffer still takes a neighbour's bitmap bit as an entry of its own, which its
   unit test drives, but the fetch no longer sends such entries. It sends a brick's empty
   neighbours with the brick.
@@ -477,9 +479,13 @@ Weaknesses
   1,367 and 1,391 bricks against 1,848 and 1,884 without, but take 43,147 and 46,476
   cycles against 42,670 and 46,325, all bit-exact. So tiled jobs with ``term_skip`` are
   still up to 1.1% slower (43,368 against 42,670 and 46,123 against 46,418 in the CI run
-  before the rounds and the hold). The test prints the cycles but does not compare them,
-  and the share of the hold, the rounds and the stop in the difference has not been
-  measured. Whether the first view stops depends on timing, because its front z tile's
+  before the rounds and the hold). The test prints the cycles but does not compare them.
+  A build whose hold never acts (a lead of 100 blocks, rounds kept) took 43,368 and 46,123
+  cycles with ``term_skip`` against 42,670 and 46,418 without, reading 1,754 and 1,864
+  bricks. The hold therefore saved 221 cycles in the first view and cost about 350 in
+  the second, where the jobs without ``term_skip`` also differ by 93 cycles between the
+  two runs. Neither build keeps both views at or below the cycles without
+  ``term_skip``. Whether the first view stops depends on timing, because its front z tile's
   strips stop only by opacity.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique

@@ -164,8 +164,10 @@ Targets
        free inputs and answers only the questions taken. On that design ``rob``, ``bmp``,
        ``fetch`` and ``fetch_slow`` pass (``make formal`` with ``FORMAL_FILTER`` set to
        ``vf`` and then to the last two tasks, 140, 71, 246 and 289 s). ``rob_slow`` passed on the design before the ready (the reorder buffer
-       has not changed since), and the ``cover`` task was stopped unfinished at depth 12
-       to leave the cores to the tests, so it has not been run on this design.
+       has not changed since), and the ``cover`` task is undecided on this design. It
+       reached the runner's limit of 1,800 s at step 14 of 25 with only 81 s of CPU time,
+       on a machine with a load average near 36, after a first run had been stopped at
+       step 12 to leave the cores to the tests.
        Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.

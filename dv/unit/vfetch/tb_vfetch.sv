@@ -50,6 +50,8 @@ module tb_vfetch;
   logic         [ 1:0] axi_stray;
   ecc_event_t   [ 1:0] rob_ecc;
   logic                opq_query_valid;
+  logic                opq_query_ready;
+  logic                opq_query_fire;
   bp_coord_t           opq_query_v;
   logic [STRIP_SEQ_W-1:0] opq_query_seq;
   logic                opq_rsp_valid;
@@ -67,6 +69,7 @@ module tb_vfetch;
       .cmd_i        (cmd),
       .sb_take_i    (sb_take),
       .opq_query_valid_o(opq_query_valid),
+      .opq_query_ready_i(opq_query_ready),
       .opq_query_v_o(opq_query_v),
       .opq_query_seq_o(opq_query_seq),
       .opq_rsp_valid_i(opq_rsp_valid),
@@ -213,6 +216,8 @@ module tb_vfetch;
   int opaque_queries;
   int opaque_ahead;
   int opaque_held_max;
+  int refresh_rounds;
+  bit repeat_only;
   bit block_opaque;
   longint opaque_y;
   longint opaque_step;
@@ -263,6 +268,7 @@ module tb_vfetch;
     opaque_queries = 0;
     opaque_ahead = 0;
     opaque_held_max = 0;
+    refresh_rounds = 0;
     for (int strip = 0; strip < strips; strip++) begin
       for (int v = 0; v < opaque_height; v++) begin
         opaque_rows[opaque_seq_base+strip][v] = '1;
@@ -337,14 +343,21 @@ module tb_vfetch;
   // Count the questions asked while the brick walk is busy with an earlier block, and the
   // blocks that the opacity query holds at once
   always @(posedge clk) begin
-    if (rst_n && opq_query_valid) begin
+    if (rst_n && opq_query_fire) begin
       if (!dut.u_addr.idle_o) opaque_ahead++;
       if (int'(dut.u_opq.count_q) > opaque_held_max) opaque_held_max = int'(dut.u_opq.count_q);
     end
+    if (rst_n && dut.u_opq.refresh_start) refresh_rounds++;
   end
 
-  // Answer queries four cycles later, as the compositor does
+  // Take questions while the port's ready is up, at random unless the job wants full ready,
+  // and answer them four cycles later, as the compositor does
   logic [3:0] answer_valid_q;
+
+  assign opq_query_fire = opq_query_valid && opq_query_ready;
+
+  always @(posedge clk) opq_query_ready <= ready_always || $urandom_range(3, 0) != 0;
+
   logic [StripW-1:0] answer_rays_q[4];
 
   always @(posedge clk) begin
@@ -353,16 +366,17 @@ module tb_vfetch;
     end else begin
       logic [StripW-1:0] opaque;
       opaque = '0;
-      if (opq_query_valid) begin
+      if (opq_query_fire) begin
         opaque_queries++;
         if (int'(opq_query_v) >= opaque_height) begin
           $error("query of beam %0d outside the %0d rows", opq_query_v, opaque_height);
           failures++;
-        end else if (opaque_rows.exists(int'(opq_query_seq))) begin
+        end else if (opaque_rows.exists(int'(opq_query_seq)) &&
+                     (!repeat_only || dut.u_opq.refresh_busy_q)) begin
           opaque = opaque_rows[int'(opq_query_seq)][int'(opq_query_v)];
         end
       end
-      answer_valid_q   <= {answer_valid_q[2:0], opq_query_valid};
+      answer_valid_q   <= {answer_valid_q[2:0], opq_query_fire};
       answer_rays_q[0] <= opaque;
       for (int stage = 1; stage < 4; stage++) answer_rays_q[stage] <= answer_rays_q[stage-1];
     end
@@ -929,6 +943,21 @@ module tb_vfetch;
         $error("no brick was skipped as opaque");
         failures++;
       end
+    end
+
+    // Flags that answer only repeated questions, so every opacity skip comes from a refresh
+    // round of a block already judged once
+    plan_job(FMT_U16, AXIS_Z, $urandom_range(40, 24), $urandom_range(40, 24),
+             $urandom_range(24, 12), 1'b0, 0, 100, 1'b0, 1'b1);
+    opaque_strip_done = 1'b0;
+    repeat_only = 1'b1;
+    finish_job("opacity on repeated questions");
+    repeat_only = 1'b0;
+    $display("[%0t] %0d refresh rounds, %0d of %0d opaque bricks skipped", $time, refresh_rounds,
+             opaque_blocks - opaque_fetched, opaque_blocks);
+    if (refresh_rounds == 0 || opaque_fetched == opaque_blocks) begin
+      $error("no brick was skipped on the answers of a refresh round");
+      failures++;
     end
     job_cfg = '0;
 

@@ -958,37 +958,60 @@ without ``term_skip``.
 Group dropping
 ~~~~~~~~~~~~~~
 
-Group dropping is specified here but not built, so the issue stage issues every group
-that the rules of `Subvolume strips`_ and the walk call for.
+With ``term_skip`` in composite mode, the issue stage leaves out a group whose samples
+cannot change the image. A group that is left out takes no issue cycle of its own, reads
+no staged voxel and writes no gradient store, so the job takes fewer cycles. The base
+plane and the CRC do not change. As with opacity skipping, the record's cycle count and
+its ECC counts can differ from those of the same job without ``term_skip``.
 
-A group on plane m and beam v interpolates the samples Sf(u, v, m) of its NPIPE rays and
-of the two rays beside them, and it carries the centres of the beam one step back on
-plane m - 1. A sample Sf(u, v, m) is read by the centres (u, v, m), (u - 1, v, m),
-(u + 1, v, m), (u, v - 1, m), (u, v + 1, m), (u, v, m - 1) and (u, v, m + 1). A group may
-be left out only when both of these hold:
+A group on plane m and beam v covers the rays u0 to u0 + NPIPE - 1. It interpolates the
+samples of these rays and of the two rays beside them, and it carries the centres of its
+rays on beam v - 1 (v + 1 when the walk runs toward lower beams) of plane m - 1. Its
+stored word is read only by the centres of the same rays on beams v - 1 to v + 1, because
+a neighbouring group interpolates the two outer samples again for its own centres. A
+sample Sf(u, v, m) is therefore read only by centres on the rays u0 to u0 + NPIPE - 1 of
+beams v - 1 to v + 1, on planes m - 1 to m + 1.
 
-1. every centre that it carries cannot change its ray,
-2. every centre that reads one of its samples is carried by a group that is left out
-   too, or cannot change its ray.
+The group is left out when, in the issue stage's copy of the compositor's opaque flags
+(rule 1 of `Early strip stop`_ and u >= BW), every one of its NPIPE rays is opaque on each
+of the beams v - 1, v and v + 1. Every centre that the group carries, and every centre
+that reads one of its samples, then belongs to a ray that takes no further sample. A beam
+outside ``v_first`` to ``v_last`` of the strip never counts as opaque.
 
-In composite mode a centre cannot change its ray when the ray is finished by the rules
-of `Early strip stop`_, judged by a write that the compositor made before the group would
-be issued. An opaque ray takes no sample, whatever its gradient. A centre whose neighbour
-group was left out must not read that group's stored word, which may never have been
-written, so the read is suppressed, the neighbour is replaced by the centre's own
-sample, and no ECC event can arise from it.
+Once a group of a strip has been left out, an issued group whose carried centres all lie
+on opaque rays of the copy carries no centre. The gradient unit reads none of its
+neighbour words and sends nothing to the compositor, as for the apron of a subvolume
+strip, but it still stores the group's own samples. The issue stage waits for the copy of
+that beam before it issues such a group. A flag is never cleared within its strip and the
+copy only gains flags, so every centre that would read the word of a group left out is
+found opaque and is not computed. No read of a word that was never written takes place,
+and no ECC event can arise from one.
+
+The copy holds the flags of up to 16 beams of the strip being issued, by beam. The issue
+stage asks the compositor about one beam a cycle on the port that answers the fetch, in
+a cycle in which the fetch does not ask, and it takes the answer four cycles later. Each
+answer is ORed into the copy. It asks first for the beams v - 1, v, v + 1 and the next
+beam of the walk that are missing, and otherwise asks for these four again in turn so
+that their flags stay recent. The compositor answers only for the strip whose samples
+are entering it, so the copy of a strip that it has not reached yet holds no opaque ray.
+A group whose three beams are not all in the copy is issued. The copy is emptied when
+the first plane of a new strip reaches the issue stage and on an abort, and the answers
+still due then are ignored.
+
+Within a beam, the groups left out are passed over in the cycle that issues the next
+group, so they cost no cycle. A beam whose remaining groups are all left out takes one
+cycle without a slot. A plane whose beams are all left out still ends its block and sends
+the strip's and the job's end tokens as usual. Slots of the appended plane P are left
+out by the same rule, and their own words are never read. ``STOP_COUNT`` does not count
+groups left out by this rule.
 
 In MIP and MinIP mode no ray is finished by its value, because a later sample can still
-exceed (MIP) or undercut (MinIP) the stored index, and a centre's value is not known
-before its group is issued. Only a ray without a further sample is finished, and the walk
-already leaves out the beams and groups without a sample on their plane or the plane
-before. No group is left out in these modes.
+exceed (MIP) or undercut (MinIP) the stored index. Only a ray without a further sample is
+finished, and the walk already leaves out the beams and groups without a sample on their
+plane or the plane before. No group is left out in these modes.
 
-In a subvolume strip the apron rows and layers carry no owned centre, so condition 1
-holds for their groups, and an apron group may be left out when every owned centre that
-reads its samples belongs to a finished ray. The rays of those centres are the ray of the
-sample and its four neighbours in u and v, on the planes m - 1 to m + 1 that the
-subvolume owns.
+No group of a subvolume strip is left out, so every group that the rules of
+`Subvolume strips`_ call for is issued there, apron groups included.
 
 Supervolumes
 ~~~~~~~~~~~~

@@ -28,6 +28,12 @@ module mvr_composite #(
     output logic                 [             CFG.strip_w-1:0] opq_rsp_rays_o,
     output logic                                            opq_strip_done_o,
     output logic                 [mvr_pkg::STRIP_SEQ_W-1:0] opq_strip_done_seq_o,
+    // Issue stage's questions, taken when the fetch does not ask
+    input  logic                                            drop_query_valid_i,
+    input  mvr_pkg::bp_coord_t                              drop_query_v_i,
+    input  logic                 [mvr_pkg::STRIP_SEQ_W-1:0] drop_query_seq_i,
+    output logic                                            drop_query_ready_o,
+    output logic                                            drop_rsp_valid_o,
     // Base-plane writes
     output axi_req_t                                        bp_req_o,
     input  axi_rsp_t                                        bp_rsp_i,
@@ -591,6 +597,11 @@ module mvr_composite #(
   logic query_known_q;
   row_t query_row_q;
   logic [STRIP_SEQ_W-1:0] query_seq_q;
+  logic query_drop;
+  logic [RAM_READ_LATENCY:0] query_drop_q;
+  bp_coord_t query_v;
+  logic [STRIP_SEQ_W-1:0] query_seq;
+  logic rsp_valid;
   logic in_known_q;
   logic [STRIP_SEQ_W-1:0] in_seq_q;
   row_t in_base_q;
@@ -647,14 +658,22 @@ module mvr_composite #(
   end
 
   // Register the query with its ring row
-  // The ring holds a power of two rows, so the sum wraps by itself.
+  // The ring holds a power of two rows, so the sum wraps by itself. The fetch asks first,
+  // and the issue stage takes the cycles that the fetch leaves.
+  assign drop_query_ready_o = !opq_query_valid_i;
+  assign query_drop = drop_query_valid_i && !opq_query_valid_i;
+  assign query_v = opq_query_valid_i ? opq_query_v_i : drop_query_v_i;
+  assign query_seq = opq_query_valid_i ? opq_query_seq_i : drop_query_seq_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       query_valid_q <= 1'b0;
       query_known_q <= 1'b0;
+      query_drop_q  <= '0;
     end else begin
-      query_valid_q <= opq_query_valid_i;
-      query_known_q <= in_known_q && !flush && opq_query_seq_i == in_seq_q;
+      query_valid_q <= opq_query_valid_i || query_drop;
+      query_known_q <= in_known_q && !flush && query_seq == in_seq_q;
+      query_drop_q  <= {query_drop_q[RAM_READ_LATENCY-1:0], query_drop};
     end
   end
 
@@ -663,10 +682,14 @@ module mvr_composite #(
       query_row_q <= '0;
       query_seq_q <= '0;
     end else begin
-      query_row_q <= in_base_q + row_t'(opq_query_v_i);
-      query_seq_q <= opq_query_seq_i;
+      query_row_q <= in_base_q + row_t'(query_v);
+      query_seq_q <= query_seq;
     end
   end
+
+  // Send each answer to the side that asked
+  assign opq_rsp_valid_o  = rsp_valid && !query_drop_q[RAM_READ_LATENCY];
+  assign drop_rsp_valid_o = rsp_valid && query_drop_q[RAM_READ_LATENCY];
 
   mvr_co_opaque #(
       .CFG(CFG)
@@ -696,7 +719,7 @@ module mvr_composite #(
       .query_known_i   (query_known_q),
       .query_row_i     (query_row_q),
       .query_seq_i     (query_seq_q),
-      .rsp_valid_o     (opq_rsp_valid_o),
+      .rsp_valid_o     (rsp_valid),
       .rsp_rays_o      (opq_rsp_rays_o),
       .strip_done_o    (opq_strip_done_o),
       .strip_done_seq_o(opq_strip_done_seq_o),
@@ -704,7 +727,7 @@ module mvr_composite #(
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{in_meta_i, opq_query_v_i, job_i.ring_slot,
+  assign unused_inputs = ^{in_meta_i, query_v, job_i.ring_slot,
                            load_position[ACC_ROW_W-1:RowW]};
 
   // ---------------------------------------------------------------------

@@ -18,6 +18,12 @@ module mvr_sb_issue #(
     input  logic                     [mvr_pkg::ACC_ROW_W-1:0] rows_ready_i,
     input  logic                                              opaque_strip_i,
     input  logic                     [             SEQ_W-1:0] opaque_seq_i,
+    output logic                                              drop_query_valid_o,
+    output mvr_pkg::bp_coord_t                                drop_query_v_o,
+    output logic                     [             SEQ_W-1:0] drop_query_seq_o,
+    input  logic                                              drop_query_ready_i,
+    input  logic                                              drop_rsp_valid_i,
+    input  logic                     [      CFG.strip_w-1:0] drop_rsp_rays_i,
     input  logic                     [                  31:0] scrub_ival_i,
     input  logic                                              scrub_extra_i,
     output logic                                              strip_valid_o,
@@ -57,6 +63,12 @@ module mvr_sb_issue #(
   localparam int unsigned NpipeLog2 = $clog2(CFG.npipe);
   localparam int unsigned StagedCols = 4 * ((CFG.strip_w + 14) / 4);
   localparam int unsigned ScrubGap = 4;
+  localparam int unsigned Groups = CFG.strip_w / CFG.npipe;
+  localparam int unsigned CopyRows = 16;
+  localparam int unsigned CopyW = $clog2(CopyRows);
+  localparam int unsigned GenW = 3;
+  localparam int unsigned AskLatency = RAM_READ_LATENCY + 1;
+  localparam int unsigned Asks = 4;
 
   typedef logic signed [WideW-1:0] wide_t;
 
@@ -65,6 +77,28 @@ module mvr_sb_issue #(
     logic signed [COORD_W-1:0] v;
     bp_coord_t                 u0;
   } pass_t;
+
+  // One beam of the opaque flag copy, a flag per group whose rays are all opaque
+  typedef struct packed {
+    logic                      held;
+    logic                      known;
+    logic signed [COORD_W-1:0] v;
+    logic [GenW-1:0]           gen;
+    logic [Groups-1:0]         opaque;
+  } copy_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              stale;
+    logic [CopyW-1:0]  index;
+    logic [GenW-1:0]   gen;
+    logic [SEQ_W-1:0]  seq;
+  } ask_t;
+
+  typedef struct packed {
+    logic              known;
+    logic [Groups-1:0] opaque;
+  } look_t;
 
   // Walk state
   logic                          walking_q;
@@ -92,6 +126,7 @@ module mvr_sb_issue #(
 
   // Decision
   logic signed [    COORD_W-1:0] v_now;
+  logic        [GROUP_IDX_W-1:0] g_walk;
   logic        [GROUP_IDX_W-1:0] g_now;
   bp_coord_t                     u0_now;
   logic                          scrub_due;
@@ -121,6 +156,41 @@ module mvr_sb_issue #(
   wide_t                         x_centre;
   logic                          left_now;
   logic                          owns_centre;
+
+  // Group dropping
+  copy_t                         copy_q        [CopyRows];
+  logic                          copy_live_q;
+  logic        [      SEQ_W-1:0] copy_seq_q;
+  logic                          left_out_q;
+  ask_t                          ask_q         [AskLatency];
+  logic        [            1:0] refresh_q;
+  logic                          drop_on;
+  logic                          copy_fresh;
+  logic                          left_out;
+  logic signed [    COORD_W-1:0] step;
+  look_t                         look_low;
+  look_t                         look_mid;
+  look_t                         look_high;
+  look_t                         look_centre;
+  logic        [     Groups-1:0] drop_mask;
+  logic        [     Groups-1:0] ahead_mask;
+  logic        [     Groups-1:0] live_mask;
+  logic                          found;
+  logic                          beam_done;
+  logic                          centre_wait;
+  logic                          centre_off;
+  logic                          can_skip;
+  logic                          skip_beam;
+  logic                          step_walk;
+  logic                          groups_dropped;
+  logic signed [    COORD_W-1:0] ask_beam      [Asks];
+  logic        [       Asks-1:0] ask_missing;
+  logic        [       Asks-1:0] ask_in_rows;
+  logic                          ask_valid;
+  logic                          ask_alloc;
+  logic signed [    COORD_W-1:0] ask_v;
+  logic                          granted;
+  logic        [     Groups-1:0] answer_opaque;
 
   // Lane geometry
   wide_t                         nx;
@@ -153,8 +223,182 @@ module mvr_sb_issue #(
 
   // Pick the group in walking order
   assign v_now = walking_q ? v_q : desc_i.v_first;
-  assign g_now = walking_q ? g_q : desc_i.g_first;
+  assign g_walk = walking_q ? g_q : desc_i.g_first;
   assign u0_now = desc_i.u_first + (bp_coord_t'(g_now) << NpipeLog2);
+
+  // Look up the flag copy of beams v - 1 to v + 1
+  // A beam outside the strip's rows is known and never opaque, and the copy of another
+  // strip is not used.
+  assign drop_on = desc_valid_i && job_cfg_i.desc.term_skip &&
+      job_cfg_i.desc.mode == MODE_COMPOSITE && !desc_i.partial;
+  assign copy_fresh = !copy_live_q || copy_seq_q != desc_i.strip_seq;
+  assign left_out = left_out_q && !copy_fresh;
+  assign step = desc_i.reverse ? -COORD_W'(1) : COORD_W'(1);
+
+  function automatic logic beam_in_rows(logic signed [COORD_W-1:0] beam,
+                                        bp_coord_t first, bp_coord_t last);
+    return wide_t'(beam) >= wide_t'(first) && wide_t'(beam) <= wide_t'(last);
+  endfunction
+
+  function automatic look_t look(logic signed [COORD_W-1:0] beam, logic held, logic known,
+                                 logic signed [COORD_W-1:0] held_beam, logic [Groups-1:0] opaque,
+                                 logic fresh, bp_coord_t first, bp_coord_t last);
+    look_t result;
+    logic  hit;
+    hit = !fresh && held && known && held_beam == beam;
+    result.known = !beam_in_rows(beam, first, last) || hit;
+    result.opaque = beam_in_rows(beam, first, last) && hit ? opaque : '0;
+    return result;
+  endfunction
+
+  always_comb begin
+    look_t found_look[3];
+    for (int index = 0; index < 3; index++) begin
+      logic signed [COORD_W-1:0] beam;
+      logic [CopyW-1:0] slot;
+      beam = v_now + COORD_W'(index) - COORD_W'(1);
+      slot = beam[CopyW-1:0];
+      found_look[index] = look(beam, copy_q[slot].held, copy_q[slot].known, copy_q[slot].v,
+                               copy_q[slot].opaque, copy_fresh, desc_i.rows_first,
+                               desc_i.rows_last);
+    end
+    look_low    = found_look[0];
+    look_mid    = found_look[1];
+    look_high   = found_look[2];
+    look_centre = desc_i.reverse ? look_high : look_low;
+  end
+
+  // Leave out the groups whose rays are opaque on all three beams
+  assign drop_mask = drop_on && look_low.known && look_mid.known && look_high.known ?
+      look_low.opaque & look_mid.opaque & look_high.opaque : '0;
+
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      ahead_mask[group] = GROUP_IDX_W'(group) >= g_walk && GROUP_IDX_W'(group) <= desc_i.g_last;
+    end
+    live_mask = ahead_mask & ~drop_mask;
+    found = 1'b0;
+    g_now = g_walk;
+    for (int unsigned group = 0; group < Groups; group++) begin
+      if (live_mask[group] && !found) begin
+        found = 1'b1;
+        g_now = GROUP_IDX_W'(group);
+      end
+    end
+    beam_done = 1'b1;
+    for (int unsigned group = 0; group < Groups; group++) begin
+      if (live_mask[group] && GROUP_IDX_W'(group) > g_now) beam_done = 1'b0;
+    end
+  end
+
+  // Hold an issued group until its centre beam is in the copy, once a group was left out
+  // A centre on opaque rays is not computed, because its neighbours may have been left out.
+  assign centre_wait = drop_on && left_out && !look_centre.known;
+  assign centre_off = drop_on && left_out && look_centre.known &&
+      ((look_centre.opaque >> g_now) & Groups'(1)) != '0;
+
+  // Ask about the beams of the walk, the missing ones first, and otherwise refresh them
+  assign ask_beam[0] = v_now - step;
+  assign ask_beam[1] = v_now;
+  assign ask_beam[2] = v_now + step;
+  assign ask_beam[3] = v_now + step + step;
+
+  always_comb begin
+    logic found_missing;
+    for (int unsigned index = 0; index < Asks; index++) begin
+      logic [CopyW-1:0] slot;
+      slot = ask_beam[index][CopyW-1:0];
+      ask_in_rows[index] = beam_in_rows(ask_beam[index], desc_i.rows_first, desc_i.rows_last);
+      ask_missing[index] = ask_in_rows[index] &&
+          !(copy_q[slot].held && copy_q[slot].v == ask_beam[index]);
+    end
+    found_missing = 1'b0;
+    ask_alloc = 1'b0;
+    ask_v = ask_beam[refresh_q];
+    for (int unsigned index = 0; index < Asks; index++) begin
+      if (ask_missing[index] && !found_missing) begin
+        found_missing = 1'b1;
+        ask_alloc = 1'b1;
+        ask_v = ask_beam[index];
+      end
+    end
+    ask_valid = drop_on && !copy_fresh && !abort_i &&
+        (ask_alloc || ask_in_rows[refresh_q]);
+  end
+
+  assign granted = ask_valid && drop_query_ready_i;
+  assign drop_query_valid_o = ask_valid;
+  assign drop_query_v_o = bp_coord_t'(ask_v);
+  assign drop_query_seq_o = desc_i.strip_seq;
+
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      answer_opaque[group] = &drop_rsp_rays_i[group*CFG.npipe+:CFG.npipe];
+    end
+  end
+
+  // Keep the flag copy
+  // Answers only add flags. An answer counts only for the entry it was asked for, named by
+  // the entry's generation, so a copy never goes back to an answer older than one it held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_live_q <= 1'b0;
+      copy_seq_q  <= '0;
+      left_out_q  <= 1'b0;
+      refresh_q   <= '0;
+      for (int unsigned index = 0; index < CopyRows; index++) copy_q[index] <= '0;
+      for (int unsigned index = 0; index < AskLatency; index++) ask_q[index] <= '0;
+    end else begin
+      // Take answers
+      if (ask_q[AskLatency-1].valid && !ask_q[AskLatency-1].stale && copy_live_q &&
+          ask_q[AskLatency-1].seq == copy_seq_q &&
+          copy_q[ask_q[AskLatency-1].index].held &&
+          copy_q[ask_q[AskLatency-1].index].gen == ask_q[AskLatency-1].gen) begin
+        copy_q[ask_q[AskLatency-1].index].known <= 1'b1;
+        copy_q[ask_q[AskLatency-1].index].opaque <=
+            copy_q[ask_q[AskLatency-1].index].opaque | answer_opaque;
+      end
+
+      // Track questions in flight
+      ask_q[0] <= '{
+          valid: granted,
+          stale: 1'b0,
+          index: ask_v[CopyW-1:0],
+          gen: copy_q[ask_v[CopyW-1:0]].gen + GenW'(ask_alloc),
+          seq: desc_i.strip_seq
+      };
+      for (int unsigned stage = 1; stage < AskLatency; stage++) ask_q[stage] <= ask_q[stage-1];
+
+      // Place a new beam
+      if (granted && ask_alloc) begin
+        copy_q[ask_v[CopyW-1:0]] <= '{
+            held: 1'b1,
+            known: 1'b0,
+            v: ask_v,
+            gen: copy_q[ask_v[CopyW-1:0]].gen + 1'b1,
+            opaque: '0
+        };
+      end
+      if (!ask_alloc && (granted || (drop_on && !ask_in_rows[refresh_q])))
+        refresh_q <= refresh_q + 1'b1;
+
+      // Note a strip with a group left out
+      if (groups_dropped) left_out_q <= 1'b1;
+
+      // Empty the copy for a new strip and on an abort
+      if (abort_i) begin
+        copy_live_q <= 1'b0;
+        left_out_q  <= 1'b0;
+        for (int unsigned index = 0; index < CopyRows; index++) copy_q[index].held <= 1'b0;
+        for (int unsigned stage = 1; stage < AskLatency; stage++) ask_q[stage].stale <= 1'b1;
+      end else if (desc_valid_i && copy_fresh) begin
+        copy_live_q <= 1'b1;
+        copy_seq_q  <= desc_i.strip_seq;
+        left_out_q  <= 1'b0;
+        for (int unsigned index = 0; index < CopyRows; index++) copy_q[index].held <= 1'b0;
+      end
+    end
+  end
 
   // Keep every ray four cycles from its previous pass
   always_comb begin
@@ -235,7 +479,10 @@ module mvr_sb_issue #(
   assign token_phase = desc_valid_i && (strip_told_q || dark_pass) &&
       (tokens_q || !groups_left) && staged_i[desc_i.half];
   assign can_issue = desc_valid_i && (strip_told_q || dark_pass) && groups_left && !tokens_q &&
-      staged_i[desc_i.half] && (rows_free || dark) && !hazard && !parity_clash;
+      staged_i[desc_i.half] && (rows_free || dark) && !hazard && !parity_clash && found &&
+      !centre_wait;
+  assign can_skip = desc_valid_i && (strip_told_q || dark_pass) && groups_left && !tokens_q &&
+      staged_i[desc_i.half] && !found;
 
   // Start back-to-back row passes in rows of opposite parity, because the compositor's two
   // row-parity banks can take only one read and one write a cycle
@@ -250,6 +497,7 @@ module mvr_sb_issue #(
   always_comb begin
     issue_group = 1'b0;
     issue_token = 1'b0;
+    skip_beam   = 1'b0;
     token_kind  = TOK_SCRUB;
     token_last  = 1'b0;
     if (abort_i) begin
@@ -258,6 +506,8 @@ module mvr_sb_issue #(
       issue_token = 1'b1;
     end else if (can_issue) begin
       issue_group = 1'b1;
+    end else if (can_skip) begin
+      skip_beam = 1'b1;
     end else if (token_phase) begin
       if (desc_i.strip_end && !strip_sent_q) begin
         issue_token = 1'b1;
@@ -273,16 +523,18 @@ module mvr_sb_issue #(
     end
   end
 
-  assign group_done = g_now == desc_i.g_last;
+  assign group_done = beam_done;
   assign plane_done = group_done && v_now == desc_i.v_last;
   assign emit = issue_group || issue_token;
+  assign step_walk = issue_group || skip_beam;
+  assign groups_dropped = step_walk && (drop_mask & ahead_mask) != '0;
 
   // Retire descriptors
   always_comb begin
     desc_pop_o     = 1'b0;
     release_o      = 1'b0;
     release_half_o = desc_i.half;
-    if (issue_group && plane_done && !(desc_i.block_last && (desc_i.strip_end || desc_i.job_end)))
+    if (step_walk && plane_done && !(desc_i.block_last && (desc_i.strip_end || desc_i.job_end)))
     begin
       desc_pop_o = 1'b1;
       release_o  = desc_i.block_last;
@@ -313,7 +565,7 @@ module mvr_sb_issue #(
       for (int unsigned slot = 0; slot < History; slot++) history_q[slot] <= '0;
     end else begin
       // Advance beams and groups
-      if (issue_group) begin
+      if (step_walk) begin
         walking_q <= !plane_done;
         if (group_done) begin
           g_q <= desc_i.g_first;
@@ -371,7 +623,7 @@ module mvr_sb_issue #(
       // Remember recent passes
       prev_m_q           <= desc_i.m;
       prev_parity_q      <= acc_row[0];
-      prev_left_q        <= issue_group && (left_now || !owns_centre || dark);
+      prev_left_q        <= issue_group && (left_now || !owns_centre || dark || centre_off);
       prev_start_q       <= issue_group && (pass_start || prev_left_q);
       history_q[0].valid <= issue_group;
       history_q[0].v     <= v_now;
@@ -423,7 +675,7 @@ module mvr_sb_issue #(
       meta.fy_exact    = desc_i.fy_exact;
       meta.first_plane = desc_i.first_plane;
       meta.last_plane  = desc_i.last_plane;
-      meta.owns_centre = owns_centre && !dark;
+      meta.owns_centre = owns_centre && !dark && !centre_off;
       meta.org_y       = desc_i.org_y;
       meta.org_z       = desc_i.org_z;
     end
@@ -631,6 +883,19 @@ module mvr_sb_issue #(
                    !plane_done |-> (desc_i.reverse ? v_now > desc_i.v_last :
                    v_now < desc_i.v_last))
   else $error("beam walk overran the plane");
+
+  // Check the answers to the drop questions and the groups left out
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drop_rsp_valid_i == ask_q[AskLatency-1].valid)
+  else $error("flag answer out of step with its question");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |->
+                   ((drop_mask >> g_now) & Groups'(1)) == '0 && !centre_wait)
+  else $error("group issued that was left out or waits for its centre beam");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (skip_beam || groups_dropped) |->
+                   drop_on && !desc_i.partial && job_cfg_i.desc.mode == MODE_COMPOSITE)
+  else $error("group left out outside a plain composite strip with term_skip");
 `endif
 
 endmodule

@@ -369,6 +369,11 @@ module mvr_top #(
   logic [CFG.strip_w-1:0] opq_rsp_rays;
   logic               opq_strip_done;
   logic [STRIP_SEQ_W-1:0] opq_strip_done_seq;
+  logic               drop_query_valid;
+  bp_coord_t          drop_query_v;
+  logic [STRIP_SEQ_W-1:0] drop_query_seq;
+  logic               drop_query_ready;
+  logic               drop_rsp_valid;
 
   mvr_vfetch #(
       .CFG      (CFG),
@@ -451,6 +456,12 @@ module mvr_top #(
       .rows_ready_i   (rows_ready),
       .opaque_strip_i (opq_strip_done),
       .opaque_seq_i   (opq_strip_done_seq),
+      .drop_query_valid_o(drop_query_valid),
+      .drop_query_v_o    (drop_query_v),
+      .drop_query_seq_o  (drop_query_seq),
+      .drop_query_ready_i(drop_query_ready),
+      .drop_rsp_valid_i  (drop_rsp_valid),
+      .drop_rsp_rays_i   (opq_rsp_rays),
       .scrub_ival_i   ({16'd0, scrub_ival}),
       .scrub_extra_i  (scrub_request_q),
       .strip_valid_o  (strip_desc_valid),
@@ -610,6 +621,11 @@ module mvr_top #(
       .opq_rsp_rays_o (opq_rsp_rays),
       .opq_strip_done_o(opq_strip_done),
       .opq_strip_done_seq_o(opq_strip_done_seq),
+      .drop_query_valid_i(drop_query_valid),
+      .drop_query_v_i    (drop_query_v),
+      .drop_query_seq_i  (drop_query_seq),
+      .drop_query_ready_o(drop_query_ready),
+      .drop_rsp_valid_o  (drop_rsp_valid),
       .bp_req_o         (client_req[CL_BP]),
       .bp_rsp_i         (client_rsp[CL_BP]),
       .bp_writes_done_o (bp_writes_done),

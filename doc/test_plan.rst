@@ -720,6 +720,17 @@ Empty-brick and opacity skipping
        (the same on a supervolume in ``CFG_SMALL``, whose subvolume strips hold part of
        the rows)
      - ``ok_term_skip``
+   * - Group dropping leaves out the groups whose rays are opaque on their three beams,
+       with the same image, no computed centre reading a word left out, and fewer cycles
+     - ``top/strip_stop`` (record cycles with and without ``term_skip``), ``top/term_skip``,
+       ``top/skip_sparse``, ``top/throughput_skip``, and every top-level test through
+       ``dv/tb/bind/mvr_sb_issue_check.sv``, which keeps the words left out in each strip
+       and fails the run when a computed centre reads one. The issue stage asserts that
+       each flag answer arrives when its question is due and that no group is left out in
+       MIP, MinIP or a subvolume strip. No test runs MIP or MinIP with ``term_skip``,
+       because the random jobs set it only in composite mode, and no unit test
+       exercises the rule.
+     - ``ok_term_skip``
    * - Opacity sequence RAM counted and logged as ``ARR_ACCUM``
      - ``top/skip_ecc``
      - ``ecc_corr_accum``

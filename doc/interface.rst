@@ -964,19 +964,21 @@ no staged voxel and writes no gradient store, so the job takes fewer cycles. The
 plane and the CRC do not change. As with opacity skipping, the record's cycle count and
 its ECC counts can differ from those of the same job without ``term_skip``.
 
-A group on plane m and beam v covers the rays u0 to u0 + NPIPE - 1. It interpolates the
-samples of these rays and of the two rays beside them, and it carries the centres of its
-rays on beam v - 1 (v + 1 when the walk runs toward lower beams) of plane m - 1. Its
+A beam v is base-plane row v, the accumulator row of its rays, on every plane. A group
+on plane m and beam v covers the rays u0 to u0 + NPIPE - 1. It interpolates the samples
+of these rays and of the two rays beside them, and it carries the centres of its rays on
+beam v - 1 (v + 1 when the walk runs toward lower beams) of plane m - 1. Its
 stored word is read only by the centres of the same rays on beams v - 1 to v + 1, because
 a neighbouring group interpolates the two outer samples again for its own centres. A
 sample Sf(u, v, m) is therefore read only by centres on the rays u0 to u0 + NPIPE - 1 of
 beams v - 1 to v + 1, on planes m - 1 to m + 1.
 
 The group is left out when, in the issue stage's copy of the compositor's opaque flags
-(rule 1 of `Early strip stop`_ and u >= BW), every one of its NPIPE rays is opaque on each
-of the beams v - 1, v and v + 1. Every centre that the group carries, and every centre
-that reads one of its samples, then belongs to a ray that takes no further sample. A beam
-outside ``v_first`` to ``v_last`` of the strip never counts as opaque.
+(those of `Opacity skipping`_, set by A[15:4] >= ``threshold`` or u >= BW), every one of
+its NPIPE rays is opaque on each of the beams v - 1, v and v + 1. Every centre that the
+group carries, and every centre that reads one of its samples, then belongs to a ray that
+takes no further sample. A beam outside ``v_first`` to ``v_last`` of the strip never
+counts as opaque.
 
 Once a group of a strip has been left out, an issued group whose carried centres all lie
 on opaque rays of the copy carries no centre. The gradient unit reads none of its
@@ -988,12 +990,20 @@ found opaque and is not computed. No read of a word that was never written takes
 and no ECC event can arise from one.
 
 The copy holds the flags of up to 16 beams of the strip being issued, by beam. The issue
-stage asks the compositor about one beam a cycle on the port that answers the fetch, in
-a cycle in which the fetch does not ask, and it takes the answer four cycles later. Each
-answer is ORed into the copy. It asks first for the beams v - 1, v, v + 1 and the next
-beam of the walk that are missing, and otherwise asks for these four again in turn so
-that their flags stay recent. The compositor answers only for the strip whose samples
+stage asks the compositor about one beam a cycle on the port that answers the fetch's
+questions of `Opacity skipping`_. Each question names the beam and the sequence number
+of the strip being issued, and the compositor answers only for the strip whose samples
 are entering it, so the copy of a strip that it has not reached yet holds no opaque ray.
+Every answer returns to its asker with the asker's mark, and each asker takes its own
+answers in order, whatever their latency (four cycles as built). The issue stage ORs
+each answer into the copy. It asks first for the beams v - 1, v, v + 1 and the next beam
+of the walk that are missing from the copy. When the fetch and the issue stage ask about
+such beams in the same cycle, the port takes them in turn, so the issue stage's question
+is taken within two cycles. Otherwise the issue stage asks about these four beams again
+in turn, so that their flags stay recent, and such a refresh is taken only in a cycle in
+which the fetch does not ask. Up to 8 questions of the issue stage can wait for their
+answers.
+
 A group whose three beams are not all in the copy is issued. The copy is emptied when
 the first plane of a new strip reaches the issue stage and on an abort, and the answers
 still due then are ignored.
@@ -1002,8 +1012,13 @@ Within a beam, the groups left out are passed over in the cycle that issues the 
 group, so they cost no cycle. A beam whose remaining groups are all left out takes one
 cycle without a slot. A plane whose beams are all left out still ends its block and sends
 the strip's and the job's end tokens as usual. Slots of the appended plane P are left
-out by the same rule, and their own words are never read. ``STOP_COUNT`` does not count
-groups left out by this rule.
+out by the same rule, and their own words are never read.
+
+Once the early strip stop reaches the issue stage, it takes every remaining group of
+the strip, including groups that this rule would leave out. Before that, groups are left
+out only by this rule, and ``STOP_COUNT`` does not count them. A strip counts in
+``STOP_COUNT`` when the stop finds a plane with groups not yet walked, whether or not
+this rule would have left them out.
 
 In MIP and MinIP mode no ray is finished by its value, because a later sample can still
 exceed (MIP) or undercut (MinIP) the stored index. Only a ray without a further sample is

@@ -22,14 +22,16 @@ module mvr_composite #(
     output logic                 [  mvr_pkg::ACC_ROW_W-1:0] rows_ready_o,
     // Opaque flags
     input  logic                                            opq_query_valid_i,
+    output logic                                            opq_query_ready_o,
     input  mvr_pkg::bp_coord_t                              opq_query_v_i,
     input  logic                 [mvr_pkg::STRIP_SEQ_W-1:0] opq_query_seq_i,
     output logic                                            opq_rsp_valid_o,
     output logic                 [             CFG.strip_w-1:0] opq_rsp_rays_o,
     output logic                                            opq_strip_done_o,
     output logic                 [mvr_pkg::STRIP_SEQ_W-1:0] opq_strip_done_seq_o,
-    // Issue stage's questions, taken when the fetch does not ask
+    // Issue stage's questions
     input  logic                                            drop_query_valid_i,
+    input  logic                                            drop_query_refresh_i,
     input  mvr_pkg::bp_coord_t                              drop_query_v_i,
     input  logic                 [mvr_pkg::STRIP_SEQ_W-1:0] drop_query_seq_i,
     output logic                                            drop_query_ready_o,
@@ -598,6 +600,9 @@ module mvr_composite #(
   row_t query_row_q;
   logic [STRIP_SEQ_W-1:0] query_seq_q;
   logic query_drop;
+  logic query_fetch;
+  logic query_both;
+  logic drop_turn_q;
   logic [RAM_READ_LATENCY:0] query_drop_q;
   bp_coord_t query_v;
   logic [STRIP_SEQ_W-1:0] query_seq;
@@ -657,13 +662,24 @@ module mvr_composite #(
     end
   end
 
-  // Register the query with its ring row
-  // The ring holds a power of two rows, so the sum wraps by itself. The fetch asks first,
-  // and the issue stage takes the cycles that the fetch leaves.
-  assign drop_query_ready_o = !opq_query_valid_i;
-  assign query_drop = drop_query_valid_i && !opq_query_valid_i;
-  assign query_v = opq_query_valid_i ? opq_query_v_i : drop_query_v_i;
-  assign query_seq = opq_query_valid_i ? opq_query_seq_i : drop_query_seq_i;
+  // Take the fetch's and the issue stage's questions in turn when both ask
+  // A refresh of a beam the issue stage already holds waits for a cycle without a fetch
+  // question.
+  assign query_both = opq_query_valid_i && drop_query_valid_i && !drop_query_refresh_i;
+  assign opq_query_ready_o = !(query_both && drop_turn_q);
+  assign drop_query_ready_o = !opq_query_valid_i || (query_both && drop_turn_q);
+  assign query_fetch = opq_query_valid_i && opq_query_ready_o;
+  assign query_drop = drop_query_valid_i && drop_query_ready_o;
+  assign query_v = query_fetch ? opq_query_v_i : drop_query_v_i;
+  assign query_seq = query_fetch ? opq_query_seq_i : drop_query_seq_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drop_turn_q <= 1'b0;
+    else if (query_both) drop_turn_q <= !drop_turn_q;
+  end
+
+  // Register the query with its ring row and its asker
+  // The ring holds a power of two rows, so the sum wraps by itself.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -671,7 +687,7 @@ module mvr_composite #(
       query_known_q <= 1'b0;
       query_drop_q  <= '0;
     end else begin
-      query_valid_q <= opq_query_valid_i || query_drop;
+      query_valid_q <= query_fetch || query_drop;
       query_known_q <= in_known_q && !flush && query_seq == in_seq_q;
       query_drop_q  <= {query_drop_q[RAM_READ_LATENCY-1:0], query_drop};
     end
@@ -735,6 +751,17 @@ module mvr_composite #(
   // ---------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Check that each answer comes back with its asker
+  logic [RAM_READ_LATENCY:0] query_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) query_sent_q <= '0;
+    else query_sent_q <= {query_sent_q[RAM_READ_LATENCY-1:0], query_fetch || query_drop};
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid == query_sent_q[RAM_READ_LATENCY])
+  else $error("flag answer without its question");
+
   word_t shadow_q[RingRows][Npipe];
   acc_t alpha_shadow_q[RingRows][Groups][Npipe];
   logic [3*ACC_W-1:0] color_shadow_q[RingRows][Groups][Npipe];

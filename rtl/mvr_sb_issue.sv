@@ -19,6 +19,7 @@ module mvr_sb_issue #(
     input  logic                                              opaque_strip_i,
     input  logic                     [             SEQ_W-1:0] opaque_seq_i,
     output logic                                              drop_query_valid_o,
+    output logic                                              drop_query_refresh_o,
     output mvr_pkg::bp_coord_t                                drop_query_v_o,
     output logic                     [             SEQ_W-1:0] drop_query_seq_o,
     input  logic                                              drop_query_ready_i,
@@ -67,7 +68,8 @@ module mvr_sb_issue #(
   localparam int unsigned CopyRows = 16;
   localparam int unsigned CopyW = $clog2(CopyRows);
   localparam int unsigned GenW = 3;
-  localparam int unsigned AskLatency = RAM_READ_LATENCY + 1;
+  localparam int unsigned AskDepth = 8;
+  localparam int unsigned AskW = $clog2(AskDepth);
   localparam int unsigned Asks = 4;
 
   typedef logic signed [WideW-1:0] wide_t;
@@ -88,7 +90,6 @@ module mvr_sb_issue #(
   } copy_t;
 
   typedef struct packed {
-    logic              valid;
     logic              stale;
     logic [CopyW-1:0]  index;
     logic [GenW-1:0]   gen;
@@ -162,7 +163,11 @@ module mvr_sb_issue #(
   logic                          copy_live_q;
   logic        [      SEQ_W-1:0] copy_seq_q;
   logic                          left_out_q;
-  ask_t                          ask_q         [AskLatency];
+  ask_t                          ask_q         [AskDepth];
+  logic        [       AskW-1:0] ask_read_q;
+  logic        [       AskW-1:0] ask_write_q;
+  logic        [         AskW:0] ask_count_q;
+  ask_t                          ask_head;
   logic        [            1:0] refresh_q;
   logic                          drop_on;
   logic                          copy_fresh;
@@ -322,12 +327,13 @@ module mvr_sb_issue #(
         ask_v = ask_beam[index];
       end
     end
-    ask_valid = drop_on && !copy_fresh && !abort_i &&
+    ask_valid = drop_on && !copy_fresh && !abort_i && ask_count_q != (AskW + 1)'(AskDepth) &&
         (ask_alloc || ask_in_rows[refresh_q]);
   end
 
   assign granted = ask_valid && drop_query_ready_i;
   assign drop_query_valid_o = ask_valid;
+  assign drop_query_refresh_o = !ask_alloc;
   assign drop_query_v_o = bp_coord_t'(ask_v);
   assign drop_query_seq_o = desc_i.strip_seq;
 
@@ -340,34 +346,40 @@ module mvr_sb_issue #(
   // Keep the flag copy
   // Answers only add flags. An answer counts only for the entry it was asked for, named by
   // the entry's generation, so a copy never goes back to an answer older than one it held.
+  // Questions wait in order for their answers, which the port returns to their asker.
+  assign ask_head = ask_q[ask_read_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_live_q <= 1'b0;
       copy_seq_q  <= '0;
       left_out_q  <= 1'b0;
       refresh_q   <= '0;
+      ask_read_q  <= '0;
+      ask_write_q <= '0;
+      ask_count_q <= '0;
       for (int unsigned index = 0; index < CopyRows; index++) copy_q[index] <= '0;
-      for (int unsigned index = 0; index < AskLatency; index++) ask_q[index] <= '0;
+      for (int unsigned index = 0; index < AskDepth; index++) ask_q[index] <= '0;
     end else begin
       // Take answers
-      if (ask_q[AskLatency-1].valid && !ask_q[AskLatency-1].stale && copy_live_q &&
-          ask_q[AskLatency-1].seq == copy_seq_q &&
-          copy_q[ask_q[AskLatency-1].index].held &&
-          copy_q[ask_q[AskLatency-1].index].gen == ask_q[AskLatency-1].gen) begin
-        copy_q[ask_q[AskLatency-1].index].known <= 1'b1;
-        copy_q[ask_q[AskLatency-1].index].opaque <=
-            copy_q[ask_q[AskLatency-1].index].opaque | answer_opaque;
+      if (drop_rsp_valid_i && !ask_head.stale && copy_live_q && ask_head.seq == copy_seq_q &&
+          copy_q[ask_head.index].held && copy_q[ask_head.index].gen == ask_head.gen) begin
+        copy_q[ask_head.index].known  <= 1'b1;
+        copy_q[ask_head.index].opaque <= copy_q[ask_head.index].opaque | answer_opaque;
       end
 
       // Track questions in flight
-      ask_q[0] <= '{
-          valid: granted,
-          stale: 1'b0,
-          index: ask_v[CopyW-1:0],
-          gen: copy_q[ask_v[CopyW-1:0]].gen + GenW'(ask_alloc),
-          seq: desc_i.strip_seq
-      };
-      for (int unsigned stage = 1; stage < AskLatency; stage++) ask_q[stage] <= ask_q[stage-1];
+      if (granted) begin
+        ask_q[ask_write_q] <= '{
+            stale: 1'b0,
+            index: ask_v[CopyW-1:0],
+            gen: copy_q[ask_v[CopyW-1:0]].gen + GenW'(ask_alloc),
+            seq: desc_i.strip_seq
+        };
+        ask_write_q <= ask_write_q + 1'b1;
+      end
+      if (drop_rsp_valid_i) ask_read_q <= ask_read_q + 1'b1;
+      ask_count_q <= ask_count_q + (AskW + 1)'(granted) - (AskW + 1)'(drop_rsp_valid_i);
 
       // Place a new beam
       if (granted && ask_alloc) begin
@@ -390,7 +402,7 @@ module mvr_sb_issue #(
         copy_live_q <= 1'b0;
         left_out_q  <= 1'b0;
         for (int unsigned index = 0; index < CopyRows; index++) copy_q[index].held <= 1'b0;
-        for (int unsigned stage = 1; stage < AskLatency; stage++) ask_q[stage].stale <= 1'b1;
+        for (int unsigned index = 0; index < AskDepth; index++) ask_q[index].stale <= 1'b1;
       end else if (desc_valid_i && copy_fresh) begin
         copy_live_q <= 1'b1;
         copy_seq_q  <= desc_i.strip_seq;
@@ -885,9 +897,8 @@ module mvr_sb_issue #(
   else $error("beam walk overran the plane");
 
   // Check the answers to the drop questions and the groups left out
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   drop_rsp_valid_i == ask_q[AskLatency-1].valid)
-  else $error("flag answer out of step with its question");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_rsp_valid_i |-> ask_count_q != '0)
+  else $error("flag answer without a question");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_group |->
                    ((drop_mask >> g_now) & Groups'(1)) == '0 && !centre_wait)

@@ -370,6 +370,8 @@ module mvr_top #(
   logic               opq_strip_done;
   logic [STRIP_SEQ_W-1:0] opq_strip_done_seq;
   logic               drop_query_valid;
+  logic               drop_query_refresh;
+  logic               opq_query_ready;
   bp_coord_t          drop_query_v;
   logic [STRIP_SEQ_W-1:0] drop_query_seq;
   logic               drop_query_ready;
@@ -457,6 +459,7 @@ module mvr_top #(
       .opaque_strip_i (opq_strip_done),
       .opaque_seq_i   (opq_strip_done_seq),
       .drop_query_valid_o(drop_query_valid),
+      .drop_query_refresh_o(drop_query_refresh),
       .drop_query_v_o    (drop_query_v),
       .drop_query_seq_o  (drop_query_seq),
       .drop_query_ready_i(drop_query_ready),
@@ -597,6 +600,9 @@ module mvr_top #(
   ecc_event_t                 ecc_opq;
   ecc_event_t                 part_evt;
 
+  // Offer the issue stage's questions only in cycles without a fetch question
+  // The fetch does not yet hold a question that the flag port leaves waiting, so it must
+  // never lose a turn. The port's ready to the fetch is left open until it does.
   mvr_composite #(
       .CFG      (CFG),
       .axi_req_t(axi_req_t),
@@ -615,13 +621,15 @@ module mvr_top #(
       .strip_desc_i     (strip_desc),
       .rows_ready_o     (rows_ready),
       .opq_query_valid_i(opq_query_valid),
+      .opq_query_ready_o(opq_query_ready),
       .opq_query_v_i(opq_query_v),
       .opq_query_seq_i  (opq_query_seq),
       .opq_rsp_valid_o  (opq_rsp_valid),
       .opq_rsp_rays_o (opq_rsp_rays),
       .opq_strip_done_o(opq_strip_done),
       .opq_strip_done_seq_o(opq_strip_done_seq),
-      .drop_query_valid_i(drop_query_valid),
+      .drop_query_valid_i(drop_query_valid && !opq_query_valid),
+      .drop_query_refresh_i(drop_query_refresh),
       .drop_query_v_i    (drop_query_v),
       .drop_query_seq_i  (drop_query_seq),
       .drop_query_ready_o(drop_query_ready),
@@ -682,6 +690,9 @@ module mvr_top #(
 
   logic unused_poison_used;
   assign unused_poison_used = poison_used;
+
+  logic unused_query_ready;
+  assign unused_query_ready = opq_query_ready;
 
   // Render stage completion and signature for the CRC stage
   logic [31:0] signature_q;

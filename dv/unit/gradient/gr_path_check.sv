@@ -79,6 +79,7 @@ module gr_path_check #(
       .opaque_strip_i (1'b0),
       .opaque_seq_i   ('0),
       .drop_query_valid_o(),
+      .drop_query_refresh_o(),
       .drop_query_v_o    (),
       .drop_query_seq_o  (),
       .drop_query_ready_i(1'b0),

@@ -452,10 +452,19 @@ Weaknesses
   issued, and the copy is only as recent as its last answer, which trails the
   compositor's writes by the depth of the lanes.
 * Once a group of a strip has been left out, every later group of the strip waits for
-  the copy of its centre beam. The issue stage asks about four beams around the walk and
-  shares the query port with the fetch, which has priority, so a plane's first beam
-  can wait a few cycles for its answer. No test counts these waits. In ``top/strip_stop``
-  the job with ``term_skip`` still takes 1,067 fewer cycles than without it.
+  the copy of its centre beam. The compositor's flag port takes the issue stage's and the
+  fetch's questions in turn, but the fetch on this branch cannot yet hold a question
+  that is not taken. ``mvr_top`` therefore offers the issue stage's questions only in
+  cycles without a fetch question, the turn-taking is never exercised, and a wait is
+  bounded only by the fetch's remaining questions. No test counts these waits. In
+  ``top/strip_stop`` the job with ``term_skip`` still takes 1,067 fewer cycles than
+  without it.
+* The rule that a centre reading a word left out finds its rays opaque rests on the
+  flag RAM's answers never losing a flag within a strip. An uncorrectable error in the
+  opacity sequence RAM answers no ray opaque, so a beam read again into the copy after
+  such an error can let a computed centre read a word that was left out, with its stale
+  contents and any ECC event they raise. The job then already reports the uncorrected
+  error. No test injects this case.
 * A group issued after a drop whose centre rays are all opaque is sent without its
   centre, so its neighbour words are not read at all, instead of being read with the
   dropped neighbours replaced by the centre's own sample. The compositor then gets no

@@ -75,17 +75,19 @@ Targets
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - 90.72%
+     - 99.90%
      - Measured by ``make test`` (``top/throughput_skip``). A small job first loads the LUT
        set of the jobs, so that neither pass pays for its load. The test then renders the
        three jobs of ``top/throughput`` on a sphere bitmap with skipping on, and the same
-       jobs with it off, in one run: 6,291,456 sample positions in 866,838 cycles with
-       31,078 brick reads, against 869,667 cycles (90.43%) and 121,184 brick reads without
+       jobs with it off, in one run: 6,291,456 sample positions in 787,231 cycles with
+       31,230 brick reads, against 869,652 cycles (90.43%) and 121,184 brick reads without
        skipping. The test fails if skipping on takes more cycles. Every job is bit-exact
        with the model. The sphere's bitmap is not dilated, so the images of the two passes
-       differ. Before the LUT set was loaded ahead of both passes, the skipping pass paid
-       for the load and took 876,016 cycles. With nine bitmap rows looked up per block the
-       same jobs took 1,277,156 cycles (61.58%).
+       differ. Group dropping left out 119,500 groups of the skipping pass, as reported by
+       the bound check of the issue stage. Before it was built, the skipping pass took
+       866,838 cycles (90.72%), and before the LUT set was loaded ahead of both passes,
+       876,016 cycles. With nine bitmap rows looked up per block the same jobs took
+       1,277,156 cycles (61.58%).
    * - Supervolume two x tiles wide (no target)
      - 0.339 cycles per sample
      - Measured by ``make perf`` (``top/super_wide``): a 600x24x20 12-bit sphere at an

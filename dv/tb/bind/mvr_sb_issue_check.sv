@@ -30,6 +30,12 @@ module mvr_sb_issue_check (
   // Check the five words that a computed centre reads
   always @(posedge clk_i) begin
     if (!rst_ni || abort_i) begin
+      if (abort_i && left_out_count != 0) begin
+        $display("[drop] strip %0d aborted: %0d groups left out, %0d issued without their centre",
+                 seq_q, left_out_count, centres_off);
+      end
+      left_out_count = 0;
+      centres_off = 0;
       dropped_words.delete();
     end else if (desc_valid_i) begin
       longint plane;

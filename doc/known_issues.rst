@@ -476,7 +476,10 @@ Weaknesses
   does not exercise group dropping. Group dropping is checked by the top-level tests
   with ``term_skip``, against the model and through the bound check of
   ``dv/tb/bind/mvr_sb_issue_check.sv``, which fails a run when a computed centre reads
-  the word of a group left out.
+  the word of a group left out. Only ``CFG_DEFAULT`` runs have left out groups so far.
+  ``top/random_p4_w16``, ``top/random_p16_w64`` and ``top/dims_p8_w64`` pass but leave
+  out none, so NPIPE 4 and 16 and the 8 groups per strip of ``CFG_P8_W64`` are not
+  exercised.
 * The early strip stop judges each ray against the trailing edges of the whole volume
   and its last plane, not against its subvolume's tiles. A subvolume strip of a z tile
   other than the back one therefore stops only once every ray of its rows is opaque or

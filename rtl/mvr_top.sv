@@ -390,7 +390,7 @@ module mvr_top #(
       .cmd_i        (vf_blk),
       .sb_take_i    (sb_blk_valid && sb_blk_ready),
       .opq_query_valid_o(opq_query_valid),
-      .opq_query_ready_i(1'b1),
+      .opq_query_ready_i(opq_query_ready),
       .opq_query_v_o(opq_query_v),
       .opq_query_seq_o(opq_query_seq),
       .opq_rsp_valid_i(opq_rsp_valid),
@@ -629,7 +629,7 @@ module mvr_top #(
       .opq_rsp_rays_o (opq_rsp_rays),
       .opq_strip_done_o(opq_strip_done),
       .opq_strip_done_seq_o(opq_strip_done_seq),
-      .drop_query_valid_i(drop_query_valid && !opq_query_valid),
+      .drop_query_valid_i(drop_query_valid),
       .drop_query_refresh_i(drop_query_refresh),
       .drop_query_v_i    (drop_query_v),
       .drop_query_seq_i  (drop_query_seq),
@@ -691,9 +691,6 @@ module mvr_top #(
 
   logic unused_poison_used;
   assign unused_poison_used = poison_used;
-
-  logic unused_query_ready;
-  assign unused_query_ready = opq_query_ready;
 
   // Render stage completion and signature for the CRC stage
   logic [31:0] signature_q;

@@ -253,8 +253,8 @@ Findings
    * - R4-11
      - Group dropping was not specified, so a dropped group next to an issued one in u, v and m could not be worked.
      - Minor
-     - Specified and not built. A group is left out only when every centre it carries, and every centre reading one of its samples, cannot change its ray, and none in MIP and MinIP. The known issues list it as not built.
-     - None, not built.
+     - A group is left out only when every centre it carries, and every centre reading one of its samples, cannot change its ray. As built, that is when all its rays are opaque on its own beam and the two beside it in the issue stage's copy of the flags. No group is left out in MIP and MinIP or in a subvolume strip.
+     - ``top/drop_rows`` (fewer cycles, same CRC, no stop), ``top/drop_edges`` (opaque and open rays side by side in u, v and m, bit-exact) and ``top/drop_modes`` (MIP, MinIP and SS 4). ``top/drop_rows`` failed on the design before group dropping was built.
    * - R4-12
      - A bubble can split the groups of a row and plane into two passes. The first write judged every ray of the row on the next plane, so it could settle rays whose sample on this plane was still to come, and the stop was safe only by the pipeline's latency.
      - Minor
@@ -288,8 +288,8 @@ Findings
    * - R4-18
      - The group dropping rule lets a finished ray's centres read neighbours that were never computed, but those reads go to SECDED stores. After reset, or with old contents, such a word can report an ECC event that is counted, sets ``ST_ERROR`` or aborts the job with ``abort_ecc``.
      - Serious
-     - A centre whose neighbour group was left out does not read that group's stored word. The read is suppressed and the neighbour is replaced by the centre's own sample, so no ECC event arises from it.
-     - None, group dropping is not built.
+     - No computed centre reads the word of a group left out. As built, once a group of a strip has been left out, an issued group whose centre rays are all opaque in the copy carries no centre and reads no neighbour word, because every centre that reads a word left out lies on such rays.
+     - ``top/drop_edges``, which writes one flipped bit into every gradient-store word after reset so that a read of a word the job never wrote raises an ECC event, and requires zero ECC counts. The bound check of ``dv/tb/bind/mvr_sb_issue_check.sv`` fails any run in which a computed centre reads a word left out. The unfixed rule was not run.
    * - R5-1
      - The stop draft said that the flags answering the questions hold rule 1 alone, while opacity skipping sets a flag also for a ray at u >= BW and the group dropping draft builds its copy from rule 1 and u >= BW. With rule 1 alone a group or brick that holds a ray past BW is never left out.
      - Minor

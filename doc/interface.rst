@@ -889,33 +889,61 @@ from those of the same job without ``term_skip``.
 
 The compositor judges the rays of a row each time it writes the row's accumulators after
 a pass of plane m. A pass is a run of groups of one row on one plane, and a bubble can
-split the groups of a row and plane into two passes. With rnd(p) = (p + 2\ :sup:`27`) >>
-28 for a Q.28 value p, and Fx and Fy taken by the formulas of `View setup`_ for any
-integer plane, including planes outside 0 to P-1::
+split the groups of a row and plane into two passes. Rays are judged against the
+trailing bounds of the strip's subvolume, which the strip descriptor carries (see
+`Subvolume strips`_). A plain job's subvolume is the whole volume, with origin 0 and size
+(Nx, Ny, Nz). Let the subvolume hold the cells ox to ex - 1 along x, oy to ey - 1 along
+y, and the steps oz to ez - 1 along z. For a Q.28 value p, let rnd(p) = (p + 2\ :sup:`27`)
+>> 28 and flr(p) = p >> 28. The trailing edge and its rounding depend on the direction
+of the shear:
 
-    xr = rnd(Fx(m + 1))          yr = rnd(Fy(m + 1))
-    xh = rnd(Fx(m))              yh = rnd(Fy(m))
-    xf = rnd(Fx(m - 6 * SS))     yf = rnd(Fy(m - 6 * SS))
+=========  ===========  ====================================================
+Shear      Edge         Rounding
+=========  ===========  ====================================================
+sx >= 0    Ex = ex      qx(p) = rnd(p) when ex = Nx, otherwise flr(p)
+sx < 0     Ex = ox      qx(p) = rnd(p) when ox = 0, otherwise flr(p)
+sy >= 0    Ey = ey      qy(p) = rnd(p) when ey = Ny, otherwise flr(p)
+sy < 0     Ey = oy      qy(p) = rnd(p) when oy = 0, otherwise flr(p)
+=========  ===========  ====================================================
+
+The subvolume's last owned plane is m_hi = min(SS * ez + SS / 2, P) - 1, which is P - 1
+in a plain job. With Fx and Fy taken by the formulas of `View setup`_ for any integer
+plane, including planes outside 0 to P-1::
+
+    xr = qx(Fx(m + 1))          yr = qy(Fy(m + 1))
+    xh = qx(Fx(m))              yh = qy(Fy(m))
+    xf = qx(Fx(m - 6 * SS))     yf = qy(Fy(m - 6 * SS))
 
 A ray (u, v) of the written row whose group the pass carries is finished when any of
 these holds:
 
 1. A[15:4] >= ``threshold`` after the write,
 2. u >= BW,
-3. m = P - 1,
-4. sx >= 0 and u + xr >= Nx, or sx < 0 and u + xr < 0,
-5. sy >= 0 and v + yr >= Ny, or sy < 0 and v + yr < 0.
+3. m >= m_hi,
+4. sx >= 0 and u + xr >= Ex, or sx < 0 and u + xr < Ex,
+5. sy >= 0 and v + yr >= Ey, or sy < 0 and v + yr < Ey.
 
 A ray of the row whose group the pass does not carry can still get a sample of plane m
 from another pass. It is finished by rule 1 or 2, or by rules 4 and 5 with xh and yh in
 place of xr and yr, and never by rule 3.
 
-Rules 4 and 5 find rays behind the trailing edge of the sheared volume. With sx >= 0,
-Fx(m) does not decrease as m grows, so u + xr >= Nx means that x >= Nx * 2\ :sup:`28` -
-2\ :sup:`27` on plane m + 1 and on every later plane, and the same holds mirrored for
-sx < 0 and along y. Because every ray meets its samples in plane order, a ray that
-passes a rule at one write gets no further sample in its strip. A row is settled at the
-write when all of its W rays are finished.
+Rules 3 to 5 find rays that have left the subvolume's owned region, and their rounding
+is exact. A sample is owned and exists only when its x lies in [x_lo, x_hi) and its y in
+[y_lo, y_hi), with the bounds of `Walk order`_, and its plane lies in the z tile's owned
+planes (see `Tiles`_). For an integer u, u + flr(p) >= E holds exactly when
+u * 2\ :sup:`28` + p >= E * 2\ :sup:`28`, and u + rnd(p) >= E exactly when
+u * 2\ :sup:`28` + p >= E * 2\ :sup:`28` - 2\ :sup:`27`. With sx >= 0, rule 4 therefore
+holds exactly when x >= x_hi on plane m + 1 (x_hi is ex * 2\ :sup:`28` for an inner tile
+and Nx * 2\ :sup:`28` - 2\ :sup:`27` for the last one). Fx(m) does not decrease as m
+grows, so x stays at or above x_hi on every later plane. The same holds mirrored for
+sx < 0 with x_lo (-2\ :sup:`27` for the first tile) and along y. Rule 3 follows from the
+owned planes of a z tile, which end at SS * ez + SS / 2 - 1, and at P - 1 in the back
+tile. Because every ray meets its samples in plane order, a ray that passes a rule at
+one write gets no further owned sample in its strip. Its later samples, if any, belong
+to another subvolume, whose strip loads the ray's partial accumulators, so finishing the
+ray here changes no result. Ownership follows the sample's position alone. The voxels of
+its interpolation footprint and its gradient neighbours, which the apron supplies, do not
+widen the bounds. A row is settled at the write when all of its W rays are finished.
 
 Rows that no later group writes are settled by the trailing edge of a plane floor. The
 planes of one block span at most 5 * SS + 1 planes (the last layer's block also carries
@@ -923,7 +951,7 @@ plane P for gradient triggers), and no later block of the strip starts at a lowe
 so every group of the strip that is issued after a group of plane m has a plane of
 m - 5 * SS or more. The floor m - 6 * SS lies below that bound, and an assertion in the
 compositor checks it in every test. After each write of the strip on plane m, every
-row v of the strip with sy >= 0 and v + yf >= Ny, or with sy < 0 and v + yf < 0, is
+row v of the strip with sy >= 0 and v + yf >= Ey, or with sy < 0 and v + yf < Ey, is
 settled. The compositor settles these rows one per cycle from the strip's trailing row
 (``v_last`` for sy >= 0, ``v_first`` otherwise), and a row settled twice counts once.
 The settled marks belong to the strip being counted, by its row within the strip, not
@@ -932,16 +960,17 @@ the job aborts, and a strip whose count is left unfinished by then does not stop
 
 The strip stops when every row from ``v_first`` to ``v_last`` of its strip descriptor is
 settled (BH rows in a plain job), or when a write on plane m finds that no ray of the
-strip gets a further sample: sx >= 0 and u_first + xf >= Nx, or sx < 0 and
-u_first + W - 1 + xf < 0, with u_first the strip's first ray.
+strip gets a further sample: sx >= 0 and u_first + xf >= Ex, or sx < 0 and
+u_first + W - 1 + xf < Ex, with u_first the strip's first ray.
 
-The rules use Nx, Ny and P of the whole volume also in a supervolume job, because a
-subvolume strip's own samples are a subset of the whole volume's, so a subvolume strip
-with only part of the rows stops by the same rules. A stop drops only groups. The
-strip's rows from ``v_first`` to ``v_last`` are still loaded and stored as usual, so its
-partial results equal those of the untiled volume. Crop, cut, ``skip_en`` and poisoning
-are not taken into account, because they can only remove samples. The flags that answer
-the fetch's questions are not changed by rules 3 to 5.
+A stop drops only groups. A subvolume strip's rows from ``v_first`` to ``v_last`` are
+still loaded and stored as usual, so its partial results equal those of the untiled
+volume. The rules finish no ray on the leading side of the subvolume. A ray of the strip
+that reaches the owned region only after m_hi, or never, is finished only by rules 1
+and 2, so a strip that holds such rays stops only by settling its rows at the floor or
+by the strip-wide test. Crop, cut, ``skip_en`` and poisoning are not taken into account,
+because they can only remove samples. The flags that answer the fetch's questions hold
+rule 1 alone, and rules 2 to 5 never change them.
 
 The stop reaches the issue stage some cycles after the write that completes it, and the
 fetch holds blocks ahead of the slice buffer, so a strip can stop after its last group
@@ -1309,6 +1338,8 @@ Field              Meaning
 ``acc_row_first``  Accumulator ring row of ``v_first``
 ``partial``        The strip loads its partial results first and stores them after
 ``live``           The strip has a block with a fetched brick (always 1 in a plain job)
+``subvol``         The strip's subvolume, as in the block commands (the whole volume in a
+                   plain job)
 =================  =====================================================================
 
 A block is live when the fetch reads at least one of its bricks. A brick skipped as empty

@@ -324,7 +324,7 @@ module mvr_co_opaque #(
 
   logic unused_fields;
   assign unused_fields = ^{strip_i.strip, strip_i.u_first, strip_i.u_last, strip_i.acc_row_first,
-                           strip_i.partial, strip_i.live};
+                           strip_i.partial, strip_i.live, strip_i.subvol};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[Latency-1] |-> !$isunknown(stored))

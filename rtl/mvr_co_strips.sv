@@ -390,7 +390,8 @@ module mvr_co_strips #(
   assign freed_row_o       = freed_row;
 
   logic unused_inputs;
-  assign unused_inputs = ^{strip_count, end_desc.strip, end_desc.u_last, job_i.ring_slot};
+  assign unused_inputs = ^{strip_count, end_desc.strip, end_desc.u_last, end_desc.subvol,
+                          job_i.ring_slot};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) strip_push |-> strip_ready)

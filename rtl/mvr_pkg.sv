@@ -719,6 +719,7 @@ package mvr_pkg;
     logic [ACC_ROW_W-1:0]   acc_row_first;
     logic                   partial;        // supervolume strip: load, then store back
     logic                   live;           // a brick was fetched, always set when plain
+    subvol_t                subvol;         // the strip's subvolume, for the early stop
   } strip_desc_t;
 
   // Per-lane sample state after interpolation
@@ -984,6 +985,10 @@ package mvr_pkg;
     logic signed [COORD_W-1:0] col_last;      // last staged column, from col_base
     dim_t                      org_y;         // subvolume origin, cell row and step
     dim_t                      org_z;
+    dim_t                      org_x;         // rest of the subvolume, for the strip descriptor
+    dim_t                      size_x;
+    dim_t                      size_y;
+    dim_t                      size_z;
     logic                      own_plane;     // plane's step cell lies in the subvolume
     logic signed [COORD_W+2:0] own_u_first;   // rays whose cells lie in the subvolume
     logic signed [COORD_W+2:0] own_u_last;

@@ -205,6 +205,14 @@ module mvr_sb_issue #(
     strip_o.acc_row_first = ring_base;
     strip_o.partial       = desc_i.partial;
     strip_o.live          = strip_live;
+    strip_o.subvol        = '{
+        org_x: desc_i.org_x,
+        org_y: desc_i.org_y,
+        org_z: desc_i.org_z,
+        size_x: desc_i.size_x,
+        size_y: desc_i.size_y,
+        size_z: desc_i.size_z
+    };
   end
 
   // Space scrub bubbles at least four cycles apart, so that every scrub read has returned

@@ -389,6 +389,10 @@ module mvr_sb_plane #(
     plane.own_plane = own_plane;
     plane.org_y = cmd_i.subvol.org_y;
     plane.org_z = cmd_i.subvol.org_z;
+    plane.org_x = cmd_i.subvol.org_x;
+    plane.size_x = cmd_i.subvol.size_x;
+    plane.size_y = cmd_i.subvol.size_y;
+    plane.size_z = cmd_i.subvol.size_z;
     plane.own_u_first = (COORD_W + 3)'(own_u_first);
     plane.own_u_last = (COORD_W + 3)'(own_u_last);
     plane.own_v_first = (COORD_W + 3)'(own_v_first);

@@ -617,6 +617,14 @@ module sb_harness #(
     expected.acc_row_first = ACC_ROW_W'(told_base);
     expected.partial = partial_on;
     expected.live = !partial_on || strip_live_layer[s] >= 0;
+    expected.subvol = '{
+        org_x: dim_t'(sub_org[0]),
+        org_y: dim_t'(sub_org[1]),
+        org_z: dim_t'(sub_org[2]),
+        size_x: dim_t'(sub_size[0]),
+        size_y: dim_t'(sub_size[1]),
+        size_z: dim_t'(sub_size[2])
+    };
     // The output may still hold earlier strips' last slots, but never one of this strip
     if (strip_desc != expected || strips_ended > s) begin
       $error("strip descriptor %h after %0d strip ends, expected %h", strip_desc, strips_ended,

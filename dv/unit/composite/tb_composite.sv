@@ -480,6 +480,16 @@ module tb_composite;
   int geo_nx = 1;
   int geo_ny = 1;
 
+  // Owned box of the subvolume a partial pass renders: cells x0 to x1 - 1, y0 to y1 - 1 and
+  // planes z0 to z1 - 1 (SS 1)
+  bit box_on = 1'b0;
+  int box_x0 = 0;
+  int box_x1 = 1;
+  int box_y0 = 0;
+  int box_y1 = 1;
+  int box_z0 = 0;
+  int box_z1 = 1;
+
   function automatic void shear_axis(int size, int planes, output longint step,
                                      output int extent, output longint origin);
     longint drift;
@@ -500,6 +510,7 @@ module tb_composite;
     job.desc.ss_log2 = 2'd0;
     job.setup.px = DIM_W'(geo_nx);
     job.setup.py = DIM_W'(geo_ny);
+    job.setup.pz = DIM_W'(planes);
     job.setup.dax = pos_t'(geo_dax);
     job.setup.day = pos_t'(geo_day);
     job.setup.sx = shear_t'(geo_dax >>> 4);
@@ -513,8 +524,25 @@ module tb_composite;
     longint y;
     x = (longint'(u) <<< 28) + geo_x0 + longint'(m) * geo_dax;
     y = (longint'(v) <<< 28) + geo_y0 + longint'(m) * geo_day;
+    if (box_on && ((box_x0 > 0 && x < (longint'(box_x0) <<< 28)) ||
+                   (box_x1 < geo_nx && x >= (longint'(box_x1) <<< 28)) ||
+                   (box_y0 > 0 && y < (longint'(box_y0) <<< 28)) ||
+                   (box_y1 < geo_ny && y >= (longint'(box_y1) <<< 28)) ||
+                   m < box_z0 || m >= box_z1)) begin
+      return 1'b0;
+    end
     return x >= -(longint'(1) << 27) && x < (longint'(geo_nx) <<< 28) - (longint'(1) << 27) &&
         y >= -(longint'(1) << 27) && y < (longint'(geo_ny) <<< 28) - (longint'(1) << 27);
+  endfunction
+
+  // Draw the owned box of a partial pass
+  function automatic void draw_box(int planes);
+    box_x0 = $urandom_range(0, geo_nx - 1);
+    box_x1 = $urandom_range(box_x0 + 1, geo_nx);
+    box_y0 = $urandom_range(0, geo_ny - 1);
+    box_y1 = $urandom_range(box_y0 + 1, geo_ny);
+    box_z0 = $urandom_range(0, planes - 1);
+    box_z1 = $urandom_range(box_z0 + 1, planes);
   endfunction
 
   function automatic lane_shade_t random_shade(bit exists);
@@ -551,6 +579,15 @@ module tb_composite;
     strip_desc.acc_row_first = ACC_ROW_W'(base);
     strip_desc.partial = partial;
     strip_desc.live = live || !partial;
+    if (box_on) box_of_seq[strip_seq] = 1'b1;
+    strip_desc.subvol = box_on ? '{
+        org_x: DIM_W'(box_x0),
+        org_y: DIM_W'(box_y0),
+        org_z: DIM_W'(box_z0),
+        size_x: DIM_W'(box_x1 - box_x0),
+        size_y: DIM_W'(box_y1 - box_y0),
+        size_z: DIM_W'(box_z1 - box_z0)
+    } : '{0, 0, 0, job.setup.px, job.setup.py, job.setup.pz};
     strip_desc_valid = 1'b1;
     while (!strip_desc_ready) send_idle();
     send_idle();
@@ -1048,6 +1085,13 @@ module tb_composite;
              dark_rate > 0 ? ", dark strips" : "");
 
     for (int pass = 0; pass < passes; pass++) begin
+      // Own only a box of the volume in most passes, as a subvolume does
+      box_on = $urandom_range(0, 3) != 0;
+      if (box_on) begin
+        draw_box(planes);
+        $display("  pass %0d owns cells %0d to %0d, rows %0d to %0d, planes %0d to %0d", pass,
+                 box_x0, box_x1 - 1, box_y0, box_y1 - 1, box_z0, box_z1 - 1);
+      end
       for (int strip = 0; strip < strips; strip++) begin
         v_first = 0;
         v_last  = height - 1;
@@ -1074,6 +1118,7 @@ module tb_composite;
       end
     end
     strip_now = -1;
+    box_on = 1'b0;
 
     meta = '0;
     meta.kind = TOK_JOB_END;
@@ -1292,13 +1337,16 @@ module tb_composite;
   // A strip may be reported done only in composite mode. The stimulus checks that no
   // group sent after the report changes a ray of the strip.
   int strip_of_seq[int];
+  bit box_of_seq[int];
   int strips_done = 0;
+  int box_strips_done = 0;
   bit done_seen[int];
 
   always @(posedge clk) begin
     if (rst_n && strip_done && !done_seen.exists(int'(strip_done_seq))) begin
       done_seen[int'(strip_done_seq)] = 1'b1;
       strips_done++;
+      if (box_of_seq.exists(int'(strip_done_seq))) box_strips_done++;
       if (!strip_of_seq.exists(int'(strip_done_seq)) || job.desc.mode != MODE_COMPOSITE) begin
         $error("strip sequence %0d reported done outside a composite strip", strip_done_seq);
         errors++;
@@ -1572,8 +1620,13 @@ module tb_composite;
              early_forwards, four_cycle_returns, drain_overlaps);
     $display("%0d opaque rows reported, %0d strips done, %0d bits flipped, %0d corrected reads",
              opaque_rows, strips_done, flips, corrected_events);
+    $display("%0d of them owned only a box of the volume", box_strips_done);
     if (strips_done == 0) begin
       $error("no strip was reported done");
+      errors++;
+    end
+    if (box_strips_done == 0) begin
+      $error("no strip that owned a box of the volume was reported done");
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");

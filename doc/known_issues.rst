@@ -25,13 +25,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/super_stop``
-     - In the first view no subvolume strip stops early: 43,368 cycles with ``term_skip``
-       against 42,670 without (record cycle counts of the CI run, seed 1), bit-exact both
-       ways. The early strip stop judges rays against the trailing edges of the whole
-       volume, so the strips of a front z tile stop only once every ray of their rows is
-       opaque, and whether that happens before their last groups issue depends on timing.
-       The test requires a stop in each view, so it fails.
    * - ``top/skip_ecc``
      - The test arms single-bit flips of the opacity sequence RAM for two dense jobs with
        ``term_skip`` and requires a corrected event in each record. In the CI run of the
@@ -448,14 +441,15 @@ Weaknesses
   opacity. In the opacity jobs of ``unit/vfetch`` (seed 1) 56, 97 and 48 of the bricks
   the flags call opaque were fetched for this reason.
 * Dropping groups whose samples cannot change the result is not built.
-* The early strip stop judges each ray against the trailing edges of the whole volume
-  and its last plane, not against its subvolume's tiles. A subvolume strip of a z tile
-  other than the back one therefore stops only once every ray of its rows is opaque or
-  behind the whole volume's trailing edge. Rays that meet the sheared volume late (its
-  leading edge) are not finished until their own samples make them opaque, so at oblique
-  views a strip stops at the earliest once its last rays have entered the volume and
-  turned opaque. A ray whose x leaves the volume before its y enters is finished only once
-  its x has left, because the rule tests x and y separately.
+* The early strip stop finishes rays only behind the trailing bounds of their subvolume,
+  never on its leading side. A ray that meets the owned region late is not finished
+  until its own samples make it opaque. A ray of a subvolume strip that never meets the
+  owned region (left of ``u_lo`` of its subvolume when sx >= 0, right of ``u_hi`` when
+  sx < 0, see the specification's walk order) is finished only by opacity loaded from
+  the partial results. A strip that holds such rays can therefore stop only once the
+  floor's edge has settled its rows or none of its rays is left inside its x bound, so
+  it can stop late or not at all. A ray whose x leaves before its y enters is finished
+  only once its x has left, because the rule tests x and y separately.
 * The compositor settles the rows behind the plane floor's edge one per cycle, and the
   floor lies 6 * SS planes behind the plane written, so a strip can stop up to a layer and
   some rows later than the rule at its exact plane would allow.
@@ -463,12 +457,13 @@ Weaknesses
   tests compare it only with 0.
 * In ``top/super_stop`` (40x38x36 noise phantom in 2x2x2 tiles at MAX_DIM 32, two
   oblique views, each job after its twin without ``term_skip``, all with the LUT set
-  loaded) each view stops one strip, and the jobs take 46,446 and 49,502 cycles with
-  ``term_skip`` against 42,627 and 46,454 without, all bit-exact. The stop saves too
-  little to show against the opacity query's lead in tiled jobs. Whether the first view
-  stops depends on timing, because its front z tile's strips stop only by opacity. On
-  the merged design in the CI run it stopped none (see Failing tests), and the second
-  view stopped one strip in 46,123 cycles against 46,418 without ``term_skip``.
+  loaded) the first view stops 2 of its 12 subvolume strips and the second 1 of 14, and
+  the jobs take 42,635 and 45,854 cycles with ``term_skip`` against 42,670 and 46,237
+  without, all bit-exact (``make test``, seed 1). The stops save 35 and 383 cycles, below
+  1%. How many of the other strips are held back by rays on the leading side of their
+  subvolume, and how many stop only after their last group was issued, has not been
+  measured. The count depends on timing, so a change to the fetch or the issue stage
+  can move it.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and

@@ -675,13 +675,17 @@ Empty-brick and opacity skipping
        sequence number and are cleared on drain and abort
      - ``top/term_skip``, ``top/skip_abort``, ``unit/vfetch``, ``unit/composite``
      - ``ok_term_skip``
-   * - Early strip stop once every ray is finished (opaque, behind the trailing edge of the
-       next plane, past the last plane, or in a row behind the plane floor's edge), also
-       in subvolume strips with part of the rows
+   * - Early strip stop once every ray is finished (opaque, behind the trailing bound of
+       its subvolume on the next plane, past the subvolume's last owned plane, or in a row
+       behind the plane floor's edge), also in subvolume strips with part of the rows
      - ``unit/composite`` (sheared volumes at random shear, beams without a sample left
-       out, every group after a reported stop must leave its rays unchanged in the model),
-       ``top/term_stop``, ``top/super_stop``, ``top/super_rand``,
-       ``unit/vfetch`` (the opacity jobs' stopped strip)
+       out, every group after a reported stop must leave its rays unchanged in the model.
+       Most partial passes own only a random box of cells and planes, which the strip
+       descriptor carries, and at least one such strip must stop.), ``top/term_stop``,
+       ``top/super_stop`` (a stop in each of two oblique views of a tiled job),
+       ``top/super_rand``, ``unit/vfetch`` (the opacity jobs' stopped strip), and in every
+       test the compositor's checks that each taken sample lies inside its strip's
+       bounds and that no ray, row or strip found finished by them takes a later sample
      - ``ok_term_skip``
    * - ``STOP_COUNT`` counts strips that lost groups to the stop, read only, reset to 0
      - ``top/super_stop``, ``unit/regs`` (random count pulses against the register model)

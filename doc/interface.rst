@@ -941,7 +941,9 @@ owned planes of a z tile, which end at SS * ez + SS / 2 - 1, and at P - 1 in the
 tile. Because every ray meets its samples in plane order, a ray that passes a rule at
 one write gets no further owned sample in its strip. Its later samples, if any, belong
 to another subvolume, whose strip loads the ray's partial accumulators, so finishing the
-ray here changes no result. Ownership follows the sample's position alone. The voxels of
+ray here changes no result. A subvolume strip that is not live takes no sample and
+stores nothing, so the stored partial accumulators of such a ray stay as the finishing
+strip wrote them. Ownership follows the sample's position alone. The voxels of
 its interpolation footprint and its gradient neighbours, which the apron supplies, do not
 widen the bounds. A row is settled at the write when all of its W rays are finished.
 
@@ -970,7 +972,8 @@ that reaches the owned region only after m_hi, or never, is finished only by rul
 and 2, so a strip that holds such rays stops only by settling its rows at the floor or
 by the strip-wide test. Crop, cut, ``skip_en`` and poisoning are not taken into account,
 because they can only remove samples. The flags that answer the fetch's questions hold
-rule 1 alone, and rules 2 to 5 never change them.
+rules 1 and 2 (see `Opacity skipping`_), and rules 3 to 5 never change them. A strip
+that is not live writes no row, so it neither starts a count of settled rows nor stops.
 
 The stop reaches the issue stage some cycles after the write that completes it, and the
 fetch holds blocks ahead of the slice buffer, so a strip can stop after its last group

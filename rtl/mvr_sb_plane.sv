@@ -431,6 +431,12 @@ module mvr_sb_plane #(
     last_desc.rows_first = rows_first;
     last_desc.rows_last  = rows_last;
     last_desc.partial    = cmd_i.partial;
+    last_desc.org_x      = cmd_i.subvol.org_x;
+    last_desc.org_y      = cmd_i.subvol.org_y;
+    last_desc.org_z      = cmd_i.subvol.org_z;
+    last_desc.size_x     = cmd_i.subvol.size_x;
+    last_desc.size_y     = cmd_i.subvol.size_y;
+    last_desc.size_z     = cmd_i.subvol.size_z;
   end
 
   // Append plane SS*Nz only behind the volume's last plane, never at a tile seam

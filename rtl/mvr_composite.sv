@@ -1098,6 +1098,13 @@ module mvr_composite #(
                    bounds_count_q < (BoundsW + 1)'(BoundsDepth) || bounds_pop)
   else $error("strip bounds queue overflow");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+                   strip_desc_valid_i && strip_desc_i.partial |->
+                   strip_desc_i.subvol.size_x != '0 && strip_desc_i.subvol.size_y != '0 &&
+                   strip_desc_i.subvol.size_z != '0 && x_end <= (DIM_W + 1)'(job_i.setup.px) &&
+                   y_end <= (DIM_W + 1)'(job_i.setup.py) && z_end <= (DIM_W + 1)'(job_i.setup.pz))
+  else $error("partial strip descriptor with a subvolume outside the volume");
+
   // Check that no ray, row or strip found finished by the bounds takes a later sample
   logic [StripW-1:0] finished_rays_q[RingRows];
   logic [STRIP_SEQ_W-1:0] finished_seq_q[RingRows];

@@ -1174,6 +1174,9 @@ module tb_composite;
     bit busy;
 
     setup_super_job(index, width, height);
+    job.setup.px = DIM_W'(1);
+    job.setup.py = DIM_W'(1);
+    job.setup.pz = DIM_W'(1);
     $display("job %0d: supervolume, %0d x %0d, aborted during the %s", index, width, height,
              during_clear ? "clear" : "first load");
     if (during_clear) begin
@@ -1189,6 +1192,7 @@ module tb_composite;
       strip_desc.acc_row_first = ACC_ROW_W'(alloc_count % RingRows);
       strip_desc.partial = 1'b1;
       strip_desc.live = 1'b1;
+      strip_desc.subvol = '{0, 0, 0, 1, 1, 1};
       strip_desc_valid = 1'b1;
       while (!strip_desc_ready) send_idle();
       send_idle();

@@ -685,7 +685,9 @@ Empty-brick and opacity skipping
        ``top/super_stop`` (a stop in each of two oblique views of a tiled job),
        ``top/super_rand``, ``unit/vfetch`` (the opacity jobs' stopped strip), and in every
        test the compositor's checks that each taken sample lies inside its strip's
-       bounds and that no ray, row or strip found finished by them takes a later sample
+       bounds, that no ray, row or strip found finished by them takes a later sample, and
+       that a partial strip's descriptor names a subvolume inside the volume
+       (``unit/slicebuf`` compares every descriptor's subvolume with its blocks')
      - ``ok_term_skip``
    * - ``STOP_COUNT`` counts strips that lost groups to the stop, read only, reset to 0
      - ``top/super_stop``, ``unit/regs`` (random count pulses against the register model)

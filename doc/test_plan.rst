@@ -687,7 +687,8 @@ Empty-brick and opacity skipping
        test the compositor's checks that each taken sample lies inside its strip's
        bounds, that no ray, row or strip found finished by them takes a later sample, and
        that a partial strip's descriptor names a subvolume inside the volume
-       (``unit/slicebuf`` compares every descriptor's subvolume with its blocks')
+       (``unit/slicebuf`` compares the subvolume of every strip descriptor with that of
+       its blocks)
      - ``ok_term_skip``
    * - ``STOP_COUNT`` counts strips that lost groups to the stop, read only, reset to 0
      - ``top/super_stop``, ``unit/regs`` (random count pulses against the register model)

@@ -155,9 +155,9 @@ module mvr_composite #(
     edge_t     floor_bound;
   } judge_t;
 
-  // Trailing bounds of a strip's subvolume: the edge along x and y, whether a sample
-  // position rounds to it (at the volume's own edges) or is truncated (at inner tile
-  // edges), and the first plane past the owned planes
+  // Trailing bounds of a strip's subvolume
+  // A position is rounded at the volume's own edges and truncated at inner tile edges.
+  // The plane bound is the first plane past the owned planes.
   typedef struct packed {
     edge_t                  x_edge;
     logic                   x_round;

@@ -21,12 +21,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/super_stop``
-     - In the first view no subvolume strip stops early: 43,147 cycles with ``term_skip``
-       against 42,670 without (record cycle counts, seed 1), bit-exact both ways. The early strip stop judges rays against the trailing edges of the whole
-       volume, so the strips of a front z tile stop only once every ray of their rows is
-       opaque, and whether that happens before their last groups issue depends on timing.
-       The test requires a stop in each view, so it fails.
    * - ``top/term_skip``
      - The dense job passes both checks: 257 brick reads with ``term_skip`` against 260
        without, in 6,144 record cycles against 6,213 (seed 1). The opaque job reads 192
@@ -491,8 +485,9 @@ Weaknesses
   flags call opaque were fetched for this reason. In its job whose flags answer only the
   questions of repeated rounds, 24 of 244 such bricks were skipped in 55 rounds (seed 1),
   28 of 252 (seed 7) and 22 of 318 (seed 42).
-* The query port's ready is tied high in this design, so its waits are exercised only by
-  ``unit/vfetch`` and by the fetch's abort proof, which draw it at random.
+* The query port's ready is low only in a cycle in which the issue stage takes its turn at
+  the compositor's flag port. Which top-level tests make the fetch wait this way has not
+  been counted. ``unit/vfetch`` and the fetch's abort proof draw the ready at random.
 * The walk's hold in jobs with ``term_skip`` is measured not to cost cycles in the tests
   listed in ``doc/test_plan.rst``, but no proof bounds its cost. It keeps one block's
   window of bricks in the order queue, which covers the 40-cycle memory of the tests
@@ -509,12 +504,8 @@ Weaknesses
   compositor's writes by the depth of the lanes.
 * Once a group of a strip has been left out, every later group of the strip waits for
   the copy of its centre beam. The compositor's flag port takes the issue stage's and the
-  fetch's questions in turn, but the fetch on this branch cannot yet hold a question
-  that is not taken. ``mvr_top`` therefore offers the issue stage's questions only in
-  cycles without a fetch question, the turn-taking is never exercised, and a wait is
-  bounded only by the fetch's remaining questions. No test counts these waits. In
-  ``top/strip_stop`` the job with ``term_skip`` still takes 1,067 fewer cycles than
-  without it.
+  fetch's questions in turn when both ask, so a wait lasts at most every other cycle
+  of the fetch's questions. No test counts these waits.
 * The rule that a centre reading a word left out finds its rays opaque rests on the
   flag RAM's answers never losing a flag within a strip. An uncorrectable error in the
   opacity sequence RAM answers no ray opaque, so a beam read again into the copy after
@@ -534,14 +525,15 @@ Weaknesses
   ``top/random_p4_w16``, ``top/random_p16_w64`` and ``top/dims_p8_w64`` pass but leave
   out none, so NPIPE 4 and 16 and the 8 groups per strip of ``CFG_P8_W64`` are not
   exercised.
-* The early strip stop judges each ray against the trailing edges of the whole volume
-  and its last plane, not against its subvolume's tiles. A subvolume strip of a z tile
-  other than the back one therefore stops only once every ray of its rows is opaque or
-  behind the whole volume's trailing edge. Rays that meet the sheared volume late (its
-  leading edge) are not finished until their own samples make them opaque, so at oblique
-  views a strip stops at the earliest once its last rays have entered the volume and
-  turned opaque. A ray whose x leaves the volume before its y enters is finished only once
-  its x has left, because the rule tests x and y separately.
+* The early strip stop finishes rays only behind the trailing bounds of their subvolume,
+  never on its leading side. A ray that meets the owned region late is not finished
+  until its own samples make it opaque. A ray of a subvolume strip that never meets the
+  owned region (left of ``u_lo`` of its subvolume when sx >= 0, right of ``u_hi`` when
+  sx < 0, see the specification's walk order) is finished only by opacity loaded from
+  the partial results. A strip that holds such rays can therefore stop only once the
+  floor's edge has settled its rows or none of its rays is left inside its x bound, so
+  it can stop late or not at all. A ray whose x leaves before its y enters is finished
+  only once its x has left, because the rule tests x and y separately.
 * The compositor settles the rows behind the plane floor's edge one per cycle, and the
   floor lies 6 * SS planes behind the plane written, so a strip can stop up to a layer and
   some rows later than the rule at its exact plane would allow.
@@ -549,19 +541,13 @@ Weaknesses
   tests compare it only with 0.
 * In ``top/super_stop`` (40x38x36 noise phantom in 2x2x2 tiles at MAX_DIM 32, two
   oblique views, each job after its twin without ``term_skip``, all with the LUT set
-  loaded) the first view stops no strip and the second one strip (seed 1). With the
-  opacity query's repeated rounds and the walk's hold, the jobs with ``term_skip`` read
-  1,367 and 1,391 bricks against 1,848 and 1,884 without, but take 43,147 and 46,476
-  cycles against 42,670 and 46,325, all bit-exact. So tiled jobs with ``term_skip`` are
-  still up to 1.1% slower (43,368 against 42,670 and 46,123 against 46,418 in the CI run
-  before the rounds and the hold). The test prints the cycles but does not compare them.
-  A build whose hold never acts (a lead of 100 blocks, rounds kept) took 43,368 and 46,123
-  cycles with ``term_skip`` against 42,670 and 46,418 without, reading 1,754 and 1,864
-  bricks. The hold therefore saved 221 cycles in the first view and cost about 350 in
-  the second, where the jobs without ``term_skip`` also differ by 93 cycles between the
-  two runs. Neither build keeps both views at or below the cycles without
-  ``term_skip``. Whether the first view stops depends on timing, because its front z tile's
-  strips stop only by opacity.
+  loaded) the first view stops 2 of its 12 subvolume strips and the second 1 of 14, and
+  the jobs take 42,635 and 45,854 cycles with ``term_skip`` against 42,670 and 46,237
+  without, all bit-exact (``make test``, seed 1). The stops save 35 and 383 cycles, below
+  1%. How many of the other strips are held back by rays on the leading side of their
+  subvolume, and how many stop only after their last group was issued, has not been
+  measured. The count depends on timing, so a change to the fetch or the issue stage
+  can move it.
 * The warp is limited by its tile fills. Each tile reads its whole clipped box, and
   neighbouring boxes overlap, so a 256x256 image of a 128-cubed base plane at an oblique
   view reads about 1.07 beats per pixel. In pixel mode every pixel has its own fill, and

@@ -12,6 +12,7 @@ module mvr_crc32 (
 
   localparam int unsigned BeatBytes = 16;
   localparam int unsigned BeatW = 8 * BeatBytes;
+  localparam int unsigned ZeroCounts = 32;
   localparam logic [31:0] Poly = 32'hEDB8_8320;
   localparam logic [31:0] Seed = 32'hFFFF_FFFF;
 
@@ -29,7 +30,7 @@ module mvr_crc32 (
   logic [31:0] data_term_q;
 
   typedef logic [BeatW-1:0][31:0] beat_matrix_t;
-  typedef logic [BeatBytes:0][31:0][31:0] zero_matrix_t;
+  typedef logic [ZeroCounts-1:0][31:0][31:0] zero_matrix_t;
 
   // Advance the register by one bit
   function automatic logic [31:0] crc_bit(input logic [31:0] crc, input logic data_bit);
@@ -51,13 +52,15 @@ module mvr_crc32 (
   endfunction
 
   // Build the zero-byte matrices from single register bits run over n zero bytes
+  // The table covers every value of the 5-bit count, although counts above 16 are refused,
+  // so that no read of it lies past its end.
   function automatic zero_matrix_t zero_columns();
     zero_matrix_t columns;
     logic [31:0] crc;
     for (int unsigned column = 0; column < 32; column++) begin
       crc = 32'(1) << column;
       columns[0][column] = crc;
-      for (int unsigned count = 1; count <= BeatBytes; count++) begin
+      for (int unsigned count = 1; count < ZeroCounts; count++) begin
         for (int unsigned bit_index = 0; bit_index < 8; bit_index++) crc = crc_bit(crc, 1'b0);
         columns[count][column] = crc;
       end

@@ -165,10 +165,8 @@ $(SYNTH_TOOL) ref --top $$top $(foreach lib,$(KIT_CELLS) $(KIT_MACROS),--lib $(l
   > $$out/equiv/ref.log 2>&1 || { echo "equiv: $$name reference FAILED"; exit 1; }; \
 cp $$out/netlist.v $$out/equiv/synth.v; \
 libraries="[$(subst $(space),$(comma) ,$(strip $(KIT_CELLS) $(KIT_MACROS)))]"; \
-golden_x=free; \
-if echo " $(EQUIV_DONT_CARE_UNITS) " | grep -q " $$name " && grep -q "^x " $$out/equiv/ref.findings; then \
-  golden_x=dont_care; \
-  echo "equiv: $$name reference holds x ($$(grep -m 1 "^x " $$out/equiv/ref.findings | cut -c3-)), so an x may take any value"; \
+if grep -q "^x " $$out/equiv/ref.findings; then \
+  echo "equiv: $$name reference holds x ($$(grep -m 1 "^x " $$out/equiv/ref.findings | cut -c3-)), held free"; \
 fi; \
 { echo "input_paths:"; \
   echo "  - [equiv/ref.v, equiv/ref.v.boxes]"; \
@@ -177,7 +175,7 @@ fi; \
   echo "verilog_design2_top: $$top"; \
   echo "liberty_files: $$libraries"; \
   echo "mode: replace"; \
-  echo "golden_x: $$golden_x"; \
+  echo "golden_x: free"; \
   echo "coarse_cells: true"; \
   echo "clock: [clk_i]"; \
   echo "hints: [equiv/stages]"; \
@@ -225,11 +223,6 @@ empty :=
 space := $(empty) $(empty)
 EQUIV_BUDGET ?= 900
 EQUIV_THREADS ?= $(SYNTH_JOBS)
-
-# Units whose reference reads past the end of a table, which simulation gives as x and
-# synthesis fills freely. The netlist can match no x held free, so the checker gets no
-# answer, and these units are compared with an x of the reference as a don't-care.
-EQUIV_DONT_CARE_UNITS ?= crc32
 
 # Synthesize the units again with the stages that guide the checker, then prove them
 define equiv_all

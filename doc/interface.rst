@@ -799,7 +799,17 @@ counted and logged once for each read of its line, and every lookup that hits th
 takes the error. A bitmap error on a neighbouring row's line makes its bricks count as
 occupied for the footprint, as it does for the bricks that are fetched.
 
-The line buffer, its tags and the wait queue are flops without SECDED, as are the
+Each line of the buffer is one SECDED word of 137 bits (128 data bits and 9 check
+bits), written when its beat arrives. A brick reads the words of its lines when it leaves
+the lookup, and each of the nine bits it needs is one read of the word that holds it, so
+one brick can read a word several times. A corrected read uses the corrected bit. An
+uncorrectable read is taken as a bitmap error on that bit: a brick whose own bit is read
+uncorrectably is fetched as if its bit were 1 and poisoned, and a neighbour read
+uncorrectably counts as occupied. The reads are counted and logged as ``ARR_BITMAP`` with
+the buffer line (0 to 31) as the index. When several of a brick's reads report in one
+cycle, the lowest of the nine bits in ``neighbours_t`` is logged. The events
+belong to the job in the render stage. The lines are not scrubbed, because each strip
+reads its lines again. The tags and the wait queue are flops without SECDED, as are the
 other small buffers of the fetch.
 
 Compositing

@@ -545,7 +545,8 @@ package mvr_pkg;
     ARR_LUT_DMA    = 4'd11,
     ARR_AXI_VOX0   = 4'd12,
     ARR_AXI_VOX1   = 4'd13,
-    ARR_AXI_SHARED = 4'd14
+    ARR_AXI_SHARED = 4'd14,
+    ARR_BITMAP     = 4'd15
   } array_id_e;
 
   // Reads or beats of one event output in one cycle. The staging buffer of a 64-ray strip

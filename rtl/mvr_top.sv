@@ -25,7 +25,7 @@ module mvr_top #(
   localparam int unsigned NPIPE = CFG.npipe;
   localparam int unsigned LANES = CFG.npipe + 2;
   localparam int unsigned N_SHARED = 8;
-  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 5;
+  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 6;
   localparam int unsigned N_WARP_EVT = 1 + WP_EVT_N;
   localparam int unsigned N_LOG_EVT = 2;
   localparam int unsigned BP_RESPONSES = 8;
@@ -360,6 +360,7 @@ module mvr_top #(
   logic         [1:0] vf_fatal;
   ecc_event_t   [1:0] vf_axi_err;
   ecc_event_t   [1:0] vf_rob_ecc;
+  ecc_event_t         vf_map_ecc;
   axi_req_t           vox0_req;
   axi_req_t           vox1_req;
   logic               opq_query_valid;
@@ -403,7 +404,8 @@ module mvr_top #(
       .fatal_o      (vf_fatal),
       .axi_err_o    (vf_axi_err),
       .axi_stray_o  (vf_stray),
-      .rob_ecc_o    (vf_rob_ecc)
+      .rob_ecc_o    (vf_rob_ecc),
+      .map_ecc_o    (vf_map_ecc)
   );
 
   // ---------------------------------------------------------------------
@@ -818,6 +820,7 @@ module mvr_top #(
     render_evts[9+8*NPIPE] = gr_layer_ecc;
     render_evts[10+8*NPIPE] = bp_evt;
     render_evts[11+8*NPIPE] = part_evt;
+    render_evts[12+8*NPIPE] = vf_map_ecc;
     warp_evts[0] = warp_evt;
     for (int k = 0; k < WP_EVT_N; k++) begin
       warp_evts[1+k] = wp_evt[k];

@@ -39,6 +39,7 @@ module mvr_vf_bmp #(
     output logic                         timeout_o,
     output logic               [    1:0] axi_errors_o,
     output logic               [   31:0] axi_err_index_o,
+    output mvr_pkg::ecc_event_t          ecc_o,
     output logic                         idle_o
 );
 
@@ -50,6 +51,8 @@ module mvr_vf_bmp #(
   localparam int unsigned SeqW = $clog2(QUEUE_DEPTH) + 1;
   localparam int unsigned IdW = AXI_ID_W;
   localparam int unsigned Near = NEIGHBOUR_N;
+  localparam int unsigned CheckW = secded_check_w(AXI_DATA_W);
+  localparam int unsigned CodeW = AXI_DATA_W + CheckW;
 
   typedef struct packed {
     vf_req_t                        req;
@@ -59,7 +62,7 @@ module mvr_vf_bmp #(
   } wait_t;
 
   // Line buffer
-  axi_data_t                 line_data_q   [LINES];
+  logic      [   CodeW-1:0]  line_code_q   [LINES];
   logic      [   LINES-1:0]  line_known_q;
   logic      [   LINES-1:0]  line_filled_q;
   logic      [   LINES-1:0]  line_pending_q;
@@ -267,14 +270,42 @@ module mvr_vf_bmp #(
   neighbours_t head_ready;
   neighbours_t head_bit;
   neighbours_t head_err;
+  neighbours_t head_corr;
+  neighbours_t head_uncorr;
   logic        out_fire;
   logic        drained;
 
+  // Check the word of each bit, and correct the bit
+  // The word is decoded here rather than by mvr_secded_dec, because the formal flow reads no
+  // $onehot, and only one bit of each word is wanted.
+  localparam secded_matrix_t Matrix = secded_matrix(AXI_DATA_W);
+
   always_comb begin
     for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
-      head_ready[neighbour] = !queue_out.need[neighbour] || line_filled_q[queue_out.line[neighbour]];
-      head_bit[neighbour]   = line_data_q[queue_out.line[neighbour]][queue_out.offset[neighbour]];
-      head_err[neighbour]   = line_err_q[queue_out.line[neighbour]];
+      logic [  CodeW-1:0] code;
+      logic [CheckW-1:0] syndrome;
+      logic              column;
+      logic              single;
+      code = line_code_q[queue_out.line[neighbour]];
+      syndrome = code[CodeW-1:AXI_DATA_W];
+      column = 1'b0;
+      for (int unsigned bit_index = 0; bit_index < AXI_DATA_W; bit_index++) begin
+        if (code[bit_index]) syndrome ^= Matrix[bit_index][CheckW-1:0];
+      end
+      for (int unsigned bit_index = 0; bit_index < AXI_DATA_W; bit_index++) begin
+        if (syndrome == Matrix[bit_index][CheckW-1:0]) column = 1'b1;
+      end
+      single = ^syndrome && (column || (syndrome & (syndrome - 1'b1)) == '0);
+
+      head_ready[neighbour]  = !queue_out.need[neighbour] ||
+          line_filled_q[queue_out.line[neighbour]];
+      head_bit[neighbour]    = code[{1'b0, queue_out.offset[neighbour]}] ^
+          (syndrome == Matrix[queue_out.offset[neighbour]][CheckW-1:0]);
+      head_corr[neighbour]   = single;
+      head_uncorr[neighbour] = syndrome != '0 && !single;
+
+      // Take an uncorrectable word as an erroring line
+      head_err[neighbour]    = line_err_q[queue_out.line[neighbour]] || head_uncorr[neighbour];
     end
   end
 
@@ -375,9 +406,48 @@ module mvr_vf_bmp #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r_first) line_data_q[r_line] <= r_data_i;
+  // Encode a line as it arrives
+  // A plain always block, because the backdoor below also writes the lines in simulation.
+  logic [CodeW-1:0] r_code;
+
+  mvr_secded_enc #(
+      .DATA_W(AXI_DATA_W)
+  ) u_enc (
+      .data_i(r_data_i),
+      .code_o(r_code)
+  );
+
+  always @(posedge clk_i) begin
+    if (r_first) line_code_q[r_line] <= r_code;
   end
+
+  // Count the reads of a leaving brick, logging the lowest bit's line
+  neighbours_t            read_corr;
+  neighbours_t            read_uncorr;
+  logic       [LineW-1:0] read_line;
+  ecc_event_t             ecc_q;
+
+  always_comb begin
+    read_corr   = out_fire ? queue_out.need & head_corr : '0;
+    read_uncorr = out_fire ? queue_out.need & head_uncorr : '0;
+    read_line   = '0;
+    for (int neighbour = Near - 1; neighbour >= 0; neighbour--) begin
+      if (read_corr[neighbour] || read_uncorr[neighbour]) read_line = queue_out.line[neighbour];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q.corrected   <= ecc_count_t'($countones(read_corr));
+      ecc_q.uncorrected <= ecc_count_t'($countones(read_uncorr));
+      ecc_q.array_id    <= ARR_BITMAP;
+      ecc_q.index       <= 32'(read_line);
+    end
+  end
+
+  assign ecc_o = ecc_q;
 
   assign id_busy_o = busy_q;
 
@@ -421,6 +491,27 @@ module mvr_vf_bmp #(
   end
 
 `ifndef SYNTHESIS
+  // Backdoor for ECC tests: <lookup instance>.flip_bit(line, bitpos)
+  // The indices are plain ints for the testbench, so their upper bits go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic flip_bit(input int line, input int bitpos);
+    line_code_q[line][bitpos] = ~line_code_q[line][bitpos];
+  endtask
+
+  // Keep each read's event and line for the ECC test's probe
+  neighbours_t             read_corr_q;
+  neighbours_t             read_uncorr_q;
+  logic        [LineW-1:0] read_line_q   [Near];
+
+  always_ff @(posedge clk_i) begin
+    read_corr_q   <= rst_ni ? read_corr : '0;
+    read_uncorr_q <= rst_ni ? read_uncorr : '0;
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      read_line_q[neighbour] <= queue_out.line[neighbour];
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= SeqW'(QUEUE_DEPTH))
   else $error("wait queue past its depth");
 

@@ -38,7 +38,8 @@ module mvr_vfetch #(
     output logic                  [                     1:0] fatal_o,
     output mvr_pkg::ecc_event_t   [                     1:0] axi_err_o,
     output logic                  [                     1:0] axi_stray_o,
-    output mvr_pkg::ecc_event_t   [                     1:0] rob_ecc_o
+    output mvr_pkg::ecc_event_t   [                     1:0] rob_ecc_o,
+    output mvr_pkg::ecc_event_t                              map_ecc_o
 );
 
   import mvr_pkg::*;
@@ -303,6 +304,7 @@ module mvr_vfetch #(
       .timeout_o      (map_timeout),
       .axi_errors_o   (map_axi_errors),
       .axi_err_index_o(map_axi_err_index),
+      .ecc_o          (map_ecc_o),
       .idle_o         (map_idle)
   );
 

@@ -146,9 +146,11 @@
 #define MVR_ARR_ROB                      8u
 #define MVR_ARR_TILE                     9u
 #define MVR_ARR_RECQ                     10u
+#define MVR_ARR_LUT_DMA                  11u
 #define MVR_ARR_AXI_VOX0                 12u
 #define MVR_ARR_AXI_VOX1                 13u
 #define MVR_ARR_AXI_SHARED               14u
+#define MVR_ARR_BITMAP                   15u
 
 /* Completion status codes */
 #define MVR_ST_OK                        0x00u

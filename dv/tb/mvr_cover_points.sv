@@ -172,6 +172,7 @@ module mvr_cover_points
     COVER_ECC_CORR_TILE,
     COVER_ECC_CORR_RECQ,
     COVER_ECC_CORR_LUT_DMA,
+    COVER_ECC_CORR_BITMAP,
     COVER_ECC_UNCORR_COLOR_LUT,
     COVER_ECC_UNCORR_GM_LUT,
     COVER_ECC_UNCORR_REFL_LUT,
@@ -184,6 +185,7 @@ module mvr_cover_points
     COVER_ECC_UNCORR_TILE,
     COVER_ECC_UNCORR_RECQ,
     COVER_ECC_UNCORR_LUT_DMA,
+    COVER_ECC_UNCORR_BITMAP,
     COVER_ELOG_AXI_VOX0,
     COVER_ELOG_AXI_VOX1,
     COVER_ELOG_AXI_SHARED,
@@ -826,6 +828,10 @@ module mvr_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_LUT_DMA && apb_rdata[21:20] == 1)
     hits[COVER_ECC_CORR_LUT_DMA]++;
+  ecc_corr_bitmap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_BITMAP && apb_rdata[21:20] == 1)
+    hits[COVER_ECC_CORR_BITMAP]++;
   ecc_uncorr_color_lut :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_COLOR_LUT && apb_rdata[21:20] == 2)
@@ -874,6 +880,10 @@ module mvr_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_LUT_DMA && apb_rdata[21:20] == 2)
     hits[COVER_ECC_UNCORR_LUT_DMA]++;
+  ecc_uncorr_bitmap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_BITMAP && apb_rdata[21:20] == 2)
+    hits[COVER_ECC_UNCORR_BITMAP]++;
   elog_axi_vox0 :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_read && apb_addr == REG_ELOG_INFO && apb_rdata[19:16] == ARR_AXI_VOX0 && apb_rdata[21:20] == 3)

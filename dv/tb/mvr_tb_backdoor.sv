@@ -128,6 +128,85 @@ module mvr_tb_ram_watch_dp;
   end
 endmodule
 
+// Probe of the bitmap lookup's line buffer, which is a flop array with its own SECDED
+// words. It registers the buffer as a RAM of one tile, flips through the lookup's backdoor
+// ahead of a brick's reads, and takes one event for each of the brick's nine reads.
+module mvr_tb_bmp_watch #(
+    parameter int unsigned LINES = 1,
+    parameter int unsigned WIDTH = 1
+);
+  mvr_tb_pkg::mvr_tb_ram ram = new();
+
+  // Register the line buffer under the lookup's path
+  initial begin
+    string me;
+    int position;
+    me = $sformatf("%m");
+    position = mvr_tb_pkg::mvr_tb_ram::find(me, ".u_tb_bmp_watch");
+    if (position <= 0) $fatal(1, "bitmap probe path %s does not hold u_tb_bmp_watch", me);
+    ram.path = me.substr(0, position - 1);
+    ram.array_id = mvr_pkg::ARR_BITMAP;
+    ram.depth = LINES;
+    ram.width = WIDTH;
+    ram.add_tile({ram.path, ".line_code_q"}, LINES, WIDTH);
+    ram.tiles[0].flop_array = 1;
+    mvr_tb_pkg::mvr_tb_ram_registry::rams.push_back(ram);
+  end
+
+  initial begin
+    #0;
+    forever begin
+      @(ram.flip_request);
+      while (ram.flip_rows.size() != 0)
+      mvr_vf_bmp.flip_bit(ram.flip_rows.pop_front(), ram.flip_positions.pop_front());
+    end
+  end
+
+  // Pick one of the lines that the head brick reads as it leaves
+  function automatic int head_line();
+    int lines[$];
+    for (int neighbour = 0; neighbour < mvr_pkg::NEIGHBOUR_N; neighbour++)
+    if (mvr_vf_bmp.queue_out.need[neighbour] === 1'b1)
+      lines.push_back(int'(mvr_vf_bmp.queue_out.line[neighbour]));
+    if (lines.size() == 0) return -1;
+    return lines[$urandom_range(lines.size() - 1, 0)];
+  endfunction
+
+  // Flip ahead of a leaving brick, before the edge that takes it. Then count the events
+  // of each read and note the line fills that replace flipped words.
+  initial begin
+    #0;
+    forever begin
+      @(ram.wake);
+      fork
+        while (ram.active) begin
+          bit leaving;
+          int line;
+          @(negedge mvr_vf_bmp.clk_i);
+          leaving = mvr_vf_bmp.rst_ni === 1'b1 && mvr_vf_bmp.out_valid_o === 1'b1 &&
+              mvr_vf_bmp.out_ready_i === 1'b1;
+          line = leaving ? head_line() : -1;
+          if (mvr_vf_bmp.rst_ni === 1'b1 && ram.mode != 0 &&
+              ((line >= 0 && ram.budget.left != 0) || ram.waiting != 0))
+            ram.step(line >= 0, line, 0);
+        end
+        while (ram.active) begin
+          @(posedge mvr_vf_bmp.clk_i);
+          if (mvr_vf_bmp.rst_ni === 1'b1) begin
+            for (int neighbour = 0; neighbour < mvr_pkg::NEIGHBOUR_N; neighbour++)
+            if (mvr_vf_bmp.read_corr_q[neighbour] === 1'b1 ||
+                mvr_vf_bmp.read_uncorr_q[neighbour] === 1'b1)
+              ram.on_event(mvr_vf_bmp.read_corr_q[neighbour] === 1'b1,
+                           int'(mvr_vf_bmp.read_line_q[neighbour]));
+            if (mvr_vf_bmp.r_first === 1'b1 && ram.flipped.size() != 0)
+              ram.on_write(int'(mvr_vf_bmp.r_line));
+          end
+        end
+      join
+    end
+  end
+endmodule
+
 module mvr_tb_backdoor;
   import mvr_tb_pkg::*;
 
@@ -148,6 +227,11 @@ module mvr_tb_backdoor;
       .DATA_W(DATA_W),
       .ARRAY_ID(ARRAY_ID)
   ) u_tb_probe ();
+
+  bind mvr_vf_bmp mvr_tb_bmp_watch #(
+      .LINES(LINES),
+      .WIDTH(CodeW)
+  ) u_tb_bmp_watch ();
 
   bind mvr_sram_1p_model mvr_tb_ram_holder #(
       .DEPTH(DEPTH),

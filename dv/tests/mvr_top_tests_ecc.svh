@@ -38,8 +38,7 @@
         end
         wrappers[ram.array_id]++;
         foreach (ram.tiles[t])
-        if (mvr_tb_ram::find(ram.tiles[t].path, "u_flops") >= 0)
-          flop_arrays[ram.array_id]++;
+        if (ram.tiles[t].flop_array) flop_arrays[ram.array_id]++;
         else macros[ram.array_id]++;
       end
       foreach (wrappers[id])
@@ -131,7 +130,8 @@
     // slice of the previous layer, so only a volume of two layers or more with Ny near
     // MAX_DIM reaches its upper words. Issue slot 10 takes the eleventh brick of a brick row,
     // which only a volume wider than a strip at a shear near 1 needs. The last job's low
-    // threshold turns its rays opaque early for opacity skipping.
+    // threshold turns its rays opaque early for opacity skipping. The sphere jobs skip empty
+    // bricks, so that the bitmap lookup reads its line buffer.
     task ecc_single();
       string shapes[5] = '{"sphere", "noise", "sphere", "ramp", "noise"};
       int sizes[5][3] = '{'{64, 40, 28}, '{36, 48, 40}, '{40, 36, 48}, '{72, 512, 8}, '{44, 44, 44}};
@@ -152,7 +152,7 @@
         // Alternate the LUT sets, so that both banks are read
         mvr_tb_views::oblique(views[j][0], views[j][1], m);
         d = env.make_job(shapes[j], sizes[j][0], sizes[j][1], sizes[j][2], FMT_U12, MODE_COMPOSITE,
-                         0, m, 8'h31 + 8'(j % 2), 0, 0);
+                         0, m, 8'h31 + 8'(j % 2), shapes[j] == "sphere", 0);
 
         // Size the base-plane buffer and the image to the base plane, which keeps the warp
         // short and still reads every tile of it
@@ -272,7 +272,8 @@
         aborts = policy == 1 && !(kinds[k] inside {ARR_TILE, ARR_RECQ});
         env.host.write_ok(REG_ABORT_POLICY, policy);
         status = aborts ? ST_ABORTED : ST_ERROR;
-        d = env.make_job("sphere", 28, 24, 20, FMT_U12, MODE_COMPOSITE, 0, m, 8'h41);
+        d = env.make_job("sphere", 28, 24, 20, FMT_U12, MODE_COMPOSITE, 0, m, 8'h41,
+                         kinds[k] == ARR_BITMAP);
         env.submit(d);
         env.expected[$].allowed.delete();
         env.expected[$].allowed.push_back(status);

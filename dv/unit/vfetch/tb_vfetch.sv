@@ -49,6 +49,7 @@ module tb_vfetch;
   ecc_event_t   [ 1:0] axi_err;
   logic         [ 1:0] axi_stray;
   ecc_event_t   [ 1:0] rob_ecc;
+  ecc_event_t          map_ecc;
   logic                opq_query_valid;
   bp_coord_t           opq_query_v;
   logic [STRIP_SEQ_W-1:0] opq_query_seq;
@@ -87,7 +88,8 @@ module tb_vfetch;
       .fatal_o      (fatal),
       .axi_err_o    (axi_err),
       .axi_stray_o  (axi_stray),
-      .rob_ecc_o    (rob_ecc)
+      .rob_ecc_o    (rob_ecc),
+      .map_ecc_o    (map_ecc)
   );
 
   vf_axi_mem #(
@@ -332,6 +334,46 @@ module tb_vfetch;
     if (rst_n && ((dut.u_bmp.in_valid_i && (dut.u_bmp.miss_found || dut.u_bmp.clear)) ||
                   (dut.u_bmp.queue_valid && !(&dut.u_bmp.head_ready))))
       line_wait_cycles++;
+  end
+
+  // Flip one bit of a line that a leaving brick reads, at most one bit a line, and expect a
+  // corrected event for every read of a flipped line until the line is filled again
+  bit flip_lines;
+  bit lines_flipped[int];
+  int line_flips;
+  int flipped_reads;
+  int map_corrected;
+  int map_uncorrected;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.u_bmp.out_valid_o && dut.u_bmp.out_ready_i) begin
+      if (flip_lines && $urandom_range(7, 0) == 0) begin
+        int neighbour = $urandom_range(NEIGHBOUR_N - 1, 0);
+        int line = int'(dut.u_bmp.queue_out.line[neighbour]);
+        if (dut.u_bmp.queue_out.need[neighbour] && !lines_flipped.exists(line)) begin
+          dut.u_bmp.flip_bit(line, $urandom_range(AXI_DATA_W + 8, 0));
+          lines_flipped[line] = 1'b1;
+          line_flips++;
+        end
+      end
+      for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+        if (dut.u_bmp.queue_out.need[neighbour] &&
+            lines_flipped.exists(int'(dut.u_bmp.queue_out.line[neighbour])))
+          flipped_reads++;
+      end
+    end
+    if (rst_n && dut.u_bmp.r_first) lines_flipped.delete(int'(dut.u_bmp.r_line));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      map_corrected += int'(map_ecc.corrected);
+      map_uncorrected += int'(map_ecc.uncorrected);
+      if ((map_ecc.corrected != 0 || map_ecc.uncorrected != 0) && map_ecc.array_id != ARR_BITMAP) begin
+        $error("bitmap ECC event with array %s", map_ecc.array_id.name());
+        failures++;
+      end
+    end
   end
 
   // Count the questions asked while the brick walk is busy with an earlier block, and the
@@ -809,6 +851,18 @@ module tb_vfetch;
     last_line_wait_cycles = line_wait_cycles;
     miss_cycles = 0;
     line_wait_cycles = 0;
+    if (map_corrected != flipped_reads || map_uncorrected != 0) begin
+      $error("%s: %0d corrected and %0d uncorrectable bitmap events, expected %0d corrected reads of flipped lines",
+             name, map_corrected, map_uncorrected, flipped_reads);
+      failures++;
+    end
+    if (line_flips != 0)
+      $display("[%0t] %s: %0d line flips, %0d corrected reads", $time, name, line_flips,
+               map_corrected);
+    line_flips       = 0;
+    flipped_reads    = 0;
+    map_corrected    = 0;
+    map_uncorrected  = 0;
     last_map_reads   = map_reads;
     last_map_errors  = map_errors_seen;
     map_error_bricks = 0;
@@ -854,6 +908,15 @@ module tb_vfetch;
                24, 9), 1'b1, 0, 60);
       finish_job($sformatf("skip %s", majors[m].name()));
     end
+
+    // Single-bit flips of the bitmap lines change no brick and are counted at each read
+    flip_lines = 1'b1;
+    foreach (majors[m]) begin
+      plan_job(formats[m], majors[m], $urandom_range(40, 9), $urandom_range(40, 9), $urandom_range(
+               24, 9), 1'b1, 0, 60);
+      finish_job($sformatf("bitmap flips %s", majors[m].name()));
+    end
+    flip_lines = 1'b0;
 
     // Error responses poison their bricks
     foreach (majors[m]) begin

@@ -52,15 +52,16 @@ module mvr_crc32 (
   endfunction
 
   // Build the zero-byte matrices from single register bits run over n zero bytes
-  // The table covers every value of the 5-bit count, although counts above 16 are refused,
-  // so that no read of it lies past its end.
+  // The table holds every value of the 5-bit count, so that no read lies past its end. The
+  // counts above 16 are refused, and their entries are zero, which costs the least logic.
   function automatic zero_matrix_t zero_columns();
     zero_matrix_t columns;
     logic [31:0] crc;
+    columns = '0;
     for (int unsigned column = 0; column < 32; column++) begin
       crc = 32'(1) << column;
       columns[0][column] = crc;
-      for (int unsigned count = 1; count < ZeroCounts; count++) begin
+      for (int unsigned count = 1; count <= BeatBytes; count++) begin
         for (int unsigned bit_index = 0; bit_index < 8; bit_index++) crc = crc_bit(crc, 1'b0);
         columns[count][column] = crc;
       end

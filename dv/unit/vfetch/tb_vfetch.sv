@@ -338,12 +338,40 @@ module tb_vfetch;
 
   // Flip one bit of a line that a leaving brick reads, at most one bit a line, and expect a
   // corrected event for every read of a flipped line until the line is filled again
+  // With map_flips the bad lines of the bitmap get two flipped bits right after each fill
+  // instead of an error response, and every read of them is expected as uncorrectable.
   bit flip_lines;
+  bit map_flips;
   bit lines_flipped[int];
+  bit lines_doubled[int];
   int line_flips;
   int flipped_reads;
+  int doubled_reads;
+  int filled_line = -1;
   int map_corrected;
   int map_uncorrected;
+
+  always @(negedge clk) begin
+    if (rst_n && filled_line >= 0 && bad_lines.exists(int'(dut.u_bmp.line_num_q[filled_line]))) begin
+      int first = $urandom_range(AXI_DATA_W + 8, 0);
+      dut.u_bmp.flip_bit(filled_line, first);
+      dut.u_bmp.flip_bit(filled_line, (first + 1 + $urandom_range(AXI_DATA_W + 7, 0)) %
+                         (AXI_DATA_W + 9));
+      lines_doubled[filled_line] = 1'b1;
+    end
+    filled_line = -1;
+    if (rst_n && dut.u_bmp.r_first) begin
+      lines_doubled.delete(int'(dut.u_bmp.r_line));
+      if (map_flips) filled_line = int'(dut.u_bmp.r_line);
+    end
+    if (rst_n && dut.u_bmp.out_valid_o && dut.u_bmp.out_ready_i) begin
+      for (int neighbour = 0; neighbour < NEIGHBOUR_N; neighbour++) begin
+        if (dut.u_bmp.queue_out.need[neighbour] &&
+            lines_doubled.exists(int'(dut.u_bmp.queue_out.line[neighbour])))
+          doubled_reads++;
+      end
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && dut.u_bmp.out_valid_o && dut.u_bmp.out_ready_i) begin
@@ -459,7 +487,7 @@ module tb_vfetch;
   task automatic plan_job(vox_fmt_e format, axis_e major, int nx, int ny, int nz, bit skip,
                         int error_permille, int occupancy_percent, bit map_errors = 1'b0,
                         bit opacity = 1'b0, bit sparse = 1'b0, bit map_long = 1'b0,
-                        bit dense = 1'b0);
+                        bit dense = 1'b0, bit map_flips = 1'b0);
     int dims[3];
     int grid[3];
     int strips;
@@ -517,9 +545,11 @@ module tb_vfetch;
       for (int line = 0; line <= bricks_total / 128; line++) begin
         if ($urandom_range(2, 0) == 0) begin
           bad_lines[line] = 1'b1;
-          line_error_index[longint'(map_base>>4)+line] = 1'b1;
-          error_beat[map_base+axi_addr_t'(16*line)] = 0;
-          error_code[map_base+axi_addr_t'(16*line)] = AXI_RESP_SLVERR;
+          if (!map_flips) begin
+            line_error_index[longint'(map_base>>4)+line] = 1'b1;
+            error_beat[map_base+axi_addr_t'(16*line)] = 0;
+            error_code[map_base+axi_addr_t'(16*line)] = AXI_RESP_SLVERR;
+          end
         end
       end
     end
@@ -831,9 +861,9 @@ module tb_vfetch;
         failures++;
       end
     end
-    if ((map_errors_seen != 0) != (map_error_bricks != 0)) begin
-      $error("%s: %0d bitmap error events for %0d bricks behind bad lines", name, map_errors_seen,
-             map_error_bricks);
+    if ((map_errors_seen + map_uncorrected != 0) != (map_error_bricks != 0)) begin
+      $error("%s: %0d bitmap error events and %0d uncorrectable reads for %0d bricks behind bad lines",
+             name, map_errors_seen, map_uncorrected, map_error_bricks);
       failures++;
     end
     $display(
@@ -851,16 +881,17 @@ module tb_vfetch;
     last_line_wait_cycles = line_wait_cycles;
     miss_cycles = 0;
     line_wait_cycles = 0;
-    if (map_corrected != flipped_reads || map_uncorrected != 0) begin
-      $error("%s: %0d corrected and %0d uncorrectable bitmap events, expected %0d corrected reads of flipped lines",
-             name, map_corrected, map_uncorrected, flipped_reads);
+    if (map_corrected != flipped_reads || map_uncorrected != doubled_reads) begin
+      $error("%s: %0d corrected and %0d uncorrectable bitmap events, expected %0d and %0d reads of flipped lines",
+             name, map_corrected, map_uncorrected, flipped_reads, doubled_reads);
       failures++;
     end
-    if (line_flips != 0)
-      $display("[%0t] %s: %0d line flips, %0d corrected reads", $time, name, line_flips,
-               map_corrected);
+    if (line_flips != 0 || doubled_reads != 0)
+      $display("[%0t] %s: %0d line flips, %0d corrected reads, %0d uncorrectable reads", $time,
+               name, line_flips, map_corrected, map_uncorrected);
     line_flips       = 0;
     flipped_reads    = 0;
+    doubled_reads    = 0;
     map_corrected    = 0;
     map_uncorrected  = 0;
     last_map_reads   = map_reads;
@@ -917,6 +948,16 @@ module tb_vfetch;
       finish_job($sformatf("bitmap flips %s", majors[m].name()));
     end
     flip_lines = 1'b0;
+
+    // Two flipped bits in a line act as an erroring line: its bricks are fetched and
+    // poisoned, and its neighbours count as occupied
+    map_flips = 1'b1;
+    foreach (majors[m]) begin
+      plan_job(formats[m], majors[m], $urandom_range(40, 9), $urandom_range(40, 9), $urandom_range(
+               24, 9), 1'b1, 0, 60, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+      finish_job($sformatf("bitmap double flips %s", majors[m].name()));
+    end
+    map_flips = 1'b0;
 
     // Error responses poison their bricks
     foreach (majors[m]) begin

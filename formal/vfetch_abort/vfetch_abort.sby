@@ -11,8 +11,11 @@
 # It honours r_ready. The bitmap lookup gets beats of its own line reads only,
 # because the fetch sends every other beat of port 0 to the reorder buffer.
 # Datapath abstraction: the reorder-buffer RAM keeps its read timing but no
-# data, the bitmap occupancy bit and the address generator's request fields are
-# cut to free values, and the fetch runs with 2 outstanding bursts per port.
+# data, the bitmap occupancy bit, the nine decoded bitmap bits with their
+# uncorrectable flags and the address generator's request fields are cut to
+# free values, and the fetch runs with 2 outstanding bursts per port. The
+# decoders of the 32 SECDED lines kept the cover task undecided at step 14
+# after 1,800 s.
 # rob: one reorder buffer at the built size (32 entries, 4-bit IDs, 16
 # outstanding bursts of up to 8 beats), unbounded by k-induction (depth 12).
 # bmp: the bitmap lookup at 4 lines and a 4-entry wait queue (at the built size of
@@ -63,11 +66,11 @@ fetch: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.s
 cover: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
 top: prep -top mvr_vfetch_abort_formal
 top: flatten
-top: cutpoint w:dut.map_empty w:dut.addr_req
+top: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr
 top: opt_clean
 cover: prep -top mvr_vfetch_abort_formal
 cover: flatten
-cover: cutpoint w:dut.map_empty w:dut.addr_req
+cover: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr
 cover: opt_clean
 
 [files]

@@ -57,13 +57,15 @@ module mvr_crc32 (
   function automatic zero_matrix_t zero_columns();
     zero_matrix_t columns;
     logic [31:0] crc;
-    columns = '0;
     for (int unsigned column = 0; column < 32; column++) begin
       crc = 32'(1) << column;
       columns[0][column] = crc;
       for (int unsigned count = 1; count <= BeatBytes; count++) begin
         for (int unsigned bit_index = 0; bit_index < 8; bit_index++) crc = crc_bit(crc, 1'b0);
         columns[count][column] = crc;
+      end
+      for (int unsigned count = BeatBytes + 1; count < ZeroCounts; count++) begin
+        columns[count][column] = '0;
       end
     end
     return columns;

@@ -41,6 +41,10 @@ Failing tests
        rows written in the current strip, so such a small job reads few words. The same
        test passed under Verilator in ``make coverage``, whose random stream differs. The
        cause has not been examined further.
+   * - ``make formal``, ``vfetch_abort:cover``
+     - Undecided at the wall-clock limit of 1,800 s on a loaded machine, at step 15 of
+       25, after SECDED was added to the bitmap lines (see Targets, Formal proofs). It
+       passed in 1,486 s in the CI run before the change.
    * - ``top/term_skip``
      - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
        cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).
@@ -143,17 +147,18 @@ Targets
      - 96.0% of lines, 92.5% of branches; cover points checked by ``make test``
      - Lines and branches met, measured by ``make coverage`` over the runs of
        ``dv/coverage_tests.txt`` (five unit tests and eight top-level tests). These runs
-       hit 84 of the 175 cover points. The ECC, fatal time-out, error, reject, option,
-       supervolume and abort points need tests whose Verilator runs would take the step
-       far past its share of CI (``top/errors`` reached the 1,200 s limit), so
-       ``make coverage`` reports the points and ``make test`` fails on a point that no
-       test of the whole list hits, from the hits that every top-level run prints. The
+       hit 84 of the 175 cover points of that time (two bitmap points were added since).
+       The ECC, fatal time-out, error, reject, option, supervolume and abort points need
+       tests whose Verilator runs would take the step far past its share of CI
+       (``top/errors`` reached the 1,200 s limit), so ``make coverage`` reports the
+       points and ``make test`` fails on a point that no test of the whole list hits,
+       from the hits that every top-level run prints. The
        listed runs cost 3,343 CPU seconds against the share of about 2,000, 1,587 of
        them for the whole design's build, which was measured with one C++ file a group
        and now uses 16 groups (not measured). ``doc/test_plan.rst`` gives the figures per
        unit.
    * - Formal proofs
-     - 24 of 24 tasks pass
+     - 23 of 24 tasks pass, ``vfetch_abort:cover`` undecided
      - ``make formal`` (10 minutes with three jobs on a loaded machine) proves the FIFO,
        the arbiter and the shared manager unbounded by property-directed reachability.
        The record queue and the reorder buffer at reduced size are proved unbounded by
@@ -168,7 +173,19 @@ Targets
        ``formal/recq`` were run again and pass (``make formal FORMAL_FILTER='^(rob|recq):'``,
        200 s). The six tasks of ``formal/vfetch_abort``, which read the reorder buffer too,
        were run again and pass (1,176 s with one job on the loaded machine).
-       Every proved property
+       After SECDED was added to the bitmap lines, the six tasks of
+       ``formal/vfetch_abort`` were run again (``make formal FORMAL_FILTER=vf``, one
+       job). ``bmp`` (68 s), ``rob``, ``rob_slow``, ``fetch`` and ``fetch_slow`` pass.
+       ``cover`` reached the wall-clock limit of 1,800 s at step 15 of 25, so it is
+       undecided, which counts as a failure. With the line decoders in its model it had
+       reached only step 14 at the limit. The whole-fetch tasks (``fetch``,
+       ``fetch_slow`` and ``cover``) now also cut the nine decoded bitmap bits and their
+       uncorrectable flags to free values, as they cut the occupancy bit, and the two
+       proofs pass again with the cut (205 s and 225 s). The machine was heavily loaded
+       (load average 16 to 34 on 8 cores), and in the second run the solver had 11.5
+       minutes of CPU time in 27 minutes of wall time, so the cover task has not been
+       seen to decide since the change, and whether it would within 1,800 s on an idle
+       machine is not known. The other 18 tasks were not run again. Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
 
@@ -389,16 +406,11 @@ Weaknesses
 * The voxel fetch unit test's cycle watchdog was raised from 400,000 to 800,000 cycles
   when seed 1 passed the old limit after the bitmap lookup changed. Why that seed now
   runs longer has not been examined.
-* The elaboration check of ``make elab`` warns that a read of the 11-entry flop array in
-  ``mvr_ram_flops`` and a read of the zero-byte table in ``mvr_crc32`` can index past
-  the end of the array. The indices stay in range in every use found by reading, but no
-  assertion checks it.
-* The equivalence proof of ``crc32`` takes the x of that zero-byte table read as a
-  don't-care, because no netlist can match it when it is held free, and with it held
-  free the checker gave no answer after 8 minutes. The routed netlist is therefore
-  proved equal to the RTL only for byte counts of 16 or less. Byte counts of 17 to 31
-  are refused by the assertion on ``bytes_i`` in simulation alone. A table padded to 32
-  entries would let the proof hold the x free.
+* The elaboration check of ``make elab`` warns that five reads can index past the end of
+  their arrays: the 11-entry flop array in ``mvr_ram_flops``, the 11-entry ``near_q`` in
+  ``mvr_sb_fill``, and the three per-stage sums and jobs (``corr_n``, ``uncorr_n``,
+  ``stage_job_q``) in ``mvr_ras``. The indices stay in range in every use found by
+  reading, but no assertion checks it.
 * When several error events arrive in one cycle, only the first is logged. The others are
   counted in the record and in ``ELOG_LOST``, but their arrays and indices are not kept.
 * The RAS registers every event at its inputs, but several units sum the flags of their
@@ -426,14 +438,26 @@ Weaknesses
   for each layer that needs it. With major axis X each line holds one brick row of a few
   columns, so a line is read about once per layer of the strip. In the lookup rate jobs
   of ``unit/vfetch`` (96x64x32, empty bitmap, 40-cycle memory, seed 1) the lookup took
-  1.04, 1.06 and 1.52 cycles per brick for major axes X, Y and Z, and 0.98, 0.98 and 0.96
-  cycles per brick without the cycles spent waiting for line reads. With major axis Z
+  1.04, 1.07 and 1.53 cycles per brick for major axes X, Y and Z, and 0.98, 0.98 and 0.96
+  cycles per brick without the cycles spent waiting for line reads
+  (``make test FILTER=unit/vfetch``). Before SECDED was added to the lines the same run
+  gave 1.04, 1.07 and 1.54. The Z figure moved with the random draws of the bitmap
+  flip jobs that now run ahead of it, not with the lookup's timing. With major axis Z
   each strip there reads the whole bitmap once (24 lines), and the wait queue of 32
   bricks is too short to hide a 40-cycle read at each new row line. An erroring bitmap
   beat is counted once per read of its line.
-* The bitmap lookup keeps its 32 lines (4,096 bits), their tags and its wait queue of 32
-  bricks in plain flops without SECDED. It reads nine bits a cycle from the lines, with
-  nine compares of every tag.
+* The bitmap lookup keeps its 32 lines in flops, each as one SECDED word of 137 bits, and
+  decodes nine of them a cycle, one for each bit a leaving brick needs. The nine syndrome
+  trees sit on the path from the wait queue's head to the fetch's dispatch, which has not
+  been synthesized. The tags and the wait queue of 32 bricks are plain flops without
+  SECDED, and the lookup still makes nine compares of every tag a cycle.
+* Only the lookup's own proof (``bmp``, at 4 lines) holds the SECDED decoders of the
+  bitmap lines. The whole-fetch proofs cut the decoded bits and their uncorrectable flags
+  to free values, so they cover any bitmap data and any uncorrectable word, but not the
+  decoders themselves. The decoders are checked by ``unit/vfetch`` and ``top/ecc``.
+* A flipped bit in a bitmap line stays until the line is read from memory again, and
+  every brick that reads the line counts a corrected event. In ``top/ecc`` six flips
+  of one job gave 1,926 corrected events. The lines are not scrubbed.
 * The changed fetch units (``mvr_vf_addr``, ``mvr_vf_bmp``, ``mvr_vf_opq`` and
   ``mvr_vfetch``) have not been synthesized since the line buffer, the pipelined block
   setup and the eight blocks of the opacity query were added.

@@ -308,7 +308,9 @@ of 40 to 65, so the wall time of one whole run at ``JOBS=3`` has not been measur
      - 2,018 of 2,182 (92.5%)
      - 9 files
 
-The listed runs hit 84 of the 175 cover points. The others need the ECC, error, reject,
+The listed runs hit 84 of the 175 cover points that existed when they were measured.
+``ecc_corr_bitmap`` and ``ecc_uncorr_bitmap`` were added since, and ``make coverage``
+has not been run again. The others need the ECC, error, reject,
 mode, crop, supervolume and abort tests, whose runs would take the step well past its
 share. ``make coverage`` therefore only reports the points, and ``make test`` checks
 them: a run of the whole test list sums the hits that every top-level test prints and
@@ -723,6 +725,18 @@ Empty-brick and opacity skipping
    * - Opacity sequence RAM counted and logged as ``ARR_ACCUM``
      - ``top/skip_ecc``
      - ``ecc_corr_accum``
+   * - Bitmap lines corrected at every read of a flipped line, the bricks unchanged,
+       counted and logged as ``ARR_BITMAP``
+     - ``unit/vfetch`` (one bit flipped in a line that a leaving brick reads, at most one
+       bit a line, and every read of a flipped line until its next fill expected as one
+       corrected event), ``top/ecc`` (the sphere jobs skip empty bricks, so the line
+       buffer is armed like every RAM)
+     - ``ecc_corr_bitmap``
+   * - An uncorrectable bitmap word acts as an erroring line: its bricks are fetched and
+       poisoned, its neighbours count as occupied, and every read counts once
+     - ``unit/vfetch`` (two bits flipped in a third of the lines right after each fill,
+       against the bricks expected behind erroring lines), ``top/ecc_double``
+     - ``ecc_uncorr_bitmap``
 
 Supervolumes
 ~~~~~~~~~~~~
@@ -876,10 +890,10 @@ Errors, ECC and the error log
      - Cover points
    * - Single-bit flips corrected in every array with the image unchanged, exact counts
      - ``top/ecc``, ``top/lost_events``, ``top/skip_ecc``, ``unit/ram``, ``unit/secded``
-     - ``ecc_corr_<array>`` for each of the 12 array kinds, ``irq_ecc_corr``
+     - ``ecc_corr_<array>`` for each of the 13 array kinds, ``irq_ecc_corr``
    * - Double-bit flips flagged in every array kind under both policies
      - ``top/ecc_double``, ``top/lut_double``, ``top/last_beat_ecc``
-     - ``ecc_uncorr_<array>`` for each of the 12 array kinds, ``irq_ecc_uncorr``
+     - ``ecc_uncorr_<array>`` for each of the 13 array kinds, ``irq_ecc_uncorr``
    * - Error responses on every read and write client, counted per beat or response
      - ``top/errors``, ``top/bp_write_errors``, ``top/image_write_errors``,
        ``top/stage_exits``, ``top/last_beat_error``, ``top/skip_errors``,

@@ -43,8 +43,9 @@ Failing tests
        cause has not been examined further.
    * - ``make formal``, ``vfetch_abort:cover``
      - Undecided at the wall-clock limit of 1,800 s on a loaded machine, at step 15 of
-       25, after SECDED was added to the bitmap lines (see Targets, Formal proofs). It
-       passed in 1,486 s in the CI run before the change.
+       25, after SECDED was added to the bitmap lines (see Targets, Formal proofs). With
+       a limit of 2,400 s it passed in 1,899 s. It passed in 1,486 s in the CI run before
+       the change.
    * - ``top/term_skip``
      - The check that opacity skipping costs no cycles passes: the dense job takes 6,215
        cycles with ``term_skip`` against 6,350 without it (record cycle counts, seed 1).
@@ -183,9 +184,11 @@ Targets
        uncorrectable flags to free values, as they cut the occupancy bit, and the two
        proofs pass again with the cut (205 s and 225 s). The machine was heavily loaded
        (load average 16 to 34 on 8 cores), and in the second run the solver had 11.5
-       minutes of CPU time in 27 minutes of wall time, so the cover task has not been
-       seen to decide since the change, and whether it would within 1,800 s on an idle
-       machine is not known. The other 18 tasks were not run again. Every proved property
+       minutes of CPU time in 27 minutes of wall time. Run once more by
+       ``formal/run.py`` with a limit of 2,400 s, the cover task passed in 1,899 s
+       (1,349 CPU seconds), which is still past the limit of ``make formal``. Whether it
+       decides within 1,800 s on an idle machine is not known. The other 18 tasks were
+       not run again. Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
 

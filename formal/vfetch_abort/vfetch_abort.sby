@@ -11,8 +11,11 @@
 # It honours r_ready. The bitmap lookup gets beats of its own line reads only,
 # because the fetch sends every other beat of port 0 to the reorder buffer.
 # Datapath abstraction: the reorder-buffer RAM keeps its read timing but no
-# data, the bitmap occupancy bit and the address generator's request fields are
-# cut to free values, and the fetch runs with 2 outstanding bursts per port.
+# data, the bitmap occupancy bit, the nine decoded bitmap bits with their
+# uncorrectable flags and the address generator's request fields are cut to
+# free values, and the fetch runs with 2 outstanding bursts per port. The
+# decoders of the 32 SECDED lines kept the cover task undecided at step 14
+# after 1,800 s.
 # rob: one reorder buffer at the built size (32 entries, 4-bit IDs, 16
 # outstanding bursts of up to 8 beats), unbounded by k-induction (depth 12).
 # bmp: the bitmap lookup at 4 lines and a 4-entry wait queue (at the built size of
@@ -56,18 +59,18 @@ cover: smtbmc yices
 rob: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv ram_dp_control.sv mvr_vf_rob.sv mvr_vf_rob_abort_formal.sv --top mvr_vf_rob_abort_formal
 rob_slow: read_slang -DSYNTHESIS -G LATENCY=168 -G BOUND=176 mvr_pkg.sv mvr_fifo.sv ram_dp_control.sv mvr_vf_rob.sv mvr_vf_rob_abort_formal.sv --top mvr_vf_rob_abort_formal
 unit: prep -top mvr_vf_rob_abort_formal
-bmp: read_slang -DSYNTHESIS --no-implicit-memories -G LINES=4 -G QUEUE_DEPTH=4 mvr_pkg.sv mvr_fifo.sv mvr_vf_bmp.sv mvr_vf_bmp_abort_formal.sv --top mvr_vf_bmp_abort_formal
+bmp: read_slang -DSYNTHESIS --no-implicit-memories -G LINES=4 -G QUEUE_DEPTH=4 mvr_pkg.sv mvr_fifo.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_bmp_abort_formal.sv --top mvr_vf_bmp_abort_formal
 bmp: prep -top mvr_vf_bmp_abort_formal
-fetch_slow: read_slang -DSYNTHESIS -G UNIT_BOUND=176 -G BOUND=177 mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
-fetch: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
-cover: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
+fetch_slow: read_slang -DSYNTHESIS -G UNIT_BOUND=176 -G BOUND=177 mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
+fetch: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
+cover: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
 top: prep -top mvr_vfetch_abort_formal
 top: flatten
-top: cutpoint w:dut.map_empty w:dut.addr_req
+top: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr
 top: opt_clean
 cover: prep -top mvr_vfetch_abort_formal
 cover: flatten
-cover: cutpoint w:dut.map_empty w:dut.addr_req
+cover: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr
 cover: opt_clean
 
 [files]
@@ -77,6 +80,7 @@ cover: opt_clean
 ram_dp_control.sv
 ../../rtl/mvr_vf_opq.sv
 ../../rtl/mvr_vf_addr.sv
+../../rtl/mvr_secded_enc.sv
 ../../rtl/mvr_vf_bmp.sv
 ../../rtl/mvr_vf_rob.sv
 ../../rtl/mvr_vf_pack.sv

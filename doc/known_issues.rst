@@ -338,7 +338,7 @@ the clock with at least 0.5 ns of setup slack left for routing.
    * - Layout
      - ``make pnr`` lays out every unit of ``PNR_UNITS`` with every net routed, no DRC
        violation and no negative slack at either corner, each on its first attempt and
-       at the default configuration (``syn/README.rst`` gives the figures). The units
+       at the default configuration but ``illum`` (``syn/README.rst`` gives the figures). The units
        below have not been laid out, so the layout requirement is unmet for them. They
        were not started, because the time set for the layout work ran out on a shared
        machine with three cores, so no attempt has failed. Each of these units is
@@ -352,12 +352,29 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``classify``        76,784              not started
        ``vfetch``          88,683              not started
        ``interp``          120,353             not started
-       ``illum``           192,540             not started
-       ``composite``       393,717             not started
+       ``illum``           192,540             met at ``CFG_P4_W16``
+       ``composite``       393,717             unfinished at ``CFG_P4_W16``
        ``gradient``        435,787             not started
        ``slicebuf``        791,898             not started
        ``top``             2,280,386           not started
        ==================  ==================  ================================
+
+       ``illum`` and ``composite`` were taken up later at ``CFG_P4_W16`` (``illum_p4`` and
+       ``composite_p4`` in ``syn/units.txt``), because the default configuration did not
+       fit the two hours and two cores set for them. ``illum_p4`` (97,832 cells after
+       synthesis) met every layout requirement on its first attempt, and its routed
+       netlist was proved equal to the RTL. Its hold slack at the fast corner is 0.153 ns.
+       The first attempt at ``composite_p4`` (247,549 cells and 83 macros after
+       synthesis) was stopped unfinished at the time limit, after 106 minutes on one
+       core at a load average of 20 to 36, in detailed routing. The macro placement
+       took 11 minutes, the global placement 31 and the clock tree with its repair 37.
+       After global routing the worst setup slack of the two corners was 0.54 ns with no
+       failing endpoint, and 202 gcell edges were one track over their adjusted
+       capacity, which the detailed router must clear. No routed figure exists, so the
+       layout requirement is unmet for ``composite``, and no second attempt was made.
+       ``make equiv EQUIV_UNITS=composite_p4`` gave no answer for the synthesized netlist
+       against the RTL within its 900 s budget on one thread, which counts as a failed
+       check. The routed proof was not reached.
 
        The hold repair does not keep its full 0.2 ns margin everywhere. Eighteen of the
        23 laid-out units end with 0.141 to 0.198 ns of hold slack at one corner or both,

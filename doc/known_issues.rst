@@ -353,7 +353,7 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``vfetch``          88,683              not started
        ``interp``          120,353             not started
        ``illum``           192,540             met at ``CFG_P4_W16``
-       ``composite``       393,717             unfinished at ``CFG_P4_W16``
+       ``composite``       393,717             -0.344 ns at ``CFG_P4_W16``
        ``gradient``        435,787             not started
        ``slicebuf``        791,898             not started
        ``top``             2,280,386           not started
@@ -365,16 +365,15 @@ the clock with at least 0.5 ns of setup slack left for routing.
        synthesis) met every layout requirement on its first attempt, and its routed
        netlist was proved equal to the RTL. Its hold slack at the fast corner is 0.153 ns.
        The first attempt at ``composite_p4`` (247,549 cells and 83 macros after
-       synthesis) was stopped unfinished at the time limit, after 106 minutes on one
-       core at a load average of 20 to 36, in detailed routing. The macro placement
-       took 11 minutes, the global placement 31 and the clock tree with its repair 37.
-       After global routing the worst setup slack of the two corners was 0.54 ns with no
-       failing endpoint, and 202 gcell edges were one track over their adjusted
-       capacity, which the detailed router must clear. No routed figure exists, so the
-       layout requirement is unmet for ``composite``, and no second attempt was made.
-       ``make equiv EQUIV_UNITS=composite_p4`` gave no answer for the synthesized netlist
-       against the RTL within its 900 s budget on one thread, which counts as a failed
-       check. The routed proof was not reached.
+       synthesis, 338,621 cells after routing) routed every net with no DRC violation but
+       missed setup at the slow corner by 0.344 ns (``clk_i``). Its other figures are
+       0.124 ns of hold slack at the slow corner, 2.635 ns of setup and 0.074 ns of hold
+       slack at the fast corner. It took 113 minutes on one core at a load average of 20
+       to 36, of which the global placement took 31 and the clock tree with its repair 37.
+       No second attempt was made and the failing paths were not examined, because the
+       time had run out. ``make equiv EQUIV_UNITS=composite_p4`` gave no answer for the
+       synthesized netlist against the RTL within its 900 s budget on one thread, which
+       counts as a failed check, and the routed proof was not reached.
 
        The hold repair does not keep its full 0.2 ns margin everywhere. Eighteen of the
        23 laid-out units end with 0.141 to 0.198 ns of hold slack at one corner or both,

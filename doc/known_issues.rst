@@ -356,9 +356,10 @@ the clock with at least 0.5 ns of setup slack left for routing.
    * - Layout
      - ``make pnr`` lays out every unit of ``PNR_UNITS`` with every net routed, no DRC
        violation and no negative slack at either corner, each on its first attempt and
-       at the default configuration (``syn/README.rst`` gives the figures). The units
-       below have not been laid out, so the layout requirement is unmet for them. All but
-       ``vfetch`` were not started, because the time set for the layout work ran out on a shared
+       at the default configuration, but ``illum`` at ``CFG_P4_W16`` (``syn/README.rst``
+       gives the figures). The units below have not been laid out, or missed, so the
+       layout requirement is unmet for them. Those not started were left because the time
+       set for the layout work ran out on a shared
        machine with three cores, so no attempt has failed. Each of these units is
        past 40,000 cells, so it may be laid out at a reduced configuration or by its
        parts. The cell counts are from ``make synth``, and that of ``top`` from
@@ -369,8 +370,9 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ==================  ==================  ================================
        ``vfetch``          248,863             attempt 1 stopped after the
                                                floorplan, no figure
-       ``illum``           192,540             not started
-       ``composite``       393,717             not started
+       ``illum``           192,540             met at ``CFG_P4_W16``
+       ``composite``       393,717             -0.344 ns at ``CFG_P4_W16``,
+                                               attempt 1
        ``gradient``        435,787             not started
        ``slicebuf``        791,898             not started
        ``top``             2,280,386           not started
@@ -392,12 +394,30 @@ the clock with at least 0.5 ns of setup slack left for routing.
        reports were complete, and ``make equiv`` proved the routed netlist, but this run
        left no merged GDS of the unit.
 
-       The hold repair does not keep its full 0.2 ns margin everywhere. Twenty of the
-       25 laid-out units end with 0.081 to 0.198 ns of hold slack at one corner or both,
+       ``illum`` and ``composite`` were taken up later at ``CFG_P4_W16`` (``illum_p4`` and
+       ``composite_p4`` in ``syn/units.txt``), because the default configuration did not
+       fit the two hours and two cores set for them. ``illum_p4`` (97,832 cells after
+       synthesis) met every layout requirement on its first attempt, and its routed
+       netlist was proved equal to the RTL. Its hold slack at the fast corner is 0.153 ns.
+       The first attempt at ``composite_p4`` (247,549 cells and 83 macros after
+       synthesis, 338,621 cells after routing) routed every net with no DRC violation but
+       missed setup at the slow corner by 0.344 ns (``clk_i``). Its other figures are
+       0.124 ns of hold slack at the slow corner, 2.635 ns of setup and 0.074 ns of hold
+       slack at the fast corner. It took 113 minutes on one core at a load average of 20
+       to 36, of which the global placement took 31 and the clock tree with its repair 37.
+       No second attempt was made and the failing paths were not examined, because the
+       time had run out. ``make equiv EQUIV_UNITS=composite_p4`` gave no answer for the
+       synthesized netlist against the RTL within its 900 s budget on one thread, which
+       counts as a failed check, and the routed proof was not reached.
+
+
+       The hold repair does not keep its full 0.2 ns margin everywhere. Twenty-one of the
+       26 laid-out units end with 0.081 to 0.198 ns of hold slack at one corner or both,
        least ``classify`` (0.081 ns at the fast corner), then ``frontend`` (0.141 ns at
-       the slow corner), ``classify`` at the slow corner (0.170 ns), ``warp`` (0.172 ns
-       at the fast corner), ``interp`` (0.174 ns at the fast corner),
-       ``ram_dp_1024x32`` and ``gradient_lane`` (0.182 ns).
+       the slow corner), ``illum_p4`` (0.153 ns at the fast corner), ``classify`` at the
+       slow corner (0.170 ns), ``warp`` (0.172 ns at the fast corner), ``interp``
+       (0.174 ns at the fast corner), ``ram_dp_1024x32`` and ``gradient_lane``
+       (0.182 ns).
    * - Abort proof of the bitmap lookup
      - At the built size of 32 lines and 32 waiting bricks the ``bmp`` task of
        ``formal/vfetch_abort`` passed its base case, but its induction was still undecided

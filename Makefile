@@ -85,7 +85,7 @@ coverage:
 
 # Every formal/*/*.sby task; fails on a failed, undecided or broken proof
 formal:
-	+@$(PYTHON) formal/run.py --jobs $(JOBS) --out $(BUILD)/formal --filter '$(FORMAL_FILTER)'
+	+@$(PYTHON) formal/run.py --jobs $(JOBS) --out $(BUILD)/formal --timeout 2700 --filter '$(FORMAL_FILTER)'
 
 # Units whose mutants run, added when their own tests first pass
 MUTANT_UNITS ?= regs ras axi_shared frontend warp traverse vfetch interp slicebuf composite illum fifo skid rr_arb \

@@ -201,7 +201,7 @@
     task term_skip();
       int signed m[3][4];
       mvr_ref_desc dense, dense_on, dense_off, opaque, sparse, opaque_off, sparse_off;
-      mvr_ref_desc dense_warm;
+      mvr_ref_desc dense_warm, sparse_warm, opaque_on, sparse_on;
       longint unsigned cycles_on, cycles_off;
       smooth_lut(8'h71, 4095);
       smooth_lut(8'h72, 600);
@@ -241,19 +241,41 @@
       opaque.threshold = 12'd3000;
       sparse = sparse_job(40, 16, 16, FMT_U12, MODE_COMPOSITE, 0, m,
                           '{1, 1, 3, 4, 2, 2, 7, 3, 1, 9, 0, 3}, 8'h72, 0);
-      opaque.term_skip = 1;
-      sparse.term_skip = 1;
+      opaque_on = with_term_skip(opaque, 1);
+      sparse_on = with_term_skip(sparse, 1);
       opaque_off = with_term_skip(opaque, 0);
       sparse_off = with_term_skip(sparse, 0);
-      env.submit(opaque);
-      env.submit(sparse);
+
+      // Size every image to its base plane and load set 0x72 before the pairs
+      // The record's cycle count includes the warp, which takes about 14 times longer on the
+      // default 144 by 144 image of make_job, so both jobs of a pair must warp one size.
+      sparse_warm = with_term_skip(sparse, 0);
+      env.submit(sparse_warm);
+      run_jobs();
+
+      env.submit(opaque_on);
+      env.submit(sparse_on);
       run_jobs();
       env.submit(opaque_off);
       env.submit(sparse_off);
       run_jobs();
-      compare_term_skip("opaque job", opaque, opaque_off);
-      if (!env.loopback && record_of(sparse.job_id).crc != record_of(sparse_off.job_id).crc)
+      compare_term_skip("opaque job", opaque_on, opaque_off);
+      if (!env.loopback && record_of(sparse_on.job_id).crc != record_of(sparse_off.job_id).crc)
         env.fail("sparse job after an opaque one", "crc differs with term_skip");
+
+      // Compare the opaque pair's record cycle counts
+      if (!env.loopback) begin
+        cycles_on = record_of(opaque_on.job_id).cycles;
+        cycles_off = record_of(opaque_off.job_id).cycles;
+        $display("[%s] opaque job: %0d cycles with term_skip, %0d without", env.test_name,
+                 cycles_on, cycles_off);
+        $display("[%s] sparse job: %0d cycles with term_skip, %0d without", env.test_name,
+                 record_of(sparse_on.job_id).cycles, record_of(sparse_off.job_id).cycles);
+        if (cycles_on > cycles_off)
+          env.fail("opaque job", $sformatf(
+                   "%0d cycles with term_skip, more than the %0d without it", cycles_on,
+                   cycles_off));
+      end
     endtask
 
     // Strips that stop early: a dense phantom seen along an axis, where every ray meets every

@@ -28,14 +28,27 @@ Failing tests
        opaque, and whether that happens before their last groups issue depends on timing.
        The test requires a stop in each view, so it fails.
    * - ``top/term_skip``
-     - The dense job passes both checks: 257 brick reads with ``term_skip`` against 260
-       without, in 6,144 record cycles against 6,213 (seed 1). The opaque job reads 192
-       bricks both ways, so its check that ``term_skip`` reads fewer bricks fails. Both
-       images are bit-exact with the model. A probe of the dense job's answers showed its
-       rays turning opaque only in the last of the five brick layers of each strip, with
-       the rays at the volume's edges never opaque, while the walk runs at least a layer
-       ahead of the compositor, because the slice buffer needs the next layer's bricks
-       before it issues the last planes of a layer. The opaque job was not probed.
+     - The dense job passes both checks: 258 brick reads with ``term_skip`` against 260
+       without, in 6,084 record cycles against 6,330. The opaque job passes its cycle check
+       with 5,016 record cycles against 5,059, but it reads 192 bricks both ways, so its
+       check that ``term_skip`` reads fewer bricks fails. All figures are from ``make test``
+       (``FILTER=^top/term_skip/``, seed 1), and every image is bit-exact with the model.
+       A probe of the fetch's questions showed that no brick of the opaque job could be
+       skipped at any point of its walk. A brick column needs about nine neighbouring rays
+       opaque in every one of eight or nine beams. In every answer the fetch got for the
+       first strip, beams 0 to 2 and 18 to 21 and rays 0 to 4 had no opaque ray, beam 8
+       had at most five and beam 12 at most nine scattered ones, and every block's beams
+       include one of these. In the second strip, rays 1, 4, 11 and 14 of its 15 were
+       never opaque. None of the 124 judgements of the job found a column opaque, although
+       96 of them came before their block's bricks were sent. The noise phantom at this
+       view and threshold leaves the fetch nothing to skip, whatever the timing of the
+       walk. A denser phantom or a lower threshold for this job would let the check test
+       the fetch.
+       A probe of the dense job's answers showed its rays turning opaque only in the last
+       of the five brick layers of each strip, with the rays at the volume's edges never
+       opaque, while the walk runs at least a layer ahead of the compositor, because the
+       slice buffer needs the next layer's bricks before it issues the last planes of a
+       layer.
    * - ``top/drop_rows``
      - Group dropping is not built, so the issue stage issues every group of the opaque
        rows. The job with ``term_skip`` takes 21,563 record cycles against 21,483 without
@@ -634,14 +647,32 @@ Weaknesses
   that can hold it, so a brick read twice in one subvolume strip passes when a later one
   (the next strip of the subvolume, or a neighbouring subvolume's apron) also reaches it,
   and it is caught only when a later read of that port then fits no subvolume strip.
-* In ``top/term_skip`` the opaque job with ``term_skip`` takes 27,324 record cycles against
-  5,078 for the same job without it, and the sparse job after it 50,354 against 7,721
-  (seed 1). The test compares the cycles of the dense job only, so it does not fail on
-  this. The pair with ``term_skip`` runs first, while the sparse job's LUT set (0x72) has
-  not been loaded yet, so the pairs do not differ in ``term_skip`` alone. A probe of the
-  brick walk (seed 1) found the opaque job's bricks sent over 9,568 cycles, with none for
-  6,124 cycles between its two strips, against 27,265 record cycles in that run. The cause
-  has not been examined further.
+* The record's cycle count ends when the record is written, so it contains the job's
+  warp and, for a job queued behind another, the wait for that job's warp. Cycle counts of
+  two jobs compare only when their images are the same size. In ``top/term_skip`` the
+  opaque and sparse jobs with ``term_skip`` used to keep the 144 by 144 image that the
+  test's job builder gives, while their copies without it had images of their base
+  plane's size (47 by 22). The opaque job's warp then took 23,926 cycles against 1,723,
+  which made 27,283 record cycles against 5,188, and the sparse job waited for that warp
+  (50,401 against 7,671, seed 1). Swapping the pairs gave 26,858 against 5,602, and
+  loading LUT set 0x72 first gave 26,878 against 4,987, so neither the order nor the LUT
+  load caused the gap. The render itself took 2,605 cycles with ``term_skip`` and 2,711
+  without. These figures come from copies of the test with the pairs swapped or the LUT
+  set loaded first and with probes in the top level, which are not kept. The test now
+  sizes every image of the pairs to its base plane, loads set 0x72 before the pairs and
+  checks the opaque job's cycles (see the failing tests above). The sparse job's cycles
+  are printed (7,435 with ``term_skip`` against 7,652) but not checked, because they
+  contain the wait for the opaque job's warp. The pause of about 6,000 cycles that an
+  earlier probe of the brick walk found lies between the opaque job's last brick and the
+  sparse job's first, while set 0x72 loads (5,146 cycles from the opaque job's last
+  base-plane write to the sparse job's render). The opaque job's two strips end 610
+  cycles apart at the issue stage. The warm-up job now takes the LUT load.
+* The issue stage's refresh questions wait for a cycle in which the fetch asks nothing,
+  and the fetch's rounds leave few such cycles while a job with ``term_skip`` walks. A
+  probe of ``top/term_skip`` (seed 1, before its images were resized) counted, over its
+  three jobs with ``term_skip``, 6,196 cycles in which the issue stage had a question
+  out, and in 3,341 of them a refresh waited for the fetch. Whether this
+  costs the issue stage left-out groups has not been measured.
 * ``top/strip_stop`` counts stopped strips from ``STOP_COUNT`` alone. The search of its
   traffic for a brick that only a stop can leave out is printed and not checked, because
   a strip can stop after its last group was issued or with its later bricks already read.

@@ -241,14 +241,16 @@
       opaque.threshold = 12'd3000;
       sparse = sparse_job(40, 16, 16, FMT_U12, MODE_COMPOSITE, 0, m,
                           '{1, 1, 3, 4, 2, 2, 7, 3, 1, 9, 0, 3}, 8'h72, 0);
+
+      // Copy each job both ways, every copy with an image of its base plane's size
+      // The record's cycle count includes the warp, which takes about 14 times longer on the
+      // 144 by 144 image of make_job, so both jobs of a pair must warp images of one size.
       opaque_on = with_term_skip(opaque, 1);
       sparse_on = with_term_skip(sparse, 1);
       opaque_off = with_term_skip(opaque, 0);
       sparse_off = with_term_skip(sparse, 0);
 
-      // Size every image to its base plane and load set 0x72 before the pairs
-      // The record's cycle count includes the warp, which takes about 14 times longer on the
-      // default 144 by 144 image of make_job, so both jobs of a pair must warp one size.
+      // Load set 0x72 before the pairs
       sparse_warm = with_term_skip(sparse, 0);
       env.submit(sparse_warm);
       run_jobs();

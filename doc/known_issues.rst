@@ -42,8 +42,11 @@ Failing tests
        never opaque. None of the 124 judgements of the job found a column opaque, although
        96 of them came before their block's bricks were sent. The noise phantom at this
        view and threshold leaves the fetch nothing to skip, whatever the timing of the
-       walk. A denser phantom or a lower threshold for this job would let the check test
-       the fetch.
+       walk. In copies of the test with the opaque job's threshold lowered from 3,000 to
+       1,500 and to 600, the job read 180 and 178 bricks against 192, in 4,759 and 4,643
+       record cycles against 5,054 and 5,137, and every check passed (seed 1). The test
+       keeps 3,000 and fails, because a change of its job that makes it pass is not a fix
+       of the design.
        A probe of the dense job's answers showed its rays turning opaque only in the last
        of the five brick layers of each strip, with the rays at the volume's edges never
        opaque, while the walk runs at least a layer ahead of the compositor, because the

@@ -729,7 +729,9 @@ Empty-brick and opacity skipping
      - ``ok_term_skip``
    * - Skipping on takes no more cycles than skipping off on the same jobs
      - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run after a small job has loaded their LUT set),
-       ``top/term_skip`` (the dense job's record cycles, both ways)
+       ``top/term_skip`` (the dense and the opaque job's record cycles, both ways, each
+       pair with images of its base plane's size, because a record's cycles include the
+       warp)
      - ``ok_term_skip``
    * - Skipping a sparse phantom takes fewer cycles and fewer brick reads than not
        skipping, with the same image
@@ -752,9 +754,10 @@ Empty-brick and opacity skipping
        ``dv/tb/bind/mvr_sb_issue_check.sv``, which keeps the words left out in each strip
        and fails the run when a computed centre reads one. The issue stage asserts that
        each flag answer arrives when its question is due and that no group is left out in
-       MIP, MinIP or a subvolume strip. No test runs MIP or MinIP with ``term_skip``,
-       because the random jobs set it only in composite mode, and no unit test
-       exercises the rule.
+       MIP, MinIP or a subvolume strip. ``top/drop_rows``, ``top/drop_edges``,
+       ``top/drop_modes`` (MIP and MinIP with ``term_skip``), ``top/drop_super`` and
+       ``top/drop_abort`` check the rule at the top level (see below). No unit test
+       exercises it.
      - ``ok_term_skip``
    * - Opacity sequence RAM counted and logged as ``ARR_ACCUM``
      - ``top/skip_ecc``

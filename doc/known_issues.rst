@@ -47,11 +47,19 @@ Failing tests
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
    * - ``top/drop_rows``
-     - Group dropping is not built, so the issue stage issues every group of the opaque
-       rows. The job with ``term_skip`` takes 21,563 record cycles against 21,483 without
-       it (seed 1), although the model leaves out 57.9% of its samples for opacity and the
-       test requires a saving of at least a quarter of that share. The images are
-       bit-exact and no strip stops, as the test requires.
+     - With group dropping and the fetch's opacity rounds and hold joined, the job with
+       ``term_skip`` takes 19,678 record cycles against 21,502 without it, a saving of
+       8.5% where the test requires a quarter of the 57.9% of samples that the model leaves
+       out for opacity, that is 14.5% (seed 1, ``make test``). The images are bit-exact and
+       no strip stops. Group dropping alone saved 15.8% on its own branch. The walk's hold
+       causes the loss: while the issue stage passes over groups it takes blocks faster,
+       and the hold keeps the fetch only two blocks ahead of it. In scratch builds the
+       saving was 9.5% with a lead of three blocks, 10.8% with four, and 15.3% with no
+       hold (``LEAD_BLOCKS`` 100), which passes. Without the hold, the dense job of
+       ``top/term_skip`` read 260 bricks both ways, ``top/strip_stop`` read 391 bricks
+       against 323 with it, and ``top/throughput_skip`` read 31,999 against 30,840 in
+       782,879 cycles against 783,538. A hold that yields while the issue stage leaves
+       out groups has not been built or tried.
 
 Targets
 -------

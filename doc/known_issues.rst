@@ -252,9 +252,15 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - By the layout estimate of ``make synth`` every unit but ``mvr_ras`` meets 96 MHz
-       with at least 0.5 ns of setup slack (least ``mvr_gradient`` 0.54 ns, ``mvr_illum``
-       0.54, ``mvr_classify`` 0.55). ``mvr_ras`` registers its events at its inputs and
+     - By the layout estimate of ``make synth`` every unit but ``mvr_ras`` and
+       ``mvr_vfetch`` meets 96 MHz with at least 0.5 ns of setup slack (least
+       ``mvr_gradient`` 0.54 ns, ``mvr_illum`` 0.54, ``mvr_classify`` 0.55). With the
+       bitmap line buffer and its 9,280-bit wait queue, ``mvr_vfetch`` has 248,863 cells
+       and misses the clock by 0.10 ns, on the path from the address stage's request
+       register through the lookup's tag compares and victim choice into the line read
+       address (``make synth SYNTH_FILTER='^vfetch'``). SECDED on the bitmap lines and the
+       opacity query's repeated rounds were added after that run, and the fetch has not
+       been synthesized since. ``mvr_ras`` registers its events at its inputs and
        meets the clock by 0.51 ns (0.46 ns before), and its timing report shows -1.39 ns
        from the delayed stage clear into the saturating counts (-0.54 ns before, from
        ``load_evt_i`` to the error log), both from a ``make synth`` run of that unit alone.

@@ -260,7 +260,10 @@ the clock with at least 0.5 ns of setup slack left for routing.
        register through the lookup's tag compares and victim choice into the line read
        address (``make synth SYNTH_FILTER='^vfetch'``). SECDED on the bitmap lines and the
        opacity query's repeated rounds were added after that run, and the fetch has not
-       been synthesized since. ``mvr_ras`` registers its events at its inputs and
+       been synthesized since. Group dropping in the issue stage (its flag copy and the
+       three-beam look-up in front of the group choice), the flag port's turns in the
+       compositor and the early strip stop's subvolume bounds have not been synthesized
+       either, so their timing is not known. ``mvr_ras`` registers its events at its inputs and
        meets the clock by 0.51 ns (0.46 ns before), and its timing report shows -1.39 ns
        from the delayed stage clear into the saturating counts (-0.54 ns before, from
        ``load_evt_i`` to the error log), both from a ``make synth`` run of that unit alone.

@@ -278,8 +278,8 @@ Findings
    * - R4-16
      - A subvolume strip of a z tile other than the back one never meets the last-plane rule, and a ray leaving its x or y tile is not finished, so such strips stop only when all their rows turn opaque.
      - Minor
-     - Open in the design, since using the tile's own bounds was not built. The weakness is listed in the known issues, and the specification states that a stopped strip still loads and stores all its rows.
-     - ``top/super_stop``: tiled dense jobs at two views with ``term_skip`` against the same jobs without it, bit-exact. It failed in the review's first run because view 0 stopped no strip, which is this limitation. The test now requires a stop over both views together, so view 0 no longer checks the stop. At the stop branch's head the review's run passed, with no stop and 46,495 cycles against 49,684 for view 0, and one stop and 49,201 cycles against 46,060 for view 1 (record cycle counts).
+     - Rules 3 to 5, the floor's settling and the strip-wide test now use the bounds of the strip's own subvolume, which the strip descriptor carries, with exact rounding at inner tile edges. Rays on a subvolume's leading side are still finished only by opacity (R5-2). A stopped strip still loads and stores all its rows.
+     - ``top/super_stop``: tiled dense jobs at two views with ``term_skip`` against the same jobs without it, bit-exact. It requires a stop in each view, and it failed on view 0 until the subvolume bounds were built. On the merged design view 0 stopped 2 strips in 42,644 cycles against 42,670 without ``term_skip``, and view 1 stopped 1 strip in 45,891 cycles against 46,219 (``make test``, seed 1, record cycle counts).
    * - R4-17
      - The draft did not say whether an aborted strip counts in ``STOP_COUNT``, and a test requiring a nonzero count can fail by timing alone.
      - Minor

@@ -482,6 +482,12 @@ Weaknesses
 * ``top/drop_super`` checks tiled jobs with ``term_skip`` bit for bit, but group dropping
   as built leaves out no group of a subvolume strip, so the test checks the early strip
   stop and opacity skipping at the seams and not group dropping.
+* In one ``.ci/run`` Verilator stopped with an internal fault two seconds into the
+  coverage build of ``unit/composite``, so ``make coverage`` failed on that build and on
+  its branch score (90.0% without that testbench). Twelve builds of the same sources
+  afterwards, in the same environment, did not crash, and the cause is not known. The
+  coverage step now keeps such a crash in ``build_crash.log``, reports it and builds the
+  testbench once more. Any other build failure, or a second crash, still fails it.
 * Most of the CPU time of a top-level test goes into the design itself, not the
   testbench. ``top/crop_all`` with the reference model alone (``+loopback``, no job
   reaches the design) took 7.9 CPU seconds, about the cost of a test that stops at once,

@@ -15,8 +15,9 @@ specifies group dropping without building it (R4-11 to R4-18). A fifth review ad
 nine cases (R5-1 to R5-9) against the drafts of three changes made side by side: the
 fetch's repeated opacity rounds with a hold of the walk, the early strip stop judged
 against the subvolume's own bounds, and group dropping as built. Their tests were run on
-each change alone, not on the three joined, and of them only ``top/drop_rows`` was seen
-to fail on the design before the changes. Every finding below is a
+each change alone and then on the three joined, in the CI run of the merged design. Of
+them only ``top/drop_rows`` was seen to fail on the design before the changes, and it
+fails on the joined design too (see the known issues). Every finding below is a
 case that failed on the plan or draft as it stood. Every fix is in the architecture and
 in the interface specification, except in rows marked open, which give the reason. A
 test or run that covers a finding must fail on the unfixed design. For the R4 rows the

@@ -88,16 +88,18 @@ Targets
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - 99.90%
+     - 100.37%
      - Measured by ``make test`` (``top/throughput_skip``). A small job first loads the LUT
        set of the jobs, so that neither pass pays for its load. The test then renders the
        three jobs of ``top/throughput`` on a sphere bitmap with skipping on, and the same
-       jobs with it off, in one run: 6,291,456 sample positions in 787,231 cycles with
-       31,230 brick reads, against 869,652 cycles (90.43%) and 121,184 brick reads without
-       skipping. The test fails if skipping on takes more cycles. Every job is bit-exact
+       jobs with it off, in one run: 6,291,456 sample positions in 783,538 cycles with
+       30,840 brick reads, against 869,662 cycles (90.43%) and 121,184 brick reads without
+       skipping (CI run of the merged design, seed 1). The test fails if skipping on takes
+       more cycles. Every job is bit-exact
        with the model. The sphere's bitmap is not dilated, so the images of the two passes
-       differ. Group dropping left out 119,500 groups of the skipping pass, as reported by
-       the bound check of the issue stage. Before it was built, the skipping pass took
+       differ. On the branch of group dropping alone, the skipping pass took 787,231 cycles
+       and left out 119,500 groups, as reported by the bound check of the issue stage.
+       Before group dropping was built, the skipping pass took
        866,838 cycles (90.72%), and before the LUT set was loaded ahead of both passes,
        876,016 cycles. With nine bitmap rows looked up per block the same jobs took
        1,277,156 cycles (61.58%).
@@ -119,7 +121,7 @@ Targets
        cycles for an error or ``CTRL.abort`` during a supervolume's clear or a partial
        load). The next job is bit-exact in each.
    * - ECC, identical image after every single-bit flip, double-bit flips flagged
-     - 591 of 591 arrays
+     - 640 of 640 arrays
      - Met. ``top/ecc`` reads and corrects a flip in every macro and flop array behind
        the RAM wrappers, and every job keeps its image, CRC and status. Every job's ``corrected`` count equals the corrected reads
        counted at the RAM wrappers. ``top/ecc_double`` flags a double-bit flip in every
@@ -624,9 +626,9 @@ Weaknesses
 * In ``top/super_stop`` (40x38x36 noise phantom in 2x2x2 tiles at MAX_DIM 32, two
   oblique views, each job after its twin without ``term_skip``, all with the LUT set
   loaded) the first view stops 2 of its 12 subvolume strips and the second 1 of 14, and
-  the jobs take 42,635 and 45,854 cycles with ``term_skip`` against 42,670 and 46,237
-  without, all bit-exact (``make test``, seed 1). The stops save 35 and 383 cycles, below
-  1%. How many of the other strips are held back by rays on the leading side of their
+  the jobs take 42,644 and 45,891 cycles with ``term_skip`` against 42,670 and 46,219
+  without, all bit-exact (``make test``, seed 1, CI run of the merged design). The jobs
+  with ``term_skip`` are 26 and 328 cycles faster, below 1%. How many of the other strips are held back by rays on the leading side of their
   subvolume, and how many stop only after their last group was issued, has not been
   measured. The count depends on timing, so a change to the fetch or the issue stage
   can move it.

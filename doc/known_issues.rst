@@ -484,12 +484,14 @@ Weaknesses
 * ``top/drop_super`` checks tiled jobs with ``term_skip`` bit for bit, but group dropping
   as built leaves out no group of a subvolume strip, so the test checks the early strip
   stop and opacity skipping at the seams and not group dropping.
-* In one ``.ci/run`` Verilator stopped with an internal fault two seconds into the
-  coverage build of ``unit/composite``, so ``make coverage`` failed on that build and on
-  its branch score (90.0% without that testbench). Twelve builds of the same sources
-  afterwards, in the same environment, did not crash, and the cause is not known. The
-  coverage step now keeps such a crash in ``build_crash.log``, reports it and builds the
-  testbench once more. Any other build failure, or a second crash, still fails it.
+* Verilator 5.052 stopped with an internal fault two seconds into the coverage build
+  of ``unit/composite`` in two ``.ci/run`` runs, but not when the same command was run
+  alone. With its internal checks shown, it reported a broken link at the testbench's
+  hierarchical reference to the enum item ``LdRow`` of ``mvr_co_load``, and only with
+  ``--assert``, ``--coverage-line`` and ``--coverage-user`` together. The testbench now
+  compares the loader's state with a constant of its own, and the build no longer breaks
+  where it broke before. Other hierarchical references of the unit testbenches were not
+  checked for the same fault.
 * Most of the CPU time of a top-level test goes into the design itself, not the
   testbench. ``top/crop_all`` with the reference model alone (``+loopback``, no job
   reaches the design) took 7.9 CPU seconds, about the cost of a test that stops at once,

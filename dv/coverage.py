@@ -249,19 +249,6 @@ def build(bench, outdir, build_jobs, timeout, tokens, reuse):
     held = tokens.acquire(build_jobs)
     try:
         code, seconds, cpu = build_once(bench, folder, build_jobs, timeout)
-
-        # Build once more after a crash of the compiler itself
-        # Verilator has crashed with an internal fault on a build that passed when run again
-        # with the same sources, so such a crash is kept in its own log, reported, and the
-        # build is repeated once. Any other failure, or a second crash, fails the build.
-        log_text = (folder / "build.log").read_text(errors="replace")
-        if code != 0 and "Verilator internal fault" in log_text:
-            (folder / "build.log").rename(folder / "build_crash.log")
-            log(f"compiler crash building {bench['name']}, see "
-                f"{rel(folder / 'build_crash.log')}; building it once more")
-            code, again, more_cpu = build_once(bench, folder, build_jobs, timeout)
-            seconds += again
-            cpu += more_cpu
     finally:
         tokens.release(held)
     COSTS.add(f"build {bench['name']}", seconds, cpu)

@@ -13,6 +13,11 @@ module tb_composite;
   localparam int Npipe = CFG.npipe;
   localparam int StripW = CFG.strip_w;
   localparam int Groups = StripW / Npipe;
+
+  // Row state of the partial-result loader (LdRow of mvr_co_load)
+  // The value is given here because Verilator's coverage build broke on a hierarchical
+  // reference to the enum item.
+  localparam logic [2:0] LoadRowState = 3'd4;
   localparam int RingRows = 2 * CFG.max_dim;
   localparam int Parts = Groups % 2 == 0 ? 2 : 1;
   localparam int Jobs = 8;
@@ -1286,7 +1291,7 @@ module tb_composite;
         end
       end
       if (dut.drain_read && dut.is_group[0]) drain_overlaps++;
-      if (dut.u_strips.u_load.state_q == dut.u_strips.u_load.LdRow && dut.u_strips.u_load.order_blocked) order_waits++;
+      if (dut.u_strips.u_load.state_q == LoadRowState && dut.u_strips.u_load.order_blocked) order_waits++;
       if (dut.u_strips.load_hold && !dut.u_strips.u_load.issue) drain_holds++;
       if ($countones(dut.buf_valid_q) > buffer_peak) buffer_peak = $countones(dut.buf_valid_q);
       if (dut.push && !dut.push_hit && dut.buf_valid_q == '1 && !dut.retire) begin

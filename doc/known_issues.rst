@@ -154,10 +154,10 @@ Targets
        1.080 cycles per output pixel for a 256x256 image of a 128-cubed job's 188x209
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches, and the test plan's cover points
-     - 96.0% of lines, 92.5% of branches; cover points checked by ``make test``
+     - 96.2% of lines, 92.5% of branches; cover points checked by ``make test``
      - Lines and branches met, measured by ``make coverage`` over the runs of
-       ``dv/coverage_tests.txt`` (five unit tests and eight top-level tests). These runs
-       hit 84 of the 175 cover points of that time (two bitmap points were added since).
+       ``dv/coverage_tests.txt`` (five unit tests and eight top-level tests) in the CI
+       run of the merged design. These runs hit 86 of the 177 cover points.
        The ECC, fatal time-out, error, reject, option, supervolume and abort points need
        tests whose Verilator runs would take the step far past its share of CI
        (``top/errors`` reached the 1,200 s limit), so ``make coverage`` reports the

@@ -304,13 +304,14 @@ of 40 to 65, so the wall time of one whole run at ``JOBS=3`` has not been measur
      - 32 of 32
      -
    * - All RTL
-     - 5,863 of 6,110 (96.0%)
-     - 2,018 of 2,182 (92.5%)
-     - 9 files
+     - 6,311 of 6,561 (96.2%)
+     - 2,120 of 2,292 (92.5%)
+     - 11 files
 
-The listed runs hit 84 of the 175 cover points that existed when they were measured.
-``ecc_corr_bitmap`` and ``ecc_uncorr_bitmap`` were added since, and ``make coverage``
-has not been run again. The others need the ECC, error, reject,
+The unit rows above are from the run before the skipping changes (opacity rounds, group
+dropping, subvolume stop bounds, SECDED on the bitmap lines). The row for all RTL is
+from the CI run of the merged design, in which the listed runs hit 86 of the 177 cover
+points. The others need the ECC, error, reject,
 mode, crop, supervolume and abort tests, whose runs would take the step well past its
 share. ``make coverage`` therefore only reports the points, and ``make test`` checks
 them: a run of the whole test list sums the hits that every top-level test prints and

@@ -212,16 +212,15 @@ Targets
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
 
    * - CI run within half an hour on 8 cores, 100 minutes on 2
-     - 43.1 minutes on 8 cores, about 163 minutes on 2 (estimate)
-     - Not met. ``.ci/run`` on a clean clone of the merged design (before the last
-       test and documentation commits) with an empty HOME took 2,584 s on this 8-core
-       machine, with coverage now one of the six targets of ``make ci``. ``make test``
-       took 2,579 s and 14,152 CPU seconds over its 182 tests (longest
-       ``top/throughput_skip``, 761 s), ``make coverage`` 1,088 s and 2,120 CPU seconds,
-       ``make mutants`` 819 s and 1,152 CPU seconds, and ``make formal`` 1,992 s and
-       1,901 CPU seconds (its ``vfetch_abort:cover`` task alone 1,486 s). A run on 2
-       cores with ``taskset`` was started and stopped unfinished, so the 2-core figure
-       is the CPU sum of about 19,600 seconds over two cores, about 163 minutes. That is
+     - 45.4 minutes on 8 cores, about 176 minutes on 2 (estimate)
+     - Not met. ``.ci/run`` on a clean clone of the merged design with an empty HOME took
+       2,726 s on this 8-core machine. ``make test`` took 2,722 s and 15,796 CPU seconds
+       over its 187 tests (longest ``top/render_warp``, 464 s), ``make coverage`` 2,227
+       CPU seconds, ``make mutants`` 713 s and 1,155 CPU seconds, and ``make formal``
+       1,591 s and 1,914 CPU seconds. The run before the skipping changes took 2,584 s.
+       A run on 2 cores with ``taskset`` was started once and stopped unfinished, so the
+       2-core figure is the CPU sum of about 21,100 seconds over two cores, about
+       176 minutes. That is
        past CI's hard limit of two hours, so CI cannot move to a 2-core machine until
        the top-level tests get cheaper. Most of a top-level test's CPU time goes into
        the design itself (the reference model alone costs about 8 CPU seconds a test),

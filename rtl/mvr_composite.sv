@@ -775,9 +775,7 @@ module mvr_composite #(
     else if (query_both) drop_turn_q <= !drop_turn_q;
   end
 
-  // Register the query with its ring row and its asker
-  // The ring holds a power of two rows, so the sum wraps by itself.
-
+  // Register the query with its asker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       query_valid_q <= 1'b0;
@@ -790,6 +788,8 @@ module mvr_composite #(
     end
   end
 
+  // Register the query's ring row
+  // The ring holds a power of two rows, so the sum wraps by itself.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       query_row_q <= '0;

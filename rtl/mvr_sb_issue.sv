@@ -184,6 +184,7 @@ module mvr_sb_issue #(
   logic                          beam_done;
   logic                          centre_wait;
   logic                          centre_off;
+  logic                          walk_ready;
   logic                          can_skip;
   logic                          skip_beam;
   logic                          step_walk;
@@ -498,11 +499,11 @@ module mvr_sb_issue #(
 
   assign token_phase = desc_valid_i && (strip_told_q || dark_pass) &&
       (tokens_q || !groups_left) && staged_i[desc_i.half];
-  assign can_issue = desc_valid_i && (strip_told_q || dark_pass) && groups_left && !tokens_q &&
-      staged_i[desc_i.half] && (rows_free || dark) && !hazard && !parity_clash && found &&
+  assign walk_ready = desc_valid_i && (strip_told_q || dark_pass) && groups_left && !tokens_q &&
+      staged_i[desc_i.half];
+  assign can_issue = walk_ready && (rows_free || dark) && !hazard && !parity_clash && found &&
       !centre_wait;
-  assign can_skip = desc_valid_i && (strip_told_q || dark_pass) && groups_left && !tokens_q &&
-      staged_i[desc_i.half] && !found;
+  assign can_skip = walk_ready && !found;
 
   // Start back-to-back row passes in rows of opposite parity, because the compositor's two
   // row-parity banks can take only one read and one write a cycle

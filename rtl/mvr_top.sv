@@ -603,9 +603,6 @@ module mvr_top #(
   ecc_event_t                 ecc_opq;
   ecc_event_t                 part_evt;
 
-  // Offer the issue stage's questions only in cycles without a fetch question
-  // The fetch does not yet hold a question that the flag port leaves waiting, so it must
-  // never lose a turn. The port's ready to the fetch is left open until it does.
   mvr_composite #(
       .CFG      (CFG),
       .axi_req_t(axi_req_t),

@@ -226,12 +226,21 @@ module mvr_co_lane #(
     logic unused_part;
     assign unused_part = ^{part_rvalid, part_addr[Parts-1]};
 
-    assign ecc_o[bank] = '{
+    // Register the summed events
+    // The sum of the halves' counts would otherwise leave the compositor unregistered. The
+    // abort waits for the extra cycle, so every event still counts for its job.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ecc_o[bank] <= '0;
+      end else begin
+        ecc_o[bank] <= '{
             corrected: corr[bank],
             uncorrected: uncorr[bank],
             array_id: ARR_ACCUM,
             index: 32'({ecc_addr[bank], bank[0]})
         };
+      end
+    end
   end
 
   assign read_poison_o = |(rvalid & rpoison);

@@ -55,7 +55,8 @@ module mvr_co_strips #(
     output axi_req_t                                        part_req_o,
     input  axi_rsp_t                                        part_rsp_i,
     output mvr_pkg::ecc_event_t                             part_evt_o,
-    output logic                                            abort_done_o
+    output logic                                            abort_done_o,
+    input  logic                                            events_idle_i
 );
 
   import mvr_pkg::*;
@@ -362,7 +363,7 @@ module mvr_co_strips #(
         aborting_q <= 1'b1;
         job_end_q  <= 1'b0;
       end else if (aborting_q) begin
-        if (drain_idle && !drain_busy_q && load_idle) begin
+        if (drain_idle && !drain_busy_q && load_idle && events_idle_i) begin
           aborting_q   <= 1'b0;
           abort_done_o <= 1'b1;
         end

@@ -636,6 +636,21 @@ module mvr_composite #(
     else poison_used_o <= |lane_poison || |read_poison || load_poison;
   end
 
+  // Note bank reads whose error events have not yet left
+  // A read's event leaves RAM_READ_LATENCY + 2 cycles after the read, so an abort ends only
+  // once no read is that recent. Every event then counts for the aborted job.
+  logic bank_read;
+  logic [RAM_READ_LATENCY-1:0] bank_read_q;
+  logic events_idle;
+
+  assign bank_read = read_now || (drain_read && !drain_unwritten);
+  assign events_idle = !bank_read && bank_read_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) bank_read_q <= '0;
+    else bank_read_q <= {bank_read_q[RAM_READ_LATENCY-2:0], bank_read};
+  end
+
   // ---------------------------------------------------------------------
   // Strips and base plane
   // ---------------------------------------------------------------------
@@ -685,7 +700,8 @@ module mvr_composite #(
       .part_req_o       (part_req_o),
       .part_rsp_i       (part_rsp_i),
       .part_evt_o       (part_evt_o),
-      .abort_done_o     (abort_done_o)
+      .abort_done_o     (abort_done_o),
+      .events_idle_i    (events_idle)
   );
 
   // ---------------------------------------------------------------------
@@ -700,6 +716,7 @@ module mvr_composite #(
   logic query_fetch;
   logic query_both;
   logic drop_turn_q;
+  logic [RAM_READ_LATENCY:0] query_fetch_q;
   logic [RAM_READ_LATENCY:0] query_drop_q;
   bp_coord_t query_v;
   logic [STRIP_SEQ_W-1:0] query_seq;
@@ -780,10 +797,12 @@ module mvr_composite #(
     if (!rst_ni) begin
       query_valid_q <= 1'b0;
       query_known_q <= 1'b0;
+      query_fetch_q <= '0;
       query_drop_q  <= '0;
     end else begin
       query_valid_q <= query_fetch || query_drop;
       query_known_q <= in_known_q && !flush && query_seq == in_seq_q;
+      query_fetch_q <= {query_fetch_q[RAM_READ_LATENCY-1:0], query_fetch};
       query_drop_q  <= {query_drop_q[RAM_READ_LATENCY-1:0], query_drop};
     end
   end
@@ -801,8 +820,9 @@ module mvr_composite #(
   end
 
   // Send each answer to the side that asked
-  assign opq_rsp_valid_o  = rsp_valid && !query_drop_q[RAM_READ_LATENCY];
-  assign drop_rsp_valid_o = rsp_valid && query_drop_q[RAM_READ_LATENCY];
+  // The askers' own delay lines drive the valids, which match the flags' answer exactly.
+  assign opq_rsp_valid_o  = query_fetch_q[RAM_READ_LATENCY];
+  assign drop_rsp_valid_o = query_drop_q[RAM_READ_LATENCY];
 
   mvr_co_opaque #(
       .CFG(CFG)
@@ -841,7 +861,7 @@ module mvr_composite #(
 
   logic unused_inputs;
   assign unused_inputs = ^{in_meta_i, query_v, job_i.ring_slot,
-                           load_position[ACC_ROW_W-1:RowW]};
+                           load_position[ACC_ROW_W-1:RowW], rsp_valid};
 
   // ---------------------------------------------------------------------
   // Checks
@@ -858,6 +878,9 @@ module mvr_composite #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid == query_sent_q[RAM_READ_LATENCY])
   else $error("flag answer without its question");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(query_fetch && query_drop))
+  else $error("flag port took both questions in one cycle");
 
   word_t shadow_q[RingRows][Npipe];
   acc_t alpha_shadow_q[RingRows][Groups][Npipe];

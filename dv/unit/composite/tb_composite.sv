@@ -1414,7 +1414,7 @@ module tb_composite;
   int poison_part;
   int poison_addr;
   longint unsigned uncorrected_due[$];
-  bit uncorrected_seen = 1'b0;
+  bit part_uncorrected_seen = 1'b0;
   bit pass_read_seen = 1'b0;
 
   task automatic flip_accumulator(int lane, int bank, int part, int addr, int bitpos);
@@ -1464,7 +1464,7 @@ module tb_composite;
   always @(posedge clk) begin
     if (!rst_n) begin
       uncorrected_due.delete();
-      uncorrected_seen = 1'b0;
+      part_uncorrected_seen = 1'b0;
     end else begin
       logic request;
       logic write;
@@ -1482,7 +1482,7 @@ module tb_composite;
         if (write) begin
           poison_armed = 1'b0;
         end else begin
-          uncorrected_due.push_back(cycle + RAM_READ_LATENCY);
+          uncorrected_due.push_back(cycle + RAM_READ_LATENCY + 1);
           ring_row = 2 * poison_addr + poison_bank;
           if (!poison) begin
             $error("row %0d read before it was written", ring_row);
@@ -1503,7 +1503,6 @@ module tb_composite;
 
       // Check each uncorrectable event against the reads of the poisoned word
       uncorrected = 1'b0;
-      if (part_evt.uncorrected != 0) uncorrected = 1'b1;
       foreach (ecc_acc[index]) begin
         if (ecc_acc[index].uncorrected) begin
           uncorrected = 1'b1;
@@ -1526,12 +1525,12 @@ module tb_composite;
         void'(uncorrected_due.pop_front());
       end
 
-      // The poison flag follows the event by one cycle
-      if (poison_used !== uncorrected_seen) begin
-        $error("poison flag %b, expected %b", poison_used, uncorrected_seen);
+      // Expect the poison flag with an accumulator event and a cycle after a load's
+      if (poison_used !== (uncorrected || part_uncorrected_seen)) begin
+        $error("poison flag %b, expected %b", poison_used, uncorrected || part_uncorrected_seen);
         errors++;
       end
-      uncorrected_seen = uncorrected;
+      part_uncorrected_seen = part_evt.uncorrected != 0;
       pass_read_seen = dut.read_now;
     end
   end

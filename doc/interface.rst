@@ -1888,7 +1888,7 @@ that it holds a value. Registers of one class are named by their role.
      - Entries read only below the reset count ``queue_count_q``
    * -
      - Shear terms, row and first ray of the early strip stop and their delay line
-       (``mvr_composite``: ``fx_here_q``, ``fy_here_q``, ``fx_next_q``, ``fy_next_q``,
+       (``mvr_co_bounds``: ``fx_here_q``, ``fy_here_q``, ``fx_next_q``, ``fy_next_q``,
        ``fx_floor_q``, ``fy_floor_q``, ``v_in_q``, ``u_first_in_q``, ``last_plane_in_q``,
        ``judge_q``)
      - Taken from the entering sample every cycle and read only at a row write, which the

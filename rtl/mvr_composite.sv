@@ -151,188 +151,44 @@ module mvr_composite #(
   // Trailing edges for the early strip stop
   // ---------------------------------------------------------------------
 
-  typedef logic signed [EDGE_W-1:0] edge_t;
+  groups_t asm_groups_q;
+  bp_coord_t write_u_first;
+  logic judge_write;
+  row_t write_row;
+  bp_coord_t judge_v;
+  logic [StripW-1:0] rays_behind;
+  logic signed [EDGE_W-1:0] floor_bound;
+  logic strip_gone;
+  logic [Npipe-1:0] in_take;
 
-  typedef struct packed {
-    bp_coord_t v;
-    logic      row_gone;
-    logic      row_left;
-    logic      strip_gone;
-    edge_t     ray_bound;
-    edge_t     ray_limit;
-    edge_t     floor_bound;
-  } judge_t;
-
-  // Trailing bounds of a strip's subvolume
-  // A position is rounded at the volume's own edges and truncated at inner tile edges.
-  // The plane bound is the first plane past the owned planes.
-  typedef struct packed {
-    edge_t                  x_edge;
-    logic                   x_round;
-    edge_t                  y_edge;
-    logic                   y_round;
-    logic [PLANE_W-1:0]     plane_end;
-  } bounds_t;
-
-  localparam int unsigned BoundsDepth = 8;
-  localparam int unsigned BoundsW = $clog2(BoundsDepth);
-
-  bounds_t bounds_fifo_q[BoundsDepth];
-  logic [STRIP_SEQ_W-1:0] bounds_seq_q[BoundsDepth];
-  logic [BoundsW-1:0] bounds_read_q;
-  logic [BoundsW-1:0] bounds_write_q;
-  logic [BoundsW:0] bounds_count_q;
-  bounds_t bounds_new;
-  bounds_t bounds_whole;
-  bounds_t bounds_head;
-  logic bounds_hit;
-  logic bounds_pop;
-  bounds_t bounds_q;
-  logic [DIM_W:0] x_end;
-  logic [DIM_W:0] y_end;
-  logic [DIM_W:0] z_end;
-
-  pos_t fx_here_q;
-  pos_t fy_here_q;
-  pos_t fx_next_q;
-  pos_t fy_next_q;
-  pos_t fx_floor_q;
-  pos_t fy_floor_q;
-  bp_coord_t v_in_q;
-  bp_coord_t u_first_in_q;
-  logic [PLANE_W-1:0] m_in_q;
-  judge_t judge_q[1:StWrite];
-  pos_t floor_step_x;
-  pos_t floor_step_y;
-  logic sx_neg;
-  logic sy_neg;
-  edge_t nx_edge;
-  edge_t ny_edge;
-  edge_t xh;
-  edge_t yh;
-  edge_t xr;
-  edge_t yr;
-  edge_t xf;
-  edge_t yf;
-  logic past_planes;
-  judge_t judge_in;
-
-  assign sx_neg  = job_i.setup.sx < 0;
-  assign sy_neg  = job_i.setup.sy < 0;
-  assign nx_edge = edge_t'(job_i.setup.px);
-  assign ny_edge = edge_t'(job_i.setup.py);
-
-  // Round to the nearest ray at a volume edge, truncate at an inner tile edge
-  function automatic edge_t to_edge(pos_t position, logic round);
-    return round ? edge_t'(pos_round(position)) : edge_t'(position >>> POS_FRAC);
-  endfunction
-
-  // Find the trailing bounds of a new strip
-  // A plain strip takes the whole volume, whatever its descriptor's subvolume field holds.
-  always_comb begin
-    bounds_whole = '{
-        x_edge: sx_neg ? '0 : nx_edge,
-        x_round: 1'b1,
-        y_edge: sy_neg ? '0 : ny_edge,
-        y_round: 1'b1,
-        plane_end: PLANE_W'(job_i.setup.pz) << job_i.desc.ss_log2
-    };
-    x_end = (DIM_W + 1)'(strip_desc_i.subvol.org_x) + (DIM_W + 1)'(strip_desc_i.subvol.size_x);
-    y_end = (DIM_W + 1)'(strip_desc_i.subvol.org_y) + (DIM_W + 1)'(strip_desc_i.subvol.size_y);
-    z_end = (DIM_W + 1)'(strip_desc_i.subvol.org_z) + (DIM_W + 1)'(strip_desc_i.subvol.size_z);
-    bounds_new = bounds_whole;
-    if (strip_desc_i.partial) begin
-      bounds_new.x_edge  = sx_neg ? edge_t'(strip_desc_i.subvol.org_x) : edge_t'(x_end);
-      bounds_new.x_round = sx_neg ? strip_desc_i.subvol.org_x == '0 :
-          x_end == (DIM_W + 1)'(job_i.setup.px);
-      bounds_new.y_edge  = sy_neg ? edge_t'(strip_desc_i.subvol.org_y) : edge_t'(y_end);
-      bounds_new.y_round = sy_neg ? strip_desc_i.subvol.org_y == '0 :
-          y_end == (DIM_W + 1)'(job_i.setup.py);
-      if (z_end != (DIM_W + 1)'(job_i.setup.pz)) begin
-        bounds_new.plane_end = (PLANE_W'(z_end) << job_i.desc.ss_log2) +
-            (PLANE_W'(1 << job_i.desc.ss_log2) >> 1);
-      end
-    end
+  for (genvar lane = 0; lane < Npipe; lane++) begin : g_take
+    assign in_take[lane] = in_shade_i[lane].take;
   end
 
-  // Queue the bounds of the strips announced, up to the strip entering the lanes
-  assign bounds_head = bounds_fifo_q[bounds_read_q];
-  assign bounds_hit = bounds_count_q != '0 && bounds_seq_q[bounds_read_q] == in_meta_i.strip_seq;
-  assign bounds_pop = in_valid_i && in_meta_i.kind == TOK_STRIP_END && bounds_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bounds_read_q  <= '0;
-      bounds_write_q <= '0;
-      bounds_count_q <= '0;
-    end else if (flush) begin
-      bounds_read_q  <= '0;
-      bounds_write_q <= '0;
-      bounds_count_q <= '0;
-    end else begin
-      if (strip_desc_valid_i && strip_desc_ready_o) bounds_write_q <= bounds_write_q + 1'b1;
-      if (bounds_pop) bounds_read_q <= bounds_read_q + 1'b1;
-      bounds_count_q <= bounds_count_q + (BoundsW + 1)'(strip_desc_valid_i && strip_desc_ready_o) -
-          (BoundsW + 1)'(bounds_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (strip_desc_valid_i && strip_desc_ready_o) begin
-      bounds_fifo_q[bounds_write_q] <= bounds_new;
-      bounds_seq_q[bounds_write_q]  <= strip_desc_i.strip_seq;
-    end
-  end
-
-  // Step the floor back 6 * SS planes from the sample's plane
-  assign floor_step_x = ((job_i.setup.dax <<< 2) + (job_i.setup.dax <<< 1)) <<< job_i.desc.ss_log2;
-  assign floor_step_y = ((job_i.setup.day <<< 2) + (job_i.setup.day <<< 1)) <<< job_i.desc.ss_log2;
-
-  // Take the shear terms of this plane, the next one and the floor, with the strip's bounds
-  // A strip without a descriptor in the queue is judged against the whole volume, which
-  // finishes no ray that its subvolume would not.
-  always_ff @(posedge clk_i) begin
-    fx_here_q    <= in_meta_i.fx_exact;
-    fy_here_q    <= in_meta_i.fy_exact;
-    fx_next_q    <= in_meta_i.fx_exact + job_i.setup.dax;
-    fy_next_q    <= in_meta_i.fy_exact + job_i.setup.day;
-    fx_floor_q   <= in_meta_i.fx_exact - floor_step_x;
-    fy_floor_q   <= in_meta_i.fy_exact - floor_step_y;
-    v_in_q       <= in_meta_i.v;
-    u_first_in_q <= in_meta_i.u0 - bp_coord_t'(32'(in_meta_i.group) * Npipe);
-    m_in_q       <= in_meta_i.m;
-    bounds_q     <= bounds_hit ? bounds_head : bounds_whole;
-  end
-
-  // Round them to rays and rows and compare with the bounds
-  // The next plane judges the rays of the groups that the row's write carries. Other rays
-  // of the row may still get a sample of this plane from a later pass, as when a bubble
-  // splits a pass, so they are judged on this plane and never by the last-plane rule.
-  always_comb begin
-    xh = to_edge(fx_here_q, bounds_q.x_round);
-    yh = to_edge(fy_here_q, bounds_q.y_round);
-    xr = to_edge(fx_next_q, bounds_q.x_round);
-    yr = to_edge(fy_next_q, bounds_q.y_round);
-    xf = to_edge(fx_floor_q, bounds_q.x_round);
-    yf = to_edge(fy_floor_q, bounds_q.y_round);
-    past_planes = (PLANE_W + 1)'(m_in_q) + 1'b1 >= (PLANE_W + 1)'(bounds_q.plane_end);
-    judge_in.v = v_in_q;
-    judge_in.row_gone = past_planes ||
-        (sy_neg ? edge_t'(v_in_q) + yr < bounds_q.y_edge : edge_t'(v_in_q) + yr >= bounds_q.y_edge);
-    judge_in.row_left = sy_neg ? edge_t'(v_in_q) + yh < bounds_q.y_edge :
-        edge_t'(v_in_q) + yh >= bounds_q.y_edge;
-    judge_in.strip_gone = sx_neg ?
-        edge_t'(u_first_in_q) + edge_t'(StripW - 1) + xf < bounds_q.x_edge :
-        edge_t'(u_first_in_q) + xf >= bounds_q.x_edge;
-    judge_in.ray_bound = bounds_q.x_edge - xr;
-    judge_in.ray_limit = bounds_q.x_edge - xh;
-    judge_in.floor_bound = bounds_q.y_edge - yf;
-  end
-
-  always_ff @(posedge clk_i) begin
-    judge_q[1] <= judge_in;
-    for (int unsigned stage = 2; stage <= StWrite; stage++) judge_q[stage] <= judge_q[stage-1];
-  end
+  mvr_co_bounds #(
+      .CFG        (CFG),
+      .STAGE_WRITE(StWrite)
+  ) u_bounds (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .job_i          (job_i),
+      .desc_valid_i   (strip_desc_valid_i),
+      .desc_ready_i   (strip_desc_ready_o),
+      .desc_i         (strip_desc_i),
+      .in_valid_i     (in_valid_i),
+      .in_meta_i      (in_meta_i),
+      .in_take_i      (in_take),
+      .judge_i        (judge_write),
+      .judge_row_i    (write_row),
+      .judge_seq_i    (ctl_q[StWrite].seq),
+      .judge_groups_i (asm_groups_q),
+      .judge_u_first_i(write_u_first),
+      .judge_v_o      (judge_v),
+      .rays_behind_o  (rays_behind),
+      .floor_bound_o  (floor_bound),
+      .strip_gone_o   (strip_gone)
+  );
 
   // ---------------------------------------------------------------------
   // Fresh bits, write buffer and bank use
@@ -344,10 +200,8 @@ module mvr_composite #(
   word_t asm_q[Npipe];
   row_t asm_row_q;
   logic asm_valid_q;
-  groups_t asm_groups_q;
 
   logic write_valid;
-  row_t write_row;
   logic read_now;
   row_t read_row;
   logic direct;
@@ -370,12 +224,7 @@ module mvr_composite #(
   logic row_freed;
   row_t freed_row;
   logic opaque_write;
-  logic judge_write;
   logic row_settled;
-  logic [StripW-1:0] rays_behind;
-  logic signed [EDGE_W-1:0] ray_offset;
-  logic signed [EDGE_W-1:0] ray_margin;
-  bp_coord_t write_u_first;
   logic load_valid;
   logic [ACC_ROW_W-1:0] load_position;
   logic [StripW*64-1:0] load_pixels;
@@ -708,23 +557,11 @@ module mvr_composite #(
   // Opaque flags
   // ---------------------------------------------------------------------
 
-  logic query_valid_q;
-  logic query_known_q;
-  row_t query_row_q;
-  logic [STRIP_SEQ_W-1:0] query_seq_q;
-  logic query_drop;
-  logic query_fetch;
-  logic query_both;
-  logic drop_turn_q;
-  logic [RAM_READ_LATENCY:0] query_fetch_q;
-  logic [RAM_READ_LATENCY:0] query_drop_q;
-  bp_coord_t query_v;
+  logic query_valid;
+  logic query_known;
+  row_t query_row;
   logic [STRIP_SEQ_W-1:0] query_seq;
   logic rsp_valid;
-  logic in_known_q;
-  logic [STRIP_SEQ_W-1:0] in_seq_q;
-  row_t in_base_q;
-  row_t in_base;
 
   // Number the row's rays across the strip
   always_comb begin
@@ -737,92 +574,35 @@ module mvr_composite #(
 
   assign opaque_write = write_valid && job_i.desc.mode == MODE_COMPOSITE && rays_opaque != '0;
   assign judge_write = write_valid && job_i.desc.mode == MODE_COMPOSITE;
-
-  // Find the rays of the written row behind the trailing edge
-  assign ray_offset = judge_q[StWrite].ray_bound - edge_t'(write_u_first);
-  assign ray_margin = judge_q[StWrite].ray_limit - edge_t'(write_u_first);
-
-  always_comb begin
-    for (int unsigned ray = 0; ray < StripW; ray++) begin
-      if (asm_groups_q[ray/Npipe]) begin
-        rays_behind[ray] = judge_q[StWrite].row_gone ||
-            (sx_neg ? edge_t'(ray) < ray_offset : edge_t'(ray) >= ray_offset);
-      end else begin
-        rays_behind[ray] = judge_q[StWrite].row_left ||
-            (sx_neg ? edge_t'(ray) < ray_margin : edge_t'(ray) >= ray_margin);
-      end
-    end
-  end
-
   assign row_settled = (rays_opaque | rays_behind) == '1;
   assign write_u_first = ctl_q[StWrite].u0 - bp_coord_t'(32'(ctl_q[StWrite].group) * Npipe);
 
-  // Note the ring row of beam 0 of the strip entering
-  // The fetch names a row by its strip and beam, and only the strip now arriving can be
-  // translated. A query for any other strip answers not opaque.
-  assign in_base = row_t'(in_meta_i.acc_row) - row_t'(in_meta_i.v);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_known_q <= 1'b0;
-      in_seq_q   <= '0;
-      in_base_q  <= '0;
-    end else if (flush) begin
-      in_known_q <= 1'b0;
-    end else if (in_valid_i && in_meta_i.kind == TOK_GROUP) begin
-      in_known_q <= 1'b1;
-      in_seq_q   <= in_meta_i.strip_seq;
-      in_base_q  <= in_base;
-    end
-  end
-
-  // Take the fetch's and the issue stage's questions in turn when both ask
-  // A refresh of a beam the issue stage already holds waits for a cycle without a fetch
-  // question.
-  assign query_both = opq_query_valid_i && drop_query_valid_i && !drop_query_refresh_i;
-  assign opq_query_ready_o = !(query_both && drop_turn_q);
-  assign drop_query_ready_o = !opq_query_valid_i || (query_both && drop_turn_q);
-  assign query_fetch = opq_query_valid_i && opq_query_ready_o;
-  assign query_drop = drop_query_valid_i && drop_query_ready_o;
-  assign query_v = query_fetch ? opq_query_v_i : drop_query_v_i;
-  assign query_seq = query_fetch ? opq_query_seq_i : drop_query_seq_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) drop_turn_q <= 1'b0;
-    else if (query_both) drop_turn_q <= !drop_turn_q;
-  end
-
-  // Register the query with its asker
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      query_valid_q <= 1'b0;
-      query_known_q <= 1'b0;
-      query_fetch_q <= '0;
-      query_drop_q  <= '0;
-    end else begin
-      query_valid_q <= query_fetch || query_drop;
-      query_known_q <= in_known_q && !flush && query_seq == in_seq_q;
-      query_fetch_q <= {query_fetch_q[RAM_READ_LATENCY-1:0], query_fetch};
-      query_drop_q  <= {query_drop_q[RAM_READ_LATENCY-1:0], query_drop};
-    end
-  end
-
-  // Register the query's ring row
-  // The ring holds a power of two rows, so the sum wraps by itself.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      query_row_q <= '0;
-      query_seq_q <= '0;
-    end else begin
-      query_row_q <= in_base_q + row_t'(query_v);
-      query_seq_q <= query_seq;
-    end
-  end
-
-  // Send each answer to the side that asked
-  // The askers' own delay lines drive the valids, which match the flags' answer exactly.
-  assign opq_rsp_valid_o  = query_fetch_q[RAM_READ_LATENCY];
-  assign drop_rsp_valid_o = query_drop_q[RAM_READ_LATENCY];
+  // Take the fetch's and the issue stage's questions
+  mvr_co_flag_port #(
+      .CFG(CFG)
+  ) u_flag_port (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .in_valid_i       (in_valid_i),
+      .in_meta_i        (in_meta_i),
+      .fetch_valid_i    (opq_query_valid_i),
+      .fetch_ready_o    (opq_query_ready_o),
+      .fetch_v_i        (opq_query_v_i),
+      .fetch_seq_i      (opq_query_seq_i),
+      .fetch_rsp_valid_o(opq_rsp_valid_o),
+      .drop_valid_i     (drop_query_valid_i),
+      .drop_refresh_i   (drop_query_refresh_i),
+      .drop_v_i         (drop_query_v_i),
+      .drop_seq_i       (drop_query_seq_i),
+      .drop_ready_o     (drop_query_ready_o),
+      .drop_rsp_valid_o (drop_rsp_valid_o),
+      .query_valid_o    (query_valid),
+      .query_known_o    (query_known),
+      .query_row_o      (query_row),
+      .query_seq_o      (query_seq),
+      .rsp_valid_i      (rsp_valid)
+  );
 
   mvr_co_opaque #(
       .CFG(CFG)
@@ -837,21 +617,21 @@ module mvr_composite #(
       .strip_end_seq_i(ctl_q[StWrite].seq),
       .judge_i      (judge_write),
       .judge_seq_i  (ctl_q[StWrite].seq),
-      .judge_v_i    (judge_q[StWrite].v),
+      .judge_v_i    (judge_v),
       .judge_settled_i(row_settled),
-      .judge_floor_i(judge_q[StWrite].floor_bound),
-      .judge_gone_i (judge_q[StWrite].strip_gone),
-      .trail_high_i (!sy_neg),
+      .judge_floor_i(floor_bound),
+      .judge_gone_i (strip_gone),
+      .trail_high_i (job_i.setup.sy >= 0),
       .set_i        (opaque_write),
       .set_row_i    (write_row),
       .set_seq_i    (ctl_q[StWrite].seq),
       .set_rays_i   (rays_opaque),
       .clear_i      (row_freed),
       .clear_row_i  (freed_row),
-      .query_valid_i   (query_valid_q),
-      .query_known_i   (query_known_q),
-      .query_row_i     (query_row_q),
-      .query_seq_i     (query_seq_q),
+      .query_valid_i   (query_valid),
+      .query_known_i   (query_known),
+      .query_row_i     (query_row),
+      .query_seq_i     (query_seq),
       .rsp_valid_o     (rsp_valid),
       .rsp_rays_o      (opq_rsp_rays_o),
       .strip_done_o    (opq_strip_done_o),
@@ -860,28 +640,13 @@ module mvr_composite #(
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{in_meta_i, query_v, job_i.ring_slot,
-                           load_position[ACC_ROW_W-1:RowW], rsp_valid};
+  assign unused_inputs = ^{in_meta_i, job_i.ring_slot, load_position[ACC_ROW_W-1:RowW]};
 
   // ---------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Check that each answer comes back with its asker
-  logic [RAM_READ_LATENCY:0] query_sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) query_sent_q <= '0;
-    else query_sent_q <= {query_sent_q[RAM_READ_LATENCY-1:0], query_fetch || query_drop};
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid == query_sent_q[RAM_READ_LATENCY])
-  else $error("flag answer without its question");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(query_fetch && query_drop))
-  else $error("flag port took both questions in one cycle");
-
   word_t shadow_q[RingRows][Npipe];
   acc_t alpha_shadow_q[RingRows][Groups][Npipe];
   logic [3*ACC_W-1:0] color_shadow_q[RingRows][Groups][Npipe];
@@ -1140,109 +905,6 @@ module mvr_composite #(
   initial begin
     assert (StripW % Npipe == 0 && Groups <= 16 && RingRows == (1 << RowW))
     else $fatal(1, "unsupported strip width, lane count or ring size");
-  end
-
-  // Check every taken sample against its strip's trailing bounds
-  bounds_t bounds_in;
-  assign bounds_in = bounds_hit ? bounds_head : bounds_whole;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && !flush && in_valid_i && in_meta_i.kind == TOK_GROUP) begin
-      for (int unsigned lane = 0; lane < Npipe; lane++) begin
-        edge_t ray;
-        edge_t x_cell;
-        edge_t y_cell;
-        ray    = edge_t'(in_meta_i.u0) + edge_t'(lane);
-        x_cell = ray + to_edge(in_meta_i.fx_exact, bounds_in.x_round);
-        y_cell = edge_t'(in_meta_i.v) + to_edge(in_meta_i.fy_exact, bounds_in.y_round);
-        if (in_shade_i[lane].take &&
-            ((sx_neg ? x_cell < bounds_in.x_edge : x_cell >= bounds_in.x_edge) ||
-             (sy_neg ? y_cell < bounds_in.y_edge : y_cell >= bounds_in.y_edge) ||
-             (PLANE_W + 1)'(in_meta_i.m) >= (PLANE_W + 1)'(bounds_in.plane_end))) begin
-          $error("sample of ray (%0d, %0d) on plane %0d taken past its strip's bounds", ray,
-                 in_meta_i.v, in_meta_i.m);
-        end
-      end
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   strip_desc_valid_i && strip_desc_ready_o |->
-                   bounds_count_q < (BoundsW + 1)'(BoundsDepth) || bounds_pop)
-  else $error("strip bounds queue overflow");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   strip_desc_valid_i && strip_desc_i.partial |->
-                   strip_desc_i.subvol.size_x != '0 && strip_desc_i.subvol.size_y != '0 &&
-                   strip_desc_i.subvol.size_z != '0 && x_end <= (DIM_W + 1)'(job_i.setup.px) &&
-                   y_end <= (DIM_W + 1)'(job_i.setup.py) && z_end <= (DIM_W + 1)'(job_i.setup.pz))
-  else $error("partial strip descriptor with a subvolume outside the volume");
-
-  // Check that no ray, row or strip found finished by the bounds takes a later sample
-  logic [StripW-1:0] finished_rays_q[RingRows];
-  logic [STRIP_SEQ_W-1:0] finished_seq_q[RingRows];
-  logic [RingRows-1:0] finished_known_q;
-  logic gone_known_q;
-  logic [STRIP_SEQ_W-1:0] gone_seq_q;
-  logic floor_edge_known_q;
-  logic [STRIP_SEQ_W-1:0] floor_edge_seq_q;
-  edge_t floor_edge_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      finished_known_q   <= '0;
-      gone_known_q       <= 1'b0;
-      floor_edge_known_q <= 1'b0;
-    end else if (flush) begin
-      finished_known_q   <= '0;
-      gone_known_q       <= 1'b0;
-      floor_edge_known_q <= 1'b0;
-    end else if (judge_write) begin
-      finished_known_q[write_row] <= 1'b1;
-      finished_seq_q[write_row]   <= ctl_q[StWrite].seq;
-      finished_rays_q[write_row]  <= rays_behind |
-          (finished_known_q[write_row] && finished_seq_q[write_row] == ctl_q[StWrite].seq ?
-           finished_rays_q[write_row] : '0);
-      if (judge_q[StWrite].strip_gone) begin
-        gone_known_q <= 1'b1;
-        gone_seq_q   <= ctl_q[StWrite].seq;
-      end
-      if (!floor_edge_known_q || floor_edge_seq_q != ctl_q[StWrite].seq ||
-          (sy_neg ? judge_q[StWrite].floor_bound > floor_edge_q :
-           judge_q[StWrite].floor_bound < floor_edge_q)) begin
-        floor_edge_q <= judge_q[StWrite].floor_bound;
-      end
-      floor_edge_known_q <= 1'b1;
-      floor_edge_seq_q   <= ctl_q[StWrite].seq;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && !flush && in_valid_i && in_meta_i.kind == TOK_GROUP) begin
-      for (int unsigned lane = 0; lane < Npipe; lane++) begin
-        logic [$clog2(StripW)-1:0] ray;
-        row_t row;
-        ray = $clog2(StripW)'(32'(in_meta_i.group) * Npipe + lane);
-        row = row_t'(in_meta_i.acc_row);
-        if (in_shade_i[lane].take) begin
-          if (finished_known_q[row] && finished_seq_q[row] == in_meta_i.strip_seq &&
-              finished_rays_q[row][ray]) begin
-            $error("ray %0d of row %0d takes a sample on plane %0d after the bounds finished it",
-                   in_meta_i.u0 + bp_coord_t'(lane), in_meta_i.v, in_meta_i.m);
-          end
-          if (gone_known_q && gone_seq_q == in_meta_i.strip_seq) begin
-            $error("strip %0d takes a sample on plane %0d after no ray was left in its bounds",
-                   in_meta_i.strip_seq, in_meta_i.m);
-          end
-          if (floor_edge_known_q && floor_edge_seq_q == in_meta_i.strip_seq &&
-              (sy_neg ? edge_t'(in_meta_i.v) < floor_edge_q :
-               edge_t'(in_meta_i.v) >= floor_edge_q)) begin
-            $error("row %0d takes a sample on plane %0d behind its strip's floor", in_meta_i.v,
-                   in_meta_i.m);
-          end
-        end
-      end
-    end
   end
 
   // Check the plane floor of the early strip stop: no group of a strip may come back to

@@ -12,4 +12,6 @@ rtl/mvr_co_strips.sv
 rtl/mvr_co_clear.sv
 rtl/mvr_co_drain.sv
 rtl/mvr_co_load.sv
+rtl/mvr_co_bounds.sv
+rtl/mvr_co_flag_port.sv
 rtl/mvr_composite.sv

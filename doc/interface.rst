@@ -1912,10 +1912,11 @@ that it holds a value. Registers of one class are named by their role.
        ``beat_index_q``, ``row_q``, ``sign_data_q``)
      - Read only under the reset ``beat_valid_q``, ``row_full_q`` and ``sign_valid_q``
    * -
-     - Row pixels, row address and the write channel payload (``mvr_co_drain``:
-       ``pixels_q``, ``row_addr_q``, ``aw_addr_q``, ``aw_len_q``, ``w_data_q``)
-     - Loaded when a row is taken, and sent only under the reset ``aw_valid_q`` and
-       ``w_valid_q``
+     - Row pixels, first ray, row address and the write channel payload
+       (``mvr_co_drain``: ``pixels_q``, ``row_u0_q``, ``row_addr_q``, ``aw_addr_q``,
+       ``aw_len_q``, ``w_data_q``)
+     - Loaded when a row is taken or a cycle later, and sent only under the reset
+       ``aw_valid_q`` and ``w_valid_q``
    * -
      - Hash term (``mvr_co_bhash``: ``sum_term_q``)
      - Added only under the reset ``sum_ready_q``

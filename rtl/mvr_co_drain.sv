@@ -52,6 +52,8 @@ module mvr_co_drain #(
   logic [BeatW-1:0] beat_q;
   logic [BeatW-1:0] left_q;
   axi_addr_t line_q;
+  bp_coord_t row_u0_q;
+  logic taken_q;
   axi_addr_t row_addr_q;
   axi_addr_t beat_addr;
   logic [PendW-1:0] pending_q;
@@ -98,10 +100,22 @@ module mvr_co_drain #(
 
   // Clip the row to the base-plane width
   always_comb begin
-    cols_wide = {1'b0, width_q} - {1'b0, row_u0_i};
+    cols_wide = {1'b0, width_q} - {1'b0, row_u0_q};
     if (cols_wide >= (BP_COORD_W + 1)'(StripW)) cols = PixW'(StripW);
     else cols = PixW'(cols_wide);
     line = row_first_i ? base_q : line_next_q;
+  end
+
+  // Size the row and find its address a cycle after it is taken
+  // The abort reaches the row's select, so the sums start from the taken row's registers
+  // instead. They are first read in the burst state, two cycles after the take.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) taken_q <= 1'b0;
+    else taken_q <= row_valid_i && row_ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (taken_q) row_addr_q <= line_q + AXI_ADDR_W'({row_u0_q, 3'b000});
   end
 
   assign beats = pixels_q;
@@ -173,13 +187,15 @@ module mvr_co_drain #(
       if (w_valid_q && bp_rsp_i.w_ready) w_valid_q <= 1'b0;
 
       if (row_valid_i && row_ready_o) begin
-        full_q     <= 1'b1;
-        pixels_q   <= row_pixels_i;
-        cols_q     <= cols;
-        beats_q    <= BeatW'((32'(cols) + 1) >> 1);
-        beat_q     <= '0;
-        line_q     <= line;
-        row_addr_q <= line + AXI_ADDR_W'({row_u0_i, 3'b000});
+        full_q   <= 1'b1;
+        pixels_q <= row_pixels_i;
+        beat_q   <= '0;
+        line_q   <= line;
+        row_u0_q <= row_u0_i;
+      end
+      if (taken_q) begin
+        cols_q  <= cols;
+        beats_q <= BeatW'((32'(cols) + 1) >> 1);
       end
 
       case (state_q)
@@ -271,6 +287,9 @@ module mvr_co_drain #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> row_ready_o)
   else $error("row offered while the writer is busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q |-> state_q == StIdle)
+  else $error("row sums not ready before the burst state");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> row_u0_i < bp_width_i)
   else $error("row starts past the base-plane width");

@@ -262,9 +262,9 @@ the clock with at least 0.5 ns of setup slack left for routing.
        address (``make synth SYNTH_FILTER='^vfetch'``). SECDED on the bitmap lines and the
        opacity query's repeated rounds were added after that run, and the fetch has not
        been synthesized since. Group dropping in the issue stage (its flag copy and the
-       three-beam look-up in front of the group choice), the flag port's turns in the
-       compositor and the early strip stop's subvolume bounds have not been synthesized
-       either, so their timing is not known. ``mvr_ras`` registers its events at its inputs and
+       three-beam look-up in front of the group choice) has not been synthesized either,
+       so its timing is not known. The flag port's turns and the early strip stop's
+       subvolume bounds were synthesized only in ``composite_p4`` (see below). ``mvr_ras`` registers its events at its inputs and
        meets the clock by 0.51 ns (0.46 ns before), and its timing report shows -1.39 ns
        from the delayed stage clear into the saturating counts (-0.54 ns before, from
        ``load_evt_i`` to the error log), both from a ``make synth`` run of that unit alone.
@@ -437,7 +437,10 @@ the clock with at least 0.5 ns of setup slack left for routing.
        No second attempt was made and the failing paths were not examined, because the
        time had run out. ``make equiv EQUIV_UNITS=composite_p4`` gave no answer for the
        synthesized netlist against the RTL within its 900 s budget on one thread, which
-       counts as a failed check, and the routed proof was not reached.
+       counts as a failed check, and the routed proof was not reached. The unit's worst
+       paths by synthesis alone, before and after the base-plane writer's row sums were
+       moved a cycle later, are given in ``syn/README.rst``. No layout was run after that
+       change.
 
 
        The hold repair does not keep its full 0.2 ns margin everywhere. Twenty-one of the
@@ -737,6 +740,19 @@ Weaknesses
 * The compositor's unit test reads internal signal names of the accumulator banks in
   ``mvr_co_lane``, of the strip queue in ``mvr_co_strips`` and of the loader, so a
   restructuring of these can break it without a change in behaviour.
+* Some of the compositor's outputs are driven by logic behind registers, not by a
+  register. The readies (``strip_desc_ready_o``, ``opq_query_ready_o``,
+  ``drop_query_ready_o`` and the R channel's ready in ``part_req_o``) are formed in the
+  cycle of their handshake. The flag port's two follow the askers' valids, and the
+  others follow the abort input and the loader's state. The flag answer's rays (``opq_rsp_rays_o``) pass the
+  forwarding select behind the flag RAM's output register, and a register there would
+  add a cycle to every answer. ``rows_ready_o`` picks the loaded or the drained row
+  count by the job's supervolume bit. Every other output, the summed accumulator error
+  events among them, leaves a register.
+* An abort ends only once no accumulator bank read is recent enough to have an error
+  event on its way out, which can add up to two cycles to the abort. No test reads a
+  word with a flipped bit in the cycles just before an abort, so that wait is not
+  exercised.
 * The double-bit flips of ``top/ecc_double`` find a read to act on only with a random
   wait of each RAM. With waits of up to 400 reads, the merged design left the slice
   buffer's case with ``abort_ecc`` on without a flip. The waits are now at most 24 reads,

@@ -368,15 +368,17 @@ the clock with at least 0.5 ns of setup slack left for routing.
        with ``map_base``. Units were not synthesized one by one after these changes except
        ``ras`` and ``warp``.
    * - Gradient sample stores
-     - 1.61 Mbit in dual-port macros at the default configuration, about 2.7 times the
-       architecture's plane and beam buffers. A word holds a 27-bit tag and ten lanes of
-       four flags and a 24-bit fine sample (307 bits, 317 with SECDED). ``make synth``
-       of ``mvr_gradient`` maps the 16 block banks (64 words) to ten 64x32 macros each
-       and the 8 layer banks (528 words) to ten 1024x32 macros each, 240 macros of
+     - 1.44 Mbit in dual-port macros at the default configuration, about 2.4 times the
+       architecture's plane and beam buffers. A word holds eight inner lanes of four flags
+       and a 24-bit fine sample, and two edge lanes of an exists flag and a fine sample
+       (274 bits, 284 with SECDED). ``make synth`` of ``mvr_gradient`` maps the 16 block
+       banks (64 words) to nine 64x32 macros each and the 8 layer banks (528 words) to
+       nine 1024x32 macros each, 216 macros of 26.6 mm² (30.9 mm² with halos). The words
+       used to hold a 27-bit tag for a simulation check and every flag of the edge lanes
+       (307 bits, 317 with SECDED), which took ten macros per bank, 240 macros of
        29.6 mm² (34.4 mm² with halos). With 16-bit samples they took 192 macros of
-       23.6 mm² (27.5 mm² with halos), so the eight fraction bits cost 48 macros and
-       5.9 mm². The whole-design figures above predate this change. The tag is read
-       only by a simulation check, yet it is stored in every word.
+       23.6 mm² (27.5 mm² with halos). The whole-design figures above predate these
+       changes.
    * - Warp tile cache and LUT DMA buffer
      - The tile cache holds two tiles in 16 single-port 256x48 macros (1.13 mm² of
        macros, against 0.57 mm² for one tile), so that fills overlap resampling. The LUT
@@ -402,7 +404,7 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``illum``           192,540             met at ``CFG_P4_W16``
        ``composite``       393,717             -0.344 ns at ``CFG_P4_W16``,
                                                attempt 1
-       ``gradient``        435,787             not started
+       ``gradient``        418,397             not started
        ``slicebuf``        791,898             not started
        ``top``             2,280,386           not started
        ==================  ==================  ================================

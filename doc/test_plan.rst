@@ -176,9 +176,9 @@ needs next to it:
      - Line reads and bursts in flight with their issue cycle. The drain bounds of the
        bitmap lookup and the whole fetch, and each unit's address wait during an abort.
 
-The unit tests of ``fifo``, ``rr_arb``, ``axi_shared``, ``frontend``, ``rob`` and
-``vfetch`` load the binds of the blocks they hold, and ``dv/tb/tb.f`` loads all of them,
-so every top-level test runs them. A drain bound holds in the proofs for a memory that
+The unit tests of ``fifo``, ``rr_arb``, ``axi_shared``, ``frontend``, ``rob``,
+``vfetch`` and ``gradient`` load the binds of the blocks they hold, and ``dv/tb/tb.f``
+loads all of them, so every top-level test runs them. A drain bound holds in the proofs for a memory that
 takes an address within a few cycles (6 for a unit, 3 for the fetch) and ends every
 burst within 12 cycles of its address, or within 168 for the longer bounds. The binds
 check a bound only in an abort where the testbench memory kept that pace, and each run
@@ -620,7 +620,10 @@ Traversal, view setup and sampling
    * - Gradients of fine samples, magnitude of the rounded components and GM index,
        cube-map index of the Q.8 components
      - ``unit/gradient`` (neighbours a few fraction steps apart in the lane check), every top-level job, ``top/accuracy`` and ``top/model_accuracy``
-       (the sphere's flat core lit by its small gradient)
+       (the sphere's flat core lit by its small gradient). In every run that holds the
+       unit, ``dv/tb/bind/mvr_gr_store_check.sv`` keeps the plane and beam of each
+       gradient-store word as the stores are written and fails the run when a read that
+       is not poisoned finds a word of another sample.
      -
    * - Bilinear reflectance from the cube map, lighting with saturation
      - ``unit/illum``, ``unit/classify``

@@ -58,9 +58,13 @@ module mvr_gradient #(
     bp_coord_t          v;
   } tag_t;
 
+  // Stored word
+  // The edge lanes feed only the x neighbours of the inner lanes, so they keep their exists
+  // flag and fine sample. Their other flags are never read.
   typedef struct packed {
-    tag_t                     tag;
-    lane_sample_t [LANES-1:0] lanes;
+    gr_neighbour_t            high;
+    lane_sample_t [NPIPE-1:0] inner;
+    gr_neighbour_t            low;
   } entry_t;
 
   localparam int unsigned EntryW = $bits(entry_t);
@@ -156,6 +160,7 @@ module mvr_gradient #(
   logic         [      StData:3] emit_read_q;
   access_t                       read_q              [  3:StData] [Reads];
   entry_t                        read_entry          [     Reads];
+  lane_sample_t                  read_lanes          [     Reads] [LANES];
   logic                          read_poison         [     Reads];
   lane_meta_t                    meta_read_q         [  3:StData];
 
@@ -381,8 +386,15 @@ module mvr_gradient #(
   always_comb begin
     own_lanes = 1'b0;
     for (int unsigned lane = 1; lane <= NPIPE; lane++) own_lanes |= lanes2_q[lane].exists;
-    write_entry.tag = write_acc.tag;
-    for (int unsigned lane = 0; lane < LANES; lane++) write_entry.lanes[lane] = lanes2_q[lane];
+    write_entry.low = '{
+        exists: lanes2_q[0].exists,
+        fine: {lanes2_q[0].value, lanes2_q[0].frac}
+    };
+    for (int unsigned lane = 0; lane < NPIPE; lane++) write_entry.inner[lane] = lanes2_q[lane+1];
+    write_entry.high = '{
+        exists: lanes2_q[LANES-1].exists,
+        fine: {lanes2_q[LANES-1].value, lanes2_q[LANES-1].frac}
+    };
   end
 
   // Last two planes of the previous layer, by plane parity and row, two layers deep
@@ -393,8 +405,15 @@ module mvr_gradient #(
                       layer_origin);
   end
 
-  logic unused_tail;
-  assign unused_tail = ^{tail_acc.real_pos, tail_acc.layer, tail_acc.bank[3], tail_acc.tag};
+  // The tags name each word for the bound store check only
+  logic unused_tags;
+  assign unused_tags = ^{
+    tail_acc.real_pos,
+    tail_acc.layer,
+    tail_acc.bank[3],
+    tail_acc.tag,
+    write_acc.tag
+  };
 
   // Register the accesses before the banks
   // The bank addresses come from several adders and ring wraps, too deep to reach the macro
@@ -522,11 +541,31 @@ module mvr_gradient #(
         read_poison[index] = block_poison[read_q[StData][index].bank];
       end
 
+      // Unpack the lanes
+      read_lanes[index][0] = '{
+          owned: 1'b0,
+          exists: read_entry[index].low.exists,
+          skipped: 1'b0,
+          poisoned: 1'b0,
+          value: read_entry[index].low.fine[FINE_W-1-:VOXEL_W],
+          frac: read_entry[index].low.fine[SAMPLE_FRAC-1:0]
+      };
+      for (int unsigned lane = 0; lane < NPIPE; lane++)
+        read_lanes[index][lane+1] = read_entry[index].inner[lane];
+      read_lanes[index][LANES-1] = '{
+          owned: 1'b0,
+          exists: read_entry[index].high.exists,
+          skipped: 1'b0,
+          poisoned: 1'b0,
+          value: read_entry[index].high.fine[FINE_W-1-:VOXEL_W],
+          frac: read_entry[index].high.fine[SAMPLE_FRAC-1:0]
+      };
+
       // Use an uncorrectable word's samples as 0; the poison flag follows them
       if (read_poison[index]) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          read_entry[index].lanes[lane].value = '0;
-          read_entry[index].lanes[lane].frac  = '0;
+          read_lanes[index][lane].value = '0;
+          read_lanes[index][lane].frac  = '0;
         end
       end
     end
@@ -540,13 +579,13 @@ module mvr_gradient #(
       lane_sample_t centre;
       lane_sample_t near     [6];
       logic         near_real[6];
-      centre       = read_entry[RD_CENTRE].lanes[lane+1];
-      near[0]      = read_entry[RD_CENTRE].lanes[lane];
-      near[1]      = read_entry[RD_CENTRE].lanes[lane+2];
-      near[2]      = read_entry[RD_BACK].lanes[lane+1];
-      near[3]      = read_entry[RD_AHEAD].lanes[lane+1];
-      near[4]      = read_entry[RD_BEFORE].lanes[lane+1];
-      near[5]      = read_entry[RD_AFTER].lanes[lane+1];
+      centre       = read_lanes[RD_CENTRE][lane+1];
+      near[0]      = read_lanes[RD_CENTRE][lane];
+      near[1]      = read_lanes[RD_CENTRE][lane+2];
+      near[2]      = read_lanes[RD_BACK][lane+1];
+      near[3]      = read_lanes[RD_AHEAD][lane+1];
+      near[4]      = read_lanes[RD_BEFORE][lane+1];
+      near[5]      = read_lanes[RD_AFTER][lane+1];
       near_real[0] = 1'b1;
       near_real[1] = 1'b1;
       near_real[2] = read_q[StData][RD_BACK].real_pos;
@@ -691,37 +730,6 @@ module mvr_gradient #(
   for (genvar bank = 0; bank < LayerBanks; bank++) begin : g_layer_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) layer_hits[bank] <= 4'd1)
     else $error("two reads in layer bank %0d in one cycle", bank);
-  end
-
-  // Stored tags name the sample each read expects
-  // An uncorrectable word is skipped because its tag is as damaged as its samples, and the
-  // poison flag already marks every gradient that uses it.
-  for (genvar index = 0; index < Reads; index++) begin : g_tag_check
-    tag_t found;
-    tag_t wanted;
-    assign found  = read_entry[index].tag;
-    assign wanted = read_q[StData][index].tag;
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     valid_read_q[StData] && read_q[StData][index].real_pos &&
-                     !read_poison[index] |-> found == wanted)
-    else
-      $error(
-          "read %0d found m %0d v %0d, expected m %0d v %0d",
-          index,
-          $sampled(
-              found.m
-          ),
-          $signed(
-              $sampled(found.v)
-          ),
-          $sampled(
-              wanted.m
-          ),
-          $signed(
-              $sampled(wanted.v)
-          )
-      );
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid2_q && meta2_q.kind == TOK_GROUP

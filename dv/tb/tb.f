@@ -8,6 +8,7 @@ dv/tb/bind/mvr_vf_rob_check.sv
 dv/tb/bind/mvr_vf_bmp_check.sv
 dv/tb/bind/mvr_vfetch_check.sv
 dv/tb/bind/mvr_sb_issue_check.sv
+dv/tb/bind/mvr_gr_store_check.sv
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/mvr_tb_if.sv

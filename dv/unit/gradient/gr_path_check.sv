@@ -696,7 +696,9 @@ module gr_path_check #(
   endtask
 
   // Flip single bits in the gradient stores while a job runs; each word at most once
-  localparam int unsigned EntryBits = PLANE_W + BP_COORD_W + LANES * $bits(lane_sample_t);
+  // A stored word holds the inner lanes whole and the two edge lanes as x neighbours.
+  localparam int unsigned EdgeBits = $bits(gr_neighbour_t);
+  localparam int unsigned EntryBits = NPIPE * $bits(lane_sample_t) + 2 * EdgeBits;
 
   task automatic flip_block(int bank, int addr, int position);
     case (bank)
@@ -761,11 +763,17 @@ module gr_path_check #(
     end
   endtask
 
-  // Flip two bits of a word just written, one of them in its tag, until a read finds one
+  // Flip two bits of a word just written until a read finds one
   // The abort follows such a read at the top level, so the drain and the next job see the
   // poisoned word and whatever stale words the abort leaves behind.
-  localparam int unsigned TagBits = PLANE_W + BP_COORD_W;
   localparam int unsigned CodeBits = EntryBits + secded_check_w(EntryBits);
+
+  // Position of a lane's exists flag in a stored word, low edge lane first
+  function automatic int exists_bit(int lane);
+    if (lane == 0) return EdgeBits - 1;
+    if (lane == LANES - 1) return EntryBits - 1;
+    return EdgeBits + (lane - 1) * $bits(lane_sample_t) + $bits(lane_sample_t) - 2;
+  endfunction
 
   task automatic flip_double();
     int seen_before;
@@ -790,10 +798,10 @@ module gr_path_check #(
       @(posedge clk);
 
       // Aim the second bit at a lane's exists flag half of the time
-      first = EntryBits - TagBits + $urandom_range(TagBits - 1, 0);
-      if ($urandom_range(1, 0) != 0)
-        second = ($urandom_range(LANES - 1, 0) + 1) * $bits(lane_sample_t) - 1;
-      else second = (first + 1 + $urandom_range(CodeBits - 2, 0)) % CodeBits;
+      first = $urandom_range(EntryBits - 1, 0);
+      second = exists_bit(int'($urandom_range(LANES - 1, 0)));
+      if ($urandom_range(1, 0) == 0 || second == first)
+        second = (first + 1 + $urandom_range(CodeBits - 2, 0)) % CodeBits;
       double_flips++;
       $display("[%0t] config %0d flips bits %0d and %0d of %s bank %0d word %0d", $time, ID, first,
                second, layer ? "layer" : "block", bank, addr);

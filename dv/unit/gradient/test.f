@@ -11,6 +11,7 @@ rtl/mvr_interp.sv
 rtl/mvr_gr_delay.sv
 rtl/mvr_gr_lane.sv
 rtl/mvr_gradient.sv
+dv/tb/bind/mvr_gr_store_check.sv
 dv/unit/gradient/gr_model_pkg.sv
 dv/unit/gradient/gr_lane_check.sv
 dv/unit/gradient/gr_path_check.sv

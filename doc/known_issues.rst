@@ -512,10 +512,12 @@ Weaknesses
   counted in the record and in ``ELOG_LOST``, but their arrays and indices are not kept.
 * The RAS registers every event at its inputs, but several units sum the flags of their
   RAM wrappers into one event output without a register at the unit's border (the slice
-  buffer's staging copies, which merge up to 95 wrappers, the slice and beam buffers, the
-  gradient stores and the warp tile cache). These sums run from the wrappers' registers
-  to the RAS's input register in one cycle, and no such path is among the failing groups
-  of ``make synth-top``. They are not budgeted in the constraints.
+  buffer's staging copies, which merge up to 95 wrappers, the slice and beam buffers and
+  the warp tile cache). These sums run from the wrappers' registers to the RAS's input
+  register in one cycle, and no such path is among the failing groups of
+  ``make synth-top``. They are not budgeted in the constraints. The gradient unit
+  registers its two sums, so its events reach the RAS a cycle after its wrappers report
+  them.
 * The front end reads each stage's counts three cycles after the job leaves the stage and
   writes the record's counts, poisoned flag and final status then. An assertion checks
   that the same kind of exit does not come again within those cycles, which the stage

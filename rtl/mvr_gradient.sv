@@ -127,7 +127,6 @@ module mvr_gradient #(
   entry_t                        write_entry;
 
   // Access stage
-  logic                          access_q;
   logic                          own_real_q;
   logic                          tail_write_q;
   logic                          write_layer_q;
@@ -174,6 +173,12 @@ module mvr_gradient #(
   logic         [     NPIPE-1:0] lane_valid;
   lane_meta_t                    meta_out;
   logic                          valid_out;
+
+  // Memory error reports
+  ecc_event_t                    block_ecc;
+  ecc_event_t                    layer_ecc;
+  ecc_event_t                    block_ecc_q;
+  ecc_event_t                    layer_ecc_q;
 
   // Copy the job configuration
   // A job's first slot reaches this unit many cycles after its configuration changes, so
@@ -421,11 +426,9 @@ module mvr_gradient #(
   // later, so their order at each bank is kept.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      access_q     <= 1'b0;
       own_real_q   <= 1'b0;
       tail_write_q <= 1'b0;
     end else begin
-      access_q     <= valid2_q;
       own_real_q   <= own_real;
       tail_write_q <= own_real && tail2_q;
     end
@@ -443,13 +446,15 @@ module mvr_gradient #(
   end
 
   // Route the reads to their banks
+  // A slot that the abort drops issues no read, so the events of an aborted job's last reads
+  // leave the unit within the four cycles that the abort is held.
   always_comb begin
     block_re = '0;
     layer_re = '0;
     for (int unsigned bank = 0; bank < BlockBanks; bank++) block_raddr[bank] = '0;
     for (int unsigned bank = 0; bank < LayerBanks; bank++) layer_raddr[bank] = '0;
     for (int unsigned index = 0; index < Reads; index++) begin
-      if (access_q && read_q[3][index].real_pos) begin
+      if (valid_read_q[3] && read_q[3][index].real_pos) begin
         if (read_q[3][index].layer) begin
           layer_re[read_q[3][index].bank[2:0]] = 1'b1;
           layer_raddr[read_q[3][index].bank[2:0]] = LayerAddrW'(read_q[3][index].addr);
@@ -680,31 +685,46 @@ module mvr_gradient #(
     else valid_line_q <= {valid_line_q[LaneLatency-2:0], valid5_q};
   end
 
-  assign valid_out   = valid_line_q[LaneLatency-1] && !abort_i;
+  // Leave a valid of the abort cycle to the classifier, which drops its input in that cycle
+  assign valid_out   = valid_line_q[LaneLatency-1];
   assign out_valid_o = valid_out;
   assign out_meta_o  = meta_out;
 
   // Report memory errors, lowest bank first
   always_comb begin
-    block_ecc_o          = '0;
-    block_ecc_o.array_id = ARR_BEAM;
-    layer_ecc_o          = '0;
-    layer_ecc_o.array_id = ARR_PLANE;
+    block_ecc          = '0;
+    block_ecc.array_id = ARR_BEAM;
+    layer_ecc          = '0;
+    layer_ecc.array_id = ARR_PLANE;
     for (int bank = BlockBanks - 1; bank >= 0; bank--) begin
       if (block_corr[bank] || block_uncorr[bank]) begin
-        block_ecc_o.index = 32'(bank * BlockDepth + int'(block_ecc_addr[bank]));
+        block_ecc.index = 32'(bank * BlockDepth + int'(block_ecc_addr[bank]));
       end
-      block_ecc_o.corrected += ecc_count_t'(block_corr[bank]);
-      block_ecc_o.uncorrected += ecc_count_t'(block_uncorr[bank]);
+      block_ecc.corrected += ecc_count_t'(block_corr[bank]);
+      block_ecc.uncorrected += ecc_count_t'(block_uncorr[bank]);
     end
     for (int bank = LayerBanks - 1; bank >= 0; bank--) begin
       if (layer_corr[bank] || layer_uncorr[bank]) begin
-        layer_ecc_o.index = 32'(bank * LayerDepth + int'(layer_ecc_addr[bank]));
+        layer_ecc.index = 32'(bank * LayerDepth + int'(layer_ecc_addr[bank]));
       end
-      layer_ecc_o.corrected += ecc_count_t'(layer_corr[bank]);
-      layer_ecc_o.uncorrected += ecc_count_t'(layer_uncorr[bank]);
+      layer_ecc.corrected += ecc_count_t'(layer_corr[bank]);
+      layer_ecc.uncorrected += ecc_count_t'(layer_uncorr[bank]);
     end
   end
+
+  // Register the sums, a cycle after the wrappers report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_ecc_q <= '0;
+      layer_ecc_q <= '0;
+    end else begin
+      block_ecc_q <= block_ecc;
+      layer_ecc_q <= layer_ecc;
+    end
+  end
+
+  assign block_ecc_o = block_ecc_q;
+  assign layer_ecc_o = layer_ecc_q;
 
 `ifndef SYNTHESIS
   // Bank use

@@ -572,7 +572,7 @@ module gr_path_check #(
       $error("gradient valid unknown");
       errors++;
     end
-    if (rst_n && out_valid && (aborted || abort_pulse)) begin
+    if (rst_n && out_valid && aborted) begin
       $error("gradient of the aborted job (m %0d v %0d u0 %0d) after the abort", out_meta.m,
              $signed(out_meta.v), out_meta.u0);
       errors++;
@@ -618,6 +618,56 @@ module gr_path_check #(
         errors++;
       end
     end
+  end
+
+  // Outputs come from registers, so they change only at the clock edge
+  logic       valid_early;
+  ecc_event_t block_early;
+  ecc_event_t layer_early;
+
+  always @(posedge clk) begin
+    if (rst_n && (out_valid !== valid_early || block_ecc !== block_early ||
+                  layer_ecc !== layer_early)) begin
+      $error("gradient outputs changed within a cycle");
+      errors++;
+    end
+    #1;
+    valid_early = out_valid;
+    block_early = block_ecc;
+    layer_early = layer_ecc;
+  end
+
+  // Store events leave the unit a cycle after the wrappers report them
+  logic [15:0] bank_corr;
+  logic [15:0] bank_uncorr;
+  logic [ 7:0] layer_bank_corr;
+  logic [ 7:0] layer_bank_uncorr;
+  int          reported_q     [4];
+
+  for (genvar bank = 0; bank < 16; bank++) begin : g_block_events
+    assign bank_corr[bank]   = u_gradient.g_block[bank].u_bank.ecc_corr_o;
+    assign bank_uncorr[bank] = u_gradient.g_block[bank].u_bank.ecc_uncorr_o;
+  end
+
+  for (genvar bank = 0; bank < 8; bank++) begin : g_layer_events
+    assign layer_bank_corr[bank]   = u_gradient.g_layer[bank].u_bank.ecc_corr_o;
+    assign layer_bank_uncorr[bank] = u_gradient.g_layer[bank].u_bank.ecc_uncorr_o;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (int'(block_ecc.corrected) != reported_q[0] ||
+                  int'(block_ecc.uncorrected) != reported_q[1] ||
+                  int'(layer_ecc.corrected) != reported_q[2] ||
+                  int'(layer_ecc.uncorrected) != reported_q[3])) begin
+      $error("store events %0d %0d %0d %0d, the wrappers reported %0d %0d %0d %0d a cycle before",
+             block_ecc.corrected, block_ecc.uncorrected, layer_ecc.corrected,
+             layer_ecc.uncorrected, reported_q[0], reported_q[1], reported_q[2], reported_q[3]);
+      errors++;
+    end
+    reported_q[0] = rst_n ? $countones(bank_corr) : 0;
+    reported_q[1] = rst_n ? $countones(bank_uncorr) : 0;
+    reported_q[2] = rst_n ? $countones(layer_bank_corr) : 0;
+    reported_q[3] = rst_n ? $countones(layer_bank_uncorr) : 0;
   end
 
   task automatic check_group();
@@ -907,7 +957,11 @@ module gr_path_check #(
               if (samples_seen + 16 * NPIPE >= samples_expected) break;
               @(posedge clk);
             end
-            abort_pulse <= 1'b1;
+            // Raise the pulse mid-cycle while a gradient leaves, so that an output which
+            // follows it through logic changes within the cycle
+            @(negedge clk);
+            for (int cycle = 0; cycle < 16 && !out_valid; cycle++) @(negedge clk);
+            abort_pulse = 1'b1;
             @(posedge clk);
             abort_pulse <= 1'b0;
             aborted     <= 1'b1;

@@ -58,9 +58,13 @@ module mvr_gradient #(
     bp_coord_t          v;
   } tag_t;
 
+  // Stored word
+  // The edge lanes feed only the x neighbours of the inner lanes, so they keep their exists
+  // flag and fine sample. Their other flags are never read.
   typedef struct packed {
-    tag_t                     tag;
-    lane_sample_t [LANES-1:0] lanes;
+    gr_neighbour_t            high;
+    lane_sample_t [NPIPE-1:0] inner;
+    gr_neighbour_t            low;
   } entry_t;
 
   localparam int unsigned EntryW = $bits(entry_t);
@@ -123,7 +127,6 @@ module mvr_gradient #(
   entry_t                        write_entry;
 
   // Access stage
-  logic                          access_q;
   logic                          own_real_q;
   logic                          tail_write_q;
   logic                          write_layer_q;
@@ -156,6 +159,7 @@ module mvr_gradient #(
   logic         [      StData:3] emit_read_q;
   access_t                       read_q              [  3:StData] [Reads];
   entry_t                        read_entry          [     Reads];
+  lane_sample_t                  read_lanes          [     Reads] [LANES];
   logic                          read_poison         [     Reads];
   lane_meta_t                    meta_read_q         [  3:StData];
 
@@ -169,6 +173,12 @@ module mvr_gradient #(
   logic         [     NPIPE-1:0] lane_valid;
   lane_meta_t                    meta_out;
   logic                          valid_out;
+
+  // Memory error reports
+  ecc_event_t                    block_ecc;
+  ecc_event_t                    layer_ecc;
+  ecc_event_t                    block_ecc_q;
+  ecc_event_t                    layer_ecc_q;
 
   // Copy the job configuration
   // A job's first slot reaches this unit many cycles after its configuration changes, so
@@ -381,8 +391,15 @@ module mvr_gradient #(
   always_comb begin
     own_lanes = 1'b0;
     for (int unsigned lane = 1; lane <= NPIPE; lane++) own_lanes |= lanes2_q[lane].exists;
-    write_entry.tag = write_acc.tag;
-    for (int unsigned lane = 0; lane < LANES; lane++) write_entry.lanes[lane] = lanes2_q[lane];
+    write_entry.low = '{
+        exists: lanes2_q[0].exists,
+        fine: {lanes2_q[0].value, lanes2_q[0].frac}
+    };
+    for (int unsigned lane = 0; lane < NPIPE; lane++) write_entry.inner[lane] = lanes2_q[lane+1];
+    write_entry.high = '{
+        exists: lanes2_q[LANES-1].exists,
+        fine: {lanes2_q[LANES-1].value, lanes2_q[LANES-1].frac}
+    };
   end
 
   // Last two planes of the previous layer, by plane parity and row, two layers deep
@@ -393,8 +410,15 @@ module mvr_gradient #(
                       layer_origin);
   end
 
-  logic unused_tail;
-  assign unused_tail = ^{tail_acc.real_pos, tail_acc.layer, tail_acc.bank[3], tail_acc.tag};
+  // The tags name each word for the bound store check only
+  logic unused_tags;
+  assign unused_tags = ^{
+    tail_acc.real_pos,
+    tail_acc.layer,
+    tail_acc.bank[3],
+    tail_acc.tag,
+    write_acc.tag
+  };
 
   // Register the accesses before the banks
   // The bank addresses come from several adders and ring wraps, too deep to reach the macro
@@ -402,11 +426,9 @@ module mvr_gradient #(
   // later, so their order at each bank is kept.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      access_q     <= 1'b0;
       own_real_q   <= 1'b0;
       tail_write_q <= 1'b0;
     end else begin
-      access_q     <= valid2_q;
       own_real_q   <= own_real;
       tail_write_q <= own_real && tail2_q;
     end
@@ -424,13 +446,15 @@ module mvr_gradient #(
   end
 
   // Route the reads to their banks
+  // A slot that the abort drops issues no read, so the events of an aborted job's last reads
+  // leave the unit within the four cycles that the abort is held.
   always_comb begin
     block_re = '0;
     layer_re = '0;
     for (int unsigned bank = 0; bank < BlockBanks; bank++) block_raddr[bank] = '0;
     for (int unsigned bank = 0; bank < LayerBanks; bank++) layer_raddr[bank] = '0;
     for (int unsigned index = 0; index < Reads; index++) begin
-      if (access_q && read_q[3][index].real_pos) begin
+      if (valid_read_q[3] && read_q[3][index].real_pos) begin
         if (read_q[3][index].layer) begin
           layer_re[read_q[3][index].bank[2:0]] = 1'b1;
           layer_raddr[read_q[3][index].bank[2:0]] = LayerAddrW'(read_q[3][index].addr);
@@ -522,11 +546,31 @@ module mvr_gradient #(
         read_poison[index] = block_poison[read_q[StData][index].bank];
       end
 
+      // Unpack the lanes
+      read_lanes[index][0] = '{
+          owned: 1'b0,
+          exists: read_entry[index].low.exists,
+          skipped: 1'b0,
+          poisoned: 1'b0,
+          value: read_entry[index].low.fine[FINE_W-1-:VOXEL_W],
+          frac: read_entry[index].low.fine[SAMPLE_FRAC-1:0]
+      };
+      for (int unsigned lane = 0; lane < NPIPE; lane++)
+        read_lanes[index][lane+1] = read_entry[index].inner[lane];
+      read_lanes[index][LANES-1] = '{
+          owned: 1'b0,
+          exists: read_entry[index].high.exists,
+          skipped: 1'b0,
+          poisoned: 1'b0,
+          value: read_entry[index].high.fine[FINE_W-1-:VOXEL_W],
+          frac: read_entry[index].high.fine[SAMPLE_FRAC-1:0]
+      };
+
       // Use an uncorrectable word's samples as 0; the poison flag follows them
       if (read_poison[index]) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          read_entry[index].lanes[lane].value = '0;
-          read_entry[index].lanes[lane].frac  = '0;
+          read_lanes[index][lane].value = '0;
+          read_lanes[index][lane].frac  = '0;
         end
       end
     end
@@ -540,13 +584,13 @@ module mvr_gradient #(
       lane_sample_t centre;
       lane_sample_t near     [6];
       logic         near_real[6];
-      centre       = read_entry[RD_CENTRE].lanes[lane+1];
-      near[0]      = read_entry[RD_CENTRE].lanes[lane];
-      near[1]      = read_entry[RD_CENTRE].lanes[lane+2];
-      near[2]      = read_entry[RD_BACK].lanes[lane+1];
-      near[3]      = read_entry[RD_AHEAD].lanes[lane+1];
-      near[4]      = read_entry[RD_BEFORE].lanes[lane+1];
-      near[5]      = read_entry[RD_AFTER].lanes[lane+1];
+      centre       = read_lanes[RD_CENTRE][lane+1];
+      near[0]      = read_lanes[RD_CENTRE][lane];
+      near[1]      = read_lanes[RD_CENTRE][lane+2];
+      near[2]      = read_lanes[RD_BACK][lane+1];
+      near[3]      = read_lanes[RD_AHEAD][lane+1];
+      near[4]      = read_lanes[RD_BEFORE][lane+1];
+      near[5]      = read_lanes[RD_AFTER][lane+1];
       near_real[0] = 1'b1;
       near_real[1] = 1'b1;
       near_real[2] = read_q[StData][RD_BACK].real_pos;
@@ -641,31 +685,46 @@ module mvr_gradient #(
     else valid_line_q <= {valid_line_q[LaneLatency-2:0], valid5_q};
   end
 
-  assign valid_out   = valid_line_q[LaneLatency-1] && !abort_i;
+  // Leave a valid of the abort cycle to the classifier, which drops its input in that cycle
+  assign valid_out   = valid_line_q[LaneLatency-1];
   assign out_valid_o = valid_out;
   assign out_meta_o  = meta_out;
 
   // Report memory errors, lowest bank first
   always_comb begin
-    block_ecc_o          = '0;
-    block_ecc_o.array_id = ARR_BEAM;
-    layer_ecc_o          = '0;
-    layer_ecc_o.array_id = ARR_PLANE;
+    block_ecc          = '0;
+    block_ecc.array_id = ARR_BEAM;
+    layer_ecc          = '0;
+    layer_ecc.array_id = ARR_PLANE;
     for (int bank = BlockBanks - 1; bank >= 0; bank--) begin
       if (block_corr[bank] || block_uncorr[bank]) begin
-        block_ecc_o.index = 32'(bank * BlockDepth + int'(block_ecc_addr[bank]));
+        block_ecc.index = 32'(bank * BlockDepth + int'(block_ecc_addr[bank]));
       end
-      block_ecc_o.corrected += ecc_count_t'(block_corr[bank]);
-      block_ecc_o.uncorrected += ecc_count_t'(block_uncorr[bank]);
+      block_ecc.corrected += ecc_count_t'(block_corr[bank]);
+      block_ecc.uncorrected += ecc_count_t'(block_uncorr[bank]);
     end
     for (int bank = LayerBanks - 1; bank >= 0; bank--) begin
       if (layer_corr[bank] || layer_uncorr[bank]) begin
-        layer_ecc_o.index = 32'(bank * LayerDepth + int'(layer_ecc_addr[bank]));
+        layer_ecc.index = 32'(bank * LayerDepth + int'(layer_ecc_addr[bank]));
       end
-      layer_ecc_o.corrected += ecc_count_t'(layer_corr[bank]);
-      layer_ecc_o.uncorrected += ecc_count_t'(layer_uncorr[bank]);
+      layer_ecc.corrected += ecc_count_t'(layer_corr[bank]);
+      layer_ecc.uncorrected += ecc_count_t'(layer_uncorr[bank]);
     end
   end
+
+  // Register the sums, a cycle after the wrappers report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_ecc_q <= '0;
+      layer_ecc_q <= '0;
+    end else begin
+      block_ecc_q <= block_ecc;
+      layer_ecc_q <= layer_ecc;
+    end
+  end
+
+  assign block_ecc_o = block_ecc_q;
+  assign layer_ecc_o = layer_ecc_q;
 
 `ifndef SYNTHESIS
   // Bank use
@@ -691,37 +750,6 @@ module mvr_gradient #(
   for (genvar bank = 0; bank < LayerBanks; bank++) begin : g_layer_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) layer_hits[bank] <= 4'd1)
     else $error("two reads in layer bank %0d in one cycle", bank);
-  end
-
-  // Stored tags name the sample each read expects
-  // An uncorrectable word is skipped because its tag is as damaged as its samples, and the
-  // poison flag already marks every gradient that uses it.
-  for (genvar index = 0; index < Reads; index++) begin : g_tag_check
-    tag_t found;
-    tag_t wanted;
-    assign found  = read_entry[index].tag;
-    assign wanted = read_q[StData][index].tag;
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     valid_read_q[StData] && read_q[StData][index].real_pos &&
-                     !read_poison[index] |-> found == wanted)
-    else
-      $error(
-          "read %0d found m %0d v %0d, expected m %0d v %0d",
-          index,
-          $sampled(
-              found.m
-          ),
-          $signed(
-              $sampled(found.v)
-          ),
-          $sampled(
-              wanted.m
-          ),
-          $signed(
-              $sampled(wanted.v)
-          )
-      );
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid2_q && meta2_q.kind == TOK_GROUP

@@ -572,7 +572,7 @@ module gr_path_check #(
       $error("gradient valid unknown");
       errors++;
     end
-    if (rst_n && out_valid && (aborted || abort_pulse)) begin
+    if (rst_n && out_valid && aborted) begin
       $error("gradient of the aborted job (m %0d v %0d u0 %0d) after the abort", out_meta.m,
              $signed(out_meta.v), out_meta.u0);
       errors++;
@@ -618,6 +618,56 @@ module gr_path_check #(
         errors++;
       end
     end
+  end
+
+  // Outputs come from registers, so they change only at the clock edge
+  logic       valid_early;
+  ecc_event_t block_early;
+  ecc_event_t layer_early;
+
+  always @(posedge clk) begin
+    if (rst_n && (out_valid !== valid_early || block_ecc !== block_early ||
+                  layer_ecc !== layer_early)) begin
+      $error("gradient outputs changed within a cycle");
+      errors++;
+    end
+    #1;
+    valid_early = out_valid;
+    block_early = block_ecc;
+    layer_early = layer_ecc;
+  end
+
+  // Store events leave the unit a cycle after the wrappers report them
+  logic [15:0] bank_corr;
+  logic [15:0] bank_uncorr;
+  logic [ 7:0] layer_bank_corr;
+  logic [ 7:0] layer_bank_uncorr;
+  int          reported_q     [4];
+
+  for (genvar bank = 0; bank < 16; bank++) begin : g_block_events
+    assign bank_corr[bank]   = u_gradient.g_block[bank].u_bank.ecc_corr_o;
+    assign bank_uncorr[bank] = u_gradient.g_block[bank].u_bank.ecc_uncorr_o;
+  end
+
+  for (genvar bank = 0; bank < 8; bank++) begin : g_layer_events
+    assign layer_bank_corr[bank]   = u_gradient.g_layer[bank].u_bank.ecc_corr_o;
+    assign layer_bank_uncorr[bank] = u_gradient.g_layer[bank].u_bank.ecc_uncorr_o;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (int'(block_ecc.corrected) != reported_q[0] ||
+                  int'(block_ecc.uncorrected) != reported_q[1] ||
+                  int'(layer_ecc.corrected) != reported_q[2] ||
+                  int'(layer_ecc.uncorrected) != reported_q[3])) begin
+      $error("store events %0d %0d %0d %0d, the wrappers reported %0d %0d %0d %0d a cycle before",
+             block_ecc.corrected, block_ecc.uncorrected, layer_ecc.corrected,
+             layer_ecc.uncorrected, reported_q[0], reported_q[1], reported_q[2], reported_q[3]);
+      errors++;
+    end
+    reported_q[0] = rst_n ? $countones(bank_corr) : 0;
+    reported_q[1] = rst_n ? $countones(bank_uncorr) : 0;
+    reported_q[2] = rst_n ? $countones(layer_bank_corr) : 0;
+    reported_q[3] = rst_n ? $countones(layer_bank_uncorr) : 0;
   end
 
   task automatic check_group();
@@ -696,7 +746,9 @@ module gr_path_check #(
   endtask
 
   // Flip single bits in the gradient stores while a job runs; each word at most once
-  localparam int unsigned EntryBits = PLANE_W + BP_COORD_W + LANES * $bits(lane_sample_t);
+  // A stored word holds the inner lanes whole and the two edge lanes as x neighbours.
+  localparam int unsigned EdgeBits = $bits(gr_neighbour_t);
+  localparam int unsigned EntryBits = NPIPE * $bits(lane_sample_t) + 2 * EdgeBits;
 
   task automatic flip_block(int bank, int addr, int position);
     case (bank)
@@ -761,11 +813,17 @@ module gr_path_check #(
     end
   endtask
 
-  // Flip two bits of a word just written, one of them in its tag, until a read finds one
+  // Flip two bits of a word just written until a read finds one
   // The abort follows such a read at the top level, so the drain and the next job see the
   // poisoned word and whatever stale words the abort leaves behind.
-  localparam int unsigned TagBits = PLANE_W + BP_COORD_W;
   localparam int unsigned CodeBits = EntryBits + secded_check_w(EntryBits);
+
+  // Position of a lane's exists flag in a stored word, low edge lane first
+  function automatic int exists_bit(int lane);
+    if (lane == 0) return EdgeBits - 1;
+    if (lane == LANES - 1) return EntryBits - 1;
+    return EdgeBits + (lane - 1) * $bits(lane_sample_t) + $bits(lane_sample_t) - 2;
+  endfunction
 
   task automatic flip_double();
     int seen_before;
@@ -790,10 +848,10 @@ module gr_path_check #(
       @(posedge clk);
 
       // Aim the second bit at a lane's exists flag half of the time
-      first = EntryBits - TagBits + $urandom_range(TagBits - 1, 0);
-      if ($urandom_range(1, 0) != 0)
-        second = ($urandom_range(LANES - 1, 0) + 1) * $bits(lane_sample_t) - 1;
-      else second = (first + 1 + $urandom_range(CodeBits - 2, 0)) % CodeBits;
+      first = $urandom_range(EntryBits - 1, 0);
+      second = exists_bit(int'($urandom_range(LANES - 1, 0)));
+      if ($urandom_range(1, 0) == 0 || second == first)
+        second = (first + 1 + $urandom_range(CodeBits - 2, 0)) % CodeBits;
       double_flips++;
       $display("[%0t] config %0d flips bits %0d and %0d of %s bank %0d word %0d", $time, ID, first,
                second, layer ? "layer" : "block", bank, addr);
@@ -899,7 +957,11 @@ module gr_path_check #(
               if (samples_seen + 16 * NPIPE >= samples_expected) break;
               @(posedge clk);
             end
-            abort_pulse <= 1'b1;
+            // Raise the pulse mid-cycle while a gradient leaves, so that an output which
+            // follows it through logic changes within the cycle
+            @(negedge clk);
+            for (int cycle = 0; cycle < 16 && !out_valid; cycle++) @(negedge clk);
+            abort_pulse = 1'b1;
             @(posedge clk);
             abort_pulse <= 1'b0;
             aborted     <= 1'b1;

@@ -26,6 +26,11 @@ module mvr_vf_addr #(
   localparam int unsigned RowLatency = mul_latency(IdxW, IdxW, 1'b0);
   localparam int unsigned LineLatency = mul_latency(PlaneW, IdxW, 1'b0);
   localparam int unsigned CountW = $clog2(WALK_DEPTH + 1);
+  localparam int unsigned BrickAddrW = AXI_ADDR_W - 6;
+  localparam int unsigned AddrLowW = BrickAddrW / 2;
+  localparam int unsigned AddrHighW = BrickAddrW - AddrLowW;
+  localparam int unsigned MapLowW = RowW / 2;
+  localparam int unsigned MapHighW = RowW - MapLowW;
 
   // Block as it leaves the command, and as it is walked
   typedef struct packed {
@@ -40,10 +45,14 @@ module mvr_vf_addr #(
     logic        fresh;
   } block_t;
 
+  // The first brick's index and bitmap bit are held with the carry out of their lower
+  // half apart, so that no sum of the walk spans the whole width in one cycle.
   typedef struct packed {
     block_t          block;
-    logic [RowW-1:0] line_vox;
-    logic [RowW-1:0] line_map;
+    logic [RowW-1:0] index;
+    logic            index_carry;
+    logic [RowW-1:0] map_bit;
+    logic            map_carry;
     logic [RowW-1:0] step_vox;
     logic [RowW-1:0] step_map;
     logic [RowW-1:0] stride_y;
@@ -246,6 +255,7 @@ module mvr_vf_addr #(
         row_walk.stride_z = RowW'(grid_x);
       end
       default: begin
+        row_walk.step_map = RowW'(1);
         row_walk.stride_y = RowW'(grid_x);
         row_walk.stride_z = RowW'(plane_map);
       end
@@ -315,10 +325,30 @@ module mvr_vf_addr #(
   logic  walk_valid;
   logic  walk_pop;
 
+  brick_idx_t              line_x;
+  brick_idx_t              line_y;
+  brick_idx_t              line_z;
+  logic       [       2:0] line_skew;
+  brick_idx_t              line_slot;
+  logic       [AddrLowW:0] index_low;
+  logic       [ MapLowW:0] map_low;
+
+  assign line_x = line_walk_q[LineLatency-1].block.obj_x;
+  assign line_y = line_walk_q[LineLatency-1].block.obj_y;
+  assign line_z = line_walk_q[LineLatency-1].block.obj_z;
+  assign line_skew = 3'(line_x + line_y + line_z);
+  assign line_slot = {line_x[IdxW-1:3], line_skew};
+
+  // Add the first brick's slot and x to the lower halves of the line
+  assign index_low = (AddrLowW + 1)'(line_vox[AddrLowW-1:0]) + (AddrLowW + 1)'(line_slot);
+  assign map_low = (MapLowW + 1)'(line_map[MapLowW-1:0]) + (MapLowW + 1)'(line_x);
+
   always_comb begin
     walk_in = line_walk_q[LineLatency-1];
-    walk_in.line_vox = RowW'(line_vox);
-    walk_in.line_map = RowW'(line_map);
+    walk_in.index = {line_vox[RowW-1:AddrLowW], index_low[AddrLowW-1:0]};
+    walk_in.index_carry = index_low[AddrLowW];
+    walk_in.map_bit = {line_map[RowW-1:MapLowW], map_low[MapLowW-1:0]};
+    walk_in.map_carry = map_low[MapLowW];
   end
 
   assign walk_push = line_valid_q[LineLatency-1];
@@ -388,14 +418,81 @@ module mvr_vf_addr #(
     end
   end
 
+  // Skew the slot within its group of eight
+  brick_idx_t slot;
+  logic [2:0] skew;
+
+  assign skew = 3'(walk_cur_q.block.obj_x + walk_cur_q.block.obj_y + walk_cur_q.block.obj_z);
+  assign slot = {walk_cur_q.block.obj_x[IdxW-1:3], skew};
+
+  // Find the slot's change at the next brick, less the skew's step of one
+  // The skew counts up by one each brick in every major axis, so the slot falls by seven
+  // where the skew wraps. Its group rises by eight where x leaves a group of eight.
+  logic                  group_next;
+  logic [BrickAddrW-1:0] slot_turn;
+
+  assign group_next = job_cfg_i.setup.major != AXIS_X && job_cfg_i.setup.major != AXIS_Y &&
+      walk_cur_q.block.obj_x[2:0] == 3'd7;
+
+  always_comb begin
+    case ({group_next, skew == 3'd7})
+      2'b10:   slot_turn = BrickAddrW'(8);
+      2'b01:   slot_turn = -BrickAddrW'(8);
+      default: slot_turn = '0;
+    endcase
+  end
+
+  // Keep the voxel address in bricks, with the carry into its upper half held back
+  // The request adds the held carry, so the walk's sums and the request's stay half as
+  // wide as the address. A brick index past 30 bits would wrap in the row's product but
+  // not here, which the descriptor check's limit of 2,048 voxels an axis rules out.
+  logic [BrickAddrW-1:0] vol_bricks;
+  logic [  AddrLowW-1:0] addr_low_q;
+  logic [ AddrHighW-1:0] addr_high_q;
+  logic [           1:0] addr_carry_q;
+  logic [    AddrLowW:0] head_low;
+  logic [  AddrLowW+1:0] next_low;
+  logic [     MapLowW:0] next_map_low;
+  logic [BrickAddrW-1:0] brick_addr;
+  logic [      RowW-1:0] map_bit;
+
+  assign vol_bricks = job_cfg_i.desc.format == FMT_U8 ?
+      job_cfg_i.desc.vol_base[AXI_ADDR_W-1:6] :
+      BrickAddrW'(job_cfg_i.desc.vol_base[AXI_ADDR_W-1:7]);
+  assign head_low = (AddrLowW + 1)'(vol_bricks[AddrLowW-1:0]) +
+      (AddrLowW + 1)'(walk_head.index[AddrLowW-1:0]);
+  assign next_low = (AddrLowW + 2)'(addr_low_q) +
+      (AddrLowW + 2)'(walk_cur_q.step_vox[AddrLowW-1:0]) +
+      (AddrLowW + 2)'(slot_turn[AddrLowW-1:0]) + (AddrLowW + 2)'(1);
+  assign next_map_low = (MapLowW + 1)'(walk_cur_q.map_bit[MapLowW-1:0]) +
+      (MapLowW + 1)'(walk_cur_q.step_map[MapLowW-1:0]);
+
+  assign brick_addr = {addr_high_q + AddrHighW'(addr_carry_q), addr_low_q};
+  assign map_bit = {
+    walk_cur_q.map_bit[RowW-1:MapLowW] + MapHighW'(walk_cur_q.map_carry),
+    walk_cur_q.map_bit[MapLowW-1:0]
+  };
+
   // Advance to the next brick
   always_ff @(posedge clk_i) begin
     if (walk_pop) begin
       walk_cur_q <= walk_head;
+      addr_low_q <= head_low[AddrLowW-1:0];
+      addr_high_q <= vol_bricks[BrickAddrW-1:AddrLowW] +
+          AddrHighW'(walk_head.index[RowW-1:AddrLowW]);
+      addr_carry_q <= 2'(head_low[AddrLowW]) + 2'(walk_head.index_carry);
     end else if (load) begin
       walk_cur_q.block.px <= walk_cur_q.block.px + 1'b1;
-      walk_cur_q.line_vox <= walk_cur_q.line_vox + walk_cur_q.step_vox;
-      walk_cur_q.line_map <= walk_cur_q.line_map + walk_cur_q.step_map;
+      walk_cur_q.map_bit <= {
+        walk_cur_q.map_bit[RowW-1:MapLowW] + walk_cur_q.step_map[RowW-1:MapLowW] +
+            MapHighW'(walk_cur_q.map_carry),
+        next_map_low[MapLowW-1:0]
+      };
+      walk_cur_q.map_carry <= next_map_low[MapLowW];
+      addr_low_q <= next_low[AddrLowW-1:0];
+      addr_high_q <= addr_high_q + AddrHighW'(walk_cur_q.step_vox[RowW-1:AddrLowW]) +
+          slot_turn[BrickAddrW-1:AddrLowW] + AddrHighW'(addr_carry_q);
+      addr_carry_q <= next_low[AddrLowW+1:AddrLowW];
       case (job_cfg_i.setup.major)
         AXIS_X:  walk_cur_q.block.obj_y <= walk_cur_q.block.obj_y + 1'b1;
         AXIS_Y:  walk_cur_q.block.obj_z <= walk_cur_q.block.obj_z + 1'b1;
@@ -403,17 +500,6 @@ module mvr_vf_addr #(
       endcase
     end
   end
-
-  // Skew the slot within its group of eight
-  brick_idx_t slot;
-  logic [2:0] skew;
-  logic [RowW-1:0] brick_index;
-  logic [RowW-1:0] map_bit;
-
-  assign skew = 3'(walk_cur_q.block.obj_x + walk_cur_q.block.obj_y + walk_cur_q.block.obj_z);
-  assign slot = {walk_cur_q.block.obj_x[IdxW-1:3], skew};
-  assign brick_index = walk_cur_q.line_vox + RowW'(slot);
-  assign map_bit = walk_cur_q.line_map + RowW'(walk_cur_q.block.obj_x);
 
   // Present one request at a time
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,8 +517,9 @@ module mvr_vf_addr #(
   always_ff @(posedge clk_i) begin
     if (load) begin
       req_q.pos <= '{px: walk_cur_q.block.px, py: walk_cur_q.block.py, pz: walk_cur_q.block.pz};
-      req_q.addr <= job_cfg_i.desc.vol_base +
-          (AXI_ADDR_W'(brick_index) << (job_cfg_i.desc.format == FMT_U8 ? 6 : 7));
+      req_q.addr <= job_cfg_i.desc.format == FMT_U8 ?
+          {brick_addr, job_cfg_i.desc.vol_base[5:0]} :
+          {brick_addr[BrickAddrW-2:0], job_cfg_i.desc.vol_base[6:0]};
       req_q.port <= slot[0];
       req_q.map_bit <= map_bit;
       req_q.stride_y <= walk_cur_q.stride_y;
@@ -451,7 +538,8 @@ module mvr_vf_addr #(
   // The parallel multipliers finish together, so one valid serves all
   logic unused_fields;
   assign unused_fields = ^{cmd_i, job_cfg_i, row_done, plane_vox_done, plane_map_done,
-                          line_vox_done, line_map_done, walk_ready};
+                          line_vox_done, line_map_done, walk_ready, walk_cur_q.index,
+                          walk_cur_q.index_carry};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> cmd_i.bx_first <= cmd_i.bx_last)
@@ -472,6 +560,24 @@ module mvr_vf_addr #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> idle_o)
   else $error("address generator busy after an abort");
+
+  // Check each brick's address and bitmap bit against its position
+  logic [AXI_ADDR_W-1:0] expect_addr;
+  logic [      RowW-1:0] expect_bit;
+
+  always_comb begin
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] index;
+    row = RowW'(walk_cur_q.block.obj_z) * RowW'(grid_y) + RowW'(walk_cur_q.block.obj_y);
+    index = row * RowW'(grid_x_pad) + RowW'(slot);
+    expect_bit = row * RowW'(grid_x) + RowW'(walk_cur_q.block.obj_x);
+    expect_addr = job_cfg_i.desc.vol_base +
+        (AXI_ADDR_W'(index) << (job_cfg_i.desc.format == FMT_U8 ? 6 : 7));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      load |=> req_o.addr == $past(expect_addr) && req_o.map_bit == $past(expect_bit))
+  else $error("brick address or bitmap bit off its position");
 `endif
 
 endmodule

@@ -427,12 +427,13 @@ module mvr_vf_addr #(
 
   // Find the slot's change at the next brick, less the skew's step of one
   // The skew counts up by one each brick in every major axis, so the slot falls by seven
-  // where the skew wraps. Its group rises by eight where x leaves a group of eight.
+  // where the skew wraps. In a walk along x its group rises by eight where x leaves a group
+  // of eight.
+  logic                  along_x_q;
   logic                  group_next;
   logic [BrickAddrW-1:0] slot_turn;
 
-  assign group_next = job_cfg_i.setup.major != AXIS_X && job_cfg_i.setup.major != AXIS_Y &&
-      walk_cur_q.block.obj_x[2:0] == 3'd7;
+  assign group_next = along_x_q && walk_cur_q.block.obj_x[2:0] == 3'd7;
 
   always_comb begin
     case ({group_next, skew == 3'd7})
@@ -446,7 +447,7 @@ module mvr_vf_addr #(
   // The request adds the held carry, so the walk's sums and the request's stay half as
   // wide as the address. A brick index past 30 bits would wrap in the row's product but
   // not here, which the descriptor check's limit of 2,048 voxels an axis rules out.
-  logic [BrickAddrW-1:0] vol_bricks;
+  logic [BrickAddrW-1:0] vol_bricks_q;
   logic [  AddrLowW-1:0] addr_low_q;
   logic [ AddrHighW-1:0] addr_high_q;
   logic [           1:0] addr_carry_q;
@@ -456,10 +457,17 @@ module mvr_vf_addr #(
   logic [BrickAddrW-1:0] brick_addr;
   logic [      RowW-1:0] map_bit;
 
-  assign vol_bricks = job_cfg_i.desc.format == FMT_U8 ?
-      job_cfg_i.desc.vol_base[AXI_ADDR_W-1:6] :
-      BrickAddrW'(job_cfg_i.desc.vol_base[AXI_ADDR_W-1:7]);
-  assign head_low = (AddrLowW + 1)'(vol_bricks[AddrLowW-1:0]) +
+  // Copy the job's volume base in bricks and its walk axis
+  // The copies lag the job by a cycle, which is safe because a block's walk starts at least
+  // the setup's latency after its command.
+  always_ff @(posedge clk_i) begin
+    vol_bricks_q <= job_cfg_i.desc.format == FMT_U8 ?
+        job_cfg_i.desc.vol_base[AXI_ADDR_W-1:6] :
+        BrickAddrW'(job_cfg_i.desc.vol_base[AXI_ADDR_W-1:7]);
+    along_x_q <= job_cfg_i.setup.major != AXIS_X && job_cfg_i.setup.major != AXIS_Y;
+  end
+
+  assign head_low = (AddrLowW + 1)'(vol_bricks_q[AddrLowW-1:0]) +
       (AddrLowW + 1)'(walk_head.index[AddrLowW-1:0]);
   assign next_low = (AddrLowW + 2)'(addr_low_q) +
       (AddrLowW + 2)'(walk_cur_q.step_vox[AddrLowW-1:0]) +
@@ -478,7 +486,7 @@ module mvr_vf_addr #(
     if (walk_pop) begin
       walk_cur_q <= walk_head;
       addr_low_q <= head_low[AddrLowW-1:0];
-      addr_high_q <= vol_bricks[BrickAddrW-1:AddrLowW] +
+      addr_high_q <= vol_bricks_q[BrickAddrW-1:AddrLowW] +
           AddrHighW'(walk_head.index[RowW-1:AddrLowW]);
       addr_carry_q <= 2'(head_low[AddrLowW]) + 2'(walk_head.index_carry);
     end else if (load) begin

@@ -45,18 +45,19 @@ module mvr_vf_addr #(
     logic        fresh;
   } block_t;
 
-  // The first brick's index and bitmap bit are held with the carry out of their lower
-  // half apart, so that no sum of the walk spans the whole width in one cycle.
+  // The first brick's voxel address in bricks and its bitmap bit are held with the carry
+  // into their upper half apart, so that no sum of the walk spans the whole width.
   typedef struct packed {
-    block_t          block;
-    logic [RowW-1:0] index;
-    logic            index_carry;
-    logic [RowW-1:0] map_bit;
-    logic            map_carry;
-    logic [RowW-1:0] step_vox;
-    logic [RowW-1:0] step_map;
-    logic [RowW-1:0] stride_y;
-    logic [RowW-1:0] stride_z;
+    block_t               block;
+    logic [AddrHighW-1:0] addr_high;
+    logic [ AddrLowW-1:0] addr_low;
+    logic [          1:0] addr_carry;
+    logic [     RowW-1:0] map_bit;
+    logic                 map_carry;
+    logic [     RowW-1:0] step_vox;
+    logic [     RowW-1:0] step_map;
+    logic [     RowW-1:0] stride_y;
+    logic [     RowW-1:0] stride_z;
   } walk_t;
 
   // Grid sizes in object axes
@@ -319,19 +320,32 @@ module mvr_vf_addr #(
     end
   end
 
+  // Copy the job's volume base in bricks and its walk axis
+  // The copies lag the job by a cycle, which is safe because a block leaves the setup at
+  // least its latency after its command.
+  logic [BrickAddrW-1:0] vol_bricks_q;
+  logic                  along_x_q;
+
+  always_ff @(posedge clk_i) begin
+    vol_bricks_q <= job_cfg_i.desc.format == FMT_U8 ?
+        job_cfg_i.desc.vol_base[AXI_ADDR_W-1:6] :
+        BrickAddrW'(job_cfg_i.desc.vol_base[AXI_ADDR_W-1:7]);
+    along_x_q <= job_cfg_i.setup.major != AXIS_X && job_cfg_i.setup.major != AXIS_Y;
+  end
+
   // Queue the block for its walk with its first brick's row
   walk_t walk_in;
   walk_t walk_head;
   logic  walk_valid;
   logic  walk_pop;
 
-  brick_idx_t              line_x;
-  brick_idx_t              line_y;
-  brick_idx_t              line_z;
-  logic       [       2:0] line_skew;
-  brick_idx_t              line_slot;
-  logic       [AddrLowW:0] index_low;
-  logic       [ MapLowW:0] map_low;
+  brick_idx_t                line_x;
+  brick_idx_t                line_y;
+  brick_idx_t                line_z;
+  logic       [         2:0] line_skew;
+  brick_idx_t                line_slot;
+  logic       [AddrLowW+1:0] head_low;
+  logic       [   MapLowW:0] map_low;
 
   assign line_x = line_walk_q[LineLatency-1].block.obj_x;
   assign line_y = line_walk_q[LineLatency-1].block.obj_y;
@@ -339,14 +353,17 @@ module mvr_vf_addr #(
   assign line_skew = 3'(line_x + line_y + line_z);
   assign line_slot = {line_x[IdxW-1:3], line_skew};
 
-  // Add the first brick's slot and x to the lower halves of the line
-  assign index_low = (AddrLowW + 1)'(line_vox[AddrLowW-1:0]) + (AddrLowW + 1)'(line_slot);
+  // Add the volume base and the first brick's slot and x to the line, half by half
+  assign head_low = (AddrLowW + 2)'(vol_bricks_q[AddrLowW-1:0]) +
+      (AddrLowW + 2)'(line_vox[AddrLowW-1:0]) + (AddrLowW + 2)'(line_slot);
   assign map_low = (MapLowW + 1)'(line_map[MapLowW-1:0]) + (MapLowW + 1)'(line_x);
 
   always_comb begin
     walk_in = line_walk_q[LineLatency-1];
-    walk_in.index = {line_vox[RowW-1:AddrLowW], index_low[AddrLowW-1:0]};
-    walk_in.index_carry = index_low[AddrLowW];
+    walk_in.addr_high = vol_bricks_q[BrickAddrW-1:AddrLowW] +
+        AddrHighW'(line_vox[RowW-1:AddrLowW]);
+    walk_in.addr_low = head_low[AddrLowW-1:0];
+    walk_in.addr_carry = head_low[AddrLowW+1:AddrLowW];
     walk_in.map_bit = {line_map[RowW-1:MapLowW], map_low[MapLowW-1:0]};
     walk_in.map_carry = map_low[MapLowW];
   end
@@ -429,7 +446,6 @@ module mvr_vf_addr #(
   // The skew counts up by one each brick in every major axis, so the slot falls by seven
   // where the skew wraps. In a walk along x its group rises by eight where x leaves a group
   // of eight.
-  logic                  along_x_q;
   logic                  group_next;
   logic [BrickAddrW-1:0] slot_turn;
 
@@ -443,39 +459,24 @@ module mvr_vf_addr #(
     endcase
   end
 
-  // Keep the voxel address in bricks, with the carry into its upper half held back
-  // The request adds the held carry, so the walk's sums and the request's stay half as
+  // Step the voxel address and the bitmap bit half by half
+  // The request adds the held carries, so the walk's sums and the request's stay half as
   // wide as the address. A brick index past 30 bits would wrap in the row's product but
   // not here, which the descriptor check's limit of 2,048 voxels an axis rules out.
-  logic [BrickAddrW-1:0] vol_bricks_q;
-  logic [  AddrLowW-1:0] addr_low_q;
-  logic [ AddrHighW-1:0] addr_high_q;
-  logic [           1:0] addr_carry_q;
-  logic [    AddrLowW:0] head_low;
   logic [  AddrLowW+1:0] next_low;
   logic [     MapLowW:0] next_map_low;
   logic [BrickAddrW-1:0] brick_addr;
   logic [      RowW-1:0] map_bit;
 
-  // Copy the job's volume base in bricks and its walk axis
-  // The copies lag the job by a cycle, which is safe because a block's walk starts at least
-  // the setup's latency after its command.
-  always_ff @(posedge clk_i) begin
-    vol_bricks_q <= job_cfg_i.desc.format == FMT_U8 ?
-        job_cfg_i.desc.vol_base[AXI_ADDR_W-1:6] :
-        BrickAddrW'(job_cfg_i.desc.vol_base[AXI_ADDR_W-1:7]);
-    along_x_q <= job_cfg_i.setup.major != AXIS_X && job_cfg_i.setup.major != AXIS_Y;
-  end
-
-  assign head_low = (AddrLowW + 1)'(vol_bricks_q[AddrLowW-1:0]) +
-      (AddrLowW + 1)'(walk_head.index[AddrLowW-1:0]);
-  assign next_low = (AddrLowW + 2)'(addr_low_q) +
+  assign next_low = (AddrLowW + 2)'(walk_cur_q.addr_low) +
       (AddrLowW + 2)'(walk_cur_q.step_vox[AddrLowW-1:0]) +
       (AddrLowW + 2)'(slot_turn[AddrLowW-1:0]) + (AddrLowW + 2)'(1);
   assign next_map_low = (MapLowW + 1)'(walk_cur_q.map_bit[MapLowW-1:0]) +
       (MapLowW + 1)'(walk_cur_q.step_map[MapLowW-1:0]);
 
-  assign brick_addr = {addr_high_q + AddrHighW'(addr_carry_q), addr_low_q};
+  assign brick_addr = {
+    walk_cur_q.addr_high + AddrHighW'(walk_cur_q.addr_carry), walk_cur_q.addr_low
+  };
   assign map_bit = {
     walk_cur_q.map_bit[RowW-1:MapLowW] + MapHighW'(walk_cur_q.map_carry),
     walk_cur_q.map_bit[MapLowW-1:0]
@@ -485,10 +486,6 @@ module mvr_vf_addr #(
   always_ff @(posedge clk_i) begin
     if (walk_pop) begin
       walk_cur_q <= walk_head;
-      addr_low_q <= head_low[AddrLowW-1:0];
-      addr_high_q <= vol_bricks_q[BrickAddrW-1:AddrLowW] +
-          AddrHighW'(walk_head.index[RowW-1:AddrLowW]);
-      addr_carry_q <= 2'(head_low[AddrLowW]) + 2'(walk_head.index_carry);
     end else if (load) begin
       walk_cur_q.block.px <= walk_cur_q.block.px + 1'b1;
       walk_cur_q.map_bit <= {
@@ -497,10 +494,11 @@ module mvr_vf_addr #(
         next_map_low[MapLowW-1:0]
       };
       walk_cur_q.map_carry <= next_map_low[MapLowW];
-      addr_low_q <= next_low[AddrLowW-1:0];
-      addr_high_q <= addr_high_q + AddrHighW'(walk_cur_q.step_vox[RowW-1:AddrLowW]) +
-          slot_turn[BrickAddrW-1:AddrLowW] + AddrHighW'(addr_carry_q);
-      addr_carry_q <= next_low[AddrLowW+1:AddrLowW];
+      walk_cur_q.addr_high <= walk_cur_q.addr_high +
+          AddrHighW'(walk_cur_q.step_vox[RowW-1:AddrLowW]) + slot_turn[BrickAddrW-1:AddrLowW] +
+          AddrHighW'(walk_cur_q.addr_carry);
+      walk_cur_q.addr_low <= next_low[AddrLowW-1:0];
+      walk_cur_q.addr_carry <= next_low[AddrLowW+1:AddrLowW];
       case (job_cfg_i.setup.major)
         AXIS_X:  walk_cur_q.block.obj_y <= walk_cur_q.block.obj_y + 1'b1;
         AXIS_Y:  walk_cur_q.block.obj_z <= walk_cur_q.block.obj_z + 1'b1;
@@ -546,8 +544,7 @@ module mvr_vf_addr #(
   // The parallel multipliers finish together, so one valid serves all
   logic unused_fields;
   assign unused_fields = ^{cmd_i, job_cfg_i, row_done, plane_vox_done, plane_map_done,
-                          line_vox_done, line_map_done, walk_ready, walk_cur_q.index,
-                          walk_cur_q.index_carry};
+                          line_vox_done, line_map_done, walk_ready};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> cmd_i.bx_first <= cmd_i.bx_last)

@@ -359,14 +359,21 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``ELOG_LOST``, and by 3.11 ns in the report, again on the RAS counts, with
        2,457,206 cells and 40.3 mm² of logic. The estimate
        meets the clock on all of them but the first path above. The fetch's address step
-       (``mvr_vf_addr``, -7.64 ns before this round, from the row step through the
-       neighbour offset and the bitmap bit's sum into the brick position) and the bitmap
-       lookup's error index were not changed. A fix for the first keeps the neighbour
-       offset of the next row step and the bitmap line's base plus that offset in
-       registers, so the cycle holds only the sum with the brick's x and the run compare.
-       A fix for the second registers the response's ID and line number before the sum
-       with ``map_base``. Units were not synthesized one by one after these changes except
-       ``ras`` and ``warp``.
+       (``mvr_vf_addr``) showed -7.64 ns before this round, from the row step through the
+       neighbour offset and the bitmap bit's sum into the brick position. The block walk
+       that has since replaced that step still showed -2.25 ns on its 30-bit sum of the
+       bitmap bit. The walk now adds the volume base and the first brick's slot as a block
+       enters its queue, and it steps the voxel address and the bitmap bit in two halves,
+       with the carry out of the lower half held in a register and added in the next
+       cycle. No sum of the step is then wider than 17 bits. In
+       ``make synth SYNTH_FILTER='^vfetch '`` the walk's worst report path has 0.73 ns of
+       slack after the change, from the request register through the bitmap lookup's
+       ready, and the fetch has 240,582 cells against 240,933 before. The walk's
+       multipliers, which did not change, show -0.08 ns in their partial products in the
+       same run (0.28 ns before). The bitmap lookup's error index was not changed. A fix
+       for it registers the response's ID and line number before the sum with
+       ``map_base``. Units were not synthesized one by one after these changes except
+       ``ras``, ``warp`` and ``vfetch``.
    * - Gradient sample stores
      - 1.61 Mbit in dual-port macros at the default configuration, about 2.7 times the
        architecture's plane and beam buffers. A word holds a 27-bit tag and ten lanes of

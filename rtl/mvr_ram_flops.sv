@@ -23,8 +23,10 @@ module mvr_ram_flops #(
   end
 
   // Register read row
+  // Past the last row of a depth that is not a power of two the read returns row 0. The
+  // compare stays inside the index, because the elaboration check bounds only that form.
   always_ff @(posedge clk_i) begin
-    if (re_i) rdata_o <= memory[raddr_i];
+    if (re_i) rdata_o <= memory[32'(raddr_i) < DEPTH ? raddr_i : ADDR_W'(0)];
   end
 
 `ifndef SYNTHESIS

@@ -154,8 +154,12 @@ module mvr_ras #(
     any_uncorr_ecc = 1'b0;
     any_axi        = 1'b0;
     for (int k = 0; k < N_ALL; k++) begin
-      corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(evt_q[k].corrected);
-      uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(evt_q[k].uncorrected);
+      for (int s = 0; s < 3; s++) begin
+        if (evt_stage[k] == stage_e'(s)) begin
+          corr_n[s]   = corr_n[s] + CNT_W'(evt_q[k].corrected);
+          uncorr_n[s] = uncorr_n[s] + CNT_W'(evt_q[k].uncorrected);
+        end
+      end
       events_n = events_n + CNT_W'(evt_q[k].corrected) + CNT_W'(evt_q[k].uncorrected);
       if (evt_q[k].corrected != '0) any_corr = 1'b1;
       if (evt_q[k].uncorrected != '0) begin
@@ -203,7 +207,11 @@ module mvr_ras #(
     for (int level = 0; level <= PICK_LEVELS; level++) begin
       for (int slot = 0; slot < PICK_SLOTS; slot++) pick[level][slot] = '0;
     end
-    for (int k = 0; k < N_ALL; k++) pick[0][k] = source(evt_q[k], stage_job_q[evt_stage[k]]);
+    for (int k = 0; k < N_ALL; k++) begin
+      for (int s = 0; s < 3; s++) begin
+        if (evt_stage[k] == stage_e'(s)) pick[0][k] = source(evt_q[k], stage_job_q[s]);
+      end
+    end
     for (int k = 0; k < N_LOG; k++) pick[0][N_ALL+k] = source(log_evt_q[k], log_job_q[k]);
     for (int level = 0; level < PICK_LEVELS; level++) begin
       for (int slot = 0; slot < (PICK_SLOTS >> (level + 1)); slot++) begin
@@ -476,6 +484,34 @@ module mvr_ras #(
     a_count_grows :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !clear_count_q[s] |-> corr_next[s] >= corr_q[s] && uncorr_next[s] >= uncorr_q[s]);
+  end
+
+  // Every source's events reach one stage's sums and job
+  logic [CNT_W-1:0] corr_all;
+  logic [CNT_W-1:0] uncorr_all;
+
+  always_comb begin
+    corr_all   = '0;
+    uncorr_all = '0;
+    for (int k = 0; k < N_ALL; k++) begin
+      corr_all   = corr_all + CNT_W'(evt_q[k].corrected);
+      uncorr_all = uncorr_all + CNT_W'(evt_q[k].uncorrected);
+    end
+  end
+
+  a_corr_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    corr_n[STAGE_LOAD] + corr_n[STAGE_RENDER] + corr_n[STAGE_WARP] == corr_all);
+
+  a_uncorr_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uncorr_n[STAGE_LOAD] + uncorr_n[STAGE_RENDER] + uncorr_n[STAGE_WARP] == uncorr_all);
+
+  for (genvar k = 0; k < N_ALL; k++) begin : g_stage_job_check
+    a_stage_job :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_stage[k] <= STAGE_WARP && pick[0][k].valid == (evt_q[k].corrected != '0 ||
+      evt_q[k].uncorrected != '0));
   end
 
   // One abort per render job

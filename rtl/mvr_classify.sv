@@ -431,17 +431,44 @@ module mvr_classify #(
     assign lane_uncorr[lane] = |gm_uncorr || |color_uncorr;
     assign lane_uncorr_bank[lane] = gm_uncorr[1] || color_uncorr[1];
 
+    // Register the lane's LUT events
+    logic [1:0] gm_corr_count_q;
+    logic [1:0] gm_uncorr_count_q;
+    logic [GmAddrW-1:0] gm_event_index_q;
+    logic [1:0] color_corr_count_q;
+    logic [1:0] color_uncorr_count_q;
+    logic [ColorAddrW-1:0] color_event_index_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gm_corr_count_q      <= '0;
+        gm_uncorr_count_q    <= '0;
+        gm_event_index_q     <= '0;
+        color_corr_count_q   <= '0;
+        color_uncorr_count_q <= '0;
+        color_event_index_q  <= '0;
+      end else begin
+        gm_corr_count_q      <= 2'(gm_corr[0]) + 2'(gm_corr[1]);
+        gm_uncorr_count_q    <= 2'(gm_uncorr[0]) + 2'(gm_uncorr[1]);
+        gm_event_index_q     <= gm_corr[1] || gm_uncorr[1] ? gm_ecc_addr[1] : gm_ecc_addr[0];
+        color_corr_count_q   <= 2'(color_corr[0]) + 2'(color_corr[1]);
+        color_uncorr_count_q <= 2'(color_uncorr[0]) + 2'(color_uncorr[1]);
+        color_event_index_q  <= color_corr[1] || color_uncorr[1] ? color_ecc_addr[1] :
+            color_ecc_addr[0];
+      end
+    end
+
     assign ecc_gm_o[lane] = '{
-            corrected: ecc_count_t'(gm_corr[0]) + ecc_count_t'(gm_corr[1]),
-            uncorrected: ecc_count_t'(gm_uncorr[0]) + ecc_count_t'(gm_uncorr[1]),
+            corrected: ecc_count_t'(gm_corr_count_q),
+            uncorrected: ecc_count_t'(gm_uncorr_count_q),
             array_id: ARR_GM_LUT,
-            index: 32'(gm_corr[1] || gm_uncorr[1] ? gm_ecc_addr[1] : gm_ecc_addr[0])
+            index: 32'(gm_event_index_q)
         };
     assign ecc_color_o[lane] = '{
-            corrected: ecc_count_t'(color_corr[0]) + ecc_count_t'(color_corr[1]),
-            uncorrected: ecc_count_t'(color_uncorr[0]) + ecc_count_t'(color_uncorr[1]),
+            corrected: ecc_count_t'(color_corr_count_q),
+            uncorrected: ecc_count_t'(color_uncorr_count_q),
             array_id: ARR_COLOR_LUT,
-            index: 32'(color_corr[1] || color_uncorr[1] ? color_ecc_addr[1] : color_ecc_addr[0])
+            index: 32'(color_event_index_q)
         };
 
     // Hold the GM entry until the colour entry arrives

@@ -350,11 +350,29 @@ module mvr_illum #(
       assign poison[bank] = set_poison[read_set];
       assign corrected[lane][bank] = |set_corr;
       assign uncorr[bank] = |set_uncorr;
+
+      // Register the bank's LUT event
+      logic [1:0] corr_count_q;
+      logic [1:0] uncorr_count_q;
+      addr_t event_index_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          corr_count_q   <= '0;
+          uncorr_count_q <= '0;
+          event_index_q  <= '0;
+        end else begin
+          corr_count_q   <= 2'(set_corr[0]) + 2'(set_corr[1]);
+          uncorr_count_q <= 2'(set_uncorr[0]) + 2'(set_uncorr[1]);
+          event_index_q  <= set_corr[1] || set_uncorr[1] ? ecc_addr[1] : ecc_addr[0];
+        end
+      end
+
       assign ecc_refl_o[4*lane+bank] = '{
-              corrected: ecc_count_t'(set_corr[0]) + ecc_count_t'(set_corr[1]),
-              uncorrected: ecc_count_t'(set_uncorr[0]) + ecc_count_t'(set_uncorr[1]),
+              corrected: ecc_count_t'(corr_count_q),
+              uncorrected: ecc_count_t'(uncorr_count_q),
               array_id: ARR_REFL_LUT,
-              index: 32'(set_corr[1] || set_uncorr[1] ? ecc_addr[1] : ecc_addr[0])
+              index: 32'(event_index_q)
           };
 
       logic unused_bank;

@@ -175,10 +175,27 @@ module mvr_wp_cache (
     assign bank_ecc_addr[bank] = half_rvalid[1] ? {1'b1, half_ecc_addr[1]} :
         {1'b0, half_ecc_addr[0]};
 
-    assign evt_o[bank].corrected = ecc_count_t'(bank_corr[bank]);
-    assign evt_o[bank].uncorrected = ecc_count_t'(bank_uncorr[bank]);
+    // Register the bank's event
+    logic corr_q;
+    logic uncorr_q;
+    logic [BankAddrW-1:0] event_index_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        corr_q        <= 1'b0;
+        uncorr_q      <= 1'b0;
+        event_index_q <= '0;
+      end else begin
+        corr_q        <= bank_corr[bank];
+        uncorr_q      <= bank_uncorr[bank];
+        event_index_q <= bank_ecc_addr[bank];
+      end
+    end
+
+    assign evt_o[bank].corrected = ecc_count_t'(corr_q);
+    assign evt_o[bank].uncorrected = ecc_count_t'(uncorr_q);
     assign evt_o[bank].array_id = ARR_TILE;
-    assign evt_o[bank].index = 32'({2'(bank), bank_ecc_addr[bank]});
+    assign evt_o[bank].index = 32'({2'(bank), event_index_q});
   end
 
   // Taps back in filter order, zero outside the base plane or when poisoned

@@ -58,6 +58,7 @@ module mvr_regs #(
   logic [      7:0] ring_base_hi_q;
   logic [     15:0] ring_size_q;
   logic [     15:0] ring_head_q;
+  logic             elog_pop_q;
   logic [     31:5] rec_base_lo_q;
   logic [      7:0] rec_base_hi_q;
   logic [     31:4] win_base_lo_q;
@@ -320,6 +321,15 @@ module mvr_regs #(
     else if (strip_stopped_i) stop_count_q <= stop_count_q + 32'd1;
   end
 
+  // Pop the error log a cycle after the write
+  // The next access phase comes two cycles after this one at the earliest, so a read of
+  // the log still sees the next entry. The pop is dropped when the log is empty at the
+  // write, so that an entry arriving in that cycle is kept.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) elog_pop_q <= 1'b0;
+    else elog_pop_q <= write_ok && addr == REG_ELOG_POP && elog_count_i != '0;
+  end
+
   // Read data is returned in the access phase
   always_comb begin
     rdata_out  = rd && mapped && !misaligned ? rdata : '0;
@@ -332,7 +342,7 @@ module mvr_regs #(
   assign apb_rsp_o.prdata  = rdata_out;
   assign apb_rsp_o.pslverr = slverr_out;
 
-  assign elog_pop_o        = write_ok && addr == REG_ELOG_POP;
+  assign elog_pop_o        = elog_pop_q;
   assign ring_reset_o      = write_ok && addr == REG_RING_SIZE;
 
   // Outputs

@@ -320,7 +320,7 @@ module tb_regs;
           REG_SCRUB_IVAL:   m_scrub = data[15:0];
           REG_IRQ_STATUS:   clear = data & IrqMask;
           REG_IRQ_ENABLE:   m_irq_enable = data & IrqMask;
-          REG_ELOG_POP:     m_pop = 1'b1;
+          REG_ELOG_POP:     m_pop = elog_count != '0;
           REG_ELOG_LOST:    lost_sum = '0;
           default:          ;
         endcase
@@ -672,6 +672,7 @@ module tb_regs;
 
   // RING_SIZE side effects, soft abort and pop pulses
   task automatic test_pulses();
+    int empty_pops;
     logic [31:0] rdata;
     $display("regs: ring reset, soft abort and pop pulses");
     engine_reset_values();
@@ -705,6 +706,19 @@ module tb_regs;
       apb_write(REG_ELOG_POP, $urandom, pass == 3 ? 4'b0111 : 4'hF);
     end
     apb_read(REG_ELOG_POP, rdata);
+
+    // Pops of an empty log reach no pop pulse
+    set_engine(1'b1, '0, '0, FATAL_NONE, '0, 5'd0, '0, '0);
+    empty_pops = 0;
+    fork
+      repeat (12) begin
+        @(negedge clk);
+        if (elog_pop) empty_pops++;
+      end
+      for (int pass = 0; pass < 2; pass++) apb_write(REG_ELOG_POP, $urandom, 4'hF);
+    join
+    if (empty_pops != 0) fail($sformatf("elog_pop_o high in %0d cycles for pops of an empty log",
+                                        empty_pops), "elog_pop_o empty");
     apb_write(REG_CTRL, 32'd0);
   endtask
 

@@ -431,8 +431,30 @@ module mvr_ras #(
     end
   end
 
-  log_entry_t log_head;
-  assign log_head     = log_count_q != '0 ? log_q[log_rd_q] : '0;
+  // Register the head of the log as it will be after this cycle
+  // An entry written into an empty log is taken from the write data, because the array
+  // holds it only after the edge.
+  logic             log_push_ok;
+  logic       [3:0] log_rd_next;
+  logic       [4:0] log_count_next;
+  log_entry_t       log_head;
+
+  assign log_push_ok    = log_push_q && !log_overflow;
+  assign log_rd_next    = log_rd_q + 4'(log_pop);
+  assign log_count_next = log_count_q + 5'(log_push_ok) - 5'(log_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_head <= '0;
+    end else if (log_count_next == '0) begin
+      log_head <= '0;
+    end else if (log_push_ok && log_rd_next == log_wr_q) begin
+      log_head <= log_new_q;
+    end else begin
+      log_head <= log_q[log_rd_next];
+    end
+  end
+
   assign elog_count_o = log_count_q;
   assign elog_info_o  = {10'd0, log_head.kind, log_head.array_id, log_head.job_id};
   assign elog_index_o = log_head.index;
@@ -446,12 +468,20 @@ module mvr_ras #(
   assign elog_lost_o = lost_q;
 
   // Interrupt events
+  // The fatal event leaves a cycle after the status it reports.
+  logic fatal_irq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fatal_irq_q <= 1'b0;
+    else fatal_irq_q <= !fatal_q && fatal_next != FATAL_NONE;
+  end
+
   always_comb begin
     irq_set_o                 = '0;
     irq_set_o[IRQ_ECC_CORR]   = any_corr_q;
     irq_set_o[IRQ_ECC_UNCORR] = any_uncorr_ecc_q;
     irq_set_o[IRQ_AXI_ERROR]  = any_axi_q;
-    irq_set_o[IRQ_FATAL]      = !fatal_q && fatal_next != FATAL_NONE;
+    irq_set_o[IRQ_FATAL]      = fatal_irq_q;
     irq_set_o[IRQ_ELOG_OVF]   = log_overflow;
   end
 
@@ -472,6 +502,11 @@ module mvr_ras #(
   a_log_ptrs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (log_count_q == 5'(LOG_DEPTH)) || (4'(log_wr_q - log_rd_q) == log_count_q[3:0]));
+
+  // The registered head is the oldest entry
+  a_log_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_head == (log_count_q != '0 ? log_q[log_rd_q] : '0));
 
   // Fatal status is sticky
   a_fatal_sticky :

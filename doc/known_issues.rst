@@ -268,6 +268,9 @@ the clock with at least 0.5 ns of setup slack left for routing.
        meets the clock by 0.51 ns (0.46 ns before), and its timing report shows -1.39 ns
        from the delayed stage clear into the saturating counts (-0.54 ns before, from
        ``load_evt_i`` to the error log), both from a ``make synth`` run of that unit alone.
+       With the log head and the fatal interrupt also registered, the same run
+       (``make synth SYNTH_FILTER='^ras '``) gives 7,417 cells and 1,852 registers, 0.53 ns
+       by the estimate and -1.32 ns in the timing report on the same path.
        ``mvr_gradient``, ``mvr_slicebuf``, ``mvr_frontend``, ``mvr_composite`` and
        ``mvr_vfetch`` changed for the whole-design paths below and were not synthesized
        again one by one. ``mvr_composite`` was synthesized again
@@ -501,19 +504,81 @@ Weaknesses
 * The voxel fetch unit test's cycle watchdog was raised from 400,000 to 800,000 cycles
   when seed 1 passed the old limit after the bitmap lookup changed. Why that seed now
   runs longer has not been examined.
-* The elaboration check of ``make elab`` warns that five reads can index past the end of
-  their arrays: the 11-entry flop array in ``mvr_ram_flops``, the 11-entry ``near_q`` in
-  ``mvr_sb_fill``, and the three per-stage sums and jobs (``corr_n``, ``uncorr_n``,
-  ``stage_job_q``) in ``mvr_ras``. The indices stay in range in every use found by
-  reading, but no assertion checks it.
+* The elaboration check of ``make elab`` warns that one read can index past the end of
+  its array, the 11-entry ``near_q`` in ``mvr_sb_fill``. Its index stays in range in every
+  use found by reading, but no assertion checks it. ``make elab`` prints only the last
+  three lines of each build's log, so a fourth warning of a build is seen only in
+  ``build/elab_<top>.log``. The flop array of ``mvr_ram_flops`` returns row 0 for a read
+  address past its last row, and the RAS picks each source's stage sums and job by
+  comparing the source's stage with each of the three, so the check finds both in range.
+  Assertions check the flop array's read address and that every event of the RAS reaches
+  exactly one stage's sums.
 * When several error events arrive in one cycle, only the first is logged. The others are
   counted in the record and in ``ELOG_LOST``, but their arrays and indices are not kept.
 * The RAS registers every event at its inputs, but several units sum the flags of their
   RAM wrappers into one event output without a register at the unit's border (the slice
-  buffer's staging copies, which merge up to 95 wrappers, the slice and beam buffers, the
-  gradient stores and the warp tile cache). These sums run from the wrappers' registers
-  to the RAS's input register in one cycle, and no such path is among the failing groups
-  of ``make synth-top``. They are not budgeted in the constraints.
+  buffer's staging copies, which merge up to 95 wrappers, the slice and beam buffers and
+  the gradient stores). These sums run from the wrappers' registers to the RAS's input
+  register in one cycle, and no such path is among the failing groups of
+  ``make synth-top``. They are not budgeted in the constraints. The classification and
+  reflectance LUTs and the warp tile cache register their events at the unit's border,
+  which adds a cycle before the RAS. Their reads end several pipeline stages before the
+  render or warp stage can exit, so the counts read three cycles after an exit still hold
+  them (``top/ecc``, ``top/ecc_double``, ``top/stage_exits`` and ``top/lost_events``
+  pass).
+* The outputs below of the control, traversal, front-end, warp and shading units do not
+  leave a register. The list comes from Yosys netlists of each unit alone at its default
+  parameters. ``mvr_interp``, ``mvr_classify`` and ``mvr_illum`` have none. The register
+  file's log pop, the RAS's log head and its fatal interrupt event are registered. A pop
+  therefore reaches the log two cycles after its access phase, which no APB read can
+  see, and is dropped when the log is empty at the write. The fatal interrupt is set a
+  cycle after the fatal status.
+
+  ==================  ==============================  ==========================================
+  Unit                Outputs                         Reason
+  ==================  ==============================  ==========================================
+  ``mvr_regs``        ``apb_rsp_o``                   APB response in the access phase, without
+                                                      wait states
+  ``mvr_regs``        ``ring_reset_o``                Clears the front end's ring pointers at
+                                                      the edge that clears ``RING_HEAD``
+  ``mvr_ras``         ``render_abort_o``,             Abort in the cycle of the event, so that
+                      ``render_wdog_o``               an error in a job's last render cycle
+                                                      still aborts it
+  ``mvr_ras``         ``irq_set_o`` (overflow bit)    Set in the cycle the log drops an entry,
+                                                      together with the ECC interrupt events
+  ``mvr_axi_shared``  ``client_rsp_o``,               Arbiter passes the AXI channels with
+                      ``mgr_req_o``                   their valid and ready
+  ``mvr_axi_shared``  ``timeout_o``                   Raised in the cycle the idle count
+                                                      reaches ``RSP_TIMEOUT``, a cycle ahead of
+                                                      the voxel ports' timeouts. Mutant M01 is
+                                                      drawn on this line, so it was kept.
+  ``mvr_traverse``    ``vf_blk_valid_o``,             Block goes to the fetch only while the
+                      ``vf_blk_o``                    slice queue has room, and a register
+                                                      would need a skid buffer
+  ``mvr_traverse``    ``setup_ready_o``,              Handshakes decoded from the state
+                      ``setup_done_o``,               registers. ``abort_done_o`` also drops in
+                      ``sb_blk_valid_o``,             the cycle of a new abort.
+                      ``pc_valid_o``,
+                      ``abort_done_o``
+  ``mvr_traverse``    ``setup_o`` (base-plane         Job and plane constants, held while their
+                      size), ``pc_o`` (``ix0``)       valid is asserted
+  ``mvr_traverse``    ``busy_o``                      Feeds only the drain watchdog. A register
+                                                      is possible but was not added.
+  ``mvr_frontend``    ``idle_o``,                     Read in ``STATUS`` beside the registered
+                      ``stage_busy_o`` (bits 1:0)     render and warp bits, which the RAS needs
+                                                      in the same cycle
+  ``mvr_frontend``    ``setup_valid_o``,              Handshakes decoded from the state
+                      ``abort_req_o``,                registers. ``warp_valid_o`` also holds
+                      ``warp_valid_o``                back a job aborted in the same cycle.
+  ``mvr_frontend``    ``desc_req_o``, ``lut_req_o``,  AXI channels, with addresses summed from
+                      ``rec_req_o``                   ``RING_BASE`` and ``REC_BASE``
+  ``mvr_warp``        ``job_ready_o``,                Handshake with the front end, decoded
+                      ``crc_valid_o``, ``crc_o``      from the state register. ``crc_o`` is 0
+                                                      for an aborted job.
+  ``mvr_warp``        ``busy_o``                      Not used in ``mvr_top``
+  ``mvr_warp``        ``crc_req_o``, ``tile_req_o``,  AXI channels
+                      ``img_req_o``
+  ==================  ==============================  ==========================================
 * The front end reads each stage's counts three cycles after the job leaves the stage and
   writes the record's counts, poisoned flag and final status then. An assertion checks
   that the same kind of exit does not come again within those cycles, which the stage

@@ -154,8 +154,12 @@ module mvr_ras #(
     any_uncorr_ecc = 1'b0;
     any_axi        = 1'b0;
     for (int k = 0; k < N_ALL; k++) begin
-      corr_n[evt_stage[k]] = corr_n[evt_stage[k]] + CNT_W'(evt_q[k].corrected);
-      uncorr_n[evt_stage[k]] = uncorr_n[evt_stage[k]] + CNT_W'(evt_q[k].uncorrected);
+      for (int s = 0; s < 3; s++) begin
+        if (evt_stage[k] == stage_e'(s)) begin
+          corr_n[s]   = corr_n[s] + CNT_W'(evt_q[k].corrected);
+          uncorr_n[s] = uncorr_n[s] + CNT_W'(evt_q[k].uncorrected);
+        end
+      end
       events_n = events_n + CNT_W'(evt_q[k].corrected) + CNT_W'(evt_q[k].uncorrected);
       if (evt_q[k].corrected != '0) any_corr = 1'b1;
       if (evt_q[k].uncorrected != '0) begin
@@ -203,7 +207,11 @@ module mvr_ras #(
     for (int level = 0; level <= PICK_LEVELS; level++) begin
       for (int slot = 0; slot < PICK_SLOTS; slot++) pick[level][slot] = '0;
     end
-    for (int k = 0; k < N_ALL; k++) pick[0][k] = source(evt_q[k], stage_job_q[evt_stage[k]]);
+    for (int k = 0; k < N_ALL; k++) begin
+      for (int s = 0; s < 3; s++) begin
+        if (evt_stage[k] == stage_e'(s)) pick[0][k] = source(evt_q[k], stage_job_q[s]);
+      end
+    end
     for (int k = 0; k < N_LOG; k++) pick[0][N_ALL+k] = source(log_evt_q[k], log_job_q[k]);
     for (int level = 0; level < PICK_LEVELS; level++) begin
       for (int slot = 0; slot < (PICK_SLOTS >> (level + 1)); slot++) begin
@@ -423,8 +431,30 @@ module mvr_ras #(
     end
   end
 
-  log_entry_t log_head;
-  assign log_head     = log_count_q != '0 ? log_q[log_rd_q] : '0;
+  // Register the head of the log as it will be after this cycle
+  // An entry written into an empty log is taken from the write data, because the array
+  // holds it only after the edge.
+  logic             log_push_ok;
+  logic       [3:0] log_rd_next;
+  logic       [4:0] log_count_next;
+  log_entry_t       log_head;
+
+  assign log_push_ok    = log_push_q && !log_overflow;
+  assign log_rd_next    = log_rd_q + 4'(log_pop);
+  assign log_count_next = log_count_q + 5'(log_push_ok) - 5'(log_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_head <= '0;
+    end else if (log_count_next == '0) begin
+      log_head <= '0;
+    end else if (log_push_ok && log_rd_next == log_wr_q) begin
+      log_head <= log_new_q;
+    end else begin
+      log_head <= log_q[log_rd_next];
+    end
+  end
+
   assign elog_count_o = log_count_q;
   assign elog_info_o  = {10'd0, log_head.kind, log_head.array_id, log_head.job_id};
   assign elog_index_o = log_head.index;
@@ -438,12 +468,20 @@ module mvr_ras #(
   assign elog_lost_o = lost_q;
 
   // Interrupt events
+  // The fatal event leaves a cycle after the status it reports.
+  logic fatal_irq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fatal_irq_q <= 1'b0;
+    else fatal_irq_q <= !fatal_q && fatal_next != FATAL_NONE;
+  end
+
   always_comb begin
     irq_set_o                 = '0;
     irq_set_o[IRQ_ECC_CORR]   = any_corr_q;
     irq_set_o[IRQ_ECC_UNCORR] = any_uncorr_ecc_q;
     irq_set_o[IRQ_AXI_ERROR]  = any_axi_q;
-    irq_set_o[IRQ_FATAL]      = !fatal_q && fatal_next != FATAL_NONE;
+    irq_set_o[IRQ_FATAL]      = fatal_irq_q;
     irq_set_o[IRQ_ELOG_OVF]   = log_overflow;
   end
 
@@ -465,6 +503,11 @@ module mvr_ras #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (log_count_q == 5'(LOG_DEPTH)) || (4'(log_wr_q - log_rd_q) == log_count_q[3:0]));
 
+  // The registered head is the oldest entry
+  a_log_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_head == (log_count_q != '0 ? log_q[log_rd_q] : '0));
+
   // Fatal status is sticky
   a_fatal_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q |=> fatal_q && $stable(
@@ -476,6 +519,34 @@ module mvr_ras #(
     a_count_grows :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !clear_count_q[s] |-> corr_next[s] >= corr_q[s] && uncorr_next[s] >= uncorr_q[s]);
+  end
+
+  // Every source's events reach one stage's sums and job
+  logic [CNT_W-1:0] corr_all;
+  logic [CNT_W-1:0] uncorr_all;
+
+  always_comb begin
+    corr_all   = '0;
+    uncorr_all = '0;
+    for (int k = 0; k < N_ALL; k++) begin
+      corr_all   = corr_all + CNT_W'(evt_q[k].corrected);
+      uncorr_all = uncorr_all + CNT_W'(evt_q[k].uncorrected);
+    end
+  end
+
+  a_corr_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    corr_n[STAGE_LOAD] + corr_n[STAGE_RENDER] + corr_n[STAGE_WARP] == corr_all);
+
+  a_uncorr_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uncorr_n[STAGE_LOAD] + uncorr_n[STAGE_RENDER] + uncorr_n[STAGE_WARP] == uncorr_all);
+
+  for (genvar k = 0; k < N_ALL; k++) begin : g_stage_job_check
+    a_stage_job :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_stage[k] <= STAGE_WARP && pick[0][k].valid == (evt_q[k].corrected != '0 ||
+      evt_q[k].uncorrected != '0));
   end
 
   // One abort per render job

@@ -311,10 +311,15 @@ module mvr_sb_fill #(
         for (int unsigned slot = 0; slot < SLOTS; slot++) near_q[half_next_q][slot] <= '0;
       end
       if (accept_peek) near_q[fill_half_q][peek_slot][brick_i.neighbour] <= brick_i.skipped;
-      if (accept_brick) begin
-        near_q[fill_half_q][SLOT_W'(index_q)] <= near_q[fill_half_q][SLOT_W'(index_q)] |
-            brick_i.near_empty;
-        near_q[fill_half_q][SLOT_W'(index_q)][NEIGHBOUR_SELF] <= brick_i.skipped;
+
+      // Update the brick's own column
+      // The compare with each slot keeps the index inside the array, whose size need not be
+      // a power of two.
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (accept_brick && index_q == CountW'(slot)) begin
+          near_q[fill_half_q][slot] <= near_q[fill_half_q][slot] | brick_i.near_empty;
+          near_q[fill_half_q][slot][NEIGHBOUR_SELF] <= brick_i.skipped;
+        end
       end
     end
   end
@@ -548,6 +553,9 @@ module mvr_sb_fill #(
                    brick_i.pos.px == brick_x && brick_i.pos.py == brow_q &&
                    brick_i.pos.pz == bz_q)
   else $error("brick out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_brick |-> 32'(index_q) < SLOTS)
+  else $error("brick index %0d past the staged columns", $sampled(index_q));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_peek |->
                    brick_i.pos.px >= bx_first_q && CountW'(peek_slot) < count_q &&

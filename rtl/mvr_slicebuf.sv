@@ -113,6 +113,9 @@ module mvr_slicebuf #(
   logic            [  SLOT_W:0] stage_count        [               2];
   logic                         unused_rvalid      [           SLOTS] [SB_SPAN];
   logic                         unused_ecc_addr    [           SLOTS] [SB_SPAN];
+  ecc_event_t                   staging_ecc;
+  ecc_event_t                   slice_ecc;
+  ecc_event_t                   beam_ecc;
   logic            [       1:0] unused_cmd_count;
   logic            [       2:0] unused_plane_count;
 
@@ -142,8 +145,8 @@ module mvr_slicebuf #(
       .stage_slot_o  (stage_slot),
       .stage_data_o  (stage_wdata),
       .stage_near_o  (stage_near),
-      .slice_ecc_o   (slice_ecc_o),
-      .beam_ecc_o    (beam_ecc_o)
+      .slice_ecc_o   (slice_ecc),
+      .beam_ecc_o    (beam_ecc)
   );
 
   // Hand blocks to the plane stage in fill order
@@ -335,16 +338,31 @@ module mvr_slicebuf #(
 
   // Report staging errors, first bank first, with a count over all banks
   always_comb begin
-    staging_ecc_o          = '0;
-    staging_ecc_o.array_id = ARR_STAGING;
+    staging_ecc          = '0;
+    staging_ecc.array_id = ARR_STAGING;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       for (int slice = SB_SPAN - 1; slice >= 0; slice--) begin
         if (stage_corr[slot][slice] || stage_uncorr[slot][slice]) begin
-          staging_ecc_o.index = 32'(slot * SB_SPAN + slice);
+          staging_ecc.index = 32'(slot * SB_SPAN + slice);
         end
-        staging_ecc_o.corrected += ecc_count_t'(stage_corr[slot][slice]);
-        staging_ecc_o.uncorrected += ecc_count_t'(stage_uncorr[slot][slice]);
+        staging_ecc.corrected += ecc_count_t'(stage_corr[slot][slice]);
+        staging_ecc.uncorrected += ecc_count_t'(stage_uncorr[slot][slice]);
       end
+    end
+  end
+
+  // Register the error events
+  // The staging sum merges every bank's flags, so it ends in a register here and does not
+  // run on into the RAS input register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staging_ecc_o <= '{array_id: ARR_STAGING, default: '0};
+      slice_ecc_o   <= '{array_id: ARR_SLICE, default: '0};
+      beam_ecc_o    <= '{array_id: ARR_BEAM, default: '0};
+    end else begin
+      staging_ecc_o <= staging_ecc;
+      slice_ecc_o   <= slice_ecc;
+      beam_ecc_o    <= beam_ecc;
     end
   end
 

@@ -853,6 +853,39 @@ module sb_harness #(
     carry_parity = issue_meta.acc_row[0];
   endtask
 
+  // Check that each error event leaves a register
+  // The counts at the ports must be those of the wrappers' flags one cycle before.
+  int event_sums_q[6];
+
+  always @(posedge clk) begin
+    int sums[6];
+    int port_sums[6];
+    sums = '{default: 0};
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int slice = 0; slice < SB_SPAN; slice++) begin
+        sums[0] += int'(dut.stage_corr[slot][slice]);
+        sums[1] += int'(dut.stage_uncorr[slot][slice]);
+      end
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int part = 0; part < 2; part++) begin
+        sums[2] += int'(dut.u_fill.bank_corr[bank][part]);
+        sums[3] += int'(dut.u_fill.bank_uncorr[bank][part]);
+      end
+    end
+    sums[4] = int'(dut.u_fill.beam_corr);
+    sums[5] = int'(dut.u_fill.beam_uncorr);
+    port_sums = '{int'(staging_ecc.corrected), int'(staging_ecc.uncorrected),
+                  int'(slice_ecc.corrected), int'(slice_ecc.uncorrected),
+                  int'(beam_ecc.corrected), int'(beam_ecc.uncorrected)};
+    if (rst_n && port_sums != event_sums_q) begin
+      $error("error event counts %p at the ports, %p at the wrappers a cycle before", port_sums,
+             event_sums_q);
+      errors++;
+    end
+    event_sums_q <= rst_n ? sums : '{default: 0};
+  end
+
   // Single-bit flips through the RAM backdoors
   localparam int unsigned Slots = (CFG.strip_w + 14) / 4;
   localparam int unsigned SliceDepth = (CFG.max_dim + 3) / 4 * Slots;

@@ -1849,9 +1849,12 @@ that it holds a value. Registers of one class are named by their role.
        ``extra_y_round_q``)
      - ``extra_q`` marks the trigger-only plane
    * -
+     - Staging read half and column count (``read_half_q``, ``read_count_q``)
+     - ``read_q`` is set
+   * -
      - Slot, line and issue registers of the select stage (``slot_q``, ``lines_*_q``,
-       ``slot_skipped_q``, ``slot_poisoned_q``, ``issue_meta_o``, ``issue_weights_o``,
-       ``issue_lane_o`` of ``mvr_sb_select``)
+       ``slot_skipped_q``, ``issue_meta_o``, ``issue_weights_o``, ``issue_lane_o`` of
+       ``mvr_sb_select``)
      - ``wait_valid_q``, ``lines_valid_q`` or ``issue_valid_o`` is set at that stage
    * - ``mvr_gradient``
      - Slot, plane and read registers (``meta1_q``, ``lanes1_q``, ``fx1_q``, ``fy1_q``,

@@ -5,7 +5,10 @@ module mvr_sb_select #(
     localparam int unsigned LANES = CFG.npipe + 2,
     localparam int unsigned SLOTS = (CFG.strip_w + 14) / 4,
     localparam int unsigned COL_W = $clog2(CFG.strip_w + 14),
-    localparam int unsigned SLOT_W = $clog2(SLOTS)
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned WINDOW_SLOTS = (LANES + 5) / 4 + 1,
+    localparam int unsigned STAGE_BANKS = 2 ** $clog2(WINDOW_SLOTS),
+    localparam int unsigned BANK_W = $clog2(STAGE_BANKS)
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -29,8 +32,9 @@ module mvr_sb_select #(
     input  logic                     [COL_W-1:0] slot_col_lo_i  [LANES],
     input  logic                     [COL_W-1:0] slot_col_hi_i  [LANES],
     input  mvr_pkg::neighbours_t                 stage_near_i   [SLOTS],
-    input  mvr_pkg::sb_slice_t                   stage_data_i   [SLOTS][mvr_pkg::SB_SPAN],
-    input  logic                                 stage_poison_i [SLOTS][mvr_pkg::SB_SPAN],
+    input  logic                                 stage_valid_i  [STAGE_BANKS],
+    input  mvr_pkg::sb_slice_t                   stage_data_i   [STAGE_BANKS][mvr_pkg::SB_SPAN],
+    input  logic                                 stage_poison_i [STAGE_BANKS][mvr_pkg::SB_SPAN],
     output logic                                 issue_valid_o,
     output mvr_pkg::lane_meta_t                  issue_meta_o,
     output mvr_pkg::sample_weights_t             issue_weights_o,
@@ -82,22 +86,27 @@ module mvr_sb_select #(
   logic            [COL_W-1:0] col_hi_q        [LANES];
 
   // Footprint flags of every staged column
-  logic            [SLOTS-1:0] slot_skipped;
-  logic            [SLOTS-1:0] slot_poisoned;
-  logic            [SLOTS-1:0] slot_skipped_q;
-  logic            [SLOTS-1:0] slot_poisoned_q;
-  logic            [COL_W-1:0] lines_col_lo_q  [LANES];
-  logic            [COL_W-1:0] lines_col_hi_q  [LANES];
+  logic            [      SLOTS-1:0] slot_skipped;
+  logic            [      SLOTS-1:0] slot_skipped_q;
+  logic            [STAGE_BANKS-1:0] bank_poisoned;
+  logic            [      COL_W-1:0] lines_col_lo_q  [      LANES];
+  logic            [      COL_W-1:0] lines_col_hi_q  [      LANES];
 
-  // Cell lines of every staged column
-  logic                        lines_valid_q;
-  lane_meta_t                  lines_meta_q;
-  sample_weights_t             lines_weights_q;
-  logic            [COL_W-1:0] lines_col_q     [LANES] [2];
-  logic                        lines_exists_q  [LANES];
-  logic                        lines_owned_q   [LANES];
-  cell_lines_t                 lines_q         [SLOTS];
-  sample_cell_t                lane_cell       [LANES];
+  // Slot fields beside the staged read data
+  logic                              lines_valid_q;
+  lane_meta_t                        lines_meta_q;
+  sample_weights_t                   lines_weights_q;
+  logic            [            2:0] lines_row_q     [          2];
+  logic            [            2:0] lines_slice_q   [          2];
+  logic            [            2:0] lines_row_lo_q;
+  logic            [            2:0] lines_row_hi_q;
+  logic            [            2:0] lines_slice_lo_q;
+  logic            [            2:0] lines_slice_hi_q;
+  logic            [      COL_W-1:0] lines_col_q     [      LANES] [2];
+  logic                              lines_exists_q  [      LANES];
+  logic                              lines_owned_q   [      LANES];
+  cell_lines_t                       bank_lines      [STAGE_BANKS];
+  sample_cell_t                      lane_cell       [      LANES];
 
   // Wait for the staged read
   always_comb begin
@@ -164,28 +173,16 @@ module mvr_sb_select #(
     end
   end
 
-  // Reduce each staged column's bricks over the footprint's rows and slices
+  // Reduce each staged column's bitmap bits over the footprint
   // Skipping takes the bitmap bits of the column's brick and of the neighbouring bricks
-  // that the rows and slices reach. Poisoning takes the staged lines, since a brick's
-  // poison is known only once it has arrived.
+  // that the rows and slices reach.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      slot_skipped[slot]  = |(stage_near_i[slot] & near_q);
-      slot_poisoned[slot] = 1'b0;
-      for (int unsigned slice = 0; slice < SB_SPAN; slice++) begin
-        for (int unsigned row = 0; row < SB_SPAN; row++) begin
-          if (3'(slice) >= slice_lo_q && 3'(slice) <= slice_hi_q && 3'(row) >= row_lo_q &&
-              3'(row) <= row_hi_q && stage_data_i[slot][slice][row].poisoned) begin
-            slot_poisoned[slot] = 1'b1;
-          end
-        end
-      end
+      slot_skipped[slot] = |(stage_near_i[slot] & near_q);
     end
   end
 
-  // Keep the cell's two slices and two rows of each staged column
-  // Every lane of a group shares the slices and rows, so they are chosen once here and
-  // the lanes pick only a column and a voxel in the next cycle.
+  // Register the slot beside the staged read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) lines_valid_q <= 1'b0;
     else lines_valid_q <= valid_q && !abort_i;
@@ -193,56 +190,74 @@ module mvr_sb_select #(
 
   always_ff @(posedge clk_i) begin
     if (valid_q) begin
-      lines_meta_q    <= meta_q;
-      lines_weights_q <= weights_q;
-      lines_col_q     <= col_q;
-      lines_exists_q  <= exists_q;
-      lines_owned_q   <= owned_q;
-      lines_col_lo_q  <= col_lo_q;
-      lines_col_hi_q  <= col_hi_q;
-      slot_skipped_q  <= slot_skipped;
-      slot_poisoned_q <= slot_poisoned;
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        for (int unsigned z = 0; z < 2; z++) begin
-          for (int unsigned y = 0; y < 2; y++) begin
-            logic [2:0] slice;
-            logic [2:0] row;
-            slice = 32'(slice_q[z]) < SB_SPAN ? slice_q[z] : '0;
-            row   = 32'(row_q[y]) < SB_SPAN ? row_q[y] : '0;
-            lines_q[slot][z][y] <= stage_data_i[slot][slice][row];
-            lines_q[slot][z][y].poisoned <= stage_data_i[slot][slice][row].poisoned ||
-                stage_poison_i[slot][slice];
+      lines_meta_q     <= meta_q;
+      lines_weights_q  <= weights_q;
+      lines_row_q      <= row_q;
+      lines_slice_q    <= slice_q;
+      lines_row_lo_q   <= row_lo_q;
+      lines_row_hi_q   <= row_hi_q;
+      lines_slice_lo_q <= slice_lo_q;
+      lines_slice_hi_q <= slice_hi_q;
+      lines_col_q      <= col_q;
+      lines_exists_q   <= exists_q;
+      lines_owned_q    <= owned_q;
+      lines_col_lo_q   <= col_lo_q;
+      lines_col_hi_q   <= col_hi_q;
+      slot_skipped_q   <= slot_skipped;
+    end
+  end
+
+  // Take the cell's two slices and two rows from each bank
+  // Every lane of a group shares the slices and rows, so they are chosen once per bank.
+  // Poisoning takes the staged lines over the footprint, since a brick's poison is known
+  // only once it has arrived, and a bank that was not read holds no column of the block.
+  always_comb begin
+    for (int unsigned bank = 0; bank < STAGE_BANKS; bank++) begin
+      bank_poisoned[bank] = 1'b0;
+      for (int unsigned slice = 0; slice < SB_SPAN; slice++) begin
+        for (int unsigned row = 0; row < SB_SPAN; row++) begin
+          if (3'(slice) >= lines_slice_lo_q && 3'(slice) <= lines_slice_hi_q &&
+              3'(row) >= lines_row_lo_q && 3'(row) <= lines_row_hi_q &&
+              stage_data_i[bank][slice][row].poisoned && stage_valid_i[bank]) begin
+            bank_poisoned[bank] = 1'b1;
           end
+        end
+      end
+      for (int unsigned z = 0; z < 2; z++) begin
+        for (int unsigned y = 0; y < 2; y++) begin
+          logic [2:0] slice;
+          logic [2:0] row;
+          slice = 32'(lines_slice_q[z]) < SB_SPAN ? lines_slice_q[z] : '0;
+          row   = 32'(lines_row_q[y]) < SB_SPAN ? lines_row_q[y] : '0;
+          bank_lines[bank][z][y] = stage_data_i[bank][slice][row];
+          bank_lines[bank][z][y].poisoned = stage_data_i[bank][slice][row].poisoned ||
+              stage_poison_i[bank][slice];
         end
       end
     end
   end
 
   // Gather each lane's eight voxels
+  // Bank b holds the staged column of the window whose slot is b modulo the bank count.
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_cell[lane] = '0;
       lane_cell[lane].exists = lines_exists_q[lane];
       lane_cell[lane].owned = lines_owned_q[lane];
       for (int unsigned index = 0; index < CELL_VOX; index++) begin
-        logic [COL_W-1:0] column;
-        logic [SLOT_W-1:0] slot;
+        logic [BANK_W+1:0] column;
         sb_line_t line;
         cell_lines_t column_lines;
-        column = lines_col_q[lane][index%2];
-        slot = 32'(column[COL_W-1:2]) < SLOTS ? SLOT_W'(column[COL_W-1:2]) : '0;
-        column_lines = lines_q[slot];
+        column = lines_col_q[lane][index%2][BANK_W+1:0];
+        column_lines = bank_lines[column[2+:BANK_W]];
         line = column_lines[index/4][(index/2)%2];
         lane_cell[lane].voxels[index] = line.voxels[column[1:0]];
         lane_cell[lane].poisoned |= line.poisoned;
       end
       lane_cell[lane].skipped = slot_skipped_q[footprint_slot(lines_col_lo_q[lane][COL_W-1:2])] ||
           slot_skipped_q[footprint_slot(lines_col_hi_q[lane][COL_W-1:2])];
-      lane_cell[lane].poisoned |= slot_poisoned_q[footprint_slot(
-          lines_col_lo_q[lane][COL_W-1:2]
-      )] || slot_poisoned_q[footprint_slot(
-          lines_col_hi_q[lane][COL_W-1:2]
-      )];
+      lane_cell[lane].poisoned |= bank_poisoned[lines_col_lo_q[lane][2+:BANK_W]] ||
+          bank_poisoned[lines_col_hi_q[lane][2+:BANK_W]];
       if (lines_meta_q.kind != TOK_GROUP || !lines_exists_q[lane]) lane_cell[lane] = '0;
     end
   end
@@ -266,6 +281,10 @@ module mvr_sb_select #(
   end
 
 `ifndef SYNTHESIS
+  function automatic bit in_window(logic [COL_W-3:0] first, logic [COL_W-3:0] brick);
+    return int'(brick) >= int'(first) && int'(brick) < int'(first) + int'(STAGE_BANKS);
+  endfunction
+
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) slot_valid_i |->
                    ##(RAM_READ_LATENCY + 1) issue_valid_o)
   else $error("issue pipeline dropped a bundle");
@@ -274,6 +293,15 @@ module mvr_sb_select #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q && meta_q.kind == TOK_GROUP |->
                      32'(col_q[lane][1]) < 4 * SLOTS)
     else $error("lane %0d reads past the staged columns", lane);
+
+    // Every column of an existing lane lies in the window of banks that was read
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lines_valid_q && lines_meta_q.kind == TOK_GROUP && lines_exists_q[lane] |->
+                     in_window(lines_col_lo_q[0][COL_W-1:2], lines_col_q[lane][0][COL_W-1:2]) &&
+                     in_window(lines_col_lo_q[0][COL_W-1:2], lines_col_q[lane][1][COL_W-1:2]) &&
+                     in_window(lines_col_lo_q[0][COL_W-1:2], lines_col_lo_q[lane][COL_W-1:2]) &&
+                     in_window(lines_col_lo_q[0][COL_W-1:2], lines_col_hi_q[lane][COL_W-1:2]))
+    else $error("lane %0d reads a column outside the staged window", lane);
   end
 `endif
 

@@ -51,6 +51,35 @@ module mvr_slicebuf #(
   localparam int unsigned CmdDepth = 2;
   localparam int unsigned PlaneDepth = 4;
 
+  // Staging banks, each holding every StageBanks-th column of both halves
+  // A group's lanes and footprints span LANES + 3 columns, which lie in WindowSlots slots.
+  localparam int unsigned WindowSlots = (LANES + 5) / 4 + 1;
+  localparam int unsigned StageBanks = 2 ** $clog2(WindowSlots);
+  localparam int unsigned BankW = $clog2(StageBanks);
+
+  // Columns of one half in a bank, and its address width with the half on top
+  function automatic int unsigned bank_slots(int unsigned bank);
+    return (SLOTS - bank + StageBanks - 1) / StageBanks;
+  endfunction
+
+  function automatic int unsigned stage_addr_w(int unsigned bank);
+    return $clog2(bank_slots(bank)) + 1;
+  endfunction
+
+  // Number the staging words over every bank, the shallow banks first and each bank's
+  // words from a multiple of its depth, so that an index is unique and its low bits
+  // give the word
+  function automatic int unsigned stage_word_base(int unsigned bank, int unsigned slice);
+    int unsigned depth;
+    int unsigned base;
+    depth = 2 ** stage_addr_w(bank);
+    base  = 0;
+    for (int unsigned other = StageBanks - 1; other > bank; other--) begin
+      base += SB_SPAN * 2 ** stage_addr_w(other);
+    end
+    return (base + depth - 1) / depth * depth + slice * depth;
+  endfunction
+
   typedef struct packed {
     block_cmd_t cmd;
     logic       half;
@@ -106,13 +135,19 @@ module mvr_slicebuf #(
   neighbours_t                  near_read_q        [RAM_READ_LATENCY] [  SLOTS];
 
   // Staging banks
-  sb_slice_t                    stage_rdata        [           SLOTS] [SB_SPAN];
-  logic                         stage_poison       [           SLOTS] [SB_SPAN];
-  logic                         stage_corr         [           SLOTS] [SB_SPAN];
-  logic                         stage_uncorr       [           SLOTS] [SB_SPAN];
+  logic                         read_q;
+  logic                         read_half_q;
+  logic            [  SLOT_W:0] read_count_q;
+  logic            [  SLOT_W:0] window_slot;
+  logic            [  SLOT_W:0] read_slot          [      StageBanks];
+  logic                         stage_rvalid       [      StageBanks];
+  sb_slice_t                    stage_rdata        [      StageBanks] [SB_SPAN];
+  logic                         stage_poison       [      StageBanks] [SB_SPAN];
+  logic                         stage_corr         [      StageBanks] [SB_SPAN];
+  logic                         stage_uncorr       [      StageBanks] [SB_SPAN];
+  logic            [      31:0] stage_index        [      StageBanks] [SB_SPAN];
   logic            [  SLOT_W:0] stage_count        [               2];
-  logic                         unused_rvalid      [           SLOTS] [SB_SPAN];
-  logic                         unused_ecc_addr    [           SLOTS] [SB_SPAN];
+  logic                         slice_rvalid       [      StageBanks] [SB_SPAN];
   ecc_event_t                   staging_ecc;
   ecc_event_t                   slice_ecc;
   ecc_event_t                   beam_ecc;
@@ -268,29 +303,68 @@ module mvr_slicebuf #(
       .slot_col_hi_o  (slot_col_hi)
   );
 
-  // One bank per brick column and slice, so a brick lands in one cycle
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+  // Read the staging a cycle after the issue stage decides
+  // The group's columns come from the issue stage's slot registers, and the lowest slot of
+  // lane 0's footprint starts the window of slots that the banks deliver.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_q <= 1'b0;
+    else read_q <= read && !abort_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read) begin
+      read_half_q  <= read_half;
+      read_count_q <= stage_count[read_half];
+    end
+  end
+
+  assign window_slot = (SLOT_W + 1)'(slot_col_lo[0] >> 2);
+
+  // One bank per window position and slice, so a brick lands in one cycle and a group
+  // reads each bank once
+  for (genvar bank = 0; bank < StageBanks; bank++) begin : g_bank
+    localparam int unsigned AddrW = stage_addr_w(bank);
+    logic [AddrW-1:0] write_addr;
+    logic [AddrW-1:0] read_addr;
+    logic [AddrW-1:0] ecc_addr [SB_SPAN];
+
+    // Find the window's slot of this bank
+    assign read_slot[bank] = window_slot +
+        (SLOT_W + 1)'(BankW'(BankW'(bank) - window_slot[BankW-1:0]));
+
+    if (AddrW == 1) begin : g_single
+      assign write_addr = stage_half;
+      assign read_addr  = read_half_q;
+    end else begin : g_columns
+      assign write_addr = {stage_half, (AddrW - 1)'(stage_slot >> BankW)};
+      assign read_addr  = {read_half_q, (AddrW - 1)'(read_slot[bank] >> BankW)};
+    end
+
     for (genvar slice = 0; slice < SB_SPAN; slice++) begin : g_slice
       mvr_ram_dp #(
-          .DEPTH   (2),
+          .DEPTH   (2 ** AddrW),
           .DATA_W  ($bits(sb_slice_t)),
           .ARRAY_ID(ARR_STAGING)
       ) u_bank (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .we_i        (stage_we && stage_slot == SLOT_W'(slot)),
-          .waddr_i     (stage_half),
+          .we_i        (stage_we && stage_slot[BankW-1:0] == BankW'(bank)),
+          .waddr_i     (write_addr),
           .wdata_i     (stage_wdata[slice]),
-          .re_i        (read && (SLOT_W + 1)'(slot) < stage_count[read_half]),
-          .raddr_i     (read_half),
-          .rvalid_o    (unused_rvalid[slot][slice]),
-          .rdata_o     (stage_rdata[slot][slice]),
-          .rpoison_o   (stage_poison[slot][slice]),
-          .ecc_corr_o  (stage_corr[slot][slice]),
-          .ecc_uncorr_o(stage_uncorr[slot][slice]),
-          .ecc_addr_o  (unused_ecc_addr[slot][slice])
+          .re_i        (read_q && read_slot[bank] < read_count_q),
+          .raddr_i     (read_addr),
+          .rvalid_o    (slice_rvalid[bank][slice]),
+          .rdata_o     (stage_rdata[bank][slice]),
+          .rpoison_o   (stage_poison[bank][slice]),
+          .ecc_corr_o  (stage_corr[bank][slice]),
+          .ecc_uncorr_o(stage_uncorr[bank][slice]),
+          .ecc_addr_o  (ecc_addr[slice])
       );
+
+      assign stage_index[bank][slice] = 32'(stage_word_base(bank, slice)) + 32'(ecc_addr[slice]);
     end
+
+    assign stage_rvalid[bank] = slice_rvalid[bank][0];
   end
 
   // Read the neighbour bits in step with the staging banks
@@ -328,6 +402,7 @@ module mvr_slicebuf #(
       .slot_col_lo_i  (slot_col_lo),
       .slot_col_hi_i  (slot_col_hi),
       .stage_near_i   (near_read_q[RAM_READ_LATENCY-1]),
+      .stage_valid_i  (stage_rvalid),
       .stage_data_i   (stage_rdata),
       .stage_poison_i (stage_poison),
       .issue_valid_o  (issue_valid_o),
@@ -340,13 +415,13 @@ module mvr_slicebuf #(
   always_comb begin
     staging_ecc          = '0;
     staging_ecc.array_id = ARR_STAGING;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+    for (int bank = StageBanks - 1; bank >= 0; bank--) begin
       for (int slice = SB_SPAN - 1; slice >= 0; slice--) begin
-        if (stage_corr[slot][slice] || stage_uncorr[slot][slice]) begin
-          staging_ecc.index = 32'(slot * SB_SPAN + slice);
+        if (stage_corr[bank][slice] || stage_uncorr[bank][slice]) begin
+          staging_ecc.index = stage_index[bank][slice];
         end
-        staging_ecc.corrected += ecc_count_t'(stage_corr[slot][slice]);
-        staging_ecc.uncorrected += ecc_count_t'(stage_uncorr[slot][slice]);
+        staging_ecc.corrected += ecc_count_t'(stage_corr[bank][slice]);
+        staging_ecc.uncorrected += ecc_count_t'(stage_uncorr[bank][slice]);
       end
     end
   end
@@ -368,8 +443,10 @@ module mvr_slicebuf #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (SLOTS * SB_SPAN < 2 ** ECC_CNT_W)
+    assert (StageBanks * SB_SPAN < 2 ** ECC_CNT_W)
     else $fatal(1, "staging event count too narrow for the strip width");
+    assert (StageBanks <= SLOTS)
+    else $fatal(1, "more staging banks than staged columns");
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
@@ -382,6 +459,10 @@ module mvr_slicebuf #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> !stage_we ||
                    stage_half != read_half)
+  else $error("staging half read while it fills");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> !stage_we ||
+                   stage_half != read_half_q)
   else $error("staging half read while it fills");
 `endif
 

@@ -853,39 +853,6 @@ module sb_harness #(
     carry_parity = issue_meta.acc_row[0];
   endtask
 
-  // Check that each error event leaves a register
-  // The counts at the ports must be those of the wrappers' flags one cycle before.
-  int event_sums_q[6];
-
-  always @(posedge clk) begin
-    int sums[6];
-    int port_sums[6];
-    sums = '{default: 0};
-    for (int slot = 0; slot < Slots; slot++) begin
-      for (int slice = 0; slice < SB_SPAN; slice++) begin
-        sums[0] += int'(dut.stage_corr[slot][slice]);
-        sums[1] += int'(dut.stage_uncorr[slot][slice]);
-      end
-    end
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int part = 0; part < 2; part++) begin
-        sums[2] += int'(dut.u_fill.bank_corr[bank][part]);
-        sums[3] += int'(dut.u_fill.bank_uncorr[bank][part]);
-      end
-    end
-    sums[4] = int'(dut.u_fill.beam_corr);
-    sums[5] = int'(dut.u_fill.beam_uncorr);
-    port_sums = '{int'(staging_ecc.corrected), int'(staging_ecc.uncorrected),
-                  int'(slice_ecc.corrected), int'(slice_ecc.uncorrected),
-                  int'(beam_ecc.corrected), int'(beam_ecc.uncorrected)};
-    if (rst_n && port_sums != event_sums_q) begin
-      $error("error event counts %p at the ports, %p at the wrappers a cycle before", port_sums,
-             event_sums_q);
-      errors++;
-    end
-    event_sums_q <= rst_n ? sums : '{default: 0};
-  end
-
   // Single-bit flips through the RAM backdoors
   localparam int unsigned Slots = (CFG.strip_w + 14) / 4;
   localparam int unsigned SliceDepth = (CFG.max_dim + 3) / 4 * Slots;
@@ -906,25 +873,34 @@ module sb_harness #(
     endcase
   endtask
 
-  task automatic flip_staging(int slot, int slice, int addr, int position);
+  // The staging bank of a slot holds its column of each half, the half on top
+  localparam int unsigned StageBanks = 2 ** $clog2((LANES + 5) / 4 + 1);
+
+  function automatic int half_words(int bank);
+    return 2 ** $clog2((Slots - bank + StageBanks - 1) / StageBanks);
+  endfunction
+
+  task automatic flip_staging(int slot, int slice, int half, int position);
+    int addr;
+    addr = half * half_words(slot % StageBanks) + slot / StageBanks;
     case ({
       slot[1:0], slice[2:0]
     })
-      {2'd0, 3'd0} : dut.g_slot[0].g_slice[0].u_bank.flip_bit(addr, position);
-      {2'd0, 3'd1} : dut.g_slot[0].g_slice[1].u_bank.flip_bit(addr, position);
-      {2'd0, 3'd2} : dut.g_slot[0].g_slice[2].u_bank.flip_bit(addr, position);
-      {2'd0, 3'd3} : dut.g_slot[0].g_slice[3].u_bank.flip_bit(addr, position);
-      {2'd0, 3'd4} : dut.g_slot[0].g_slice[4].u_bank.flip_bit(addr, position);
-      {2'd1, 3'd0} : dut.g_slot[1].g_slice[0].u_bank.flip_bit(addr, position);
-      {2'd1, 3'd1} : dut.g_slot[1].g_slice[1].u_bank.flip_bit(addr, position);
-      {2'd1, 3'd2} : dut.g_slot[1].g_slice[2].u_bank.flip_bit(addr, position);
-      {2'd1, 3'd3} : dut.g_slot[1].g_slice[3].u_bank.flip_bit(addr, position);
-      {2'd1, 3'd4} : dut.g_slot[1].g_slice[4].u_bank.flip_bit(addr, position);
-      {2'd2, 3'd0} : dut.g_slot[2].g_slice[0].u_bank.flip_bit(addr, position);
-      {2'd2, 3'd1} : dut.g_slot[2].g_slice[1].u_bank.flip_bit(addr, position);
-      {2'd2, 3'd2} : dut.g_slot[2].g_slice[2].u_bank.flip_bit(addr, position);
-      {2'd2, 3'd3} : dut.g_slot[2].g_slice[3].u_bank.flip_bit(addr, position);
-      default: dut.g_slot[3].g_slice[4].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd0} : dut.g_bank[0].g_slice[0].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd1} : dut.g_bank[0].g_slice[1].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd2} : dut.g_bank[0].g_slice[2].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd3} : dut.g_bank[0].g_slice[3].u_bank.flip_bit(addr, position);
+      {2'd0, 3'd4} : dut.g_bank[0].g_slice[4].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd0} : dut.g_bank[1].g_slice[0].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd1} : dut.g_bank[1].g_slice[1].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd2} : dut.g_bank[1].g_slice[2].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd3} : dut.g_bank[1].g_slice[3].u_bank.flip_bit(addr, position);
+      {2'd1, 3'd4} : dut.g_bank[1].g_slice[4].u_bank.flip_bit(addr, position);
+      {2'd2, 3'd0} : dut.g_bank[2].g_slice[0].u_bank.flip_bit(addr, position);
+      {2'd2, 3'd1} : dut.g_bank[2].g_slice[1].u_bank.flip_bit(addr, position);
+      {2'd2, 3'd2} : dut.g_bank[2].g_slice[2].u_bank.flip_bit(addr, position);
+      {2'd2, 3'd3} : dut.g_bank[2].g_slice[3].u_bank.flip_bit(addr, position);
+      default: dut.g_bank[2].g_slice[4].u_bank.flip_bit(addr, position);
     endcase
   endtask
 
@@ -953,6 +929,39 @@ module sb_harness #(
       end
     end
   endtask
+
+  // Check that each error event leaves a register
+  // The counts at the ports must be those of the wrappers' flags one cycle before.
+  int event_sums_q[6];
+
+  always @(posedge clk) begin
+    int sums[6];
+    int port_sums[6];
+    sums = '{default: 0};
+    for (int bank = 0; bank < StageBanks; bank++) begin
+      for (int slice = 0; slice < SB_SPAN; slice++) begin
+        sums[0] += int'(dut.stage_corr[bank][slice]);
+        sums[1] += int'(dut.stage_uncorr[bank][slice]);
+      end
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int part = 0; part < 2; part++) begin
+        sums[2] += int'(dut.u_fill.bank_corr[bank][part]);
+        sums[3] += int'(dut.u_fill.bank_uncorr[bank][part]);
+      end
+    end
+    sums[4] = int'(dut.u_fill.beam_corr);
+    sums[5] = int'(dut.u_fill.beam_uncorr);
+    port_sums = '{int'(staging_ecc.corrected), int'(staging_ecc.uncorrected),
+                  int'(slice_ecc.corrected), int'(slice_ecc.uncorrected),
+                  int'(beam_ecc.corrected), int'(beam_ecc.uncorrected)};
+    if (rst_n && port_sums != event_sums_q) begin
+      $error("error event counts %p at the ports, %p at the wrappers a cycle before", port_sums,
+             event_sums_q);
+      errors++;
+    end
+    event_sums_q <= rst_n ? sums : '{default: 0};
+  end
 
   // Run the jobs
   initial begin

@@ -20,25 +20,25 @@ module mvr_sb_select #(
     input  logic                     [      2:0] slot_row_b_i,
     input  logic                     [      2:0] slot_slice_a_i,
     input  logic                     [      2:0] slot_slice_b_i,
-    input  logic                     [COL_W-1:0] slot_col_a_i   [LANES],
-    input  logic                     [COL_W-1:0] slot_col_b_i   [LANES],
-    input  logic                                 slot_exists_i  [LANES],
-    input  logic                                 slot_owned_i   [LANES],
+    input  logic                     [COL_W-1:0] slot_col_a_i   [      LANES],
+    input  logic                     [COL_W-1:0] slot_col_b_i   [      LANES],
+    input  logic                                 slot_exists_i  [      LANES],
+    input  logic                                 slot_owned_i   [      LANES],
     input  logic                     [      2:0] slot_row_lo_i,
     input  logic                     [      2:0] slot_row_hi_i,
     input  logic                     [      2:0] slot_slice_lo_i,
     input  logic                     [      2:0] slot_slice_hi_i,
     input  mvr_pkg::neighbours_t                 slot_near_i,
-    input  logic                     [COL_W-1:0] slot_col_lo_i  [LANES],
-    input  logic                     [COL_W-1:0] slot_col_hi_i  [LANES],
-    input  mvr_pkg::neighbours_t                 stage_near_i   [SLOTS],
+    input  logic                     [COL_W-1:0] slot_col_lo_i  [      LANES],
+    input  logic                     [COL_W-1:0] slot_col_hi_i  [      LANES],
+    input  mvr_pkg::neighbours_t                 stage_near_i   [      SLOTS],
     input  logic                                 stage_valid_i  [STAGE_BANKS],
     input  mvr_pkg::sb_slice_t                   stage_data_i   [STAGE_BANKS][mvr_pkg::SB_SPAN],
     input  logic                                 stage_poison_i [STAGE_BANKS][mvr_pkg::SB_SPAN],
     output logic                                 issue_valid_o,
     output mvr_pkg::lane_meta_t                  issue_meta_o,
     output mvr_pkg::sample_weights_t             issue_weights_o,
-    output mvr_pkg::sample_cell_t                issue_lane_o   [LANES]
+    output mvr_pkg::sample_cell_t                issue_lane_o   [      LANES]
 );
 
   import mvr_pkg::*;
@@ -66,47 +66,47 @@ module mvr_sb_select #(
   } slot_t;
 
   // Staged read
-  slot_t                       slot_in;
-  slot_t                       slot_q          [ Wait];
-  logic            [ Wait-1:0] wait_valid_q;
-  logic                        valid_q;
-  lane_meta_t                  meta_q;
-  sample_weights_t             weights_q;
-  logic            [      2:0] row_q           [    2];
-  logic            [      2:0] slice_q         [    2];
-  logic            [COL_W-1:0] col_q           [LANES] [2];
-  logic                        exists_q        [LANES];
-  logic                        owned_q         [LANES];
-  logic            [      2:0] row_lo_q;
-  logic            [      2:0] row_hi_q;
-  logic            [      2:0] slice_lo_q;
-  logic            [      2:0] slice_hi_q;
-  neighbours_t                 near_q;
-  logic            [COL_W-1:0] col_lo_q        [LANES];
-  logic            [COL_W-1:0] col_hi_q        [LANES];
+  slot_t                             slot_in;
+  slot_t                             slot_q           [       Wait];
+  logic            [       Wait-1:0] wait_valid_q;
+  logic                              valid_q;
+  lane_meta_t                        meta_q;
+  sample_weights_t                   weights_q;
+  logic            [            2:0] row_q            [          2];
+  logic            [            2:0] slice_q          [          2];
+  logic            [      COL_W-1:0] col_q            [      LANES] [2];
+  logic                              exists_q         [      LANES];
+  logic                              owned_q          [      LANES];
+  logic            [            2:0] row_lo_q;
+  logic            [            2:0] row_hi_q;
+  logic            [            2:0] slice_lo_q;
+  logic            [            2:0] slice_hi_q;
+  neighbours_t                       near_q;
+  logic            [      COL_W-1:0] col_lo_q         [      LANES];
+  logic            [      COL_W-1:0] col_hi_q         [      LANES];
 
   // Footprint flags of every staged column
   logic            [      SLOTS-1:0] slot_skipped;
   logic            [      SLOTS-1:0] slot_skipped_q;
   logic            [STAGE_BANKS-1:0] bank_poisoned;
-  logic            [      COL_W-1:0] lines_col_lo_q  [      LANES];
-  logic            [      COL_W-1:0] lines_col_hi_q  [      LANES];
+  logic            [      COL_W-1:0] lines_col_lo_q   [      LANES];
+  logic            [      COL_W-1:0] lines_col_hi_q   [      LANES];
 
   // Slot fields beside the staged read data
   logic                              lines_valid_q;
   lane_meta_t                        lines_meta_q;
   sample_weights_t                   lines_weights_q;
-  logic            [            2:0] lines_row_q     [          2];
-  logic            [            2:0] lines_slice_q   [          2];
+  logic            [            2:0] lines_row_q      [          2];
+  logic            [            2:0] lines_slice_q    [          2];
   logic            [            2:0] lines_row_lo_q;
   logic            [            2:0] lines_row_hi_q;
   logic            [            2:0] lines_slice_lo_q;
   logic            [            2:0] lines_slice_hi_q;
-  logic            [      COL_W-1:0] lines_col_q     [      LANES] [2];
-  logic                              lines_exists_q  [      LANES];
-  logic                              lines_owned_q   [      LANES];
-  cell_lines_t                       bank_lines      [STAGE_BANKS];
-  sample_cell_t                      lane_cell       [      LANES];
+  logic            [      COL_W-1:0] lines_col_q      [      LANES] [2];
+  logic                              lines_exists_q   [      LANES];
+  logic                              lines_owned_q    [      LANES];
+  cell_lines_t                       bank_lines       [STAGE_BANKS];
+  sample_cell_t                      lane_cell        [      LANES];
 
   // Wait for the staged read
   always_comb begin
@@ -228,7 +228,7 @@ module mvr_sb_select #(
           logic [2:0] slice;
           logic [2:0] row;
           slice = 32'(lines_slice_q[z]) < SB_SPAN ? lines_slice_q[z] : '0;
-          row   = 32'(lines_row_q[y]) < SB_SPAN ? lines_row_q[y] : '0;
+          row = 32'(lines_row_q[y]) < SB_SPAN ? lines_row_q[y] : '0;
           bank_lines[bank][z][y] = stage_data_i[bank][slice][row];
           bank_lines[bank][z][y].poisoned = stage_data_i[bank][slice][row].poisoned ||
               stage_poison_i[bank][slice];
@@ -297,10 +297,15 @@ module mvr_sb_select #(
     // Every column of an existing lane lies in the window of banks that was read
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      lines_valid_q && lines_meta_q.kind == TOK_GROUP && lines_exists_q[lane] |->
-                     in_window(lines_col_lo_q[0][COL_W-1:2], lines_col_q[lane][0][COL_W-1:2]) &&
-                     in_window(lines_col_lo_q[0][COL_W-1:2], lines_col_q[lane][1][COL_W-1:2]) &&
-                     in_window(lines_col_lo_q[0][COL_W-1:2], lines_col_lo_q[lane][COL_W-1:2]) &&
-                     in_window(lines_col_lo_q[0][COL_W-1:2], lines_col_hi_q[lane][COL_W-1:2]))
+                     in_window(
+        lines_col_lo_q[0][COL_W-1:2], lines_col_q[lane][0][COL_W-1:2]
+    ) && in_window(
+        lines_col_lo_q[0][COL_W-1:2], lines_col_q[lane][1][COL_W-1:2]
+    ) && in_window(
+        lines_col_lo_q[0][COL_W-1:2], lines_col_lo_q[lane][COL_W-1:2]
+    ) && in_window(
+        lines_col_lo_q[0][COL_W-1:2], lines_col_hi_q[lane][COL_W-1:2]
+    ))
     else $error("lane %0d reads a column outside the staged window", lane);
   end
 `endif

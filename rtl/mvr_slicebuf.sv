@@ -326,7 +326,7 @@ module mvr_slicebuf #(
     localparam int unsigned AddrW = stage_addr_w(bank);
     logic [AddrW-1:0] write_addr;
     logic [AddrW-1:0] read_addr;
-    logic [AddrW-1:0] ecc_addr [SB_SPAN];
+    logic [AddrW-1:0] ecc_addr[SB_SPAN];
 
     // Find the window's slot of this bank
     assign read_slot[bank] = window_slot +

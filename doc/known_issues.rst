@@ -367,6 +367,44 @@ the clock with at least 0.5 ns of setup slack left for routing.
        A fix for the second registers the response's ID and line number before the sum
        with ``map_base``. Units were not synthesized one by one after these changes except
        ``ras`` and ``warp``.
+   * - Slice buffer staging
+     - The issue stage reads each group's cells from staged copies of the block's brick
+       columns, each five slices of five 65-bit rows, in two halves. The architecture's
+       staging holds 2 x 11 bricks of 64 voxels, and the copies hold 2 x 11 columns of
+       100 voxels with their poison bits, in RAM wrappers each with its own SECDED coder,
+       three registers of read data and a write bypass. Until this change every slot had
+       a bank per slice, so each group read and decoded all 55 banks, although a group's
+       lanes and footprints span at most 13 columns (four slots at the default
+       configuration). The banks now hold every fourth slot, 20 banks in all, and a group
+       reads each bank once, from the slot of lane 0's footprint on. The banks are read a
+       cycle after the issue stage decides, from its slot registers, and the select stage
+       takes the lanes' voxels straight from the banks' read data, so the bundle leaves in
+       the same cycle as before. ``make synth SYNTH_FILTER='^slicebuf '`` gave the figures
+       below for ``mvr_slicebuf`` (logic area, without the 20 dual-port 1024x32 macros of
+       the slice buffer, 5.28 mm² before and after).
+
+       ==================  ===============  ===============
+       Figure              Before           After
+       ==================  ===============  ===============
+       Cells               802,926          509,991
+       Registers           151,654          100,656
+       Logic area          13.63 mm²        8.76 mm²
+       Estimate slack      0.81 ns          0.56 ns
+       Report slack        -2.59 ns         -2.42 ns
+       ==================  ===============  ===============
+
+       By submodule, each synthesized on its own with a unit list outside the
+       repository, the staging banks fell from 610,610 cells (55 of 11,102) to 368,315
+       (15 of 19,909 and 5 of 13,936) and 11.05 to 6.62 mm², and the select stage from
+       122,801 cells (1.48 mm²) to 46,968 (0.58 mm²). The fill (62,594 cells, 1.06 mm²
+       of logic), issue stage (18,587) and plane stage (10,066) did not change. The
+       estimate's worst path is still in the issue stage, and the staging banks' worst
+       path in the timing report improved from -0.64 to -0.13 ns, inside the wrapper's
+       decoder. Two costs remain. The 15 banks of three slots have four words per half,
+       so 10,050 flops are never written. A depth of six would save them, but would add a
+       read past the end of the flop array to the warnings of ``make elab``. The
+       wrappers' write bypass (670 flops in each bank, 13,400 in all) is built although
+       the staging never reads the half it writes, which an assertion checks.
    * - Gradient sample stores
      - 1.61 Mbit in dual-port macros at the default configuration, about 2.7 times the
        architecture's plane and beam buffers. A word holds a 27-bit tag and ten lanes of
@@ -403,7 +441,7 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``composite``       393,717             -0.344 ns at ``CFG_P4_W16``,
                                                attempt 1
        ``gradient``        435,787             not started
-       ``slicebuf``        791,898             not started
+       ``slicebuf``        509,991             not started
        ``top``             2,280,386           not started
        ==================  ==================  ================================
 
@@ -501,19 +539,25 @@ Weaknesses
 * The voxel fetch unit test's cycle watchdog was raised from 400,000 to 800,000 cycles
   when seed 1 passed the old limit after the bitmap lookup changed. Why that seed now
   runs longer has not been examined.
-* The elaboration check of ``make elab`` warns that five reads can index past the end of
-  their arrays: the 11-entry flop array in ``mvr_ram_flops``, the 11-entry ``near_q`` in
-  ``mvr_sb_fill``, and the three per-stage sums and jobs (``corr_n``, ``uncorr_n``,
+* The elaboration check of ``make elab`` warns that four reads can index past the end of
+  their arrays: the 11-entry flop array in ``mvr_ram_flops`` (the slice buffer's beam
+  buffer) and the three per-stage sums and jobs (``corr_n``, ``uncorr_n``,
   ``stage_job_q``) in ``mvr_ras``. The indices stay in range in every use found by
   reading, but no assertion checks it.
 * When several error events arrive in one cycle, only the first is logged. The others are
   counted in the record and in ``ELOG_LOST``, but their arrays and indices are not kept.
-* The RAS registers every event at its inputs, but several units sum the flags of their
-  RAM wrappers into one event output without a register at the unit's border (the slice
-  buffer's staging copies, which merge up to 95 wrappers, the slice and beam buffers, the
-  gradient stores and the warp tile cache). These sums run from the wrappers' registers
-  to the RAS's input register in one cycle, and no such path is among the failing groups
-  of ``make synth-top``. They are not budgeted in the constraints.
+* The RAS registers every event at its inputs, but two units sum the flags of their RAM
+  wrappers into one event output without a register at the unit's border (the gradient
+  stores and the warp tile cache). These sums run from the wrappers' registers to the
+  RAS's input register in one cycle, and no such path is among the failing groups of
+  ``make synth-top``. They are not budgeted in the constraints. The slice buffer
+  registers its three event outputs, the staging sum of up to 40 wrappers among them.
+* Not every output of the slice buffer leaves a register. The block, plane and brick
+  readies follow ``abort_i`` in the same cycle, and the strip descriptor and the flag
+  question (``strip_valid_o``, ``strip_o``, ``drop_query_*``) leave the issue stage
+  through logic behind its registers. Each is part of a handshake, so a register there
+  would need a skid buffer and a cycle more of latency. The issue bundle, the strip stop
+  and the three error events are driven from registers.
 * The front end reads each stage's counts three cycles after the job leaves the stage and
   writes the record's counts, poisoned flag and final status then. An assertion checks
   that the same kind of exit does not come again within those cycles, which the stage

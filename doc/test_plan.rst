@@ -997,6 +997,10 @@ Errors, ECC and the error log
      - ``top/stage_exits``, ``top/stray_exit``, ``top/last_beat_error``,
        ``top/last_beat_ecc``, ``unit/ras``
      -
+   * - The slice buffer's error events leave registers, one cycle after the flags of its
+       RAM wrappers
+     - ``unit/slicebuf``
+     -
    * - Per-stage error counts saturate, as the record's counts do
      - ``unit/ras`` (a copy with 8-bit counts, driven past its limit)
      -

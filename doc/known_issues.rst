@@ -379,9 +379,19 @@ the clock with at least 0.5 ns of setup slack left for routing.
        reads each bank once, from the slot of lane 0's footprint on. The banks are read a
        cycle after the issue stage decides, from its slot registers, and the select stage
        takes the lanes' voxels straight from the banks' read data, so the bundle leaves in
-       the same cycle as before. ``make synth SYNTH_FILTER='^slicebuf '`` gave the figures
-       below for ``mvr_slicebuf`` (logic area, without the 20 dual-port 1024x32 macros of
-       the slice buffer, 5.28 mm² before and after).
+       the same cycle as before. A copy of the ``unit/slicebuf`` testbench that writes
+       every issue bundle was run on seed 1 with the design before and after. All 72,138
+       bundles of the three configurations leave in the same cycles with the same voxels
+       and flags, except the poisoned flag of the right guard lane in 146 of them. That
+       flag is not defined for guard lanes, and there the lane's footprint reaches a slot
+       past the block's last brick, which the old design read from an earlier block's
+       stale copy and the new one leaves clear. ``unit/slicebuf`` (seeds 1 to 6),
+       ``top/smoke``, ``top/common``, ``top/ecc``, ``top/ecc_double``,
+       ``top/stage_exits``, ``top/lost_events`` and ``top/super_oblique`` pass, and
+       ``top/throughput`` takes 876,270 cycles, as the design before the change does.
+       ``make synth SYNTH_FILTER='^slicebuf '`` gave the figures below for
+       ``mvr_slicebuf`` (logic area, without the 20 dual-port 1024x32 macros of the slice
+       buffer, 5.28 mm² before and after).
 
        ==================  ===============  ===============
        Figure              Before           After

@@ -377,6 +377,54 @@ the clock with at least 0.5 ns of setup slack left for routing.
        for it registers the response's ID and line number before the sum with
        ``map_base``. Units were not synthesized one by one after these changes except
        ``ras``, ``warp`` and ``vfetch``.
+   * - Slice buffer staging
+     - The issue stage reads each group's cells from staged copies of the block's brick
+       columns, each five slices of five 65-bit rows, in two halves. The architecture's
+       staging holds 2 x 11 bricks of 64 voxels, and the copies hold 2 x 11 columns of
+       100 voxels with their poison bits, in RAM wrappers each with its own SECDED coder,
+       three registers of read data and a write bypass. Until this change every slot had
+       a bank per slice, so each group read and decoded all 55 banks, although a group's
+       lanes and footprints span at most 13 columns (four slots at the default
+       configuration). The banks now hold every fourth slot, 20 banks in all, and a group
+       reads each bank once, from the slot of lane 0's footprint on. The banks are read a
+       cycle after the issue stage decides, from its slot registers, and the select stage
+       takes the lanes' voxels straight from the banks' read data, so the bundle leaves in
+       the same cycle as before. A copy of the ``unit/slicebuf`` testbench that writes
+       every issue bundle was run on seed 1 with the design before and after. All 72,138
+       bundles of the three configurations leave in the same cycles with the same voxels
+       and flags, except the poisoned flag of the right guard lane in 146 of them. That
+       flag is not defined for guard lanes, and there the lane's footprint reaches a slot
+       past the block's last brick, which the old design read from an earlier block's
+       stale copy and the new one leaves clear. ``unit/slicebuf`` (seeds 1 to 6),
+       ``top/smoke``, ``top/common``, ``top/ecc``, ``top/ecc_double``,
+       ``top/stage_exits``, ``top/lost_events`` and ``top/super_oblique`` pass, and
+       ``top/throughput`` takes 876,270 cycles, as the design before the change does.
+       ``make synth SYNTH_FILTER='^slicebuf '`` gave the figures below for
+       ``mvr_slicebuf`` (logic area, without the 20 dual-port 1024x32 macros of the slice
+       buffer, 5.28 mm² before and after).
+
+       ==================  ===============  ===============
+       Figure              Before           After
+       ==================  ===============  ===============
+       Cells               802,926          509,991
+       Registers           151,654          100,656
+       Logic area          13.63 mm²        8.76 mm²
+       Estimate slack      0.81 ns          0.56 ns
+       Report slack        -2.59 ns         -2.42 ns
+       ==================  ===============  ===============
+
+       By submodule, each synthesized on its own with a unit list outside the
+       repository, the staging banks fell from 610,610 cells (55 of 11,102) to 368,315
+       (15 of 19,909 and 5 of 13,936) and 11.05 to 6.62 mm², and the select stage from
+       122,801 cells (1.48 mm²) to 46,968 (0.58 mm²). The fill (62,594 cells, 1.06 mm²
+       of logic), issue stage (18,587) and plane stage (10,066) did not change. The
+       estimate's worst path is still in the issue stage, and the staging banks' worst
+       path in the timing report improved from -0.64 to -0.13 ns, inside the wrapper's
+       decoder. Two costs remain. The 15 banks of three slots have four words per half,
+       so 10,050 flops are never written. A depth of six would save them, but would add a
+       read past the end of the flop array to the warnings of ``make elab``. The
+       wrappers' write bypass (670 flops in each bank, 13,400 in all) is built although
+       the staging never reads the half it writes, which an assertion checks.
    * - Gradient sample stores
      - 1.44 Mbit in dual-port macros at the default configuration, about 2.4 times the
        architecture's plane and beam buffers. A word holds eight inner lanes of four flags
@@ -415,7 +463,7 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``composite``       393,717             -0.344 ns at ``CFG_P4_W16``,
                                                attempt 1
        ``gradient``        418,397             not started
-       ``slicebuf``        791,898             not started
+       ``slicebuf``        509,991             not started
        ``top``             2,280,386           not started
        ==================  ==================  ================================
 
@@ -516,29 +564,23 @@ Weaknesses
 * The voxel fetch unit test's cycle watchdog was raised from 400,000 to 800,000 cycles
   when seed 1 passed the old limit after the bitmap lookup changed. Why that seed now
   runs longer has not been examined.
-* The elaboration check of ``make elab`` warns that one read can index past the end of
-  its array, the 11-entry ``near_q`` in ``mvr_sb_fill``. Its index stays in range in every
-  use found by reading, but no assertion checks it. ``make elab`` prints only the last
-  three lines of each build's log, so a fourth warning of a build is seen only in
-  ``build/elab_<top>.log``. The flop array of ``mvr_ram_flops`` returns row 0 for a read
-  address past its last row, and the RAS picks each source's stage sums and job by
-  comparing the source's stage with each of the three, so the check finds both in range.
-  Assertions check the flop array's read address and that every event of the RAS reaches
-  exactly one stage's sums.
+* ``make elab`` gives no warning of a read past the end of an array. The flop array of
+  ``mvr_ram_flops`` returns row 0 for a read address past its last row, the RAS picks
+  each source's stage sums and job by comparing the source's stage with each of the
+  three, and the fill writes ``near_q`` by a compare with each slot, so the check finds
+  every index in range. Assertions check the flop array's read address, that every event
+  of the RAS reaches exactly one stage's sums, and the fill's brick index. ``make elab``
+  prints only the last three lines of each build's log, so a fourth warning of a build
+  is seen only in ``build/elab_<top>.log``.
 * When several error events arrive in one cycle, only the first is logged. The others are
   counted in the record and in ``ELOG_LOST``, but their arrays and indices are not kept.
-* The RAS registers every event at its inputs, but several units sum the flags of their
-  RAM wrappers into one event output without a register at the unit's border (the slice
-  buffer's staging copies, which merge up to 95 wrappers, and its slice and beam
-  buffers). These sums run from the wrappers' registers to the RAS's input register in one
-  cycle, and no such path is among the failing groups of
-  ``make synth-top``. They are not budgeted in the constraints. The gradient unit
-  registers its two sums, and the classification and
-  reflectance LUTs and the warp tile cache register their events at the unit's border,
-  which adds a cycle before the RAS. Their reads end several pipeline stages before the
-  render or warp stage can exit, so the counts read three cycles after an exit still hold
-  them (``top/ecc``, ``top/ecc_double``, ``top/stage_exits`` and ``top/lost_events``
-  pass).
+* The RAS registers every event at its inputs, and every unit that sums the flags of
+  several RAM wrappers registers the sum at its border: the slice buffer (its staging sum
+  of up to 40 wrappers among them), the gradient stores, the classification and
+  reflectance LUTs, the accumulators and the warp tile cache. This adds a cycle before
+  the RAS. Their reads end several pipeline stages before the render or warp stage can
+  exit, so the counts read three cycles after an exit still hold them (``top/ecc``,
+  ``top/ecc_double``, ``top/stage_exits`` and ``top/lost_events`` pass).
 * The outputs below of the control, traversal, front-end, warp and shading units do not
   leave a register. The list comes from Yosys netlists of each unit alone at its default
   parameters. ``mvr_interp``, ``mvr_classify`` and ``mvr_illum`` have none. The register
@@ -592,6 +634,13 @@ Weaknesses
   ``mvr_warp``        ``crc_req_o``, ``tile_req_o``,  AXI channels
                       ``img_req_o``
   ==================  ==============================  ==========================================
+
+* Not every output of the slice buffer leaves a register. The block, plane and brick
+  readies follow ``abort_i`` in the same cycle, and the strip descriptor and the flag
+  question (``strip_valid_o``, ``strip_o``, ``drop_query_*``) leave the issue stage
+  through logic behind its registers. Each is part of a handshake, so a register there
+  would need a skid buffer and a cycle more of latency. The issue bundle, the strip stop
+  and the three error events are driven from registers.
 * The front end reads each stage's counts three cycles after the job leaves the stage and
   writes the record's counts, poisoned flag and final status then. An assertion checks
   that the same kind of exit does not come again within those cycles, which the stage

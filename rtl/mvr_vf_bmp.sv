@@ -53,13 +53,26 @@ module mvr_vf_bmp #(
   localparam int unsigned Near = NEIGHBOUR_N;
   localparam int unsigned CheckW = secded_check_w(AXI_DATA_W);
   localparam int unsigned CodeW = AXI_DATA_W + CheckW;
+  localparam int unsigned AddrLowW = 6;
+
+  // Waiting brick, only what its lookup and the dispatch need
+  // The bit offsets of the neighbours and the brick address's low bits are the same for
+  // every brick of a job, so the queue keeps them once, taken from the latest brick.
+  typedef struct packed {
+    brick_pos_t                   pos;
+    logic [AXI_ADDR_W-1:AddrLowW] addr;
+    logic                         port;
+    logic                         last;
+    neighbours_t                  need;
+    logic [Near-1:0][LineW-1:0]   line;
+    logic [OffsetW-1:0]           offset;
+  } wait_t;
 
   typedef struct packed {
-    vf_req_t                        req;
-    neighbours_t                    need;
-    logic [Near-1:0][LineW-1:0]     line;
-    logic [Near-1:0][OffsetW-1:0]   offset;
-  } wait_t;
+    logic [AddrLowW-1:0] addr;
+    logic [OffsetW-1:0]  stride_y;
+    logic [OffsetW-1:0]  stride_z;
+  } common_t;
 
   // Line buffer
   logic      [   CodeW-1:0]  line_code_q   [LINES];
@@ -69,6 +82,8 @@ module mvr_vf_bmp #(
   logic      [   LINES-1:0]  line_err_q;
   logic      [   LINES-1:0]  line_over_q;
   logic      [   LINES-1:0]  line_held_q;
+  logic      [   LINES-1:0]  line_fixing_q;
+  logic      [  CheckW-1:0]  line_syndrome_q[LINES];
   axi_id_t                   line_id_q     [LINES];
   logic      [    NumW-1:0]  line_num_q    [LINES];
   logic      [    SeqW-1:0]  line_user_q   [LINES];
@@ -86,6 +101,8 @@ module mvr_vf_bmp #(
   logic                      timeout_q;
   logic      [         1:0]  axi_errors_q;
   logic      [        31:0]  axi_err_index_q;
+  logic      [         1:0]  err_events_q;
+  logic      [    NumW-1:0]  err_num_q;
 
   // Pick a free ID that the reorder buffer will not take next
   logic    id_found;
@@ -103,7 +120,6 @@ module mvr_vf_bmp #(
   end
 
   // Name the nine bits of the brick and its neighbours
-  logic [Near-1:0][BRICK_ROW_W-1:0] in_bit;
   logic [Near-1:0][NumW-1:0]        in_num;
   neighbours_t                      in_need;
 
@@ -115,7 +131,6 @@ module mvr_vf_bmp #(
       if (neighbour % 3 == 2) index = index + in_i.stride_y;
       if (neighbour / 3 == 0) index = index - in_i.stride_z;
       if (neighbour / 3 == 2) index = index + in_i.stride_z;
-      in_bit[neighbour]  = index;
       in_num[neighbour]  = index[BRICK_ROW_W-1:OffsetW];
       in_need[neighbour] = job_cfg_i.desc.skip_en &&
           (neighbour == 32'(NEIGHBOUR_SELF) || in_i.near_valid[neighbour]);
@@ -185,6 +200,7 @@ module mvr_vf_bmp #(
   logic  in_fire;
   wait_t queue_in;
   wait_t queue_out;
+  common_t common_q;
   logic [SeqW-1:0] queue_count;
 
   assign clear = in_valid_i && in_i.fresh && job_cfg_i.desc.skip_en && !cleared_q && !flush_i;
@@ -193,15 +209,15 @@ module mvr_vf_bmp #(
   assign in_ready_o = !flush_i && !clear && queue_ready && !miss_found;
   assign in_fire = in_valid_i && in_ready_o;
 
-  always_comb begin
-    queue_in = '{req: in_i, need: in_need, line: hit_line, offset: '0};
-    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
-      queue_in.offset[neighbour] = in_bit[neighbour][OffsetW-1:0];
-    end
-    queue_in.req.stride_y = '0;
-    queue_in.req.stride_z = '0;
-    queue_in.req.map_bit  = '0;
-  end
+  assign queue_in = '{
+          pos: in_i.pos,
+          addr: in_i.addr[AXI_ADDR_W-1:AddrLowW],
+          port: in_i.port,
+          last: in_i.last,
+          need: in_need,
+          line: hit_line,
+          offset: in_i.map_bit[OffsetW-1:0]
+      };
 
   // Keep the waiting bricks in order, all dropped at once by an abort
   wait_t queue_q[QUEUE_DEPTH];
@@ -213,6 +229,14 @@ module mvr_vf_bmp #(
 
   always_ff @(posedge clk_i) begin
     if (in_fire) queue_q[push_seq_q[SeqW-2:0]] <= queue_in;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      common_q.addr     <= in_i.addr[AddrLowW-1:0];
+      common_q.stride_y <= in_i.stride_y[OffsetW-1:0];
+      common_q.stride_z <= in_i.stride_z[OffsetW-1:0];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,13 +291,45 @@ module mvr_vf_bmp #(
   assign len_err = r_first && !r_last_i;
 
   // Look up the head brick's nine bits
-  neighbours_t head_ready;
-  neighbours_t head_bit;
-  neighbours_t head_err;
-  neighbours_t head_corr;
-  neighbours_t head_uncorr;
-  logic        out_fire;
-  logic        drained;
+  logic        [Near-1:0][OffsetW-1:0] head_offset;
+  logic        [Near-1:0][ CheckW-1:0] head_syndrome;
+  neighbours_t                         head_ready;
+  neighbours_t                         head_bit;
+  neighbours_t                         head_err;
+  neighbours_t                         head_corr;
+  neighbours_t                         head_uncorr;
+  logic                                out_fire;
+  logic                                drained;
+
+  // Reads of the leaving bricks, and the write-backs of corrected lines
+  neighbours_t                         taken_corr_q;
+  neighbours_t                         taken_uncorr_q;
+  logic        [Near-1:0][  LineW-1:0] taken_line_q;
+  logic        [Near-1:0][ CheckW-1:0] taken_syndrome_q;
+  logic        [    LINES-1:0]         landed_q;
+  neighbours_t                         read_corr;
+  neighbours_t                         read_uncorr;
+  logic        [    LINES-1:0]         read_fix;
+  logic        [    LINES-1:0]         fix_done;
+  logic                                fix_valid;
+  logic        [    LineW-1:0]         fix_line;
+  logic        [   CheckW-1:0]         fix_syndrome;
+  logic        [    CodeW-1:0]         fix_mask;
+  logic        [    LineW-1:0]         read_line;
+  ecc_event_t                          ecc_q;
+
+  // Step from the brick's bit to its neighbours' within a line
+  always_comb begin
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      logic [OffsetW-1:0] offset;
+      offset = queue_out.offset;
+      if (neighbour % 3 == 0) offset = offset - common_q.stride_y;
+      if (neighbour % 3 == 2) offset = offset + common_q.stride_y;
+      if (neighbour / 3 == 0) offset = offset - common_q.stride_z;
+      if (neighbour / 3 == 2) offset = offset + common_q.stride_z;
+      head_offset[neighbour] = offset;
+    end
+  end
 
   // Check the word of each bit, and correct the bit
   // The word is decoded here rather than by mvr_secded_dec, because the formal flow reads no
@@ -297,10 +353,11 @@ module mvr_vf_bmp #(
       end
       single = ^syndrome && (column || (syndrome & (syndrome - 1'b1)) == '0);
 
+      head_syndrome[neighbour] = syndrome;
       head_ready[neighbour]  = !queue_out.need[neighbour] ||
           line_filled_q[queue_out.line[neighbour]];
-      head_bit[neighbour]    = code[{1'b0, queue_out.offset[neighbour]}] ^
-          (syndrome == Matrix[queue_out.offset[neighbour]][CheckW-1:0]);
+      head_bit[neighbour]    = code[{1'b0, head_offset[neighbour]}] ^
+          (syndrome == Matrix[head_offset[neighbour]][CheckW-1:0]);
       head_corr[neighbour]   = single;
       head_uncorr[neighbour] = syndrome != '0 && !single;
 
@@ -312,7 +369,15 @@ module mvr_vf_bmp #(
   assign out_valid_o = queue_valid && &head_ready && !flush_i;
   assign out_fire = out_valid_o && out_ready_i;
   assign queue_pop = out_fire;
-  assign out_o = queue_out.req;
+
+  // Rebuild the request with the fields the dispatch reads
+  always_comb begin
+    out_o      = '0;
+    out_o.pos  = queue_out.pos;
+    out_o.addr = {queue_out.addr, common_q.addr};
+    out_o.port = queue_out.port;
+    out_o.last = queue_out.last;
+  end
   assign out_error_o = queue_out.need[NEIGHBOUR_SELF] && head_err[NEIGHBOUR_SELF];
   assign out_empty_o = queue_out.need[NEIGHBOUR_SELF] && !head_err[NEIGHBOUR_SELF] &&
       !head_bit[NEIGHBOUR_SELF];
@@ -334,6 +399,7 @@ module mvr_vf_bmp #(
       line_err_q     <= '0;
       line_over_q    <= '0;
       line_held_q    <= '0;
+      line_fixing_q  <= '0;
       victim_q       <= '0;
       busy_q         <= '0;
       push_seq_q     <= '0;
@@ -389,6 +455,12 @@ module mvr_vf_bmp #(
         busy_q[ar_id_q]           <= 1'b0;
       end
 
+      // Hold each corrected line until its write-back lands, and drop the write-back of a
+      // line that is replaced first
+      line_fixing_q <= (line_fixing_q | read_fix) & ~fix_done;
+      if (request) line_fixing_q[victim] <= 1'b0;
+      if (r_first) line_fixing_q[r_line] <= 1'b0;
+
       if (beat_err || len_err) line_err_q[r_line] <= 1'b1;
       if (len_err) line_over_q[r_line] <= 1'b1;
       if (r_take && r_last_i) begin
@@ -402,6 +474,7 @@ module mvr_vf_bmp #(
         line_known_q  <= '0;
         line_filled_q <= '0;
         line_held_q   <= '0;
+        line_fixing_q <= '0;
       end
     end
   end
@@ -417,22 +490,84 @@ module mvr_vf_bmp #(
       .code_o(r_code)
   );
 
+  // Write back one corrected word a cycle, ahead of a fill of the same line, which wins
+  // Only the bad bit is turned, so that a bit flipped after the read is kept for its own read.
   always @(posedge clk_i) begin
+    if (fix_valid) line_code_q[fix_line] <= line_code_q[fix_line] ^ fix_mask;
     if (r_first) line_code_q[r_line] <= r_code;
   end
 
-  // Count the reads of a leaving brick, logging the lowest bit's line
-  neighbours_t            read_corr;
-  neighbours_t            read_uncorr;
-  logic       [LineW-1:0] read_line;
-  ecc_event_t             ecc_q;
+  // Take the reads of a leaving brick, to be counted in the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_corr_q   <= '0;
+      taken_uncorr_q <= '0;
+      landed_q       <= '0;
+    end else begin
+      taken_corr_q   <= out_fire ? queue_out.need & head_corr : '0;
+      taken_uncorr_q <= out_fire ? queue_out.need & head_uncorr : '0;
+      landed_q       <= fix_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_fire) begin
+      taken_line_q     <= queue_out.line;
+      taken_syndrome_q <= head_syndrome;
+    end
+  end
+
+  // Count a corrected line once, at its first read, and queue its write-back
+  // Several of the nine bits can lie in one line, and a line reads as corrected until its
+  // write-back lands. A read taken while the write-back waited, or in the cycle it landed,
+  // is of a line already counted.
+  always_comb begin
+    read_corr   = '0;
+    read_fix    = '0;
+    read_uncorr = taken_uncorr_q;
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      logic [LineW-1:0] line;
+      line = taken_line_q[neighbour];
+      if (taken_corr_q[neighbour] && !line_fixing_q[line] && !landed_q[line] &&
+          !read_fix[line]) begin
+        read_corr[neighbour] = 1'b1;
+        read_fix[line]       = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      if (read_corr[neighbour]) begin
+        line_syndrome_q[taken_line_q[neighbour]] <= taken_syndrome_q[neighbour];
+      end
+    end
+  end
+
+  // Pick the lowest line waiting for its write-back, and turn the bit its syndrome names
+  always_comb begin
+    fix_valid = 1'b0;
+    fix_line  = '0;
+    for (int line = LINES - 1; line >= 0; line--) begin
+      if (line_fixing_q[line]) begin
+        fix_valid = 1'b1;
+        fix_line  = LineW'(line);
+      end
+    end
+    fix_syndrome = line_syndrome_q[fix_line];
+    for (int unsigned bit_index = 0; bit_index < AXI_DATA_W; bit_index++) begin
+      fix_mask[bit_index] = fix_syndrome == Matrix[bit_index][CheckW-1:0];
+    end
+    for (int unsigned check = 0; check < CheckW; check++) begin
+      fix_mask[AXI_DATA_W+check] = fix_syndrome == (CheckW'(1) << check);
+    end
+    fix_done = fix_valid ? LINES'(1) << fix_line : '0;
+  end
 
   always_comb begin
-    read_corr   = out_fire ? queue_out.need & head_corr : '0;
-    read_uncorr = out_fire ? queue_out.need & head_uncorr : '0;
     read_line   = '0;
     for (int neighbour = Near - 1; neighbour >= 0; neighbour--) begin
-      if (read_corr[neighbour] || read_uncorr[neighbour]) read_line = queue_out.line[neighbour];
+      if (read_corr[neighbour] || read_uncorr[neighbour]) read_line = taken_line_q[neighbour];
     end
   end
 
@@ -468,23 +603,30 @@ module mvr_vf_bmp #(
   assign timeout_o = timeout_q;
 
   // Report an erroring line with its address
-  // An erroring beat without RLAST has two events, the beat's and the burst's.
+  // An erroring beat without RLAST has two events, the beat's and the burst's. The line
+  // number is registered before the sum with the map base, to keep the response's ID
+  // match and the adder in separate cycles.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      err_events_q    <= '0;
+      err_num_q       <= '0;
       axi_errors_q    <= '0;
       axi_err_index_q <= '0;
     end else begin
-      axi_errors_q    <= 2'(beat_err) + 2'(len_err);
-      axi_err_index_q <= job_cfg_i.desc.map_base[35:4] + 32'(line_num_q[r_line]);
+      err_events_q    <= 2'(beat_err) + 2'(len_err);
+      err_num_q       <= line_num_q[r_line];
+      axi_errors_q    <= err_events_q;
+      axi_err_index_q <= job_cfg_i.desc.map_base[35:4] + 32'(err_num_q);
     end
   end
 
   assign axi_errors_o = axi_errors_q;
   assign axi_err_index_o = axi_err_index_q;
-  assign idle_o = !queue_valid && line_pending_q == '0 && !ar_valid_q;
+  assign idle_o = !queue_valid && line_pending_q == '0 && !ar_valid_q && err_events_q == '0 &&
+      taken_corr_q == '0 && taken_uncorr_q == '0;
 
   logic unused_cfg;
-  assign unused_cfg = ^job_cfg_i;
+  assign unused_cfg = ^{job_cfg_i, in_i.first};
 
   if (2 ** (SeqW - 1) != QUEUE_DEPTH) begin : g_depth_check
     $error("QUEUE_DEPTH must be a power of two");
@@ -507,7 +649,7 @@ module mvr_vf_bmp #(
     read_corr_q   <= rst_ni ? read_corr : '0;
     read_uncorr_q <= rst_ni ? read_uncorr : '0;
     for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
-      read_line_q[neighbour] <= queue_out.line[neighbour];
+      read_line_q[neighbour] <= taken_line_q[neighbour];
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
@@ -536,6 +678,23 @@ module mvr_vf_bmp #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (line_over_q & ~line_err_q) == '0)
   else $error("line read of the wrong length not poisoned");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (line_fixing_q & ~line_filled_q) == '0)
+  else $error("write-back waiting on a line that is not filled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fix_valid |-> fix_mask != '0 && (fix_mask & (fix_mask - 1'b1)) == '0)
+  else $error("write-back turns other than one bit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_fire |-> in_i.addr[AddrLowW-1:0] == job_cfg_i.desc.vol_base[AddrLowW-1:0])
+  else $error("brick address not aligned to the volume base");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_fire && queue_count > SeqW'(queue_pop) |->
+      {in_i.addr[AddrLowW-1:0], in_i.stride_y[OffsetW-1:0], in_i.stride_z[OffsetW-1:0]} ==
+      common_q)
+  else $error("bitmap strides or address bits changed while bricks wait");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_valid_o && !ar_ready_i && !ar_drop_i |=> ar_valid_o && $stable(

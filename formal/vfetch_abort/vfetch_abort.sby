@@ -66,11 +66,11 @@ fetch: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.s
 cover: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
 top: prep -top mvr_vfetch_abort_formal
 top: flatten
-top: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr
+top: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr w:dut.u_bmp.head_corr w:dut.u_bmp.head_syndrome
 top: opt_clean
 cover: prep -top mvr_vfetch_abort_formal
 cover: flatten
-cover: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr
+cover: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr w:dut.u_bmp.head_corr w:dut.u_bmp.head_syndrome
 cover: opt_clean
 
 [files]

@@ -342,8 +342,9 @@ module tb_vfetch;
       line_wait_cycles++;
   end
 
-  // Flip one bit of a line that a leaving brick reads, at most one bit a line, and expect a
-  // corrected event for every read of a flipped line until the line is filled again
+  // Flip one bit of a line that a leaving brick reads, at most one bit a line, and expect
+  // exactly one corrected event for each flip, however often the line is read before its
+  // write-back lands. A line can be flipped again once the write-back or a fill has landed.
   // With map_flips the bad lines of the bitmap get two flipped bits right after each fill
   // instead of an error response, and every read of them is expected as uncorrectable.
   bit flip_lines;
@@ -397,6 +398,10 @@ module tb_vfetch;
       end
     end
     if (rst_n && dut.u_bmp.r_first) lines_flipped.delete(int'(dut.u_bmp.r_line));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_bmp.fix_valid) lines_flipped.delete(int'(dut.u_bmp.fix_line));
   end
 
   always @(posedge clk) begin
@@ -895,14 +900,14 @@ module tb_vfetch;
     last_line_wait_cycles = line_wait_cycles;
     miss_cycles = 0;
     line_wait_cycles = 0;
-    if (map_corrected != flipped_reads || map_uncorrected != doubled_reads) begin
-      $error("%s: %0d corrected and %0d uncorrectable bitmap events, expected %0d and %0d reads of flipped lines",
-             name, map_corrected, map_uncorrected, flipped_reads, doubled_reads);
+    if (map_corrected != line_flips || map_uncorrected != doubled_reads) begin
+      $error("%s: %0d corrected and %0d uncorrectable bitmap events, expected %0d flips and %0d reads of double flips",
+             name, map_corrected, map_uncorrected, line_flips, doubled_reads);
       failures++;
     end
     if (line_flips != 0 || doubled_reads != 0)
-      $display("[%0t] %s: %0d line flips, %0d corrected reads, %0d uncorrectable reads", $time,
-               name, line_flips, map_corrected, map_uncorrected);
+      $display("[%0t] %s: %0d line flips read %0d times, %0d corrected events, %0d uncorrectable reads",
+               $time, name, line_flips, flipped_reads, map_corrected, map_uncorrected);
     line_flips       = 0;
     flipped_reads    = 0;
     doubled_reads    = 0;
@@ -954,7 +959,7 @@ module tb_vfetch;
       finish_job($sformatf("skip %s", majors[m].name()));
     end
 
-    // Single-bit flips of the bitmap lines change no brick and are counted at each read
+    // Single-bit flips of the bitmap lines change no brick and are counted once each
     flip_lines = 1'b1;
     foreach (majors[m]) begin
       plan_job(formats[m], majors[m], $urandom_range(40, 9), $urandom_range(40, 9), $urandom_range(

@@ -521,26 +521,42 @@ module mvr_vf_bmp #(
   // Several of the nine bits can lie in one line, and a line reads as corrected until its
   // write-back lands. A read taken while the write-back waited, or in the cycle it landed,
   // is of a line already counted.
+  // Compare the lines of the nine reads pairwise, so that no read waits on another's result.
+  // The reads of one line in a cycle share their syndrome, so theirs are merged.
+  logic [LINES-1:0]             counted;
+  logic [LINES-1:0][CheckW-1:0] read_syndrome;
+
+  assign counted = line_fixing_q | landed_q;
+
   always_comb begin
-    read_corr   = '0;
-    read_fix    = '0;
-    read_uncorr = taken_uncorr_q;
+    read_corr     = '0;
+    read_fix      = '0;
+    read_syndrome = '0;
+    read_uncorr   = taken_uncorr_q;
     for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
-      logic [LineW-1:0] line;
-      line = taken_line_q[neighbour];
-      if (taken_corr_q[neighbour] && !line_fixing_q[line] && !landed_q[line] &&
-          !read_fix[line]) begin
-        read_corr[neighbour] = 1'b1;
-        read_fix[line]       = 1'b1;
+      logic repeated;
+      repeated = 1'b0;
+      for (int unsigned earlier = 0; earlier < neighbour; earlier++) begin
+        if (taken_corr_q[earlier] && taken_line_q[earlier] == taken_line_q[neighbour]) begin
+          repeated = 1'b1;
+        end
+      end
+      read_corr[neighbour] = taken_corr_q[neighbour] && !repeated &&
+          !counted[taken_line_q[neighbour]];
+    end
+    for (int unsigned line = 0; line < LINES; line++) begin
+      for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+        if (taken_corr_q[neighbour] && taken_line_q[neighbour] == LineW'(line)) begin
+          read_fix[line]      = !counted[line];
+          read_syndrome[line] = read_syndrome[line] | taken_syndrome_q[neighbour];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
-      if (read_corr[neighbour]) begin
-        line_syndrome_q[taken_line_q[neighbour]] <= taken_syndrome_q[neighbour];
-      end
+    for (int unsigned line = 0; line < LINES; line++) begin
+      if (read_fix[line]) line_syndrome_q[line] <= read_syndrome[line];
     end
   end
 

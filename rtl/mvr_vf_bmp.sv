@@ -74,6 +74,19 @@ module mvr_vf_bmp #(
     logic [OffsetW-1:0]  stride_z;
   } common_t;
 
+  // Brick at the tag compares, with the line numbers of its nine bits
+  typedef struct packed {
+    brick_pos_t                   pos;
+    logic [AXI_ADDR_W-1:AddrLowW] addr;
+    logic                         port;
+    logic                         last;
+    logic                         fresh;
+    common_t                      common;
+    logic [OffsetW-1:0]           offset;
+    neighbours_t                  need;
+    logic [Near-1:0][NumW-1:0]    num;
+  } look_t;
+
   // Line buffer
   logic      [   CodeW-1:0]  line_code_q   [LINES];
   logic      [   LINES-1:0]  line_known_q;
@@ -120,10 +133,28 @@ module mvr_vf_bmp #(
   end
 
   // Name the nine bits of the brick and its neighbours
-  logic [Near-1:0][NumW-1:0]        in_num;
-  neighbours_t                      in_need;
+  look_t look_in;
+  look_t look_q;
+  logic  look_valid_q;
+  logic  look_ready;
+  logic  look_fire;
 
   always_comb begin
+    look_in = '{
+        pos: in_i.pos,
+        addr: in_i.addr[AXI_ADDR_W-1:AddrLowW],
+        port: in_i.port,
+        last: in_i.last,
+        fresh: in_i.fresh,
+        common: '{
+            addr: in_i.addr[AddrLowW-1:0],
+            stride_y: in_i.stride_y[OffsetW-1:0],
+            stride_z: in_i.stride_z[OffsetW-1:0]
+        },
+        offset: in_i.map_bit[OffsetW-1:0],
+        need: '0,
+        num: '0
+    };
     for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
       logic [BRICK_ROW_W-1:0] index;
       index = in_i.map_bit;
@@ -131,10 +162,24 @@ module mvr_vf_bmp #(
       if (neighbour % 3 == 2) index = index + in_i.stride_y;
       if (neighbour / 3 == 0) index = index - in_i.stride_z;
       if (neighbour / 3 == 2) index = index + in_i.stride_z;
-      in_num[neighbour]  = index[BRICK_ROW_W-1:OffsetW];
-      in_need[neighbour] = job_cfg_i.desc.skip_en &&
+      look_in.num[neighbour]  = index[BRICK_ROW_W-1:OffsetW];
+      look_in.need[neighbour] = job_cfg_i.desc.skip_en &&
           (neighbour == 32'(NEIGHBOUR_SELF) || in_i.near_valid[neighbour]);
     end
+  end
+
+  // Register the line numbers ahead of the tag compares, dropped by an abort
+  assign in_ready_o = !flush_i && (!look_valid_q || look_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) look_valid_q <= 1'b0;
+    else if (flush_i) look_valid_q <= 1'b0;
+    else if (in_valid_i && in_ready_o) look_valid_q <= 1'b1;
+    else if (look_fire) look_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_ready_o) look_q <= look_in;
   end
 
   // Find each bit's line in the buffer
@@ -153,16 +198,16 @@ module mvr_vf_bmp #(
       found = 1'b0;
       hit_line[neighbour] = '0;
       for (int unsigned line = 0; line < LINES; line++) begin
-        if (line_known_q[line] && line_num_q[line] == in_num[neighbour]) begin
+        if (line_known_q[line] && line_num_q[line] == look_q.num[neighbour]) begin
           found = 1'b1;
           hit_line[neighbour] = LineW'(line);
         end
       end
-      missing[neighbour] = in_need[neighbour] && !found;
-      if (in_need[neighbour] && found) protect[hit_line[neighbour]] = 1'b1;
+      missing[neighbour] = look_q.need[neighbour] && !found;
+      if (look_q.need[neighbour] && found) protect[hit_line[neighbour]] = 1'b1;
       if (missing[neighbour] && !miss_found) begin
         miss_found = 1'b1;
-        miss_num   = in_num[neighbour];
+        miss_num   = look_q.num[neighbour];
       end
     end
   end
@@ -197,26 +242,25 @@ module mvr_vf_bmp #(
   logic  queue_ready;
   logic  queue_valid;
   logic  queue_pop;
-  logic  in_fire;
   wait_t queue_in;
   wait_t queue_out;
   common_t common_q;
   logic [SeqW-1:0] queue_count;
 
-  assign clear = in_valid_i && in_i.fresh && job_cfg_i.desc.skip_en && !cleared_q && !flush_i;
-  assign request = in_valid_i && !flush_i && !clear && miss_found && victim_free && id_found &&
+  assign clear = look_valid_q && look_q.fresh && job_cfg_i.desc.skip_en && !cleared_q && !flush_i;
+  assign request = look_valid_q && !flush_i && !clear && miss_found && victim_free && id_found &&
       (!ar_valid_q || ar_ready_i);
-  assign in_ready_o = !flush_i && !clear && queue_ready && !miss_found;
-  assign in_fire = in_valid_i && in_ready_o;
+  assign look_ready = !flush_i && !clear && queue_ready && !miss_found;
+  assign look_fire = look_valid_q && look_ready;
 
   assign queue_in = '{
-          pos: in_i.pos,
-          addr: in_i.addr[AXI_ADDR_W-1:AddrLowW],
-          port: in_i.port,
-          last: in_i.last,
-          need: in_need,
+          pos: look_q.pos,
+          addr: look_q.addr,
+          port: look_q.port,
+          last: look_q.last,
+          need: look_q.need,
           line: hit_line,
-          offset: in_i.map_bit[OffsetW-1:0]
+          offset: look_q.offset
       };
 
   // Keep the waiting bricks in order, all dropped at once by an abort
@@ -228,20 +272,16 @@ module mvr_vf_bmp #(
   assign queue_out = queue_q[pop_seq_q[SeqW-2:0]];
 
   always_ff @(posedge clk_i) begin
-    if (in_fire) queue_q[push_seq_q[SeqW-2:0]] <= queue_in;
+    if (look_fire) queue_q[push_seq_q[SeqW-2:0]] <= queue_in;
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_fire) begin
-      common_q.addr     <= in_i.addr[AddrLowW-1:0];
-      common_q.stride_y <= in_i.stride_y[OffsetW-1:0];
-      common_q.stride_z <= in_i.stride_z[OffsetW-1:0];
-    end
+    if (look_fire) common_q <= look_q.common;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cleared_q <= 1'b0;
-    else if (flush_i || in_fire) cleared_q <= 1'b0;
+    else if (flush_i || look_fire) cleared_q <= 1'b0;
     else if (clear) cleared_q <= 1'b1;
   end
 
@@ -426,10 +466,10 @@ module mvr_vf_bmp #(
       end
 
       // Hold the lines of a queued brick
-      if (in_fire) begin
+      if (look_fire) begin
         push_seq_q <= push_seq_q + 1'b1;
         for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
-          if (in_need[neighbour]) begin
+          if (look_q.need[neighbour]) begin
             line_held_q[hit_line[neighbour]] <= 1'b1;
             line_user_q[hit_line[neighbour]] <= push_seq_q;
           end
@@ -638,7 +678,7 @@ module mvr_vf_bmp #(
 
   assign axi_errors_o = axi_errors_q;
   assign axi_err_index_o = axi_err_index_q;
-  assign idle_o = !queue_valid && line_pending_q == '0 && !ar_valid_q && err_events_q == '0 &&
+  assign idle_o = !look_valid_q && !queue_valid && line_pending_q == '0 && !ar_valid_q && err_events_q == '0 &&
       taken_corr_q == '0 && taken_uncorr_q == '0;
 
   logic unused_cfg;
@@ -703,13 +743,11 @@ module mvr_vf_bmp #(
   else $error("write-back turns other than one bit");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_fire |-> in_i.addr[AddrLowW-1:0] == job_cfg_i.desc.vol_base[AddrLowW-1:0])
+      look_fire |-> look_q.common.addr == job_cfg_i.desc.vol_base[AddrLowW-1:0])
   else $error("brick address not aligned to the volume base");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_fire && queue_count > SeqW'(queue_pop) |->
-      {in_i.addr[AddrLowW-1:0], in_i.stride_y[OffsetW-1:0], in_i.stride_z[OffsetW-1:0]} ==
-      common_q)
+      look_fire && queue_count > SeqW'(queue_pop) |-> look_q.common == common_q)
   else $error("bitmap strides or address bits changed while bricks wait");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -337,7 +337,7 @@ module tb_vfetch;
       if (dut.map_req.last) own_blocks++;
     end
     if (rst_n && dut.u_bmp.in_valid_i && dut.u_bmp.miss_found) miss_cycles++;
-    if (rst_n && ((dut.u_bmp.in_valid_i && (dut.u_bmp.miss_found || dut.u_bmp.clear)) ||
+    if (rst_n && ((dut.u_bmp.look_valid_q && (dut.u_bmp.miss_found || dut.u_bmp.clear)) ||
                   (dut.u_bmp.queue_valid && !(&dut.u_bmp.head_ready))))
       line_wait_cycles++;
   end

@@ -18,7 +18,7 @@ GATE_RTL := $(shell sed -e 's/\#.*//' rtl/mvr_top.f rtl/common.f | grep '^rtl/.*
 # Synthesize mvr_top at the configuration of GATE_CFG_FILE
 # The SystemVerilog value of GATE_CFG is read from that file and given to synthesis as the
 # top parameter, so the netlist and the testbench are built from one definition. The
-# bitmap lookup's wait queue is a flop array of 9,280 bits, over the default limit of
+# bitmap lookup's line buffer is a flop array of 4,384 bits, over the default limit of
 # 4,096 for memories built from flops.
 $(GATE_OUT)/netlist.v: $(GATE_RTL) $(GATE_CFG_FILE) $(SYNTH_SCRIPT) $(SYNTH_SDC)
 	@test -n "$(PDK_ROOT)" || { echo "gate: PDK_ROOT must be set"; exit 1; }

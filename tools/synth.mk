@@ -15,7 +15,8 @@ SYNTH_TOP   ?= top
 SYNTH_MARGIN ?= 0.5
 
 # Units whose flop arrays are larger than the default memory limit, as unit=bits
-export SYNTH_MEMORY_LIMITS ?= vfetch=16384 top=16384
+# The fetch's limit fits the bitmap lookup's line buffer of 32 SECDED words of 137 bits.
+export SYNTH_MEMORY_LIMITS ?= vfetch=4384 top=16384
 
 PNR_CONFIG ?= syn/config.mk
 PNR_OUT    ?= build/pnr

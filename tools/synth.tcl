@@ -84,7 +84,8 @@ set_design_rules -same_polarity
 set_reset_inputs rst_ni
 
 # Raise the memory limit for the units of SYNTH_MEMORY_LIMITS
-# The fetch's wait queue is a 9,280-bit array of flops by design, over the default of 4,096.
+# The bitmap lookup's line buffer is a 4,384-bit array of flops by design, over the default
+# of 4,096, because each brick reads nine of its words a cycle.
 if {[info exists env(SYNTH_MEMORY_LIMITS)]} {
   foreach entry $env(SYNTH_MEMORY_LIMITS) {
     lassign [split $entry =] limit_unit limit_bits

@@ -207,6 +207,10 @@ Targets
        (1,349 CPU seconds). ``make formal`` now gives each task 2,700 s, because the cover
        task needs more than the 1,800 s it had on a loaded machine. The other 18 tasks
        were not run again.
+       After the bitmap lookup's write-back, its smaller wait queue and its line-number
+       register were added, the whole-fetch tasks also cut the lookup's corrected flags
+       and syndromes. ``bmp``, ``rob``, ``fetch`` and ``fetch_slow`` pass (44, 81, 134 and
+       152 s, ``make formal`` with one job), and ``rob_slow`` was not run again.
        Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
@@ -253,15 +257,20 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - By the layout estimate of ``make synth`` every unit but ``mvr_ras`` and
-       ``mvr_vfetch`` meets 96 MHz with at least 0.5 ns of setup slack (least
-       ``mvr_gradient`` 0.54 ns, ``mvr_illum`` 0.54, ``mvr_classify`` 0.55). With the
-       bitmap line buffer and its 9,280-bit wait queue, ``mvr_vfetch`` has 248,863 cells
-       and misses the clock by 0.10 ns, on the path from the address stage's request
-       register through the lookup's tag compares and victim choice into the line read
-       address (``make synth SYNTH_FILTER='^vfetch'``). SECDED on the bitmap lines and the
-       opacity query's repeated rounds were added after that run, and the fetch has not
-       been synthesized since. Group dropping in the issue stage (its flag copy and the
+     - By the layout estimate of ``make synth`` every unit but ``mvr_ras`` meets 96 MHz
+       with at least 0.5 ns of setup slack (least ``mvr_gradient`` 0.54 ns, ``mvr_illum``
+       0.54, ``mvr_classify`` 0.55). ``mvr_vfetch`` meets it by 0.66 ns, with 246,744
+       cells, 31,075 flops and 4.50 mm² of logic besides its ten macros
+       (``make synth SYNTH_FILTER='^vfetch'``). That run holds SECDED on the bitmap lines
+       with their write-back, the 4,064-bit wait queue, the line-number register ahead of
+       the tag compares and the opacity query's repeated rounds. The same run on the
+       design before the write-back, the smaller queue and the register missed by
+       0.41 ns, with 240,933 cells and 32,044 flops, on the path from the wait queue's
+       head through the line decoders into the corrected count. The estimate's worst
+       path now runs from the opacity query's retire register to its query port. The
+       timing report of the fetch shows -1.52 ns, from the address stage's request
+       register through the neighbours' row and layer sums into the lookup's
+       line-number register (-2.25 ns before, inside the address stage). Group dropping in the issue stage (its flag copy and the
        three-beam look-up in front of the group choice), the flag port's turns in the
        compositor and the early strip stop's subvolume bounds have not been synthesized
        either, so their timing is not known. ``mvr_ras`` registers its events at its inputs and
@@ -314,7 +323,9 @@ the clock with at least 0.5 ns of setup slack left for routing.
        saturating warp-stage count. The fixes below were timed in one whole-design run,
        with no time left for a second, so the miss is listed here with its best figure.
        The run took 38 minutes of wall time on the shared
-       machine at a load average near 60.
+       machine at a load average near 60. The bitmap lookup now registers the line
+       number of an erroring response before its sum with the map base, and
+       ``make synth-top`` has not been run since.
 
        Before this round the run missed by 5.43 ns by the estimate and 11.30 ns in the
        report, and synthesis had stopped working to the clock, so most report paths were
@@ -409,14 +420,16 @@ the clock with at least 0.5 ns of setup slack left for routing.
 
        The fetch's first attempt at the default configuration was stopped 17 minutes in,
        after the floorplan, when the time set for the layout work ran out, so no attempt
-       at it has given a routed figure. Its synthesis needs the memory limit raised to
-       take the 9,280-bit wait queue, and the unit then misses the clock by 0.10 ns by
-       the layout estimate (``make synth``), from the address stage's request register
-       through the bitmap lookup's tag compares and victim choice into the line read
-       register. Summing each neighbour's line address beside the tag compares, so that
-       no adder follows the choice, made the estimate worse (-0.58 ns) and was not kept.
+       at it has given a routed figure. Then its synthesis needed the memory limit raised
+       for the 9,280-bit wait queue, and the unit missed the clock by 0.10 ns by the
+       layout estimate, from the address stage's request register through the bitmap
+       lookup's tag compares and victim choice into the line read register. Summing each
+       neighbour's line address beside the tag compares, so that no adder follows the
+       choice, made the estimate worse (-0.58 ns) and was not kept. The lookup now
+       registers the nine line numbers ahead of the tag compares, and the unit meets the
+       clock by 0.66 ns by the estimate (see Units), but it has not been laid out since.
        A reduced configuration leaves the lookup as it is, because its 32 lines and
-       32-brick queue do not depend on ``cfg_t``. The lookup would have to be pipelined.
+       32-brick queue do not depend on ``cfg_t``.
 
        The GDS merge of ``classify`` was stopped after 17 minutes at 6.4 GB, because
        the shared machine had 4 GB left. Routing, the router's DRC count and the corner
@@ -471,11 +484,14 @@ Weaknesses
   with ``make gate-rtl GATE_TEST=errors_reset`` both jobs were rejected and the test
   waited for voxel reads until its cycle watchdog, so a reset in traffic has not been
   run on the netlist.
-* Synthesis refuses a memory built from flops above 4,096 bits, and the bitmap lookup's
-  wait queue (32 entries of 290 bits, 9,280 bits at every configuration) is above that
-  limit. ``make synth``, ``make synth-top`` and ``make gate-test`` raise the limit to
-  16,384 bits for the fetch, the whole design and the gate-level netlist alone (see
-  ``tools/``). ``make synth-top`` has not been run since the queue grew.
+* Synthesis refuses a memory built from flops above 4,096 bits. The bitmap lookup's wait
+  queue keeps 127 bits of each of its 32 bricks (4,064 bits) and is below that limit, but
+  its line buffer of 32 SECDED words of 137 bits (4,384 bits) is above it, because each
+  brick reads nine of its words a cycle and no RAM wrapper gives that. ``make synth``
+  raises the limit to 4,384 bits for the fetch, and ``make synth-top`` and
+  ``make gate-test`` keep 16,384 bits for the whole design and the gate-level netlist
+  (see ``tools/``). Neither of the two whole-design runs has been made since the queue
+  shrank, so no array of the whole design has been shown to need more than 4,384 bits.
 * ``top/drop_abort`` places its three aborts at a share of the job's record cycles after
   its first voxel read. Nothing at the ports shows whether groups were being left out or
   flag questions were waiting at that cycle, so the test covers an abort during group
@@ -537,27 +553,36 @@ Weaknesses
   cycles per brick without the cycles spent waiting for line reads
   (``make test FILTER=unit/vfetch``). Before SECDED was added to the lines the same run
   gave 1.04, 1.07 and 1.54. The Z figure moved with the random draws of the bitmap
-  flip jobs that now run ahead of it, not with the lookup's timing. With major axis Z
+  flip jobs that now run ahead of it, not with the lookup's timing. With the line-number
+  register ahead of the tag compares, which delays each line read by a cycle, the same
+  run gave 1.04, 1.07 and 1.55 (0.98, 0.98 and 0.96 without the waits). With major axis Z
   each strip there reads the whole bitmap once (24 lines), and the wait queue of 32
   bricks is too short to hide a 40-cycle read at each new row line. An erroring bitmap
   beat is counted once per read of its line.
 * The bitmap lookup keeps its 32 lines in flops, each as one SECDED word of 137 bits, and
   decodes nine of them a cycle, one for each bit a leaving brick needs. The nine syndrome
-  trees sit on the path from the wait queue's head to the fetch's dispatch, which has not
-  been synthesized. The tags and the wait queue of 32 bricks are plain flops without
-  SECDED, and the lookup still makes nine compares of every tag a cycle.
+  trees sit on the path from the wait queue's head to the fetch's dispatch, which meets
+  the clock in the unit's synthesis (see Units). The tags and the wait queue of 32 bricks
+  are plain flops without SECDED, and the lookup still makes nine compares of every tag a
+  cycle. The queue keeps the neighbours' bit offsets within a line and the brick
+  address's low six bits once, from the latest brick, because they are the same for
+  every brick of a job. Only an assertion checks this, in simulation.
 * Only the lookup's own proof (``bmp``, at 4 lines) holds the SECDED decoders of the
   bitmap lines. The whole-fetch proofs cut the decoded bits and their uncorrectable flags
   to free values, so they cover any bitmap data and any uncorrectable word, but not the
   decoders themselves. The decoders are checked by ``unit/vfetch`` and ``top/ecc``.
-* A flipped bit in a bitmap line stays until the line is read from memory again, and
-  every brick that reads the line counts a corrected event. In ``top/ecc`` six flips
-  of one job gave 1,926 corrected events. The lines are not scrubbed.
-* The changed fetch units (``mvr_vf_addr``, ``mvr_vf_bmp``, ``mvr_vf_opq`` and
-  ``mvr_vfetch``) have not been synthesized since the line buffer, the pipelined block
-  setup and the eight blocks of the opacity query were added. The repeated rounds put a
-  multiplexer in front of the query's column judge, which already judges every column of
-  a block in one cycle, and their timing is not known either.
+* A corrected bitmap line is counted once, at the first read of a leaving brick, and its
+  word is written back a few cycles later by turning the bit that the syndrome names, one
+  line a cycle. A second bit that flips in the same word before the write-back lands makes
+  the word uncorrectable, so the bricks that read it are poisoned until the line is read
+  from memory again. A flipped line that no brick reads is neither counted nor written
+  back. In ``top/ecc`` (seed 1) six flips of one job gave six corrected events, against
+  1,926 before the write-back, and ``unit/vfetch`` expects one corrected event for each
+  flip (``make test FILTER='^(top/ecc|unit/vfetch)/'``).
+* The fetch units were synthesized again with the line buffer, the pipelined block setup
+  and the eight blocks and repeated rounds of the opacity query (see Units). The fetch
+  meets the clock by the layout estimate, but its timing report still misses by 1.52 ns,
+  and it has not been laid out.
 * The slice buffer still takes a neighbour's bitmap bit as an entry of its own, which its
   unit test drives, but the fetch no longer sends such entries. It sends a brick's empty
   neighbours with the brick.

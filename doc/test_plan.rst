@@ -764,11 +764,11 @@ Empty-brick and opacity skipping
      - ``top/skip_ecc``
      - ``ecc_corr_accum``
    * - Bitmap lines corrected at every read of a flipped line, the bricks unchanged,
-       counted and logged as ``ARR_BITMAP``
+       written back, and each flip counted and logged once as ``ARR_BITMAP``
      - ``unit/vfetch`` (one bit flipped in a line that a leaving brick reads, at most one
-       bit a line, and every read of a flipped line until its next fill expected as one
-       corrected event), ``top/ecc`` (the sphere jobs skip empty bricks, so the line
-       buffer is armed like every RAM)
+       bit a line until its write-back or next fill lands, and exactly one corrected
+       event expected for each flip), ``top/ecc`` (the sphere jobs skip empty bricks, so
+       the line buffer is armed like every RAM)
      - ``ecc_corr_bitmap``
    * - An uncorrectable bitmap word acts as an erroring line: its bricks are fetched and
        poisoned, its neighbours count as occupied, and every read counts once

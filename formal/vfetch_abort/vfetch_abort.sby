@@ -12,10 +12,10 @@
 # because the fetch sends every other beat of port 0 to the reorder buffer.
 # Datapath abstraction: the reorder-buffer RAM keeps its read timing but no
 # data, the bitmap occupancy bit, the nine decoded bitmap bits with their
-# uncorrectable flags and the address generator's request fields are cut to
-# free values, and the fetch runs with 2 outstanding bursts per port. The
-# decoders of the 32 SECDED lines kept the cover task undecided at step 14
-# after 1,800 s.
+# syndromes and corrected and uncorrectable flags and the address generator's
+# request fields are cut to free values, and the fetch runs with 2 outstanding
+# bursts per port. The decoders of the 32 SECDED lines kept the cover task
+# undecided at step 14 after 1,800 s.
 # rob: one reorder buffer at the built size (32 entries, 4-bit IDs, 16
 # outstanding bursts of up to 8 beats), unbounded by k-induction (depth 12).
 # bmp: the bitmap lookup at 4 lines and a 4-entry wait queue (at the built size of

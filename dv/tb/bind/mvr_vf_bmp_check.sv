@@ -6,18 +6,20 @@ module mvr_vf_bmp_check #(
     parameter int unsigned BOUND = 20,
     localparam int unsigned Ids = 2 ** mvr_pkg::AXI_ID_W
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       flush_i,
-    input logic                       ar_valid_o,
-    input logic                       ar_ready_i,
-    input logic                       ar_drop_i,
-    input mvr_pkg::axi_id_t           ar_id_o,
-    input logic             [Ids-1:0] id_busy_o,
-    input logic                       r_valid_i,
-    input mvr_pkg::axi_id_t           r_id_i,
-    input logic                       r_last_i,
-    input logic                       idle_o
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          flush_i,
+    input logic                          ar_valid_o,
+    input logic                          ar_ready_i,
+    input logic                          ar_drop_i,
+    input mvr_pkg::axi_id_t              ar_id_o,
+    input logic                [Ids-1:0] id_busy_o,
+    input logic                          r_valid_i,
+    input mvr_pkg::axi_id_t              r_id_i,
+    input logic                          r_last_i,
+    input logic                [    1:0] axi_errors_o,
+    input mvr_pkg::ecc_event_t           ecc_o,
+    input logic                          idle_o
 );
 
   localparam int unsigned WaitW = $clog2(AR_WAIT + 2);
@@ -111,6 +113,13 @@ module mvr_vf_bmp_check #(
       flush_q && ar_valid_o && !ar_drop_i |-> ar_hold_q)
   else $error("new bitmap address during an abort");
 
+  // Give out every error event of a line read or a brick's reads before idle holds a cycle
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      idle_q && idle_o |-> axi_errors_o == '0 && ecc_o.corrected == '0 &&
+      ecc_o.uncorrected == '0)
+  else $error("bitmap lookup event after it reported idle");
+
   a_beats_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (flight_q & ~id_busy_o) == '0)
   else $error("bitmap ID released with its line read in flight");
@@ -139,16 +148,18 @@ module mvr_vf_bmp_check #(
 endmodule
 
 bind mvr_vf_bmp mvr_vf_bmp_check u_bmp_check (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .flush_i   (flush_i),
-    .ar_valid_o(ar_valid_o),
-    .ar_ready_i(ar_ready_i),
-    .ar_drop_i (ar_drop_i),
-    .ar_id_o   (ar_id_o),
-    .id_busy_o (id_busy_o),
-    .r_valid_i (r_valid_i),
-    .r_id_i    (r_id_i),
-    .r_last_i  (r_last_i),
-    .idle_o    (idle_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
+    .ar_valid_o  (ar_valid_o),
+    .ar_ready_i  (ar_ready_i),
+    .ar_drop_i   (ar_drop_i),
+    .ar_id_o     (ar_id_o),
+    .id_busy_o   (id_busy_o),
+    .r_valid_i   (r_valid_i),
+    .r_id_i      (r_id_i),
+    .r_last_i    (r_last_i),
+    .axi_errors_o(axi_errors_o),
+    .ecc_o       (ecc_o),
+    .idle_o      (idle_o)
 );

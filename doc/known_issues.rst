@@ -210,7 +210,8 @@ Targets
        After the bitmap lookup's write-back, its smaller wait queue and its line-number
        register were added, the whole-fetch tasks also cut the lookup's corrected flags
        and syndromes. ``bmp``, ``rob``, ``fetch`` and ``fetch_slow`` pass (44, 81, 134 and
-       152 s, ``make formal`` with one job), and ``rob_slow`` was not run again.
+       152 s, ``make formal`` with one job), and ``cover`` passes in 1,900 s (1,676 CPU
+       seconds, run alone after them). ``rob_slow`` was not run again.
        Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.

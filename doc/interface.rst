@@ -808,9 +808,28 @@ uncorrectably is fetched as if its bit were 1 and poisoned, and a neighbour read
 uncorrectably counts as occupied. The reads are counted and logged as ``ARR_BITMAP`` with
 the buffer line (0 to 31) as the index. When several of a brick's reads report in one
 cycle, the lowest of the nine bits in ``neighbours_t`` is logged. The events
-belong to the job in the render stage. The lines are not scrubbed, because each strip
-reads its lines again. The tags and the wait queue are flops without SECDED, as are the
-other small buffers of the fetch.
+belong to the job in the render stage, which is the job of the brick that reads. The
+tags and the wait queue are flops without SECDED, as are the other small buffers of the
+fetch.
+
+The lines are not scrubbed, but a corrected read writes the corrected word back into its
+line, so a single-bit error in a line counts exactly one corrected event:
+
+* The event is counted in the record of the job of the first brick that reads the word
+  after the error, and logged once with that job and the line.
+* When several of that brick's nine reads fall on the word, they count as this one event.
+* A brick that reads the line later, also in the very next cycle, reads the corrected
+  word and counts nothing.
+* A line that is filled again, or replaced by another line, before the word is read
+  counts nothing, because the fill writes the whole word.
+* A write-back never overwrites a fill that arrives with or after the read, so a line
+  always holds the data of its latest fill.
+* An uncorrectable word is not written back. It stays in the line, and every read of it
+  counts as above until the line is filled again.
+* An abort after the read does not take back the event, which stays counted in the
+  aborted job's record. An abort forgets every line and a reset leaves none valid, so a
+  write-back dropped by either reaches no later lookup, and the next job counts no event
+  from the word.
 
 Compositing
 ~~~~~~~~~~~

@@ -209,10 +209,26 @@
                  mvr_tb_ram_registry::event_cycles);
         if (probe_events != 0 && logged.size() == 0)
           env.fail(label, "corrected events at the RAMs, none in the error log");
-        if (env.last_record.corrected != probe_events)
-          env.fail(label, $sformatf(
-                   "record corrected expected %0d (corrected reads at the RAMs), actual %0d",
-                   probe_events, env.last_record.corrected));
+
+        // Each bitmap flip lands in a line that the leaving brick reads at the next edge, and
+        // the corrected word is written back, so the flip counts exactly one event. The other
+        // arrays count each corrected read that their wrappers report.
+        begin
+          int bitmap_flips = flips.exists(ARR_BITMAP) ? flips[ARR_BITMAP] : 0;
+          int bitmap_read = flips_read.exists(ARR_BITMAP) ? flips_read[ARR_BITMAP] : 0;
+          int bitmap_events = events.exists(ARR_BITMAP) ? events[ARR_BITMAP] : 0;
+          int expected = probe_events - bitmap_events + bitmap_flips;
+          if (bitmap_read != bitmap_flips)
+            env.fail(label, $sformatf("%0d of %0d bitmap flips were not read by the brick they were made for",
+                                      bitmap_flips - bitmap_read, bitmap_flips));
+          if (env.last_record.corrected != expected)
+            env.fail(label, $sformatf(
+                     "record corrected expected %0d (%0d corrected reads at the RAMs and one per bitmap flip), actual %0d",
+                     expected, probe_events - bitmap_events, env.last_record.corrected));
+          if (bitmap_events != bitmap_flips)
+            env.fail(label, $sformatf("ARR_BITMAP corrected events expected %0d (one per flip), actual %0d",
+                                      bitmap_flips, bitmap_events));
+        end
         open_tiles = total_tiles - covered.size();
         $display("[%s] %0d of %0d macro and flop arrays had a flip that was read", env.test_name,
                  covered.size(), total_tiles);

@@ -172,6 +172,17 @@ module mvr_tb_bmp_watch #(
     return lines[$urandom_range(lines.size() - 1, 0)];
   endfunction
 
+  // Tally each line of the leaving brick that holds a flipped word, once per brick
+  function automatic void note_rereads();
+    bit seen[int];
+    for (int neighbour = 0; neighbour < mvr_pkg::NEIGHBOUR_N; neighbour++)
+    if (mvr_vf_bmp.queue_out.need[neighbour] === 1'b1 &&
+        !seen.exists(int'(mvr_vf_bmp.queue_out.line[neighbour]))) begin
+      seen[int'(mvr_vf_bmp.queue_out.line[neighbour])] = 1;
+      ram.on_reread(int'(mvr_vf_bmp.queue_out.line[neighbour]));
+    end
+  endfunction
+
   // Flip ahead of a leaving brick, before the edge that takes it. Then count the events
   // of each read and note the line fills that replace flipped words.
   initial begin
@@ -186,9 +197,14 @@ module mvr_tb_bmp_watch #(
           leaving = mvr_vf_bmp.rst_ni === 1'b1 && mvr_vf_bmp.out_valid_o === 1'b1 &&
               mvr_vf_bmp.out_ready_i === 1'b1;
           line = leaving ? head_line() : -1;
+          if (leaving && ram.flipped.size() != 0) note_rereads();
           if (mvr_vf_bmp.rst_ni === 1'b1 && ram.mode != 0 &&
               ((line >= 0 && ram.budget.left != 0) || ram.waiting != 0))
             ram.step(line >= 0, line, 0);
+          if (leaving && ram.flipped.size() != 0)
+            for (int neighbour = 0; neighbour < mvr_pkg::NEIGHBOUR_N; neighbour++)
+            if (mvr_vf_bmp.queue_out.need[neighbour] === 1'b1)
+              ram.on_flipped_read(int'(mvr_vf_bmp.queue_out.line[neighbour]));
         end
         while (ram.active) begin
           @(posedge mvr_vf_bmp.clk_i);

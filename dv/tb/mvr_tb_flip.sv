@@ -66,6 +66,14 @@ class mvr_tb_ram;
   int flipped_ever[int];
   bit traced;
 
+  // Cycle of each flip, and the later reads of flipped words before their next write, of
+  // which some come in the cycle right after the flip
+  longint flip_cycle[int];
+  int rereads;
+  int next_cycle_rereads;
+  int flipped_reads;
+  int refills;
+
   // Events seen at the wrapper's outputs
   int corrected;
   int uncorrected;
@@ -138,6 +146,10 @@ class mvr_tb_ram;
     corrected = 0;
     uncorrected = 0;
     double_read = 0;
+    rereads = 0;
+    next_cycle_rereads = 0;
+    flipped_reads = 0;
+    refills = 0;
     foreach (tiles[i]) begin
       tiles[i].flips = 0;
       tiles[i].flips_read = 0;
@@ -164,6 +176,7 @@ class mvr_tb_ram;
     if (bit_count == 2) backdoor(addr, (first + 1 + $urandom_range(width - 2, 0)) % width);
     flipped[addr] = bit_count;
     flipped_ever[addr] = bit_count;
+    flip_cycle[addr] = mvr_tb_ram_registry::cycle;
     written.delete(addr);
   endfunction
 
@@ -237,6 +250,7 @@ class mvr_tb_ram;
       flipped[addr] = 2;
     end
     flipped_ever[addr] = flipped[addr];
+    flip_cycle[addr] = mvr_tb_ram_registry::cycle;
     mvr_tb_ram_registry::recent[array_id].push_back($sformatf("%s word %0d", path, addr));
     if (mvr_tb_ram_registry::recent[array_id].size() > 4)
       void'(mvr_tb_ram_registry::recent[array_id].pop_front());
@@ -261,9 +275,26 @@ class mvr_tb_ram;
     return 0;
   endfunction
 
+  // Read of a word after the cycle of its flip and before its next write
+  function void on_reread(int addr);
+    if (!flipped.exists(addr) || written.exists(addr) || !flip_cycle.exists(addr)) return;
+    if (flip_cycle[addr] == mvr_tb_ram_registry::cycle) return;
+    rereads++;
+    if (mvr_tb_ram_registry::cycle == flip_cycle[addr] + 1) next_cycle_rereads++;
+    if (traced) $display("[ecc] %t %s: read flipped word %0d again", $time, path, addr);
+  endfunction
+
+  // Each read of a flipped word before its next write, also in the cycle of the flip
+  function void on_flipped_read(int addr);
+    if (flipped.exists(addr) && !written.exists(addr)) flipped_reads++;
+  endfunction
+
   function void on_write(int addr);
     if (traced) $display("[ecc] %t %s: write word %0d", $time, path, addr);
-    if (flipped.exists(addr) && !written.exists(addr)) written[addr] = mvr_tb_ram_registry::cycle;
+    if (flipped.exists(addr) && !written.exists(addr)) begin
+      written[addr] = mvr_tb_ram_registry::cycle;
+      refills++;
+    end
   endfunction
 
   function void on_event(bit is_corrected, int addr);

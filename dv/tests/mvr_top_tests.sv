@@ -66,6 +66,8 @@ package mvr_top_tests_pkg;
             "super_empty_strict", "super_short_strict", "super_stop":
           super_tests(name);
         "drop_rows", "drop_modes", "drop_edges", "drop_super", "drop_abort": drop_tests(name);
+        "bmp_once", "bmp_abort", "bmp_evict", "bmp_double", "drop_all", "drop_all_abort":
+          review_tests(name);
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -871,5 +873,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_cover.svh"
 `include "mvr_top_tests_regress.svh"
 `include "mvr_top_tests_drop.svh"
+`include "mvr_top_tests_review.svh"
   endclass
 endpackage

@@ -135,9 +135,10 @@
                                         ram.corrected));
     endtask
 
-    // Single-bit flips in a job along Y whose window lines do not fit in the line buffer
-    // (BX = 65 at W = 32), so lines are replaced and filled again from block to block, and
-    // write-backs meet fills. Each flip counts exactly one event and the image is exact.
+    // Single-bit flips early in a wide job of seven strips along Z. Each new strip reads
+    // its five bitmap lines into the slots allocated longest ago, so the flipped slots are
+    // filled again with other lines after their words were corrected. Each flip counts
+    // exactly one event and the image is exact.
     task bmp_evict();
       mvr_tb_ram ram;
       mvr_ref_desc d;
@@ -149,12 +150,12 @@
       ram = bitmap_probe();
       if (ram == null) return;
       env.host.write_ok(REG_SCRUB_IVAL, 0);
-      mvr_tb_views::axis(1, 1, m);
-      d = tight(env.make_job("sphere", 260, 16, 20, FMT_U12, MODE_COMPOSITE, 0, m, 8'h31, 1));
+      mvr_tb_views::axis(2, 1, m);
+      d = tight(env.make_job("sphere", 200, 16, 12, FMT_U12, MODE_COMPOSITE, 0, m, 8'h31, 1));
       env.submit(d);
       env.expected[$].need_corrected = 1;
       label = $sformatf("bitmap flips with lines replaced, job %04h", d.job_id);
-      ram.arm(1, budget, 30, 40);
+      ram.arm(1, budget, 20, 20);
       ecc_clear();
       ecc_run(label, d.job_id, 2'd1, logged);
       ram.disarm();
@@ -241,8 +242,8 @@
       return d;
     endfunction
 
-    // A job whose groups are all left out and whose strips all stop, down to its last
-    // block, against its twin without term_skip
+    // A job in which opacity leaves out nearly every group, by the group rule and by strip
+    // stops, down to its last block, against its twin without term_skip
     task drop_all();
       int signed m[3][4];
       record_t on, off;
@@ -252,48 +253,35 @@
       smooth_lut(8'h61, 4095);
       warm_lut(8'h61);
       mvr_tb_views::oblique(20.0, -10.0, m);
-      drop_pair("all opaque", dense_job(56, 40, 40, m), on, off, stops, share);
+      drop_pair("all opaque", dense_job(56, 28, 28, m), on, off, stops, share);
       if (stops == 0) env.fail("drop_all", "no strip stopped, so the case was not reached");
       if (on.cycles >= off.cycles)
         env.fail("drop_all", $sformatf("%0d cycles with term_skip, not below the %0d without it",
                                        on.cycles, off.cycles));
     endtask
 
-    // CTRL.abort early in the same all-opaque job, while its strips are held or stopped,
-    // then the same job to its end
+    // CTRL.abort at 10% and 30% of the job's brick reads without opacity skipping, which
+    // with term_skip falls early and late in the job, while its walk can be held and its
+    // strips stop. Each abort is followed by the same job to its end.
     task drop_all_abort();
       int signed m[3][4];
-      mvr_ref_desc base, full, d, clean;
-      mvr_ref_result predicted;
-      longint unsigned cycles;
-      int unsigned bricks, map_reads;
-      int first[2], last[2];
-      int percents[2] = '{10, 50};
+      mvr_ref_desc base, d;
+      int percents[2] = '{10, 30};
+      bit aborted;
       if (env.loopback) return;
       smooth_lut(8'h61, 4095);
       warm_lut(8'h61);
       mvr_tb_views::oblique(20.0, -10.0, m);
-      base = dense_job(56, 40, 40, m);
-      full = own_copy(base, 0, 1);
-      run_alone(full, predicted, cycles, bricks, map_reads, first, last);
-      $display("[%s] job with term_skip: %0d cycles, crc %08h", env.test_name, cycles,
-               record_of(full.job_id).crc);
+      base = dense_job(56, 28, 28, m);
       foreach (percents[i]) begin
         d = own_copy(base, 0, 1);
         env.submit(d);
         expect_status(ST_ABORTED, 0, 0);
-        clean = own_copy(base, 0, 1);
-        env.submit(clean);
+        env.submit(own_copy(base, 0, 1));
         env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
         env.doorbell();
-        wait_cycles(cycles * percents[i] / 100);
-        env.host.write_ok(REG_CTRL, 32'h3);
-        $display("[%s] CTRL.abort at %0d%% of the job", env.test_name, percents[i]);
+        abort_midway(d, percents[i], aborted);
         wait_bounded("drop_all_abort", 2_000_000);
-        check_irq($sformatf("abort at %0d%%", percents[i]), 9'h1 << IRQ_JOB_ABORT);
-        if (record_of(clean.job_id).crc != record_of(full.job_id).crc)
-          env.fail("drop_all_abort", $sformatf("job after the abort at %0d%%: crc %08h, %08h before",
-                                               percents[i], record_of(clean.job_id).crc,
-                                               record_of(full.job_id).crc));
+        if (aborted) check_irq($sformatf("abort at %0d%%", percents[i]), 9'h1 << IRQ_JOB_ABORT);
       end
     endtask

@@ -18,7 +18,12 @@ against the subvolume's own bounds, and group dropping as built. Their tests wer
 each change alone and then on the three joined, in the CI run of the merged design. Of
 them only ``top/drop_rows`` was seen to fail on the design before the changes, and it
 fails on the joined design too (see the known issues). Every finding below is a
-case that failed on the plan or draft as it stood. Every fix is in the architecture and
+case that failed on the plan or draft as it stood. A sixth review (R6-1 to R6-7) worked cases
+through two changes from the specification alone: the bitmap line buffer writing a
+corrected word back into its line, and the walk's hold of jobs with ``term_skip``
+yielding while the issue stage leaves out groups, or measuring its lead in groups still
+to issue. Its rows that name no fault are cases that need a test of their own, and its
+tests were run on the design before either change. Every fix is in the architecture and
 in the interface specification, except in rows marked open, which give the reason. A
 test or run that covers a finding must fail on the unfixed design. For the R4 rows the
 tests are those the designers named. The review read them and ran some of them on the
@@ -336,3 +341,38 @@ Findings
      - Minor
      - The traversal gives every block to both units, also blocks without bricks, flush blocks and blocks of strips that are not live. Both counts are 8 bits wide, compared modulo 256 as a signed difference, and restart at 0 in every cycle of the fetch's abort, before the next job gives a block to either unit.
      - ``top/drop_abort`` and ``top/skip_abort`` (aborts of jobs with ``term_skip``, each followed by a job to its end). ``top/drop_abort`` passed on the opacity rounds branch, with every next job bit-exact and reading as many bricks as the first.
+   * - R6-1
+     - A flipped bitmap word is read by a brick in cycle t and by the next brick in cycle t + 1, the usual case within a brick row. If the write-back is taken from the registered read result, the word is written at the edge after t + 1, so the second brick reads the flipped word again and counts a second event. In the same way a brick whose nine bits fall twice or more on the word reports each of them. The rule of one event per flip is then broken, though the image is not.
+     - Minor
+     - The specification states that the first reading brick counts one event for all its reads of the word, and that a brick reading the line later, also in the next cycle, reads the corrected word and counts nothing. The design must write the word back at the read's edge or treat the next cycle's read as corrected.
+     - ``top/bmp_once``: one flip in a line that the next brick reads in the next cycle, the job's record must count exactly 1 corrected event and log one ``ARR_BITMAP`` entry. ``top/ecc`` requires one event per bitmap flip. Both fail on the design before the write-back (``top/bmp_once`` seed 1: 535 events, 165 later bricks read the line, 1 of them in the next cycle. ``top/ecc`` seed 1: 1,926 events for 6 flips).
+   * - R6-2
+     - A write-back that waits for a free write of the line array meets a fill. If it is applied after a fill of the same line, the line then holds the older line's corrected data under the new tag, and bricks are skipped or read against another line's bits with no error counted. If a fill of another line drops it, the flip stays and counts again. A fill of the same line can come no earlier than two edges after the read, because the line is needed until the brick leaves and its read is issued one cycle later.
+     - Serious
+     - The specification states that a write-back never overwrites a fill that arrives with or after the read, and that a line filled again or replaced before the word is read counts nothing.
+     - ``top/bmp_evict``: four flips early in a job of seven strips, whose flipped slots are filled again with other lines in later strips. Every flip must count exactly one event with the image bit-exact. It fails on the design before the write-back because each later read counts (seed 1: 445 events for 4 flips, with 3 flipped slots filled again). No test makes a fill arrive within a few cycles of a write-back, because that takes a job whose lines do not fit in the buffer, with more than 4,096 bricks.
+   * - R6-3
+     - A write-back on any ECC event would write the decoder's output for an uncorrectable word with fresh check bits. The next brick would then read wrong bits as clean data, so a brick could be skipped that holds visible voxels, with no count and no poisoning.
+     - Serious
+     - The specification states that an uncorrectable word is not written back and that every read of it counts until the line is filled again.
+     - ``top/bmp_double``: a double-bit flip in a line read by later bricks, and the job's uncorrectable events must equal every read of the word until the next fill. It passes on the design before the write-back (seed 1: 535 reads by 166 bricks, 535 events). ``top/ecc_double`` checks that the bitmap's double-bit flip is flagged.
+   * - R6-4
+     - ``CTRL.abort`` a few cycles after a corrected bitmap read. A design that counts the event only with the write-back, or keeps the flipped word past the abort, gives the aborted job no event or the next job one.
+     - Minor
+     - None needed. The specification keeps the event in the aborted job's record, and an abort forgets every line, so a write-back dropped by the abort reaches no later lookup. A reset leaves no line valid.
+     - ``top/bmp_abort``: the aborted job's record must count exactly 1 corrected event and the same job run next must count none and be bit-exact. It fails on the design before the write-back (22 events for the aborted job), and the next job passes.
+   * - R6-5
+     - A hold that yields while the issue stage leaves out groups stops acting for the rest of a strip once its opaque rows start to drop groups, which in the opaque phantoms is from the first layers on. The walk then runs up to the depth of the order queue (64 bricks) ahead, as with no hold at all, and its opacity decisions are that much older. The run without the hold listed in the known issues read 391 bricks in ``top/strip_stop`` against 323 with it, and 31,999 against 30,840 in ``top/throughput_skip``.
+     - Minor
+     - Open. Measuring the lead in groups still to issue keeps the hold acting in such strips. It must keep the rule that the block the slice buffer fills and the next two are never held, and that the hold ends when the order queue falls below one window.
+     - ``top/drop_rows`` (record cycles) together with the brick reads that ``top/strip_stop`` and ``top/throughput_skip`` print, on the changed design.
+   * - R6-6
+     - A job whose groups are nearly all left out, with strips that stop, down to its last block. With the lead counted in groups, such blocks have none left to issue, so the hold never acts, and the walk must still end every strip and the job with no block held.
+     - Minor
+     - None needed. The hold ends when the slice buffer takes a block or the order queue falls below one window, so it cannot outlast a stop, the last block of a strip or the end of the job.
+     - ``top/drop_all``: dense noise at threshold 1500 with ``term_skip`` against the same job without it, bit-exact, with at least one strip stopped and fewer record cycles. It passes on the design before the change.
+   * - R6-7
+     - ``CTRL.abort`` while the walk is held in a job that leaves out groups and stops strips. A count of groups still to issue that is not restarted with the block counts would carry a lead into the next job.
+     - Minor
+     - None needed. A stale lead can only hold bricks while one window waits in the order queue, which is empty after the abort, and ends when the slice buffer takes a block. The count must still restart with the block counts in every cycle of the fetch's abort.
+     - ``top/drop_all_abort``: ``CTRL.abort`` early and late in that job, each followed by the same job, bit-exact. ``top/drop_abort``. It passes on the design before the change.

@@ -763,17 +763,27 @@ Empty-brick and opacity skipping
    * - Opacity sequence RAM counted and logged as ``ARR_ACCUM``
      - ``top/skip_ecc``
      - ``ecc_corr_accum``
-   * - Bitmap lines corrected at every read of a flipped line, the bricks unchanged,
-       counted and logged as ``ARR_BITMAP``
+   * - Bitmap lines corrected with the bricks unchanged, counted and logged as
+       ``ARR_BITMAP``, and written back, so that a single-bit error counts exactly one
+       corrected event in the job of the first brick that reads it
      - ``unit/vfetch`` (one bit flipped in a line that a leaving brick reads, at most one
-       bit a line, and every read of a flipped line until its next fill expected as one
-       corrected event), ``top/ecc`` (the sphere jobs skip empty bricks, so the line
-       buffer is armed like every RAM)
+       bit a line. It still expects every read of a flipped line until its next fill as
+       one corrected event, the rule before the write-back.), ``top/ecc`` (the sphere jobs
+       skip empty bricks, so the line buffer is armed like every RAM, and each bitmap flip
+       must count one event), ``top/bmp_once`` (one flip in a line that the next brick
+       reads in the next cycle, exactly one event and one log entry), ``top/bmp_evict``
+       (four flips early in a job of seven strips, whose flipped slots are filled again
+       with other lines in later strips, one event per flip), ``top/bmp_abort`` (``CTRL.abort`` right after
+       the corrected read, exactly one event in the aborted job and none in the same job
+       run next). The four top-level checks fail on the design before the write-back.
      - ``ecc_corr_bitmap``
    * - An uncorrectable bitmap word acts as an erroring line: its bricks are fetched and
-       poisoned, its neighbours count as occupied, and every read counts once
+       poisoned, its neighbours count as occupied, every read counts once, and the word is
+       not written back
      - ``unit/vfetch`` (two bits flipped in a third of the lines right after each fill,
-       against the bricks expected behind erroring lines), ``top/ecc_double``
+       against the bricks expected behind erroring lines), ``top/ecc_double``,
+       ``top/bmp_double`` (the job's uncorrectable events equal every read of the word
+       until its line is filled again)
      - ``ecc_uncorr_bitmap``
 
 Group dropping
@@ -821,6 +831,16 @@ samples next to clear or faint voxels whose rays never do at the job's threshold
    * - An abort of a job that leaves out groups, and the same job next, bit-exact
      - ``top/drop_abort`` (``CTRL.abort`` at 15%, 35% and 60% of the job's record cycles
        after its first voxel read, each followed by the same job to its end)
+     - ``ctrl_abort_write``, ``record_aborted``
+   * - A job whose groups are nearly all left out and whose strips stop, down to its
+       last block, with the same image and fewer cycles
+     - ``top/drop_all`` (dense noise in a 56x28x28 job at threshold 1500 and an oblique
+       view, both ways, with at least one strip stopped)
+     - ``ok_term_skip``
+   * - An abort while the walk may be held in such a job, and the same job next,
+       bit-exact
+     - ``top/drop_all_abort`` (``CTRL.abort`` once the job has read 10% and 30% of the
+       bricks it reads without opacity skipping, each followed by the same job to its end)
      - ``ctrl_abort_write``, ``record_aborted``
 
 Supervolumes

@@ -12,7 +12,7 @@
       endcase
     endtask
 
-    // The bitmap lookup's probe, armed alone
+    // Find the bitmap lookup's probe
     function mvr_tb_ram bitmap_probe();
       mvr_tb_ram_registry::link();
       foreach (mvr_tb_ram_registry::rams[i])

@@ -549,8 +549,8 @@ package mvr_pkg;
     ARR_BITMAP     = 4'd15
   } array_id_e;
 
-  // Reads or beats of one event output in one cycle. The staging buffer of a 64-ray strip
-  // merges the most wrappers, 95.
+  // Reads or beats of one event output in one cycle. The staging buffer of a 16-lane build
+  // merges 40 wrappers.
   localparam int unsigned ECC_CNT_W = 7;
 
   typedef logic [ECC_CNT_W-1:0] ecc_count_t;

@@ -22,6 +22,7 @@ rtl/mvr_vf_pack.sv
 rtl/mvr_vfetch.sv
 rtl/mvr_sb_fill.sv
 rtl/mvr_sb_plane.sv
+rtl/mvr_sb_drop.sv
 rtl/mvr_sb_issue.sv
 rtl/mvr_sb_select.sv
 rtl/mvr_slicebuf.sv

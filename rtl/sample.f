@@ -1,6 +1,7 @@
 -f rtl/common.f
 rtl/mvr_sb_fill.sv
 rtl/mvr_sb_plane.sv
+rtl/mvr_sb_drop.sv
 rtl/mvr_sb_issue.sv
 rtl/mvr_sb_select.sv
 rtl/mvr_slicebuf.sv

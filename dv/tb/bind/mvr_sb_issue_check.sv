@@ -96,11 +96,11 @@ bind mvr_sb_issue mvr_sb_issue_check u_drop_check (
     .strip_seq_i      (desc_i.strip_seq),
     .plane_i          (32'(desc_i.m)),
     .beam_i           (32'(v_now)),
-    .walk_i           (32'(step)),
+    .walk_i           (desc_i.reverse ? -32'sd1 : 32'sd1),
     .group_i          (4'(g_now)),
     .issue_i          (issue_group),
     .computes_centre_i(meta.owns_centre),
     .centre_off_i     (centre_off),
     .step_i           (step_walk),
-    .dropped_i        (16'(drop_mask & ahead_mask))
+    .dropped_i        (16'(dropped))
 );

@@ -1,8 +1,9 @@
 // Slice buffer group dropping
 
 module mvr_sb_drop #(
-    parameter  mvr_pkg::cfg_t CFG   = mvr_pkg::CFG_DEFAULT,
-    localparam int unsigned   SEQ_W = mvr_pkg::STRIP_SEQ_W
+    parameter  mvr_pkg::cfg_t CFG         = mvr_pkg::CFG_DEFAULT,
+    parameter  int unsigned   WAIT_CYCLES = 64,
+    localparam int unsigned   SEQ_W       = mvr_pkg::STRIP_SEQ_W
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -13,12 +14,14 @@ module mvr_sb_drop #(
     input  logic signed        [     mvr_pkg::COORD_W-1:0] v_i,
     input  logic               [ mvr_pkg::GROUP_IDX_W-1:0] g_walk_i,
     input  logic                                           step_i,
+    input  logic                                           wait_bricks_i,
     output logic               [ mvr_pkg::GROUP_IDX_W-1:0] g_o,
     output logic                                           found_o,
     output logic                                           beam_done_o,
     output logic               [CFG.strip_w/CFG.npipe-1:0] dropped_o,
     output logic                                           centre_wait_o,
     output logic                                           centre_off_o,
+    output logic                                           hold_yield_o,
     output logic                                           drop_query_valid_o,
     output logic                                           drop_query_refresh_o,
     output mvr_pkg::bp_coord_t                             drop_query_v_o,
@@ -38,6 +41,7 @@ module mvr_sb_drop #(
   localparam int unsigned AskDepth = 8;
   localparam int unsigned AskW = $clog2(AskDepth);
   localparam int unsigned Asks = 4;
+  localparam int unsigned WaitW = $clog2(WAIT_CYCLES + 1);
 
   typedef logic signed [WideW-1:0] wide_t;
 
@@ -85,6 +89,7 @@ module mvr_sb_drop #(
   logic signed [COORD_W-1:0] ask_v;
   logic                      granted;
   logic        [ Groups-1:0] answer_opaque;
+  logic        [  WaitW-1:0] wait_count_q;
 
   // Decision
   look_t                     look_low;
@@ -284,6 +289,23 @@ module mvr_sb_drop #(
         left_out_q  <= 1'b0;
         for (int unsigned index = 0; index < CopyRows; index++) copy_q[index].held <= 1'b0;
       end
+    end
+  end
+
+  // Let the fetch's walk run ahead for the rest of a strip, once groups were left out and
+  // the issue stage then waited WAIT_CYCLES cycles for bricks
+  // Passing over groups takes blocks faster than the fetch's lead of blocks can feed. In a
+  // strip that turns opaque as a whole the hold still pays, because bricks it keeps back are
+  // skipped at the stop, and such a strip rarely waits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= '0;
+      hold_yield_o <= 1'b0;
+    end else begin
+      if (abort_i || !left_out_q) wait_count_q <= '0;
+      else if (wait_bricks_i && wait_count_q != WaitW'(WAIT_CYCLES))
+        wait_count_q <= wait_count_q + 1'b1;
+      hold_yield_o <= !abort_i && left_out_q && wait_count_q == WaitW'(WAIT_CYCLES);
     end
   end
 

@@ -377,6 +377,7 @@ module mvr_top #(
   logic [STRIP_SEQ_W-1:0] drop_query_seq;
   logic               drop_query_ready;
   logic               drop_rsp_valid;
+  logic               hold_yield;
 
   mvr_vfetch #(
       .CFG      (CFG),
@@ -390,6 +391,7 @@ module mvr_top #(
       .cmd_ready_o  (vf_blk_ready),
       .cmd_i        (vf_blk),
       .sb_take_i    (sb_blk_valid && sb_blk_ready),
+      .hold_yield_i (hold_yield),
       .opq_query_valid_o(opq_query_valid),
       .opq_query_ready_i(opq_query_ready),
       .opq_query_v_o(opq_query_v),
@@ -474,6 +476,7 @@ module mvr_top #(
       .strip_ready_i  (strip_desc_ready),
       .strip_o        (strip_desc),
       .strip_stopped_o(strip_stopped),
+      .hold_yield_o   (hold_yield),
       .issue_valid_o  (issue_valid),
       .issue_meta_o   (issue_meta),
       .issue_weights_o(issue_weights),

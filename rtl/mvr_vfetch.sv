@@ -14,6 +14,7 @@ module mvr_vfetch #(
     output logic                                             cmd_ready_o,
     input  mvr_pkg::block_cmd_t                              cmd_i,
     input  logic                                             sb_take_i,
+    input  logic                                             hold_yield_i,
     // Opaque flags of the compositor
     output logic                                             opq_query_valid_o,
     input  logic                                             opq_query_ready_i,
@@ -108,6 +109,7 @@ module mvr_vfetch #(
   logic [NumberW-1:0] taken_blocks_q;
   logic signed [NumberW-1:0] lead;
   logic hold;
+  logic walk_valid;
 
   // Address generation
   logic addr_ready_cmd;
@@ -300,9 +302,12 @@ module mvr_vfetch #(
   // buffer's last block and a window of bricks waits for the slice buffer
   // Without it the walk runs the order queue's depth ahead of the issue stage, and its
   // decisions are that much older. The window of bricks left keeps the slice buffer fed.
+  // The hold yields for the rest of a strip in which the issue stage, leaving groups out,
+  // has waited for bricks, because it then takes blocks faster than the lead can feed.
   assign lead = NumberW'(skip_head.number - taken_blocks_q);
   assign hold = !flush && skip_valid && skip_head.stoppable && !map_empty && !map_error &&
-      !opaque_skip && lead >= $signed(NumberW'(LEAD_BLOCKS)) && 32'(order_count) >= Slots;
+      !opaque_skip && !hold_yield_i && lead >= $signed(NumberW'(LEAD_BLOCKS)) &&
+      32'(order_count) >= Slots;
 
   // Look up occupancy
   mvr_vf_bmp u_bmp (
@@ -345,10 +350,11 @@ module mvr_vfetch #(
   // only a brick that is not skipped carries them.
   assign no_fetch = map_empty || map_error || opaque_skip;
   assign alloc_len = job_cfg_i.desc.format == FMT_U8 ? BeatW'(3) : BeatW'(7);
-  assign map_ready = order_push_ready && !hold && (no_fetch || alloc_ready[map_req.port]);
-  assign order_push_valid = map_valid && !hold && (no_fetch || alloc_ready[map_req.port]);
-  assign alloc_valid[0] = map_valid && !hold && !no_fetch && !map_req.port && order_push_ready;
-  assign alloc_valid[1] = map_valid && !hold && !no_fetch && map_req.port && order_push_ready;
+  assign walk_valid = map_valid && !hold;
+  assign map_ready = walk_valid && order_push_ready && (no_fetch || alloc_ready[map_req.port]);
+  assign order_push_valid = walk_valid && (no_fetch || alloc_ready[map_req.port]);
+  assign alloc_valid[0] = walk_valid && !no_fetch && !map_req.port && order_push_ready;
+  assign alloc_valid[1] = walk_valid && !no_fetch && map_req.port && order_push_ready;
   assign order_in = '{
           pos: map_req.pos,
           near_empty: map_empty || opaque_skip ? '0 : map_near,

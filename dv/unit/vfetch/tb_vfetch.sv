@@ -58,6 +58,7 @@ module tb_vfetch;
   logic                opq_rsp_valid;
   logic [StripW-1:0]   opq_rsp_rays;
   logic                sb_take;
+  logic                hold_yield;
   logic                opq_strip_done;
   logic [STRIP_SEQ_W-1:0] opq_strip_done_seq;
 
@@ -69,6 +70,7 @@ module tb_vfetch;
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
       .sb_take_i    (sb_take),
+      .hold_yield_i (hold_yield),
       .opq_query_valid_o(opq_query_valid),
       .opq_query_ready_i(opq_query_ready),
       .opq_query_v_o(opq_query_v),
@@ -724,6 +726,12 @@ module tb_vfetch;
       if (cmd_valid && cmd_ready) blocks_taken++;
       sb_take <= blocks_taken > 0 && $urandom_range(3, 0) == 0;
     end
+  end
+
+  // Let the hold yield in stretches of a few hundred cycles
+  always @(posedge clk) begin
+    if (!rst_n) hold_yield <= 1'b0;
+    else if ($urandom_range(255, 0) == 0) hold_yield <= !hold_yield;
   end
 
   // Check bricks in order

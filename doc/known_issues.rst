@@ -27,6 +27,7 @@ Failing tests
        with 5,016 record cycles against 5,059, but it reads 192 bricks both ways, so its
        check that ``term_skip`` reads fewer bricks fails. All figures are from ``make test``
        (``FILTER=^top/term_skip/``, seed 1), and every image is bit-exact with the model.
+       The figures were the same after the walk's hold was given its yield.
        A probe of the fetch's questions showed that no brick of the opaque job could be
        skipped at any point of its walk. A brick column needs about nine neighbouring rays
        opaque in every one of eight or nine beams. In every answer the fetch got for the
@@ -46,20 +47,6 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
-   * - ``top/drop_rows``
-     - With group dropping and the fetch's opacity rounds and hold joined, the job with
-       ``term_skip`` takes 19,678 record cycles against 21,502 without it, a saving of
-       8.5% where the test requires a quarter of the 57.9% of samples that the model leaves
-       out for opacity, that is 14.5% (seed 1, ``make test``). The images are bit-exact and
-       no strip stops. Group dropping alone saved 15.8% on its own branch. The walk's hold
-       causes the loss: while the issue stage passes over groups it takes blocks faster,
-       and the hold keeps the fetch only two blocks ahead of it. In scratch builds the
-       saving was 9.5% with a lead of three blocks, 10.8% with four, and 15.3% with no
-       hold (``LEAD_BLOCKS`` 100), which passes. Without the hold, the dense job of
-       ``top/term_skip`` read 260 bricks both ways, ``top/strip_stop`` read 391 bricks
-       against 323 with it, and ``top/throughput_skip`` read 31,999 against 30,840 in
-       782,879 cycles against 783,538. A hold that yields while the issue stage leaves
-       out groups has not been built or tried.
 
 Targets
 -------
@@ -88,14 +75,16 @@ Targets
        strips, whose window just touches the volume, so every brick row is sent while
        almost no plane has groups.
    * - Throughput with ``skip_en`` and ``term_skip`` (no target)
-     - 100.37%
+     - 100.40%
      - Measured by ``make test`` (``top/throughput_skip``). A small job first loads the LUT
        set of the jobs, so that neither pass pays for its load. The test then renders the
        three jobs of ``top/throughput`` on a sphere bitmap with skipping on, and the same
-       jobs with it off, in one run: 6,291,456 sample positions in 783,538 cycles with
-       30,840 brick reads, against 869,662 cycles (90.43%) and 121,184 brick reads without
-       skipping (CI run of the merged design, seed 1). The test fails if skipping on takes
-       more cycles. Every job is bit-exact
+       jobs with it off, in one run: 6,291,456 sample positions in 783,334 cycles with
+       31,518 brick reads, against 869,659 cycles (90.43%) and 121,184 brick reads without
+       skipping (seed 1, after the walk's hold was given its yield). The CI run of the
+       merged design before the yield measured 783,538 cycles and 30,840 brick reads, so
+       the yield saves 204 cycles and costs 678 brick reads (2.2%) here. The test fails if
+       skipping on takes more cycles. Every job is bit-exact
        with the model. The sphere's bitmap is not dilated, so the images of the two passes
        differ. On the branch of group dropping alone, the skipping pass took 787,231 cycles
        and left out 119,500 groups, as reported by the bound check of the issue stage.
@@ -207,6 +196,10 @@ Targets
        (1,349 CPU seconds). ``make formal`` now gives each task 2,700 s, because the cover
        task needs more than the 1,800 s it had on a loaded machine. The other 18 tasks
        were not run again.
+       After the walk's hold was given its yield, with the yield a free input of the fetch
+       harness, ``fetch`` and ``fetch_slow`` were run again and pass (``make formal
+       FORMAL_FILTER=vfetch_abort:fetch``, one job, 88 s and 111 s). The ``cover`` task
+       was not run on that design.
        Every proved property
        except the harnesses' link assertions also runs in the simulator through the
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
@@ -580,6 +573,25 @@ Weaknesses
   counts behind it restart at an abort of the fetch and assume that the slice buffer
   takes no block while the fetch aborts. A wrong count can only hold bricks longer, and
   never for good, because the hold ends once the order queue falls below one window.
+* The hold yields for the rest of a strip once the issue stage, after leaving a group of
+  the strip out, has waited 64 cycles for staged bricks. Until then a strip that passes
+  over many groups still starves behind the hold, and after it a strip that turns opaque
+  later loses the hold's savings for its remaining bricks. The yield ends only when the
+  issue stage reaches the next strip, so the fetch walks the first blocks of that strip
+  without the hold. The count of 64 was chosen from scratch builds (seed 1) in which the
+  yield came one cycle earlier. After 8 waiting cycles ``top/strip_stop`` read 355 bricks,
+  after 32 it read 310, and after 64 it read 307 as without the yield, while
+  ``top/drop_rows`` saved 14.8%, 15.2% and 15.8%. A yield from the first group left out
+  read 380 bricks, and one only in the cycles the issue stage waits saved 5.9%. The hold
+  also yields in ``top/throughput_skip``, whose skipping pass read 678 more bricks (31,518
+  against 30,840) in 204 fewer cycles. Which other tests make it yield has not been
+  counted. The unit test of the slice buffer leaves out no group, so the yield's count
+  runs only in the top-level tests, and ``unit/vfetch`` drives the fetch's input at
+  random.
+* The job of ``top/drop_rows`` without ``term_skip``, on which neither group dropping nor
+  the hold acts, took 21,450 to 21,610 record cycles in runs of designs that differed only
+  in the hold, so the saving the test measures moves by about 0.6 percentage points with
+  the state that the job before it leaves.
 * Group dropping is not built for subvolume strips, so a tiled job issues every group,
   apron groups included, and saves cycles only by the early strip stop. The copy of the
   flags would have to follow rays whose accumulators come from other tiles.

@@ -724,9 +724,12 @@ Empty-brick and opacity skipping
        (ready and the slice buffer's block takes free)
      - none
    * - The walk's hold two blocks after the slice buffer's last block costs no cycles
-       and reads fewer bricks of a dense phantom
+       and reads fewer bricks of a dense phantom, and it yields for the rest of a strip
+       in which the issue stage has waited 64 cycles for bricks after leaving groups out
      - ``top/term_skip`` (the dense job's brick reads and record cycles, both ways),
-       ``top/throughput_skip``, ``top/super_stop`` (cycles printed, not checked)
+       ``top/throughput_skip``, ``top/super_stop`` (cycles printed, not checked),
+       ``top/strip_stop`` (brick reads printed), ``top/drop_rows`` (the saving, which
+       fell short before the yield), ``unit/vfetch`` (the yield drawn at random)
      - ``ok_term_skip``
    * - Skipping on takes no more cycles than skipping off on the same jobs
      - ``top/throughput_skip`` (three 128-cubed jobs, both ways in one run after a small job has loaded their LUT set),

@@ -584,10 +584,14 @@ Weaknesses
   ``top/drop_rows`` saved 14.8%, 15.2% and 15.8%. A yield from the first group left out
   read 380 bricks, and one only in the cycles the issue stage waits saved 5.9%. The hold
   also yields in ``top/throughput_skip``, whose skipping pass read 678 more bricks (31,518
-  against 30,840) in 204 fewer cycles. Which other tests make it yield has not been
-  counted. The unit test of the slice buffer leaves out no group, so the yield's count
-  runs only in the top-level tests, and ``unit/vfetch`` drives the fetch's input at
-  random.
+  against 30,840) in 204 fewer cycles. A probe of the final design (seed 1) counted the
+  cycles the issue stage waited for bricks after a group was left out, the waits after the
+  yield included. The three strips of ``top/drop_rows`` waited 224, 337 and 79 cycles, and
+  the strips of the skipping pass of ``top/throughput_skip`` with a group left out waited
+  0 to 276 cycles, 101 or more in five of them, so no count separates the two tests. Which
+  other tests make the hold yield has not been counted. The unit test of the slice buffer
+  leaves out no group, so the yield's count runs only in the top-level tests, and
+  ``unit/vfetch`` drives the fetch's input at random.
 * The job of ``top/drop_rows`` without ``term_skip``, on which neither group dropping nor
   the hold acts, took 21,450 to 21,610 record cycles in runs of designs that differed only
   in the hold, so the saving the test measures moves by about 0.6 percentage points with

@@ -93,6 +93,11 @@ module mvr_co_bounds #(
   judge_t judge_q[1:StWrite];
   pos_t floor_step_x;
   pos_t floor_step_y;
+  pos_t dax_q;
+  pos_t day_q;
+  logic [1:0] ss_log2_q;
+  logic sx_neg_q;
+  logic sy_neg_q;
   logic sx_neg;
   logic sy_neg;
   edge_t nx_edge;
@@ -173,9 +178,28 @@ module mvr_co_bounds #(
     end
   end
 
+  // Copy the shear steps and signs that samples read
+  // The copies lag the job by a cycle, which is safe because a job's first sample enters
+  // at least a cycle after its start. Strip descriptors still read the job itself.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dax_q     <= '0;
+      day_q     <= '0;
+      ss_log2_q <= '0;
+      sx_neg_q  <= 1'b0;
+      sy_neg_q  <= 1'b0;
+    end else begin
+      dax_q     <= job_i.setup.dax;
+      day_q     <= job_i.setup.day;
+      ss_log2_q <= job_i.desc.ss_log2;
+      sx_neg_q  <= sx_neg;
+      sy_neg_q  <= sy_neg;
+    end
+  end
+
   // Step the floor back 6 * SS planes from the sample's plane
-  assign floor_step_x = ((job_i.setup.dax <<< 2) + (job_i.setup.dax <<< 1)) <<< job_i.desc.ss_log2;
-  assign floor_step_y = ((job_i.setup.day <<< 2) + (job_i.setup.day <<< 1)) <<< job_i.desc.ss_log2;
+  assign floor_step_x = ((dax_q <<< 2) + (dax_q <<< 1)) <<< ss_log2_q;
+  assign floor_step_y = ((day_q <<< 2) + (day_q <<< 1)) <<< ss_log2_q;
 
   // Take the shear terms of this plane, the next one and the floor, with the strip's bounds
   // A strip without a descriptor in the queue is judged against the whole volume, which
@@ -183,8 +207,8 @@ module mvr_co_bounds #(
   always_ff @(posedge clk_i) begin
     fx_here_q    <= in_meta_i.fx_exact;
     fy_here_q    <= in_meta_i.fy_exact;
-    fx_next_q    <= in_meta_i.fx_exact + job_i.setup.dax;
-    fy_next_q    <= in_meta_i.fy_exact + job_i.setup.day;
+    fx_next_q    <= in_meta_i.fx_exact + dax_q;
+    fy_next_q    <= in_meta_i.fy_exact + day_q;
     fx_floor_q   <= in_meta_i.fx_exact - floor_step_x;
     fy_floor_q   <= in_meta_i.fy_exact - floor_step_y;
     v_in_q       <= in_meta_i.v;
@@ -207,10 +231,11 @@ module mvr_co_bounds #(
     past_planes = (PLANE_W + 1)'(m_in_q) + 1'b1 >= (PLANE_W + 1)'(bounds_q.plane_end);
     judge_in.v = v_in_q;
     judge_in.row_gone = past_planes ||
-        (sy_neg ? edge_t'(v_in_q) + yr < bounds_q.y_edge : edge_t'(v_in_q) + yr >= bounds_q.y_edge);
-    judge_in.row_left = sy_neg ? edge_t'(v_in_q) + yh < bounds_q.y_edge :
+        (sy_neg_q ? edge_t'(v_in_q) + yr < bounds_q.y_edge :
+         edge_t'(v_in_q) + yr >= bounds_q.y_edge);
+    judge_in.row_left = sy_neg_q ? edge_t'(v_in_q) + yh < bounds_q.y_edge :
         edge_t'(v_in_q) + yh >= bounds_q.y_edge;
-    judge_in.strip_gone = sx_neg ?
+    judge_in.strip_gone = sx_neg_q ?
         edge_t'(u_first_in_q) + edge_t'(StripW - 1) + xf < bounds_q.x_edge :
         edge_t'(u_first_in_q) + xf >= bounds_q.x_edge;
     judge_in.ray_bound = bounds_q.x_edge - xr;
@@ -234,10 +259,10 @@ module mvr_co_bounds #(
     for (int unsigned ray = 0; ray < StripW; ray++) begin
       if (judge_groups_i[ray/Npipe]) begin
         rays_behind_o[ray] = judge_q[StWrite].row_gone ||
-            (sx_neg ? edge_t'(ray) < ray_offset : edge_t'(ray) >= ray_offset);
+            (sx_neg_q ? edge_t'(ray) < ray_offset : edge_t'(ray) >= ray_offset);
       end else begin
         rays_behind_o[ray] = judge_q[StWrite].row_left ||
-            (sx_neg ? edge_t'(ray) < ray_margin : edge_t'(ray) >= ray_margin);
+            (sx_neg_q ? edge_t'(ray) < ray_margin : edge_t'(ray) >= ray_margin);
       end
     end
   end

@@ -8,8 +8,8 @@ module mvr_co_opaque #(
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic                                           flush_i,
-    // Rows of a strip without a descriptor
-    input  mvr_pkg::bp_coord_t                             bp_height_i,
+    // Last row of a strip without a descriptor
+    input  mvr_pkg::bp_coord_t                             bp_last_i,
     // Strip descriptors taken, and strip ends leaving the lanes
     input  logic                                           strip_valid_i,
     input  mvr_pkg::strip_desc_t                           strip_i,
@@ -253,7 +253,7 @@ module mvr_co_opaque #(
     if (fresh_strip) begin
       trail   = trail_high_i;
       first   = head_match ? queue_head.first : '0;
-      last    = head_match ? queue_head.last : bp_height_i - 1'b1;
+      last    = head_match ? queue_head.last : bp_last_i;
       settled = '0;
       bound   = trail ? edge_t'(last) + edge_t'(1) : edge_t'(first);
       sweep   = trail ? edge_t'(last) : edge_t'(first);

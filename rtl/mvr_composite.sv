@@ -97,6 +97,38 @@ module mvr_composite #(
   } ctl_t;
 
   // ---------------------------------------------------------------------
+  // Job copies
+  // ---------------------------------------------------------------------
+
+  // Copy the job fields that samples and row writes read
+  // The copies lag the job by a cycle. A job's first sample enters at least a cycle after
+  // its start, and the blend and the writer read these copies stages later still.
+  render_mode_e mode_q;
+  chan_t threshold_q;
+  bp_coord_t bp_width_q;
+  bp_coord_t bp_last_q;
+  logic composite_q;
+  logic trail_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q       <= MODE_COMPOSITE;
+      threshold_q  <= '0;
+      bp_width_q   <= '0;
+      bp_last_q    <= '0;
+      composite_q  <= 1'b1;
+      trail_high_q <= 1'b0;
+    end else begin
+      mode_q       <= job_i.desc.mode;
+      threshold_q  <= job_i.desc.threshold;
+      bp_width_q   <= job_i.setup.bp_width;
+      bp_last_q    <= job_i.setup.bp_height - 1'b1;
+      composite_q  <= job_i.desc.mode == MODE_COMPOSITE;
+      trail_high_q <= job_i.setup.sy >= 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Control pipeline
   // ---------------------------------------------------------------------
 
@@ -415,9 +447,9 @@ module mvr_composite #(
     ) u_lane (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .mode_i           (job_i.desc.mode),
-        .threshold_i      (job_i.desc.threshold),
-        .bp_width_i       (job_i.setup.bp_width),
+        .mode_i           (mode_q),
+        .threshold_i      (threshold_q),
+        .bp_width_i       (bp_width_q),
         .flush_i          (flush),
         .shade_i          (in_shade_i[lane]),
         .is_group_i       (is_group),
@@ -572,8 +604,8 @@ module mvr_composite #(
     end
   end
 
-  assign opaque_write = write_valid && job_i.desc.mode == MODE_COMPOSITE && rays_opaque != '0;
-  assign judge_write = write_valid && job_i.desc.mode == MODE_COMPOSITE;
+  assign opaque_write = write_valid && composite_q && rays_opaque != '0;
+  assign judge_write = write_valid && composite_q;
   assign row_settled = (rays_opaque | rays_behind) == '1;
   assign write_u_first = ctl_q[StWrite].u0 - bp_coord_t'(32'(ctl_q[StWrite].group) * Npipe);
 
@@ -610,7 +642,7 @@ module mvr_composite #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush),
-      .bp_height_i  (job_i.setup.bp_height),
+      .bp_last_i    (bp_last_q),
       .strip_valid_i(strip_desc_valid_i && strip_desc_ready_o),
       .strip_i      (strip_desc_i),
       .strip_end_i  (ctl_q[StWrite].valid && ctl_q[StWrite].kind == TOK_STRIP_END),
@@ -621,7 +653,7 @@ module mvr_composite #(
       .judge_settled_i(row_settled),
       .judge_floor_i(floor_bound),
       .judge_gone_i (strip_gone),
-      .trail_high_i (job_i.setup.sy >= 0),
+      .trail_high_i (trail_high_q),
       .set_i        (opaque_write),
       .set_row_i    (write_row),
       .set_seq_i    (ctl_q[StWrite].seq),

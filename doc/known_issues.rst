@@ -251,24 +251,32 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - By the layout estimate of ``make synth`` every unit but ``mvr_ras`` meets 96 MHz
-       with at least 0.5 ns of setup slack (least ``mvr_gradient`` 0.54 ns, ``mvr_illum``
-       0.54, ``mvr_classify`` 0.55). ``mvr_vfetch`` meets it by 0.66 ns, with 246,744
-       cells, 31,075 flops and 4.50 mm² of logic besides its ten macros
-       (``make synth SYNTH_FILTER='^vfetch '``). That run holds SECDED on the bitmap lines
+     - ``make synth SYNTH_FILTER='^(vfetch|slicebuf) '`` on the design as it stands gives
+       ``mvr_vfetch`` 0.54 ns of setup slack by the layout estimate (245,622 cells,
+       31,110 flops), from a bitmap line's write-back flag into the line buffer, and
+       -1.72 ns in the timing report, from the job configuration into the opacity query's
+       edge registers. ``mvr_slicebuf`` misses the 0.5 ns margin with 0.13 ns (511,589
+       cells, 100,664 flops), on the path from the job configuration into the issue
+       stage's column bound (``slot_col_lo_o``), and shows -2.50 ns in the timing report,
+       inside the issue stage. Group dropping (``mvr_sb_drop``) and the walk hold's yield
+       are in that run. The slice buffer met the margin with 0.56 ns on the branch of its
+       shared staging banks, before group dropping was split out and given the yield, so
+       the miss is listed here and has had no attempt at a fix. In their last runs the
+       other units meet 96 MHz with at least 0.5 ns (least ``mvr_ras`` 0.53 ns,
+       ``mvr_gradient`` 0.79, ``composite_p4`` 0.85). ``mvr_classify``, ``mvr_illum``
+       and ``mvr_warp``, whose error events are now registered, were not synthesized
+       again. On the lookup's own branch, before the address step's split sums were
+       merged, ``mvr_vfetch`` met it by 0.66 ns with 246,744 cells, 31,075 flops and
+       4.50 mm² of logic besides its ten macros. That run holds SECDED on the bitmap lines
        with their write-back, the 4,064-bit wait queue, the line-number register ahead of
-       the tag compares and the opacity query's repeated rounds, but not the address
-       step's split sums, which were synthesized apart (see the full design below). The
-       fetch with both changes has not been synthesized. The same run on the
+       the tag compares and the opacity query's repeated rounds. The same run on the
        design before the write-back, the smaller queue and the register missed by
        0.41 ns, with 240,933 cells and 32,044 flops, on the path from the wait queue's
        head through the line decoders into the corrected count. The estimate's worst
        path now runs from the opacity query's retire register to its query port. The
        timing report of the fetch shows -1.52 ns, from the address stage's request
        register through the neighbours' row and layer sums into the lookup's
-       line-number register (-2.25 ns before, inside the address stage). Group dropping
-       in the issue stage (its flag copy and the three-beam look-up in front of the group
-       choice) has not been synthesized, so its timing is not known. The flag port's
+       line-number register (-2.25 ns before, inside the address stage). The flag port's
        turns and the early strip stop's subvolume bounds were synthesized only in
        ``composite_p4`` (see below). ``mvr_ras`` registers its events at its inputs and
        meets the clock by 0.51 ns (0.46 ns before), and its timing report shows -1.39 ns
@@ -420,6 +428,9 @@ the clock with at least 0.5 ns of setup slack left for routing.
        Estimate slack      0.81 ns          0.56 ns
        Report slack        -2.59 ns         -2.42 ns
        ==================  ===============  ===============
+
+       With group dropping split out of the issue stage and the walk hold's yield added,
+       the slice buffer has 511,589 cells and misses the margin with 0.13 ns (see Units).
 
        By submodule, each synthesized on its own with a unit list outside the
        repository, the staging banks fell from 610,610 cells (55 of 11,102) to 368,315

@@ -755,8 +755,15 @@ Weaknesses
   cycles the issue stage waited for bricks after a group was left out, the waits after the
   yield included. The three strips of ``top/drop_rows`` waited 224, 337 and 79 cycles, and
   the strips of the skipping pass of ``top/throughput_skip`` with a group left out waited
-  0 to 276 cycles, 101 or more in five of them, so no count separates the two tests. Which
-  other tests make the hold yield has not been counted. The unit test of the slice buffer
+  0 to 276 cycles, 101 or more in five of them, so no count separates the two tests. A
+  scratch copy that counted only the cycles in which the fetch held a brick back was not
+  kept. With a count of 64 the skipping pass of ``top/throughput_skip`` read 31,144
+  bricks in 783,519 cycles and ``top/drop_rows`` saved 15.4%, and with a count of 128 it
+  read 30,840 bricks in 783,554 cycles while ``top/drop_rows`` saved 13.6% and failed
+  (seed 1, ``make test``). After these two attempts the extra reads are listed here, with
+  31,518 as built and 31,144 as the best seen. ``top/throughput_skip`` checks the cycles
+  of its skipping pass, not its brick reads, so it passes. Which other tests make the
+  hold yield has not been counted. The unit test of the slice buffer
   leaves out no group, so the yield's count runs only in the top-level tests, and
   ``unit/vfetch`` drives the fetch's input at random.
 * The job of ``top/drop_rows`` without ``term_skip``, on which neither group dropping nor
@@ -1012,6 +1019,12 @@ Weaknesses
   there. ``top/regress`` stops at once because Verilator's constraint solver cannot
   satisfy the memory policy's ``dist`` constraints ("AXI policy draw failed"). All four
   pass in the simulator, and the causes under Verilator have not been examined.
+* Under Verilator, ``unit/vfetch`` runs its jobs of single-bit bitmap flips without the
+  flips. Its runs there counted no corrected event for a backdoor flip of a line that a
+  leaving or waiting brick reads (seeds 1, 2, 3, 4, 5 and 7), where the simulator counts
+  one for each flip. The cause inside Verilator has not been examined, so the coverage
+  run of this test does not reach the lookup's write-back. ``top/ecc`` and the
+  ``top/bmp_*`` tests check it in the simulator.
 * Two testbench lines were changed so that the whole testbench builds under Verilator:
   the regression test calls ``mvr_tb_env::is_rejection`` by its class, and the log-entry
   check of ``top/ready_stall`` compares the index with ``==`` instead of ``inside``. The

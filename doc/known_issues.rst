@@ -110,10 +110,13 @@ Targets
        cycles for an error or ``CTRL.abort`` during a supervolume's clear or a partial
        load). The next job is bit-exact in each.
    * - ECC, identical image after every single-bit flip, double-bit flips flagged
-     - 640 of 640 arrays
+     - 581 of 581 arrays
      - Met. ``top/ecc`` reads and corrects a flip in every macro and flop array behind
-       the RAM wrappers, and every job keeps its image, CRC and status. Every job's ``corrected`` count equals the corrected reads
-       counted at the RAM wrappers. ``top/ecc_double`` flags a double-bit flip in every
+       the RAM wrappers, and every job keeps its image, CRC and status. Every job's
+       ``corrected`` count equals the corrected reads counted at the RAM wrappers, plus
+       exactly one event for each bitmap line flip. The design had 640 arrays before the
+       slice buffer's staging went from 55 banks to 20 and the gradient stores from 240
+       macros to 216. ``top/ecc_double`` flags a double-bit flip in every
        array kind with the specified status, count, log entry and interrupts under both
        abort policies. It passes.
    * - Accuracy against the float renderer

@@ -23,11 +23,14 @@ Failing tests
      - Reason
    * - ``top/term_skip``
      - The dense job passes both checks: 258 brick reads with ``term_skip`` against 260
-       without, in 6,084 record cycles against 6,330. The opaque job passes its cycle check
-       with 5,016 record cycles against 5,059, but it reads 192 bricks both ways, so its
-       check that ``term_skip`` reads fewer bricks fails. All figures are from ``make test``
-       (``FILTER=^top/term_skip/``, seed 1), and every image is bit-exact with the model.
-       The figures were the same after the walk's hold was given its yield.
+       without, in 6,007 record cycles against 6,226. The opaque job reads 192 bricks both
+       ways, so its check that ``term_skip`` reads fewer bricks fails, and it now also
+       fails its cycle check, with 5,009 record cycles against 4,989. All figures are from
+       the CI run of the design as it stands (``make test``, seed 1), and every image is
+       bit-exact with the model. Before this round's changes the opaque job passed its
+       cycle check with 5,016 cycles against 5,059, and the dense job took 6,084 against
+       6,330. Which change of this round made the job without ``term_skip``
+       70 cycles faster, and the one with it 7 cycles faster, has not been examined.
        A probe of the fetch's questions showed that no brick of the opaque job could be
        skipped at any point of its walk. A brick column needs about nine neighbouring rays
        opaque in every one of eight or nine beams. In every answer the fetch got for the

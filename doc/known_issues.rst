@@ -149,10 +149,11 @@ Targets
        1.080 cycles per output pixel for a 256x256 image of a 128-cubed job's 188x209
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches, and the test plan's cover points
-     - 96.2% of lines, 92.5% of branches; cover points checked by ``make test``
+     - 96.3% of lines, 92.4% of branches; cover points checked by ``make test``
      - Lines and branches met, measured by ``make coverage`` over the runs of
        ``dv/coverage_tests.txt`` (five unit tests and eight top-level tests) in the CI
-       run of the merged design. These runs hit 86 of the 177 cover points.
+       run of the design as it stands. These runs hit 87 of the 177 cover points, and
+       ``make test`` hit all 177 in the same run.
        The ECC, fatal time-out, error, reject, option, supervolume and abort points need
        tests whose Verilator runs would take the step far past its share of CI
        (``top/errors`` reached the 1,200 s limit), so ``make coverage`` reports the
@@ -163,8 +164,10 @@ Targets
        and now uses 16 groups (not measured). ``doc/test_plan.rst`` gives the figures per
        unit.
    * - Formal proofs
-     - 23 of 24 tasks pass, ``vfetch_abort:cover`` undecided
-     - ``make formal`` (10 minutes with three jobs on a loaded machine) proves the FIFO,
+     - 24 of 24 tasks pass
+     - Met. In the CI run of the design as it stands, ``make formal`` decided and passed
+       every task in 1,711 s on 8 cores with other targets beside it, the fetch's cover
+       task longest. ``make formal`` proves the FIFO,
        the arbiter and the shared manager unbounded by property-directed reachability.
        The record queue and the reorder buffer at reduced size are proved unbounded by
        k-induction at depth 6, and the voxel fetch's abort drain bounds (bitmap lookup,
@@ -216,21 +219,22 @@ Targets
        binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
 
    * - CI run within half an hour on 8 cores, 100 minutes on 2
-     - 45.4 minutes on 8 cores, about 176 minutes on 2 (estimate)
-     - Not met. ``.ci/run`` on a clean clone of the merged design with an empty HOME took
-       2,726 s on this 8-core machine. ``make test`` took 2,722 s and 15,796 CPU seconds
-       over its 187 tests (longest ``top/render_warp``, 464 s), ``make coverage`` 2,227
-       CPU seconds, ``make mutants`` 713 s and 1,155 CPU seconds, and ``make formal``
-       1,591 s and 1,914 CPU seconds. The run before the skipping changes took 2,584 s.
-       A run on 2 cores with ``taskset`` was started once and stopped unfinished, so the
-       2-core figure is the CPU sum of about 21,100 seconds over two cores, about
-       176 minutes. That is
-       past CI's hard limit of two hours, so CI cannot move to a 2-core machine until
-       the top-level tests get cheaper. Most of a top-level test's CPU time goes into
-       the design itself (the reference model alone costs about 8 CPU seconds a test),
-       and the simulator's compile threads take a large share of a short test. The
-       simulator's build threads are capped at its simulation threads
-       (``tools/README.rst``), which saved about 5% of CPU time in a sample of 15 tests.
+     - 38.3 minutes on 8 cores, 2 cores not measured
+     - Not met on 8 cores. ``.ci/run`` on a clean clone of the design as it stands, with an
+       empty HOME and no other load on this 8-core machine, passed in 2,295 s.
+       ``make test`` took 2,292 s and 13,255 CPU seconds over its 193 tests (longest
+       ``top/throughput_skip``, 287 s), ``make coverage`` 758 s and 1,802 CPU seconds,
+       ``make mutants`` 487 s and 815 CPU seconds, and ``make formal`` 1,711 s and 1,673
+       CPU seconds, most of them in the fetch's cover task. The CPU seconds of the four
+       targets sum to about 17,500, which would be about 146 minutes on two cores if the
+       tests cost the same CPU time there. That is an upper estimate, because eight
+       simulations side by side share the machine's caches and memory, but it is past the
+       100 minutes that a 2-core CI machine allows. A run pinned to two cores
+       (``taskset -c 0,1``) was started after the 8-core run and did not finish in the time
+       left for it, so the 2-core figure is not measured (see below). Most of a top-level
+       test's CPU time is its build: every test compiles the whole design and testbench
+       again, about 50 CPU seconds, before it simulates. The previous 8-core run, on a
+       machine with other load, took 45.4 minutes.
 
 The base-plane writer now sends one beat a cycle. The figures of
 ``top/render_warp``, ``top/errors``, ``top/last_beat_error``, ``top/last_beat_ecc`` and

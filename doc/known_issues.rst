@@ -83,10 +83,10 @@ Targets
        set of the jobs, so that neither pass pays for its load. The test then renders the
        three jobs of ``top/throughput`` on a sphere bitmap with skipping on, and the same
        jobs with it off, in one run: 6,291,456 sample positions in 783,334 cycles with
-       31,518 brick reads, against 869,659 cycles (90.43%) and 121,184 brick reads without
-       skipping (seed 1, after the walk's hold was given its yield). The CI run of the
-       merged design before the yield measured 783,538 cycles and 30,840 brick reads, so
-       the yield saves 204 cycles and costs 678 brick reads (2.2%) here. The test fails if
+       31,508 brick reads, against 869,629 cycles (90.43%) and 121,184 brick reads without
+       skipping (seed 1, CI run of the design as it stands). The CI run of the design
+       before the walk's hold was given its yield measured 783,538 cycles and 30,840 brick
+       reads, so the yield saves 204 cycles and costs 668 brick reads (2.2%) here. The test fails if
        skipping on takes more cycles. Every job is bit-exact
        with the model. The sphere's bitmap is not dilated, so the images of the two passes
        differ. On the branch of group dropping alone, the skipping pass took 787,231 cycles
@@ -760,8 +760,8 @@ Weaknesses
   after 32 it read 310, and after 64 it read 307 as without the yield, while
   ``top/drop_rows`` saved 14.8%, 15.2% and 15.8%. A yield from the first group left out
   read 380 bricks, and one only in the cycles the issue stage waits saved 5.9%. The hold
-  also yields in ``top/throughput_skip``, whose skipping pass read 678 more bricks (31,518
-  against 30,840) in 204 fewer cycles. A probe of the final design (seed 1) counted the
+  also yields in ``top/throughput_skip``, whose skipping pass read 668 more bricks (31,508
+  against 30,840) in 204 fewer cycles in the CI run. A probe of the final design (seed 1) counted the
   cycles the issue stage waited for bricks after a group was left out, the waits after the
   yield included. The three strips of ``top/drop_rows`` waited 224, 337 and 79 cycles, and
   the strips of the skipping pass of ``top/throughput_skip`` with a group left out waited
@@ -771,7 +771,7 @@ Weaknesses
   bricks in 783,519 cycles and ``top/drop_rows`` saved 15.4%, and with a count of 128 it
   read 30,840 bricks in 783,554 cycles while ``top/drop_rows`` saved 13.6% and failed
   (seed 1, ``make test``). After these two attempts the extra reads are listed here, with
-  31,518 as built and 31,144 as the best seen. ``top/throughput_skip`` checks the cycles
+  31,508 as built and 31,144 as the best seen. ``top/throughput_skip`` checks the cycles
   of its skipping pass, not its brick reads, so it passes. Which other tests make the
   hold yield has not been counted. The unit test of the slice buffer
   leaves out no group, so the yield's count runs only in the top-level tests, and
@@ -827,9 +827,10 @@ Weaknesses
 * In ``top/super_stop`` (40x38x36 noise phantom in 2x2x2 tiles at MAX_DIM 32, two
   oblique views, each job after its twin without ``term_skip``, all with the LUT set
   loaded) the first view stops 2 of its 12 subvolume strips and the second 1 of 14, and
-  the jobs take 42,644 and 45,891 cycles with ``term_skip`` against 42,670 and 46,219
-  without, all bit-exact (``make test``, seed 1, CI run of the merged design). The jobs
-  with ``term_skip`` are 26 and 328 cycles faster, below 1%. How many of the other strips are held back by rays on the leading side of their
+  the jobs take 42,400 and 45,890 cycles with ``term_skip`` against 42,670 and 46,277
+  without, all bit-exact (``make test``, seed 1, CI run of the design as it stands). The
+  jobs with ``term_skip`` are 270 and 387 cycles faster, below 1%. Before this round's
+  changes they took 42,644 and 45,891 against 42,670 and 46,219. How many of the other strips are held back by rays on the leading side of their
   subvolume, and how many stop only after their last group was issued, has not been
   measured. The count depends on timing, so a change to the fetch or the issue stage
   can move it.

@@ -774,9 +774,9 @@ Weaknesses
   31,508 as built and 31,144 as the best seen. ``top/throughput_skip`` checks the cycles
   of its skipping pass, not its brick reads, so it passes. ``top/strip_stop`` keeps its
   307 brick reads with ``term_skip`` but takes 6,154 cycles against 6,153 before this
-  round (7,246 against 7,245 without ``term_skip``). The scratch copies showed the same
-  cycle on the merged design with and without the yield, so it comes from another change
-  of this round, which has not been found. Which other tests make the
+  round (7,246 against 7,245 without ``term_skip``). The yield alone, on the design
+  before the other changes of this round, kept 6,153, so the cycle comes from another
+  change of this round, which has not been found. Which other tests make the
   hold yield has not been counted. The unit test of the slice buffer
   leaves out no group, so the yield's count runs only in the top-level tests, and
   ``unit/vfetch`` drives the fetch's input at random.

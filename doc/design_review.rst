@@ -17,13 +17,14 @@ fetch's repeated opacity rounds with a hold of the walk, the early strip stop ju
 against the subvolume's own bounds, and group dropping as built. Their tests were run on
 each change alone and then on the three joined, in the CI run of the merged design. Of
 them only ``top/drop_rows`` was seen to fail on the design before the changes, and it
-fails on the joined design too (see the known issues). Every finding below is a
+failed on the joined design too. It passes since the walk's hold was given its yield. Every finding below is a
 case that failed on the plan or draft as it stood. A sixth review (R6-1 to R6-7) worked cases
 through two changes from the specification alone: the bitmap line buffer writing a
 corrected word back into its line, and the walk's hold of jobs with ``term_skip``
 yielding while the issue stage leaves out groups, or measuring its lead in groups still
 to issue. Its rows that name no fault are cases that need a test of their own, and its
-tests were run on the design before either change. Every fix is in the architecture and
+tests were run on the design before either change. On the design with both changes,
+``top/ecc`` and the six tests of the review pass in the CI run. Every fix is in the architecture and
 in the interface specification, except in rows marked open, which give the reason. A
 test or run that covers a finding must fail on the unfixed design. For the R4 rows the
 tests are those the designers named. The review read them and ran some of them on the

@@ -230,8 +230,14 @@ Targets
        tests cost the same CPU time there. That is an upper estimate, because eight
        simulations side by side share the machine's caches and memory, but it is past the
        100 minutes that a 2-core CI machine allows. A run pinned to two cores
-       (``taskset -c 0,1``) was started after the 8-core run and did not finish in the time
-       left for it, so the 2-core figure is not measured (see below). Most of a top-level
+       (``taskset -c 0,1``, otherwise idle machine) was started after the 8-core run and
+       stopped after 47 minutes, when the session's time ran out. By then lint, elab,
+       mutants and formal had passed (formal in 1,237 s), coverage was still running, and
+       29 of the 193 tests had passed, 39% of the tests' CPU seconds listed in
+       ``dv/tests/run_times.txt``. The 2-core figure is therefore not measured, but that
+       pace points to a run near or past the 100 minutes that a 2-core CI machine allows.
+       The tests cost less CPU time there than side by side on 8 cores
+       (``top/throughput`` took 223 CPU seconds against 345). Most of a top-level
        test's CPU time is its build: every test compiles the whole design and testbench
        again, about 50 CPU seconds, before it simulates. The previous 8-core run, on a
        machine with other load, took 45.4 minutes.

@@ -233,8 +233,8 @@ Targets
        (``taskset -c 0,1``, otherwise idle machine) was started after the 8-core run and
        stopped after 47 minutes, when the session's time ran out. By then lint, elab,
        mutants and formal had passed (formal in 1,237 s), coverage was still running, and
-       29 of the 193 tests had passed, 39% of the tests' CPU seconds listed in
-       ``dv/tests/run_times.txt``. The 2-core figure is therefore not measured, but that
+       29 of the 193 tests had passed, 37% of the tests' CPU seconds that the 8-core run
+       recorded in ``dv/tests/run_times.txt``. The 2-core figure is therefore not measured, but that
        pace points to a run near or past the 100 minutes that a 2-core CI machine allows.
        The tests cost less CPU time there than side by side on 8 cores
        (``top/throughput`` took 223 CPU seconds against 345). Most of a top-level

@@ -596,14 +596,13 @@ A00 .. A11, mz and t as raw Q.16 integers and X0, Y0 as raw Q.28::
     I01   = trunc(-A01 * 2^32 / det)
     I10   = trunc(-A10 * 2^32 / det)
     I11   = trunc( A00 * 2^32 / det)
-    c0    = mz0 * z_front + t0                          Q.16
-    c1    = mz1 * z_front + t1
-    Tx    = (-(I00 * c0 + I01 * c1) - 16 * X0 + 2^15) >> 16     Q31.16
-    Ty    = (-(I10 * c0 + I11 * c1) - 16 * Y0 + 2^15) >> 16
+    c0    = A00 * X0 + A01 * Y0 + (mz0 * z_front + t0) * 2^28         Q.44
+    c1    = A10 * X0 + A11 * Y0 + (mz1 * z_front + t1) * 2^28
+    Tx    = trunc(-(A11 * c0 - A01 * c1) / (2^12 * det))               Q31.16
+    Ty    = trunc(-(A00 * c1 - A10 * c0) / (2^12 * det))
 
-The job is rejected with ``ST_REJ_VIEW`` when any of I00 .. I11 lies outside
-[-2\ :sup:`31`, 2\ :sup:`31` - 1], or Tx or Ty lies outside [-2\ :sup:`47`,
-2\ :sup:`47` - 1].
+The job is rejected with ``ST_REJ_VIEW`` when any of I00 .. I11 has a magnitude of
+2\ :sup:`31` or more, or Tx or Ty one of 2\ :sup:`47` or more.
 
 Samples
 ~~~~~~~

@@ -263,8 +263,8 @@ the stale or new contents in an order that is not defined, and with head behind 
 would fetch on round the ring until it reaches head.
 
 The engine writes each record as one 2-beat burst with ID 7. When the record's write
-response arrives, ``RING_TAIL`` advances by one, ``JOBS_DONE`` increments and the job's
-interrupt status bits are set, all in the same cycle. An error response on a record write
+response arrives, ``RING_TAIL`` advances by one, and a cycle later ``JOBS_DONE``
+increments and the job's interrupt status bits are set. An error response on a record write
 is logged and raises ``IRQ_AXI_ERROR``, and the tail still advances, because the record
 cannot be repeated. A record slot is rewritten only when its descriptor slot is used
 again, so you must read each record before you reuse its descriptor slot.
@@ -1703,8 +1703,9 @@ renders, it is the last job that rendered (0 after reset). For a descriptor read
 is the job ID that the record gets, which is 0 when the first beat failed.
 
 ``ELOG_INFO`` and ``ELOG_INDEX`` show the oldest entry, and read 0 when the log is empty.
-A write to ``ELOG_POP`` removes the oldest entry and has no effect on an empty log. An
-event that finds the log full is dropped and sets ``IRQ_ELOG_OVF``. A pop and an event in
+A write to ``ELOG_POP`` removes the oldest entry. It has no effect when the log is empty
+in its access phase, also when an entry arrives in the cycle after. An event that finds
+the log full is dropped and sets ``IRQ_ELOG_OVF``. A pop of a full log and an event in
 the same cycle both take effect, so that event is not dropped.
 
 ``ELOG_LOST`` counts the events that were not logged, either because another event was
@@ -2014,7 +2015,8 @@ The table gives the outcome wherever two requests can meet on one address or res
    * - Event and W1C write to the same ``IRQ_STATUS`` bit in one cycle
      - The bit stays set
    * - Error log pop and new event in one cycle
-     - Both take effect
+     - Both take effect, unless the log was empty in the pop's access phase, when only the
+       event does
    * - New event with the error log full
      - Dropped, counted in ``ELOG_LOST``, and ``IRQ_ELOG_OVF`` is set
    * - Unlogged event and ``ELOG_LOST`` write in one cycle

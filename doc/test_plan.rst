@@ -536,8 +536,8 @@ Descriptor ring and record ring
    * - Descriptor read once, later edits of the slot have no effect
      - Not checked. No test edits a slot after its read.
      -
-   * - Records in ring order, one 2-beat burst with ID 7, tail, ``JOBS_DONE`` and the
-       interrupt bits in one cycle
+   * - Records in ring order, one 2-beat burst with ID 7, with one tail step, one
+       ``JOBS_DONE`` count and the interrupt bits set for each record
      - Every top-level run, ``unit/frontend``, the proof in ``formal/recq/``
      - ``shr_record_write``, ``record_queue_full``
    * - An error response on a record write is logged, raises ``IRQ_AXI_ERROR`` and the

@@ -102,8 +102,9 @@ A transfer answers ``pslverr`` = 1, changes nothing and reads 0 in these cases:
 * the address is not in the register map, or ``paddr[1:0]`` is not 0,
 * a write has ``pstrb`` other than ``4'b1111``,
 * a write goes to a read-only register,
-* a write goes to a locked register (see `Register access rules`_), or writes
-  ``RING_SIZE`` with 0 or ``RING_HEAD`` with a value not below ``RING_SIZE``.
+* a write goes to a locked register (see `Register access rules`_), writes
+  ``RING_SIZE`` with 0 or ``RING_HEAD`` with a value not below ``RING_SIZE``, or writes
+  ``RING_SIZE`` or ``RING_HEAD`` with any of bits 31:16 set.
 
 A read of the write-only ``ELOG_POP`` returns 0 without an error.
 
@@ -280,7 +281,8 @@ Descriptor
 A descriptor is 256 bytes, 64 little-endian 32-bit words. Words and bits not listed are
 reserved. Bits 31:30 of word 0 and bits 31:24 of word 1 must be 0, or the job is
 rejected. Other reserved bits and words are ignored. Addresses are 40 bits, with bits
-31:0 in the low word and bits 39:32 in bits 7:0 of the high word (bits 31:8 ignored).
+31:0 in the low word and bits 39:32 in bits 7:0 of the high word, and bits 31:8 of the
+high word must be 0.
 
 =====  =================  ======  ===============================================================
 Word   Field              Bits    Meaning
@@ -353,9 +355,10 @@ Order  Status                  Rejected when
 6      ``ST_REJ_ALIGN``        The volume, LUT image, base-plane or image address, either
                                pitch, or with ``skip_en`` the bitmap address, is not aligned
                                as listed
-7      ``ST_REJ_RANGE``        An address has bits 39:32 outside the 40-bit range, or the
-                               volume, bitmap, LUT image or base-plane buffer lies partly or
-                               wholly outside the window
+7      ``ST_REJ_RANGE``        The high word of the volume, bitmap (also without
+                               ``skip_en``), LUT image, base-plane or image address has a bit
+                               of 31:8 set, or the volume, bitmap, LUT image or base-plane
+                               buffer lies partly or wholly outside the window
 8      ``ST_REJ_VIEW``         An entry of the 3x3 part of M has bits 31:23 not all equal
                                (magnitude 128 or more), the view direction is zero, or the
                                inverse warp does not fit its format (see `View setup`_)

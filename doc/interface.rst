@@ -405,8 +405,9 @@ Word  Field             Bits   Meaning
 ====  ================  =====  ===================================================================
 0     ``job_id``        15:0   From descriptor word 0, or 0 when the first descriptor beat failed
 \     ``status``        23:16  Status code
-\     ``flags``         31:24  Bit 0: the job loaded its LUT set. Bit 1: a taken sample or a
-                               used LUT or accumulator word was poisoned.
+\     ``flags``         31:24  Bit 0: the job loaded its LUT set (0 for a job aborted during
+                               its load). Bit 1: a taken sample or a used LUT or accumulator
+                               word was poisoned.
 1     ``corrected``     31:0   Corrected ECC reads of the job, saturating
 2     ``uncorrected``   31:0   Uncorrectable ECC reads and AXI error responses of the job,
                                saturating
@@ -423,6 +424,7 @@ has ``crc``, ``corrected`` and ``uncorrected`` at 0, and ``flags`` at 0. Its
 ``bp_width`` and ``bp_height`` give the base-plane size of the view setup when the job is
 rejected with ``ST_REJ_FIT`` or ``ST_REJ_RANGE`` by check 9, 11 or 12, which follow the
 view setup. They are 0 for the other rejections, ``ST_REJ_RANGE`` of check 7 included.
+An aborted job has ``bp_width`` and ``bp_height`` at 0.
 
 =========  ====================  ==================================================================
 Code       Status                Meaning
@@ -449,7 +451,7 @@ Volume bricks
 ~~~~~~~~~~~~~
 
 The volume is stored as bricks of 4x4x4 voxels in object axes. The brick grid is
-BX = ceil(Nx / 4), BY = ceil(Ny / 4) and BZ = ceil(Nz / 4), and each brick row is padded to
+BX = ceil(NX / 4), BY = ceil(NY / 4) and BZ = ceil(NZ / 4), and each brick row is padded to
 BXP = 8 * ceil(BX / 8) slots. A brick is 64 bytes for u8 volumes and 128 bytes for u12
 and u16 volumes. Object voxel (X, Y, Z) lies in brick (bx, by, bz) = (X >> 2, Y >> 2,
 Z >> 2) at voxel (i, j, k) = (X & 3, Y & 3, Z & 3). Neighbouring bricks along any axis
@@ -1370,7 +1372,8 @@ rules, in order, when a job with set ID L enters it:
 3. Otherwise, if the inactive bank is valid and tagged L, the job uses it without a load.
 4. Otherwise the job loads its set into the inactive bank. The bank is tagged L with its
    valid bit cleared when the load starts, and the valid bit is set when all 2,624 beats
-   have returned OKAY. The job uses this bank, and its record has flag bit 0 set.
+   have returned OKAY. The job uses this bank, and its record has flag bit 0 set unless
+   the job is aborted during the load.
 
 The active bank is not written, so a load cannot disturb the job that is rendering.
 The choice is made when the job enters the load stage, and the job keeps its bank even

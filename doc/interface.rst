@@ -1332,8 +1332,9 @@ Job stages
 Stage order and the record queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A job takes a record queue entry when its descriptor read is issued, and holds it until
-its record has been written. Each stage passes its job to the next when the next stage is
+A job takes a record queue entry when the engine starts its descriptor read, which can be
+some cycles before the read address is valid on the shared port, and holds it until its
+record has been written. Each stage passes its job to the next when the next stage is
 free, so the jobs in the four stages are always in ring order. A rejected job leaves the
 check stage at once, an aborted job leaves its stage once its drain is complete, and both
 wait in the record queue. The queue writes a record only when all earlier jobs have their

@@ -1558,7 +1558,8 @@ LUT image            The entries of the beat are poisoned, and the bank stays in
 Bitmap               The bricks of the beat are fetched as if their bits were 1, and poisoned
 Voxel brick          The whole brick is poisoned
 Partial result       The rays of the beat resume from 0 and are poisoned
-Warp tile            The pixels of the beat read as 0
+Warp tile            Each tap in the beat reads 0 or its stored value, because the fill of a
+                     neighbouring tile can read the beat again
 CRC read-back        The beat enters the CRC and the read-back sum as zero data
 ===================  ===========================================================================
 
@@ -1568,7 +1569,9 @@ delivered with all its voxels at 0, including those of the beats that did arrive
 after the last requested one are accepted and dropped up to and including the beat with
 RLAST, and their response codes are ignored. An error response on a beat up to the last
 requested one is counted as usual, and one burst can therefore count twice. When one
-beat carries both events, the port holds ``r_ready`` low in the next cycle.
+beat carries both events, the port holds ``r_ready`` low in the next cycle and reports the
+wrong length in that cycle, a cycle after the error response, so each is logged as an
+event of its own.
 
 A bitmap read is a burst of one beat on voxel port 0, and it has the wrong length when
 that beat lacks RLAST. Its bricks are then fetched as if their bits were 1 and poisoned,
@@ -1605,7 +1608,8 @@ Aborts
 ~~~~~~
 
 A job is aborted by the policy, by ``CTRL.abort`` (render stage only) or by the strip
-watchdog. From the cycle of the abort:
+watchdog. An abort by the policy takes effect at most three cycles after the handshake of
+the beat or write response that carries the error. From the cycle of the abort:
 
 * the job issues no new AXI request other than its record,
 * its outstanding reads are accepted and their data dropped, and its issued writes

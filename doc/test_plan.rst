@@ -925,8 +925,8 @@ Warp, CRC and integrity
        read
      - ``top/integrity``, ``top/super_integrity``, ``unit/warp``
      - ``record_integrity``
-   * - Tile read and read-back errors read as zero, image write errors give ``ST_ERROR``
-       under either abort policy
+   * - Tile beats that fail at every read and read-back errors read as zero, image write
+       errors give ``ST_ERROR`` under either abort policy
      - ``unit/warp``, ``top/stage_exits`` (read-back), ``top/bp_write_errors`` (the
        erroring beat is also read back), ``top/image_write_errors``
      - ``error_tile``, ``error_crc``, ``error_image``

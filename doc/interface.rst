@@ -102,8 +102,9 @@ A transfer answers ``pslverr`` = 1, changes nothing and reads 0 in these cases:
 * the address is not in the register map, or ``paddr[1:0]`` is not 0,
 * a write has ``pstrb`` other than ``4'b1111``,
 * a write goes to a read-only register,
-* a write goes to a locked register (see `Register access rules`_), or writes
-  ``RING_SIZE`` with 0 or ``RING_HEAD`` with a value not below ``RING_SIZE``.
+* a write goes to a locked register (see `Register access rules`_), writes
+  ``RING_SIZE`` with 0 or ``RING_HEAD`` with a value not below ``RING_SIZE``, or writes
+  ``RING_SIZE`` or ``RING_HEAD`` with any of bits 31:16 set.
 
 A read of the write-only ``ELOG_POP`` returns 0 without an error.
 
@@ -263,8 +264,8 @@ the stale or new contents in an order that is not defined, and with head behind 
 would fetch on round the ring until it reaches head.
 
 The engine writes each record as one 2-beat burst with ID 7. When the record's write
-response arrives, ``RING_TAIL`` advances by one, ``JOBS_DONE`` increments and the job's
-interrupt status bits are set, all in the same cycle. An error response on a record write
+response arrives, ``RING_TAIL`` advances by one, and a cycle later ``JOBS_DONE``
+increments and the job's interrupt status bits are set. An error response on a record write
 is logged and raises ``IRQ_AXI_ERROR``, and the tail still advances, because the record
 cannot be repeated. A record slot is rewritten only when its descriptor slot is used
 again, so you must read each record before you reuse its descriptor slot.
@@ -280,7 +281,8 @@ Descriptor
 A descriptor is 256 bytes, 64 little-endian 32-bit words. Words and bits not listed are
 reserved. Bits 31:30 of word 0 and bits 31:24 of word 1 must be 0, or the job is
 rejected. Other reserved bits and words are ignored. Addresses are 40 bits, with bits
-31:0 in the low word and bits 39:32 in bits 7:0 of the high word (bits 31:8 ignored).
+31:0 in the low word and bits 39:32 in bits 7:0 of the high word, and bits 31:8 of the
+high word must be 0.
 
 =====  =================  ======  ===============================================================
 Word   Field              Bits    Meaning
@@ -353,9 +355,10 @@ Order  Status                  Rejected when
 6      ``ST_REJ_ALIGN``        The volume, LUT image, base-plane or image address, either
                                pitch, or with ``skip_en`` the bitmap address, is not aligned
                                as listed
-7      ``ST_REJ_RANGE``        An address has bits 39:32 outside the 40-bit range, or the
-                               volume, bitmap, LUT image or base-plane buffer lies partly or
-                               wholly outside the window
+7      ``ST_REJ_RANGE``        The high word of the volume, bitmap (also without
+                               ``skip_en``), LUT image, base-plane or image address has a bit
+                               of 31:8 set, or the volume, bitmap, LUT image or base-plane
+                               buffer lies partly or wholly outside the window
 8      ``ST_REJ_VIEW``         An entry of the 3x3 part of M has bits 31:23 not all equal
                                (magnitude 128 or more), the view direction is zero, or the
                                inverse warp does not fit its format (see `View setup`_)
@@ -402,8 +405,9 @@ Word  Field             Bits   Meaning
 ====  ================  =====  ===================================================================
 0     ``job_id``        15:0   From descriptor word 0, or 0 when the first descriptor beat failed
 \     ``status``        23:16  Status code
-\     ``flags``         31:24  Bit 0: the job loaded its LUT set. Bit 1: a taken sample or a
-                               used LUT or accumulator word was poisoned.
+\     ``flags``         31:24  Bit 0: the job loaded its LUT set (0 for a job aborted during
+                               its load). Bit 1: a taken sample or a used LUT or accumulator
+                               word was poisoned.
 1     ``corrected``     31:0   Corrected ECC reads of the job, saturating
 2     ``uncorrected``   31:0   Uncorrectable ECC reads and AXI error responses of the job,
                                saturating
@@ -420,6 +424,7 @@ has ``crc``, ``corrected`` and ``uncorrected`` at 0, and ``flags`` at 0. Its
 ``bp_width`` and ``bp_height`` give the base-plane size of the view setup when the job is
 rejected with ``ST_REJ_FIT`` or ``ST_REJ_RANGE`` by check 9, 11 or 12, which follow the
 view setup. They are 0 for the other rejections, ``ST_REJ_RANGE`` of check 7 included.
+An aborted job has ``bp_width`` and ``bp_height`` at 0.
 
 =========  ====================  ==================================================================
 Code       Status                Meaning
@@ -446,7 +451,7 @@ Volume bricks
 ~~~~~~~~~~~~~
 
 The volume is stored as bricks of 4x4x4 voxels in object axes. The brick grid is
-BX = ceil(Nx / 4), BY = ceil(Ny / 4) and BZ = ceil(Nz / 4), and each brick row is padded to
+BX = ceil(NX / 4), BY = ceil(NY / 4) and BZ = ceil(NZ / 4), and each brick row is padded to
 BXP = 8 * ceil(BX / 8) slots. A brick is 64 bytes for u8 volumes and 128 bytes for u12
 and u16 volumes. Object voxel (X, Y, Z) lies in brick (bx, by, bz) = (X >> 2, Y >> 2,
 Z >> 2) at voxel (i, j, k) = (X & 3, Y & 3, Z & 3). Neighbouring bricks along any axis
@@ -596,14 +601,13 @@ A00 .. A11, mz and t as raw Q.16 integers and X0, Y0 as raw Q.28::
     I01   = trunc(-A01 * 2^32 / det)
     I10   = trunc(-A10 * 2^32 / det)
     I11   = trunc( A00 * 2^32 / det)
-    c0    = mz0 * z_front + t0                          Q.16
-    c1    = mz1 * z_front + t1
-    Tx    = (-(I00 * c0 + I01 * c1) - 16 * X0 + 2^15) >> 16     Q31.16
-    Ty    = (-(I10 * c0 + I11 * c1) - 16 * Y0 + 2^15) >> 16
+    c0    = A00 * X0 + A01 * Y0 + (mz0 * z_front + t0) * 2^28         Q.44
+    c1    = A10 * X0 + A11 * Y0 + (mz1 * z_front + t1) * 2^28
+    Tx    = trunc(-(A11 * c0 - A01 * c1) / (2^12 * det))               Q31.16
+    Ty    = trunc(-(A00 * c1 - A10 * c0) / (2^12 * det))
 
-The job is rejected with ``ST_REJ_VIEW`` when any of I00 .. I11 lies outside
-[-2\ :sup:`31`, 2\ :sup:`31` - 1], or Tx or Ty lies outside [-2\ :sup:`47`,
-2\ :sup:`47` - 1].
+The job is rejected with ``ST_REJ_VIEW`` when any of I00 .. I11 has a magnitude of
+2\ :sup:`31` or more, or Tx or Ty one of 2\ :sup:`47` or more.
 
 Samples
 ~~~~~~~
@@ -1328,8 +1332,9 @@ Job stages
 Stage order and the record queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A job takes a record queue entry when its descriptor read is issued, and holds it until
-its record has been written. Each stage passes its job to the next when the next stage is
+A job takes a record queue entry when the engine starts its descriptor read, which can be
+some cycles before the read address is valid on the shared port, and holds it until its
+record has been written. Each stage passes its job to the next when the next stage is
 free, so the jobs in the four stages are always in ring order. A rejected job leaves the
 check stage at once, an aborted job leaves its stage once its drain is complete, and both
 wait in the record queue. The queue writes a record only when all earlier jobs have their
@@ -1368,7 +1373,8 @@ rules, in order, when a job with set ID L enters it:
 3. Otherwise, if the inactive bank is valid and tagged L, the job uses it without a load.
 4. Otherwise the job loads its set into the inactive bank. The bank is tagged L with its
    valid bit cleared when the load starts, and the valid bit is set when all 2,624 beats
-   have returned OKAY. The job uses this bank, and its record has flag bit 0 set.
+   have returned OKAY. The job uses this bank, and its record has flag bit 0 set unless
+   the job is aborted during the load.
 
 The active bank is not written, so a load cannot disturb the job that is rendering.
 The choice is made when the job enters the load stage, and the job keeps its bank even
@@ -1552,7 +1558,8 @@ LUT image            The entries of the beat are poisoned, and the bank stays in
 Bitmap               The bricks of the beat are fetched as if their bits were 1, and poisoned
 Voxel brick          The whole brick is poisoned
 Partial result       The rays of the beat resume from 0 and are poisoned
-Warp tile            The pixels of the beat read as 0
+Warp tile            Each tap in the beat reads 0 or its stored value, because the fill of a
+                     neighbouring tile can read the beat again
 CRC read-back        The beat enters the CRC and the read-back sum as zero data
 ===================  ===========================================================================
 
@@ -1562,7 +1569,9 @@ delivered with all its voxels at 0, including those of the beats that did arrive
 after the last requested one are accepted and dropped up to and including the beat with
 RLAST, and their response codes are ignored. An error response on a beat up to the last
 requested one is counted as usual, and one burst can therefore count twice. When one
-beat carries both events, the port holds ``r_ready`` low in the next cycle.
+beat carries both events, the port holds ``r_ready`` low in the next cycle and reports the
+wrong length in that cycle, a cycle after the error response, so each is logged as an
+event of its own.
 
 A bitmap read is a burst of one beat on voxel port 0, and it has the wrong length when
 that beat lacks RLAST. Its bricks are then fetched as if their bits were 1 and poisoned,
@@ -1599,7 +1608,8 @@ Aborts
 ~~~~~~
 
 A job is aborted by the policy, by ``CTRL.abort`` (render stage only) or by the strip
-watchdog. From the cycle of the abort:
+watchdog. An abort by the policy takes effect at most three cycles after the handshake of
+the beat or write response that carries the error. From the cycle of the abort:
 
 * the job issues no new AXI request other than its record,
 * its outstanding reads are accepted and their data dropped, and its issued writes
@@ -1704,8 +1714,9 @@ renders, it is the last job that rendered (0 after reset). For a descriptor read
 is the job ID that the record gets, which is 0 when the first beat failed.
 
 ``ELOG_INFO`` and ``ELOG_INDEX`` show the oldest entry, and read 0 when the log is empty.
-A write to ``ELOG_POP`` removes the oldest entry and has no effect on an empty log. An
-event that finds the log full is dropped and sets ``IRQ_ELOG_OVF``. A pop and an event in
+A write to ``ELOG_POP`` removes the oldest entry. It has no effect when the log is empty
+in its access phase, also when an entry arrives in the cycle after. An event that finds
+the log full is dropped and sets ``IRQ_ELOG_OVF``. A pop of a full log and an event in
 the same cycle both take effect, so that event is not dropped.
 
 ``ELOG_LOST`` counts the events that were not logged, either because another event was
@@ -2015,7 +2026,8 @@ The table gives the outcome wherever two requests can meet on one address or res
    * - Event and W1C write to the same ``IRQ_STATUS`` bit in one cycle
      - The bit stays set
    * - Error log pop and new event in one cycle
-     - Both take effect
+     - Both take effect, unless the log was empty in the pop's access phase, when only the
+       event does
    * - New event with the error log full
      - Dropped, counted in ``ELOG_LOST``, and ``IRQ_ELOG_OVF`` is set
    * - Unlogged event and ``ELOG_LOST`` write in one cycle

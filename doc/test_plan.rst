@@ -536,8 +536,8 @@ Descriptor ring and record ring
    * - Descriptor read once, later edits of the slot have no effect
      - Not checked. No test edits a slot after its read.
      -
-   * - Records in ring order, one 2-beat burst with ID 7, tail, ``JOBS_DONE`` and the
-       interrupt bits in one cycle
+   * - Records in ring order, one 2-beat burst with ID 7, with one tail step, one
+       ``JOBS_DONE`` count and the interrupt bits set for each record
      - Every top-level run, ``unit/frontend``, the proof in ``formal/recq/``
      - ``shr_record_write``, ``record_queue_full``
    * - An error response on a record write is logged, raises ``IRQ_AXI_ERROR`` and the
@@ -925,8 +925,8 @@ Warp, CRC and integrity
        read
      - ``top/integrity``, ``top/super_integrity``, ``unit/warp``
      - ``record_integrity``
-   * - Tile read and read-back errors read as zero, image write errors give ``ST_ERROR``
-       under either abort policy
+   * - Tile beats that fail at every read and read-back errors read as zero, image write
+       errors give ``ST_ERROR`` under either abort policy
      - ``unit/warp``, ``top/stage_exits`` (read-back), ``top/bp_write_errors`` (the
        erroring beat is also read back), ``top/image_write_errors``
      - ``error_tile``, ``error_crc``, ``error_image``

@@ -395,7 +395,7 @@ module mvr_tr_setup
             state_q  <= S_DONE;
           end else if (quot_done) begin
             // The term index has passed the last term only after the warp divisions
-            state_q <= (term_q > TERM_LAST) ? S_DONE : S_SHEAR;
+            state_q <= (term_q > TERM_LAST) ? S_FIT : S_SHEAR;
           end
         end
 
@@ -408,7 +408,13 @@ module mvr_tr_setup
 
         S_ORIGIN: state_q <= S_EXTENT;
 
-        S_EXTENT: state_q <= S_FIT;
+        // Run the inverse warp before the fit checks
+        // Every view rejection must win over a fit rejection, so the base plane and its
+        // tiles are checked only once the warp divisions have passed.
+        S_EXTENT: begin
+          term_q  <= TERM_C0;
+          state_q <= S_MAC_LOAD;
+        end
 
         S_FIT: begin
           if (fit_bad) begin
@@ -417,8 +423,7 @@ module mvr_tr_setup
           end else if (super_q) begin
             state_q <= S_TILES;
           end else begin
-            term_q  <= TERM_C0;
-            state_q <= S_MAC_LOAD;
+            state_q <= S_DONE;
           end
         end
 
@@ -427,8 +432,7 @@ module mvr_tr_setup
             status_q <= ST_REJ_FIT;
             state_q  <= S_DONE;
           end else if (fit_done) begin
-            term_q  <= TERM_C0;
-            state_q <= S_MAC_LOAD;
+            state_q <= S_DONE;
           end
         end
 

@@ -267,15 +267,6 @@ module tb_traverse
     sx = longint'((d[perm[0]] * (big_t'(1) <<< 24)) / ad[perm[2]]);
     sy = longint'((d[perm[1]] * (big_t'(1) <<< 24)) / ad[perm[2]]);
     plane_geometry(sx, sy, dims[perm[0]], dims[perm[1]], dims[perm[2]], ss_log2, s);
-    if (longint'(s.bp_width) > w_max || longint'(s.bp_height) > h_max) begin
-      status = ST_REJ_FIT;
-      return;
-    end
-    s.tile_short = tiled && !full_tiles_fit(s, ss_log2);
-    if (s.tile_short && !tiles_fit(s, ss_log2, 1'b1)) begin
-      status = ST_REJ_FIT;
-      return;
-    end
     a00 = entry(mat, 0, perm[0]);
     a01 = entry(mat, 0, perm[1]);
     a10 = entry(mat, 1, perm[0]);
@@ -302,6 +293,18 @@ module tb_traverse
     end
     if (big_abs(tx) >= (big_t'(1) <<< 47) || big_abs(ty) >= (big_t'(1) <<< 47)) begin
       status = ST_REJ_VIEW;
+    end
+    if (status != ST_OK) return;
+
+    // Base-plane and tile fit
+    if (longint'(s.bp_width) > w_max || longint'(s.bp_height) > h_max) begin
+      status = ST_REJ_FIT;
+      return;
+    end
+    s.tile_short = tiled && !full_tiles_fit(s, ss_log2);
+    if (s.tile_short && !tiles_fit(s, ss_log2, 1'b1)) begin
+      status = ST_REJ_FIT;
+      return;
     end
     s.warp_a00 = 32'(warp[0]);
     s.warp_a01 = 32'(warp[1]);
@@ -371,6 +374,7 @@ module tb_traverse
   endfunction
 
   int setup_count = 0;
+  int view_over_tiling = 0;
   int setup_reject_count = 0;
   int tiling_reject_count = 0;
 
@@ -519,6 +523,12 @@ module tb_traverse
     m[1][1] = 32'd1;
     m[2][2] = 32'h0001_0000;
     run_setup("inverse out of range", m, 16, 16, 16, 0, 1000, 1000, s, st);
+    // Raw identity, whose inverse warp fails together with the base-plane fit
+    m[2][2] = 32'd1;
+    run_setup("inverse out of range, no rows", m, 16, 16, 16, 0, 1000, 0, s, st);
+    if (st != ST_REJ_VIEW) fail("inverse out of range, no rows: not rejected by the view");
+    run_setup("inverse out of range, too wide", m, 16, 16, 16, 0, 15, 1000, s, st);
+    if (st != ST_REJ_VIEW) fail("inverse out of range, too wide: not rejected by the view");
     // Base-plane origin with the front-face term
     m = rows(1, 0, -0.6, 0, 1, 0, 0.6, 0, 1);
     run_setup("origin 40x24x17 sx 0.6", m, 40, 24, 17, 1, 1000, 1000, s, st);
@@ -1259,6 +1269,32 @@ module tb_traverse
                    (k < 4) ? 2 * md + 5 : 3 * md - 2, (k % 4 == 1) ? 2 * md : 2 * md + 3, ss_log2);
       end
     end
+    // Tilings refused by the ring, again with the 3x3 part in raw units
+    // At exactly 45 degrees the raw signs keep the direction, so the tiling is the same
+    // and only the inverse warp no longer fits.
+    for (int k = 0; k < 8; k += 2) begin
+      real dy = (k & 2) ? -1.0 : 1.0;
+      real dz = (k & 4) ? -1.0 : 1.0;
+      for (int ss_log2 = 1; ss_log2 < 3; ss_log2++) begin
+        view_matrix_t m;
+        status_e st;
+        m = rows(1, 0, 0, 0, c45, -dy * c45, 0, dy * dz * c45, dz * c45);
+        run_setup("tiling refused", m, md + 4, (k < 4) ? 2 * md + 5 : 3 * md - 2, 2 * md + 3,
+                  ss_log2, 100000, 100000, s, st, 1'b1);
+        if (st != ST_REJ_FIT) continue;
+        for (int r = 0; r < 3; r++) begin
+          for (int c = 0; c < 3; c++) begin
+            m[r][c] = $signed(m[r][c]) > 0 ? 32'd1 : $signed(m[r][c]) < 0 ? '1 : '0;
+          end
+        end
+        run_setup("tiling refused, raw units", m, md + 4, (k < 4) ? 2 * md + 5 : 3 * md - 2,
+                  2 * md + 3, ss_log2, 100000, 100000, s, st, 1'b1);
+        if (st != ST_REJ_VIEW) fail("tiling refused, raw units: not rejected by the view");
+        view_over_tiling++;
+      end
+    end
+    if (RING_ROWS < 2 * md && view_over_tiling == 0) fail("no refused tiling to put a view under");
+
     // Tile edges that hold one cell, and a job that fits one tile
     s = '0;
     plane_geometry(0, 0, md + 1, md + 1, md + 1, 0, s);

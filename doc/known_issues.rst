@@ -988,9 +988,6 @@ Weaknesses
 * The fit check of short tiles walks every z tile a second time, at four cycles a tile,
   so a job cut short takes up to about 260 more cycles of view setup at MAX_DIM 32 and
   2,048 slices (``unit/traverse_small``). The setup runs while the previous job renders.
-* The view setup decides check 9 (the base-plane fit and the tiling) before the inverse
-  warp part of check 8, so a job that fails both is rejected with ``ST_REJ_FIT`` rather
-  than ``ST_REJ_VIEW``. No test has such a job.
 * The strict traffic check of ``top/super_rand`` and ``top/super_empty_strict`` accepts
   all or none of a strip's loads where the tile and apron hold occupied bricks but no
   owned sample lies in one, and for every strip of a job with ``term_skip``, because

@@ -568,8 +568,9 @@ Descriptor fields and checks
      -
    * - Reject order 1 to 13, the first failing status reported, no request but the
        descriptor read and the record, LUT sets unchanged
-     - ``unit/frontend`` (26 cases in order), ``top/reject``, ``top/overlap``,
-       ``top/errors`` (descriptor errors)
+     - ``unit/frontend`` (26 cases in order), ``unit/traverse`` and ``unit/traverse_ring``
+       (the inverse warp of check 8 against the fit and tiling of check 9),
+       ``top/reject``, ``top/overlap``, ``top/errors`` (descriptor errors)
      - ``reject_desc_err``, ``reject_desc_err_first_beat``, ``reject_reserved``,
        ``reject_format``, ``reject_ss``, ``reject_dims``, ``reject_align``,
        ``reject_range``, ``reject_view``, ``reject_fit``, ``reject_overlap``

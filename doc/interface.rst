@@ -1337,7 +1337,10 @@ records, so records appear in ring order whatever the order in which jobs finish
 ``STATUS.recq_count`` shows the number of entries in use, at most 4.
 
 A job's render stage starts only when the previous job's render stage is free. It ends
-when every base-plane write has its response. The warp of job n starts after that. Its
+when every base-plane write has its response. The job leaves the render stage in the third
+cycle after its last base-plane write response, or later while the previous job still
+warps, and a ``CTRL.abort`` that takes effect in that cycle or earlier aborts it. The warp
+of job n starts after that. Its
 image writes and its CRC read-back may run in either order, and its record is written
 after both.
 

@@ -514,9 +514,11 @@ module mvr_frontend #(
   end
 
   // An abort while running waits for the render units; otherwise the job leaves at once
+  // The units hold an abort until all report done, so a last response that arrives during
+  // the abort must not end the job.
   assign render_abort_end = render_valid_q && (
       (render_state_q == RENDER_RUN && render_event && render_done_i) ||
-      (render_state_q == RENDER_ABORT && (abort_done_i || render_done_i)) ||
+      (render_state_q == RENDER_ABORT && abort_done_i) ||
       (render_state_q == RENDER_DONE && render_event && !warp_enter));
   assign warp_enter = render_valid_q && render_state_q == RENDER_DONE && warp_ready_i &&
       !warp_valid_q && !render_event;

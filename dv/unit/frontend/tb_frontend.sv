@@ -133,6 +133,8 @@ module tb_frontend;
   ecc_event_t load_events[$];
   ecc_event_t logged_events[$];
   job_id_t logged_jobs[$];
+  logic abort_open;
+  logic abort_req_q;
 
   // Lane copies of the two physical LUT sets
   logic [63:0] color_lut[2][ColorEntries];
@@ -442,6 +444,14 @@ module tb_frontend;
           render_done_at.push_back(cycle + 1);
           @(posedge clk);
           render_done <= 1'b0;
+
+          // Answer an abort that reaches the units with the last response, as the top does
+          if (abort_req) begin
+            repeat (20) @(posedge clk);
+            abort_done <= 1'b1;
+            @(posedge clk);
+            abort_done <= 1'b0;
+          end
         end
       end
     end
@@ -477,6 +487,31 @@ module tb_frontend;
         crc_valid <= 1'b0;
         warp_done_at.push_back(cycle);
       end
+    end
+  end
+
+  // Check the abort handshake with the render units
+  // An abort is open from the first cycle of abort_req_o to abort_done_i. The request must
+  // stay up until the done, and no render may start while the units still abort.
+  always @(posedge clk) begin
+    abort_req_q <= rst_n && abort_req;
+    if (!rst_n) begin
+      abort_open <= 1'b0;
+    end else begin
+      if (abort_done && !abort_req) begin
+        $error("abort done without a request");
+        errors++;
+      end
+      if (abort_open && abort_req_q && !abort_req && !abort_done) begin
+        $error("abort request dropped before the render units finished");
+        errors++;
+      end
+      if (render_start && (abort_open || abort_req)) begin
+        $error("render start of job %h while the render units abort", render_cfg.desc.job_id);
+        errors++;
+      end
+      if (abort_done) abort_open <= 1'b0;
+      else if (abort_req) abort_open <= 1'b1;
     end
   end
 
@@ -1756,6 +1791,56 @@ module tb_frontend;
     render_cycles = 400;
   endtask
 
+  // Host aborts around the last response of a job, with the next job waiting in the load
+  // stage. The job holds the render stage up to the cycle after render_done_i, so an abort
+  // that takes effect in that cycle or earlier ends it and a later one has no effect.
+  task automatic test_abort_at_render_end();
+    $display("[%0d] test: host abort around the render stage's last response", cycle);
+    for (int offset = -2; offset <= 2; offset++) begin
+      job_t job;
+      longint start;
+      string label;
+      label = $sformatf("abort %0d cycles from render done", offset);
+      reset_dut();
+      render_cycles = 3000;
+
+      // Render one job while the next one loads the same set and waits
+      job = plan_job(make_desc(16'h1001 + 16'(offset + 2) * 16'h10, 1, 1'b0));
+      if (offset <= 1) begin
+        job.status = ST_ABORTED;
+        job.corrected = CorrLoad + CorrRender;
+        job.crc = 0;
+        job.bp_width = 0;
+        job.bp_height = 0;
+      end
+      submit(job);
+      submit(plan_job(make_desc(16'h1002 + 16'(offset + 2) * 16'h10, 1, 1'b0)));
+
+      // Place the abort relative to the cycle render_done_i is sampled
+      start = cycle;
+      while (!render_start) begin
+        @(posedge clk);
+        if (cycle - start > WatchdogCycles) $fatal(1, "%s: no render start", label);
+      end
+      repeat (render_cycles + offset) @(posedge clk);
+      if (!(dut.load_valid_q && !stage_busy[1])) begin
+        $error("%s: next job not waiting in the load stage", label);
+        errors++;
+      end
+      soft_abort <= 1'b1;
+      @(posedge clk);
+      soft_abort <= 1'b0;
+
+      wait_records(2);
+      check_records(label);
+      if (render_order.size() != 2) begin
+        $error("%s: %0d render starts, expected 2", label, render_order.size());
+        errors++;
+      end
+    end
+    render_cycles = 400;
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -1807,6 +1892,7 @@ module tb_frontend;
     test_shared_port();
     test_count_saturation();
     test_stray_at_leave();
+    test_abort_at_render_end();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

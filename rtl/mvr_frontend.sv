@@ -589,9 +589,8 @@ module mvr_frontend #(
   assign warp_uncorr_total = add_saturating(warp_uncorr_q, uncorr_count_i[StageWarp]);
   assign warp_poisoned = warp_poison_q || uncorr_count_i[StageWarp] != '0;
   always_comb begin
-    if (exit_late.crc_status != ST_OK) warp_final = exit_late.crc_status;
-    else if (exit_late.warp_error || warp_uncorr_total != '0) warp_final = ST_ERROR;
-    else warp_final = ST_OK;
+    if (exit_late.warp_error || warp_uncorr_total != '0) warp_final = ST_ERROR;
+    else warp_final = exit_late.crc_status;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

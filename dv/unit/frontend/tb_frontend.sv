@@ -135,6 +135,7 @@ module tb_frontend;
   job_id_t logged_jobs[$];
   logic abort_open;
   logic abort_req_q;
+  status_e warp_status;
 
   // Lane copies of the two physical LUT sets
   logic [63:0] color_lut[2][ColorEntries];
@@ -481,7 +482,7 @@ module tb_frontend;
         if (!rst_n) continue;
         crc_valid <= 1'b1;
         crc <= stub_crc(id);
-        crc_status <= ST_OK;
+        crc_status <= warp_status;
         @(posedge clk);
         while (!crc_ready && rst_n) @(posedge clk);
         crc_valid <= 1'b0;
@@ -1841,6 +1842,38 @@ module tb_frontend;
     render_cycles = 400;
   endtask
 
+  // A job with an uncorrectable error ends ST_ERROR also when its read-back does not match
+  task automatic test_status_precedence();
+    typedef struct {
+      string       label;
+      status_e     warp;
+      logic [31:0] render_uncorr;
+      logic [31:0] warp_uncorr;
+      status_e     status;
+    } status_case_t;
+    status_case_t cases[$];
+    cases.push_back('{"integrity alone", ST_INTEGRITY, 32'h0, 32'h0, ST_INTEGRITY});
+    cases.push_back('{"integrity after a render error", ST_INTEGRITY, 32'h1, 32'h0, ST_ERROR});
+    cases.push_back('{"integrity after a warp error", ST_INTEGRITY, 32'h0, 32'h1, ST_ERROR});
+    cases.push_back('{"read-back error", ST_ERROR, 32'h0, 32'h0, ST_ERROR});
+    $display("[%0d] test: record status precedence", cycle);
+    foreach (cases[i]) begin
+      job_t job;
+      reset_dut();
+      warp_status = cases[i].warp;
+      uncorr_stage[1] = cases[i].render_uncorr;
+      uncorr_stage[2] = cases[i].warp_uncorr;
+      job = plan_job(make_desc(16'h1101 + i, 1, 1'b0));
+      job.status = cases[i].status;
+      job.uncorrected = cases[i].render_uncorr + cases[i].warp_uncorr;
+      submit(job);
+      wait_records(1);
+      check_records({"status precedence, ", cases[i].label});
+    end
+    warp_status = ST_OK;
+    uncorr_stage = '{32'h0, 32'h0, 32'h0};
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -1866,6 +1899,7 @@ module tb_frontend;
     uncorr_stage = '{32'h0, 32'h0, 32'h0};
     stray_pulse = 1'b0;
     stray_at_leave = 1'b0;
+    warp_status = ST_OK;
     for (int unsigned set = 1; set <= 3; set++) fill_lut(set);
 
     // Every port drops its ready at random
@@ -1893,6 +1927,7 @@ module tb_frontend;
     test_count_saturation();
     test_stray_at_leave();
     test_abort_at_render_end();
+    test_status_precedence();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -514,9 +514,11 @@ module mvr_frontend #(
   end
 
   // An abort while running waits for the render units; otherwise the job leaves at once
+  // The units hold an abort until all report done, so a last response that arrives during
+  // the abort must not end the job.
   assign render_abort_end = render_valid_q && (
       (render_state_q == RENDER_RUN && render_event && render_done_i) ||
-      (render_state_q == RENDER_ABORT && (abort_done_i || render_done_i)) ||
+      (render_state_q == RENDER_ABORT && abort_done_i) ||
       (render_state_q == RENDER_DONE && render_event && !warp_enter));
   assign warp_enter = render_valid_q && render_state_q == RENDER_DONE && warp_ready_i &&
       !warp_valid_q && !render_event;
@@ -587,9 +589,8 @@ module mvr_frontend #(
   assign warp_uncorr_total = add_saturating(warp_uncorr_q, uncorr_count_i[StageWarp]);
   assign warp_poisoned = warp_poison_q || uncorr_count_i[StageWarp] != '0;
   always_comb begin
-    if (exit_late.crc_status != ST_OK) warp_final = exit_late.crc_status;
-    else if (exit_late.warp_error || warp_uncorr_total != '0) warp_final = ST_ERROR;
-    else warp_final = ST_OK;
+    if (exit_late.warp_error || warp_uncorr_total != '0) warp_final = ST_ERROR;
+    else warp_final = exit_late.crc_status;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -14,6 +14,7 @@ module mvr_classify #(
     input  logic                        lut_bank_i,
     input  logic                 [11:0] lut_index_i,
     input  logic                 [63:0] lut_data_i,
+    input  logic                        lut_poison_i,
     // Samples from the gradient unit
     input  logic                        in_valid_i,
     input  mvr_pkg::lane_meta_t         in_meta_i,
@@ -46,6 +47,8 @@ module mvr_classify #(
   localparam int unsigned ColorAddrW = $clog2(COLOR_LUT_ENTRIES);
   localparam int unsigned GmAddrW = $clog2(GM_LUT_ENTRIES);
   localparam int unsigned EntryW = 36;
+  // Every word keeps the DMA's poison mark of its entry above the entry
+  localparam int unsigned StoreW = EntryW + 1;
   localparam logic [2*CHAN_W-1:0] Half = (2 * CHAN_W)'(2048);
 
   function automatic int unsigned mvr_cl_region_latency();
@@ -108,8 +111,8 @@ module mvr_classify #(
   logic [ColorAddrW-1:0] color_fix_addr_q;
   logic [Npipe-1:0] gm_fix_q;
   logic [Npipe-1:0] color_fix_q;
-  logic [EntryW-1:0] gm_fix_data_q[Npipe];
-  logic [EntryW-1:0] color_fix_data_q[Npipe];
+  logic [StoreW-1:0] gm_fix_data_q[Npipe];
+  logic [StoreW-1:0] color_fix_data_q[Npipe];
   logic [ReadLatency-1:0] gm_scrub_read_q;
   logic [ReadLatency-1:0] color_scrub_read_q;
   logic [GmAddrW-1:0] gm_scrub_read_addr_q[ReadLatency];
@@ -119,8 +122,8 @@ module mvr_classify #(
   logic read_set;
   logic [Npipe-1:0] gm_corrected;
   logic [Npipe-1:0] color_corrected;
-  logic [EntryW-1:0] gm_read_data[Npipe];
-  logic [EntryW-1:0] color_read_data[Npipe];
+  logic [StoreW-1:0] gm_read_data[Npipe];
+  logic [StoreW-1:0] color_read_data[Npipe];
   logic gm_fix_load;
   logic color_fix_load;
 
@@ -246,8 +249,8 @@ module mvr_classify #(
     logic [1:0] color_uncorr;
     logic [1:0] gm_corr;
     logic [1:0] color_corr;
-    logic [EntryW-1:0] gm_rdata[2];
-    logic [EntryW-1:0] color_rdata[2];
+    logic [StoreW-1:0] gm_rdata[2];
+    logic [StoreW-1:0] color_rdata[2];
     logic [GmAddrW-1:0] gm_ecc_addr[2];
     logic [ColorAddrW-1:0] color_ecc_addr[2];
     logic [1:0] unused_gm_rvalid;
@@ -310,16 +313,16 @@ module mvr_classify #(
       logic color_fix;
       logic [GmAddrW-1:0] gm_addr;
       logic [ColorAddrW-1:0] color_addr;
-      logic [EntryW-1:0] gm_wdata;
-      logic [EntryW-1:0] color_wdata;
+      logic [StoreW-1:0] gm_wdata;
+      logic [StoreW-1:0] color_wdata;
       logic gm_req_q;
       logic gm_we_q;
       logic [GmAddrW-1:0] gm_addr_q;
-      logic [EntryW-1:0] gm_wdata_q;
+      logic [StoreW-1:0] gm_wdata_q;
       logic color_req_q;
       logic color_we_q;
       logic [ColorAddrW-1:0] color_addr_q;
-      logic [EntryW-1:0] color_wdata_q;
+      logic [StoreW-1:0] color_wdata_q;
 
       // Decide the next access of each array
       always_comb begin
@@ -332,10 +335,10 @@ module mvr_classify #(
           gm_wdata = gm_fix_data_q[lane];
         end else if (gm_write) begin
           gm_addr  = GmAddrW'(lut_index_i);
-          gm_wdata = lut_data_i[EntryW-1:0];
+          gm_wdata = {lut_poison_i, lut_data_i[EntryW-1:0]};
         end else begin
           gm_addr  = kind_q[0] == TOK_GROUP ? gm_index_q : gm_scrub_addr_q;
-          gm_wdata = lut_data_i[EntryW-1:0];
+          gm_wdata = {lut_poison_i, lut_data_i[EntryW-1:0]};
         end
 
         color_read = active_q == bank[0] && valid_q[StIndex] &&
@@ -347,10 +350,10 @@ module mvr_classify #(
           color_wdata = color_fix_data_q[lane];
         end else if (color_write) begin
           color_addr  = ColorAddrW'(lut_index_i);
-          color_wdata = lut_data_i[EntryW-1:0];
+          color_wdata = {lut_poison_i, lut_data_i[EntryW-1:0]};
         end else begin
           color_addr  = kind_q[StIndex] == TOK_GROUP ? index_q[StIndex] : color_scrub_addr_q;
-          color_wdata = lut_data_i[EntryW-1:0];
+          color_wdata = {lut_poison_i, lut_data_i[EntryW-1:0]};
         end
       end
 
@@ -378,7 +381,7 @@ module mvr_classify #(
 
       mvr_ram_sp #(
           .DEPTH   (GM_LUT_ENTRIES),
-          .DATA_W  (EntryW),
+          .DATA_W  (StoreW),
           .ARRAY_ID(ARR_GM_LUT)
       ) u_gm (
           .clk_i       (clk_i),
@@ -397,7 +400,7 @@ module mvr_classify #(
 
       mvr_ram_sp #(
           .DEPTH   (COLOR_LUT_ENTRIES),
-          .DATA_W  (EntryW),
+          .DATA_W  (StoreW),
           .ARRAY_ID(ARR_COLOR_LUT)
       ) u_color (
           .clk_i       (clk_i),
@@ -473,23 +476,23 @@ module mvr_classify #(
 
     // Hold the GM entry until the colour entry arrives
     always_ff @(posedge clk_i) begin
-      gm_q[StGm+1] <= gm_entry_t'(gm_read_data[lane]);
+      gm_q[StGm+1] <= gm_entry_t'(gm_read_data[lane][EntryW-1:0]);
       for (int unsigned stage = StGm + 2; stage <= StOut; stage++) gm_q[stage] <= gm_q[stage-1];
     end
 
     always_ff @(posedge clk_i) begin
-      gm_poison_q[StGm+1] <= gm_poison[read_set];
+      gm_poison_q[StGm+1] <= gm_poison[read_set] || gm_read_data[lane][EntryW];
       for (int unsigned stage = StGm + 2; stage <= StOut; stage++) begin
         gm_poison_q[stage] <= gm_poison_q[stage-1];
       end
-      color_poison_q[StColor+1] <= color_poison[read_set];
+      color_poison_q[StColor+1] <= color_poison[read_set] || color_read_data[lane][EntryW];
       for (int unsigned stage = StColor + 2; stage <= StOut; stage++) begin
         color_poison_q[stage] <= color_poison_q[stage-1];
       end
     end
 
     // Modulate opacity by the gradient magnitude
-    assign color = color_entry_t'(color_read_data[lane]);
+    assign color = color_entry_t'(color_read_data[lane][EntryW-1:0]);
 
     mvr_mul #(
         .A_W   (CHAN_W),
@@ -522,10 +525,12 @@ module mvr_classify #(
     end
 
     // Assemble the output
+    // MIP and MinIP take only the window index, so their samples ignore LUT poison.
     always_ff @(posedge clk_i) begin
       out_class_o[lane] <= '{
           take: carry_q[StOut-1].owned && !carry_q[StOut-1].skipped && !remove_q[StOut-1],
-          poisoned: carry_q[StOut-1].poisoned || gm_poison_q[StOut-1] || color_poison_q[StOut-1],
+          poisoned: carry_q[StOut-1].poisoned || (job_q.desc.mode == MODE_COMPOSITE &&
+              (gm_poison_q[StOut-1] || color_poison_q[StOut-1])),
           index: index_q[StOut-1],
           alpha: chan_t'((opacity_product + Half) >> 12),
           red: color12_q[StOut-1][0],

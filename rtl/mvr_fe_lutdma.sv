@@ -22,7 +22,6 @@ module mvr_fe_lutdma #(
     output logic                       done_loaded_o,
     output logic                       done_error_o,
     output logic                [31:0] done_errors_o,
-    output logic                       done_poison_o,
     output logic                       error_o,
     output mvr_pkg::ecc_event_t        evt_o,
 
@@ -34,6 +33,7 @@ module mvr_fe_lutdma #(
     output logic                      lut_bank_o,
     output logic               [11:0] lut_index_o,
     output logic               [63:0] lut_data_o,
+    output logic                      lut_poison_o,
 
     output logic              [1:0] set_valid_o,
     output mvr_pkg::lut_set_t [1:0] set_tag_o,
@@ -67,6 +67,12 @@ module mvr_fe_lutdma #(
   typedef logic [BufferCountW-1:0] buffer_count_t;
   typedef logic [SkidCountW-1:0] skid_count_t;
 
+  // A buffered beat with its error response
+  typedef struct packed {
+    logic      poisoned;
+    axi_data_t data;
+  } slot_t;
+
   typedef enum logic [1:0] {
     DMA_IDLE,
     DMA_HIT,
@@ -81,7 +87,6 @@ module mvr_fe_lutdma #(
   logic spoiled_q;
   logic error_q;
   logic [31:0] errors_q;
-  logic poisoned_q;
   axi_addr_t ar_addr_q;
   beat_idx_t ar_beat_q;
   beat_idx_t r_beat_q;
@@ -93,6 +98,7 @@ module mvr_fe_lutdma #(
   lut_kind_e lut_kind_q;
   logic [11:0] lut_index_q;
   logic [63:0] lut_data_q;
+  logic lut_poison_q;
 
   // Beat buffer and its read side
   buffer_ptr_t write_ptr_q;
@@ -102,7 +108,7 @@ module mvr_fe_lutdma #(
   skid_count_t in_flight_q;
   beat_idx_t skid_beat_q;
   logic hold_valid_q;
-  axi_data_t hold_data_q;
+  slot_t hold_data_q;
   beat_idx_t hold_beat_q;
   logic [1:0] piece_q;
 
@@ -120,7 +126,7 @@ module mvr_fe_lutdma #(
   logic buffer_write;
   logic buffer_read;
   logic buffer_rvalid;
-  axi_data_t buffer_rdata;
+  slot_t buffer_rdata;
   logic buffer_poison;
   logic buffer_corr;
   logic buffer_uncorr;
@@ -128,8 +134,8 @@ module mvr_fe_lutdma #(
   logic skid_push_ready;
   logic skid_valid;
   logic skid_pop;
-  axi_data_t skid_in;
-  axi_data_t skid_head;
+  slot_t skid_in;
+  slot_t skid_head;
   skid_count_t skid_count;
   logic hold_write;
   logic last_piece;
@@ -176,14 +182,15 @@ module mvr_fe_lutdma #(
 
   mvr_ram_dp #(
       .DEPTH   (BufferBeats),
-      .DATA_W  (AXI_DATA_W),
+      .DATA_W  ($bits(slot_t)),
       .ARRAY_ID(ARR_LUT_DMA)
   ) u_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .we_i        (buffer_write),
       .waddr_i     (write_ptr_q),
-      .wdata_i     (axi_rsp_i.r.resp[1] ? '0 : axi_rsp_i.r.data),
+      .wdata_i     (axi_rsp_i.r.resp[1] ? slot_t'{poisoned: 1'b1, data: '0} :
+                                         slot_t'{poisoned: 1'b0, data: axi_rsp_i.r.data}),
       .re_i        (buffer_read),
       .raddr_i     (read_ptr_q),
       .rvalid_o    (buffer_rvalid),
@@ -195,10 +202,10 @@ module mvr_fe_lutdma #(
   );
 
   // An uncorrectable buffer word is written to the lanes as zero, like an erroring beat
-  assign skid_in = buffer_poison ? '0 : buffer_rdata;
+  assign skid_in = buffer_poison ? slot_t'{poisoned: 1'b1, data: '0} : buffer_rdata;
 
   mvr_fifo #(
-      .T    (axi_data_t),
+      .T    (slot_t),
       .DEPTH(SkidDepth)
   ) u_skid (
       .clk_i       (clk_i),
@@ -220,17 +227,17 @@ module mvr_fe_lutdma #(
       kind = LUT_COLOR;
       piece_last = 2'd1;
       index = {hold_beat_q[10:0], piece_q[0]};
-      data = piece_q[0] ? hold_data_q[127:64] : hold_data_q[63:0];
+      data = piece_q[0] ? hold_data_q.data[127:64] : hold_data_q.data[63:0];
     end else if (32'(hold_beat_q) < ReflFirst) begin
       kind = LUT_GM;
       piece_last = 2'd1;
       index = 12'({gm_beat[6:0], piece_q[0]});
-      data = piece_q[0] ? hold_data_q[127:64] : hold_data_q[63:0];
+      data = piece_q[0] ? hold_data_q.data[127:64] : hold_data_q.data[63:0];
     end else begin
       kind = LUT_REFL;
       piece_last = 32'(hold_beat_q) == LutBeats - 1 ? 2'(ReflLastPieces - 1) : 2'd3;
       index = 12'({refl_beat[8:0], piece_q});
-      data = {32'h0, hold_data_q[32*piece_q+:32]};
+      data = {32'h0, hold_data_q.data[32*piece_q+:32]};
     end
   end
   assign last_piece = piece_q == piece_last;
@@ -251,7 +258,6 @@ module mvr_fe_lutdma #(
       spoiled_q     <= 1'b0;
       error_q       <= 1'b0;
       errors_q      <= '0;
-      poisoned_q    <= 1'b0;
       ar_addr_q     <= '0;
       ar_beat_q     <= '0;
       r_beat_q      <= '0;
@@ -272,6 +278,7 @@ module mvr_fe_lutdma #(
       lut_kind_q    <= LUT_COLOR;
       lut_index_q   <= '0;
       lut_data_q    <= '0;
+      lut_poison_q  <= 1'b0;
     end else begin
       done_valid_q <= 1'b0;
       lut_we_q     <= 1'b0;
@@ -281,7 +288,6 @@ module mvr_fe_lutdma #(
           if (accept) begin
             error_q    <= 1'b0;
             errors_q   <= '0;
-            poisoned_q <= 1'b0;
             if (hit_active || hit_inactive) begin
               state_q  <= DMA_HIT;
               target_q <= hit_active ? active_bank_i : !active_bank_i;
@@ -359,11 +365,12 @@ module mvr_fe_lutdma #(
 
       // Write one entry a cycle to the lanes
       if (hold_write) begin
-        lut_we_q    <= 1'b1;
-        lut_kind_q  <= kind;
-        lut_index_q <= index;
-        lut_data_q  <= data;
-        piece_q     <= piece_q + 1'b1;
+        lut_we_q     <= 1'b1;
+        lut_kind_q   <= kind;
+        lut_index_q  <= index;
+        lut_data_q   <= data;
+        lut_poison_q <= hold_data_q.poisoned;
+        piece_q      <= piece_q + 1'b1;
       end
       if (accept) skid_beat_q <= '0;
       else if (skid_pop) skid_beat_q <= skid_beat_q + 1'b1;
@@ -381,11 +388,6 @@ module mvr_fe_lutdma #(
         if (state_q == DMA_LOAD && uncorr_bank_i == target_q) spoiled_q <= 1'b1;
       end
       if (buffer_uncorr && state_q == DMA_LOAD) error_q <= 1'b1;
-
-      // Note entries stored as poisoned; an erroring padding beat holds none
-      if ((beat_keep && axi_rsp_i.r.resp[1]) || (buffer_uncorr && state_q == DMA_LOAD)) begin
-        poisoned_q <= 1'b1;
-      end
     end
   end
 
@@ -419,7 +421,6 @@ module mvr_fe_lutdma #(
   assign done_loaded_o = done_loaded_q;
   assign done_error_o = error_q;
   assign done_errors_o = errors_q;
-  assign done_poison_o = poisoned_q;
   assign error_o = r_fire && axi_rsp_i.r.resp[1] && (state_q == DMA_LOAD || state_q == DMA_DRAIN);
 
   assign evt_o.corrected = ecc_count_t'(buffer_corr);
@@ -432,6 +433,7 @@ module mvr_fe_lutdma #(
   assign lut_bank_o = target_q;
   assign lut_index_o = lut_index_q;
   assign lut_data_o = lut_data_q;
+  assign lut_poison_o = lut_poison_q;
 
   assign set_valid_o = valid_q;
   assign set_tag_o = tag_q;

@@ -50,6 +50,7 @@ module mvr_frontend #(
     output logic                      lut_bank_o,
     output logic               [11:0] lut_index_o,
     output logic               [63:0] lut_data_o,
+    output logic                      lut_poison_o,
     output logic                      lut_active_bank_o,
     input  logic                      lut_uncorr_i,
     input  logic                      lut_uncorr_bank_i,
@@ -80,6 +81,7 @@ module mvr_frontend #(
     input  logic                [31:0] corr_count_i  [3],
     input  logic                [31:0] uncorr_count_i[3],
     input  logic                [ 1:0] render_stray_i,
+    input  logic                       render_poison_i,
     output mvr_pkg::ecc_event_t        load_evt_o,
     output mvr_pkg::ecc_event_t        lut_evt_o,
     output mvr_pkg::ecc_event_t        desc_evt_o,
@@ -158,7 +160,6 @@ module mvr_frontend #(
   logic dma_error;
   logic dma_error_beat;
   logic [31:0] dma_errors;
-  logic dma_poison;
   logic [1:0] set_valid;
   lut_set_t [1:0] set_tag;
   logic dma_busy;
@@ -173,7 +174,6 @@ module mvr_frontend #(
   logic load_bank_q;
   logic load_loaded_q;
   logic load_error_q;
-  logic load_poison_q;
   logic [BeatCountW-1:0] lut_beat_q;
   axi_addr_t lut_beat_addr;
   logic [31:0] load_uncorr;
@@ -191,8 +191,6 @@ module mvr_frontend #(
   logic render_poisoned;
   logic [31:0] render_corr_q;
   logic [31:0] render_uncorr_q;
-  logic [31:0] render_stray_q;
-  logic [31:0] render_stray;
   status_e render_abort_status_q;
   logic render_start_q;
   logic lut_active_q;
@@ -208,7 +206,6 @@ module mvr_frontend #(
   logic warp_loaded_q;
   logic warp_error_q;
   logic warp_poison_q;
-  logic warp_poisoned;
   logic [31:0] warp_corr_q;
   logic [31:0] warp_uncorr_q;
   logic [15:0] warp_bp_width_q;
@@ -246,8 +243,7 @@ module mvr_frontend #(
     logic       poison;
     logic       warp_error;
     status_e    crc_status;
-    logic       stray_clear;
-    logic [1:0] stray;
+    logic       render_clear;
   } exit_t;
 
   exit_t exit_now;
@@ -340,7 +336,6 @@ module mvr_frontend #(
       .done_loaded_o(dma_loaded),
       .done_error_o (dma_error),
       .done_errors_o(dma_errors),
-      .done_poison_o(dma_poison),
       .error_o      (dma_error_beat),
       .evt_o        (lut_evt_o),
       .axi_req_o    (lut_req_o),
@@ -350,6 +345,7 @@ module mvr_frontend #(
       .lut_bank_o   (lut_bank_o),
       .lut_index_o  (lut_index_o),
       .lut_data_o   (lut_data_o),
+      .lut_poison_o (lut_poison_o),
       .set_valid_o  (set_valid),
       .set_tag_o    (set_tag),
       .busy_o       (dma_busy)
@@ -431,13 +427,11 @@ module mvr_frontend #(
       load_img_end_q <= pass_img_end;
       load_loaded_q  <= 1'b0;
       load_error_q   <= 1'b0;
-      load_poison_q  <= 1'b0;
     end
     if (load_valid_q && load_state_q == LOAD_WAIT && dma_done) begin
       load_bank_q   <= dma_bank;
       load_loaded_q <= dma_loaded;
       load_error_q  <= dma_error || dma_errors != '0;
-      load_poison_q <= dma_poison;
     end
     if (load_post) begin
       load_post_data_q        <= '0;
@@ -448,7 +442,6 @@ module mvr_frontend #(
     if (exit_late.load_post) begin
       load_post_data_q.corrected                <= corr_count_i[StageLoad];
       load_post_data_q.uncorrected              <= load_uncorr;
-      load_post_data_q.flags[REC_FLAG_POISONED] <= uncorr_count_i[StageLoad] != '0;
     end
   end
 
@@ -464,11 +457,10 @@ module mvr_frontend #(
     exit_now.warp_enter   = warp_enter;
     exit_now.warp_post    = warp_valid_q && crc_valid_i;
     exit_now.dma_error    = dma_error_beat;
-    exit_now.poison       = render_poison_q;
+    exit_now.poison       = render_poison_i;
     exit_now.warp_error   = warp_error_q;
     exit_now.crc_status   = crc_status_i;
-    exit_now.stray_clear  = stage_clear_q[StageRender];
-    exit_now.stray        = render_stray_i;
+    exit_now.render_clear = stage_clear_q[StageRender];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -482,22 +474,15 @@ module mvr_frontend #(
 
   assign exit_late = exit_q[RAS_COUNT_LAG-1];
 
-  // Count stray voxel beats as the RAS counts the render stage's events
-  // They are counted as errors but poison nothing, so the poisoned flag leaves them out.
-  // The total runs on the delayed beats, so it lines up with the RAS count, includes the
-  // current cycle and stops at its largest value.
-  assign render_stray = add_saturating(
-      exit_late.stray_clear ? '0 : render_stray_q,
-      32'(exit_late.stray[0]) + 32'(exit_late.stray[1])
-  );
+  // Mark the record poisoned when the compositor used poisoned data
+  // The compositor's events travel with the stage clear as the RAS events do, so the flag
+  // read at a delayed render exit holds exactly the job's events up to its exit cycle.
+  assign render_poisoned = (!exit_late.render_clear && render_poison_q) || exit_late.poison;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) render_stray_q <= '0;
-    else render_stray_q <= render_stray;
+    if (!rst_ni) render_poison_q <= 1'b0;
+    else render_poison_q <= render_poisoned;
   end
-
-  // Mark the record poisoned for a load that poisoned a stored entry or a render error
-  assign render_poisoned = exit_late.poison || uncorr_count_i[StageRender] != render_stray;
 
   // Render stage
   always_comb begin
@@ -557,7 +542,6 @@ module mvr_frontend #(
       render_img_end_q <= load_img_end_q;
       render_loaded_q  <= load_loaded_q;
       render_error_q   <= load_error_q;
-      render_poison_q  <= load_poison_q;
     end
     if (exit_late.render_enter) begin
       render_corr_q   <= corr_count_i[StageLoad];
@@ -585,7 +569,6 @@ module mvr_frontend #(
   // Warp stage
   assign warp_corr_total = add_saturating(warp_corr_q, corr_count_i[StageWarp]);
   assign warp_uncorr_total = add_saturating(warp_uncorr_q, uncorr_count_i[StageWarp]);
-  assign warp_poisoned = warp_poison_q || uncorr_count_i[StageWarp] != '0;
   always_comb begin
     if (exit_late.crc_status != ST_OK) warp_final = exit_late.crc_status;
     else if (exit_late.warp_error || warp_uncorr_total != '0) warp_final = ST_ERROR;
@@ -634,7 +617,7 @@ module mvr_frontend #(
     end
     if (exit_late.warp_post) begin
       warp_post_data_q.status                   <= warp_final;
-      warp_post_data_q.flags[REC_FLAG_POISONED] <= warp_poisoned;
+      warp_post_data_q.flags[REC_FLAG_POISONED] <= warp_poison_q;
       warp_post_data_q.corrected                <= warp_corr_total;
       warp_post_data_q.uncorrected              <= warp_uncorr_total;
     end
@@ -701,9 +684,12 @@ module mvr_frontend #(
   assign idle_o = !ring_busy && !check_busy && !load_valid_q && !render_valid_q &&
       !warp_valid_q && recq_count_o == '0;
 
-  // Set tags, DMA state and the beat address outside the log index are not needed here
+  // Set tags, DMA state and the beat address outside the log index are not needed here.
+  // Stray beats count only through the RAS events, and the testbench watches them here at the
+  // render exit.
   logic unused;
-  assign unused = ^{set_valid, set_tag, dma_busy, lut_beat_addr[39:36], lut_beat_addr[3:0]};
+  assign unused = ^{set_valid, set_tag, dma_busy, lut_beat_addr[39:36], lut_beat_addr[3:0],
+                    render_stray_i};
 
 `ifndef SYNTHESIS
   // At most one job per stage

@@ -14,6 +14,7 @@ module mvr_illum #(
     input  logic                        lut_bank_i,
     input  logic                 [11:0] lut_index_i,
     input  logic                 [63:0] lut_data_i,
+    input  logic                        lut_poison_i,
     // Classified samples
     input  logic                        in_valid_i,
     input  mvr_pkg::lane_meta_t         in_meta_i,
@@ -39,6 +40,8 @@ module mvr_illum #(
   localparam int unsigned SideW = $clog2(Side);
   localparam int unsigned FaceN = CUBE_FACE_N * CUBE_FACE_N;
   localparam int unsigned EntryW = 2 * CHAN_W;
+  // Every word keeps the DMA's poison mark of its entry above the entry
+  localparam int unsigned StoreW = EntryW + 1;
   localparam int unsigned WeightW = 7;
   localparam int unsigned StRead = 1;
   localparam int unsigned StTaps = StRead + RAM_READ_LATENCY;
@@ -78,7 +81,7 @@ module mvr_illum #(
 
   logic dma_valid_q[2];
   logic dma_bank_q[2];
-  logic [EntryW-1:0] dma_data_q[2];
+  logic [StoreW-1:0] dma_data_q[2];
   logic [2:0] dma_face_q[2];
   logic [8:0] dma_rest_q;
   logic [4:0] dma_i_q;
@@ -119,7 +122,7 @@ module mvr_illum #(
 
   always_ff @(posedge clk_i) begin
     dma_bank_q[0] <= lut_bank_i;
-    dma_data_q[0] <= {lut_data_i[16+:CHAN_W], lut_data_i[0+:CHAN_W]};
+    dma_data_q[0] <= {lut_poison_i, lut_data_i[16+:CHAN_W], lut_data_i[0+:CHAN_W]};
     dma_face_q[0] <= face_count;
     dma_rest_q    <= face_rest;
     dma_bank_q[1] <= dma_bank_q[0];
@@ -140,7 +143,7 @@ module mvr_illum #(
   logic [SideW-1:0] scrub_column_q;
   addr_t fix_addr_q;
   logic [3:0] fix_q[Npipe];
-  logic [EntryW-1:0] fix_data_q[Npipe][4];
+  logic [StoreW-1:0] fix_data_q[Npipe][4];
   logic any_fix;
   logic [RAM_READ_LATENCY-1:0] scrub_read_q;
   addr_t scrub_addr_q[RAM_READ_LATENCY];
@@ -148,7 +151,7 @@ module mvr_illum #(
   logic [RAM_READ_LATENCY-1:0] read_set_q;
   logic read_set;
   logic [3:0] corrected[Npipe];
-  logic [EntryW-1:0] read_data[Npipe][4];
+  logic [StoreW-1:0] read_data[Npipe][4];
   logic fix_load;
   logic any_corrected;
 
@@ -279,7 +282,7 @@ module mvr_illum #(
 
     // Parity banks: bank index {i & 1, j & 1}, two sets each
     for (genvar bank = 0; bank < 4; bank++) begin : g_bank
-      logic [EntryW-1:0] rdata[2];
+      logic [StoreW-1:0] rdata[2];
       logic [1:0] set_poison;
       logic [1:0] set_corr;
       logic [1:0] set_uncorr;
@@ -296,7 +299,7 @@ module mvr_illum #(
         logic write;
         logic fix;
         addr_t addr;
-        logic [EntryW-1:0] wdata;
+        logic [StoreW-1:0] wdata;
 
         always_comb begin
           read = active_bank_i == set[0] && valid_q[StRead] &&
@@ -319,7 +322,7 @@ module mvr_illum #(
 
         mvr_ram_sp #(
             .DEPTH   (Depth),
-            .DATA_W  (EntryW),
+            .DATA_W  (StoreW),
             .ARRAY_ID(ARR_REFL_LUT)
         ) u_refl (
             .clk_i       (clk_i),
@@ -345,9 +348,9 @@ module mvr_illum #(
 `endif
       end
 
-      assign bank_data[bank] = refl_entry_t'(rdata[read_set]);
+      assign bank_data[bank] = refl_entry_t'(rdata[read_set][EntryW-1:0]);
       assign read_data[lane][bank] = rdata[read_set];
-      assign poison[bank] = set_poison[read_set];
+      assign poison[bank] = set_poison[read_set] || rdata[read_set][EntryW];
       assign corrected[lane][bank] = |set_corr;
       assign uncorr[bank] = |set_uncorr;
 
@@ -404,7 +407,8 @@ module mvr_illum #(
         .class_i(
         '{
             take: class_q[StTaps].take,
-            poisoned: class_q[StTaps].poisoned || (meta_q[StTaps].kind == TOK_GROUP && |poison),
+            poisoned: class_q[StTaps].poisoned || (meta_q[StTaps].kind == TOK_GROUP &&
+                job_i.desc.mode == MODE_COMPOSITE && |poison),
             index: class_q[StTaps].index,
             alpha: class_q[StTaps].alpha,
             red: class_q[StTaps].red,

@@ -133,6 +133,7 @@ module mvr_top #(
   logic                lut_bank;
   logic         [11:0] lut_index;
   logic         [63:0] lut_data;
+  logic                lut_poison;
   logic                lut_active_bank;
   logic                classify_uncorr;
   logic                classify_uncorr_bank;
@@ -162,6 +163,7 @@ module mvr_top #(
   logic         [31:0] corr_count           [       3];
   logic         [31:0] uncorr_count         [       3];
   logic         [ 1:0] vf_stray;
+  logic                poison_used;
   ecc_event_t          load_evt;
   ecc_event_t          lut_evt;
   ecc_event_t          desc_evt;
@@ -211,6 +213,7 @@ module mvr_top #(
       .lut_bank_o       (lut_bank),
       .lut_index_o      (lut_index),
       .lut_data_o       (lut_data),
+      .lut_poison_o     (lut_poison),
       .lut_active_bank_o(lut_active_bank),
       .lut_uncorr_i     (classify_uncorr || illum_uncorr),
       .lut_uncorr_bank_i(classify_uncorr ? classify_uncorr_bank : illum_uncorr_bank),
@@ -235,6 +238,7 @@ module mvr_top #(
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
       .render_stray_i   (vf_stray),
+      .render_poison_i  (poison_used),
       .load_evt_o       (load_evt),
       .lut_evt_o        (lut_evt),
       .desc_evt_o       (desc_evt),
@@ -550,6 +554,7 @@ module mvr_top #(
       .lut_bank_i       (lut_bank),
       .lut_index_i      (lut_index),
       .lut_data_i       (lut_data),
+      .lut_poison_i     (lut_poison),
       .in_valid_i       (gr_valid),
       .in_meta_i        (gr_meta),
       .in_grad_i        (gr_lane),
@@ -581,6 +586,7 @@ module mvr_top #(
       .lut_bank_i       (lut_bank),
       .lut_index_i      (lut_index),
       .lut_data_i       (lut_data),
+      .lut_poison_i     (lut_poison),
       .in_valid_i       (cl_valid),
       .in_meta_i        (cl_meta),
       .in_class_i       (cl_lane),
@@ -601,7 +607,6 @@ module mvr_top #(
   logic       [         31:0] bp_signature;
   logic                       bp_axi_error;
   logic                       co_abort_done;
-  logic                       poison_used;
   ecc_event_t                 ecc_acc        [2*NPIPE];
   ecc_event_t                 ecc_opq;
   ecc_event_t                 part_evt;
@@ -691,8 +696,6 @@ module mvr_top #(
     bp_evt.index       = bp_error_index_q;
   end
 
-  logic unused_poison_used;
-  assign unused_poison_used = poison_used;
 
   // Render stage completion and signature for the CRC stage
   logic [31:0] signature_q;

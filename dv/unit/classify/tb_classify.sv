@@ -25,6 +25,7 @@ module tb_classify;
   logic lut_bank = 1'b0;
   logic [11:0] lut_index = '0;
   logic [63:0] lut_data = '0;
+  logic lut_poison = 1'b0;
   logic in_valid = 1'b0;
   lane_meta_t in_meta = '0;
   lane_grad_t in_grad[Npipe];
@@ -51,6 +52,7 @@ module tb_classify;
       .lut_bank_i       (lut_bank),
       .lut_index_i      (lut_index),
       .lut_data_i       (lut_data),
+      .lut_poison_i     (lut_poison),
       .in_valid_i       (in_valid),
       .in_meta_i        (in_meta),
       .in_grad_i        (in_grad),
@@ -78,6 +80,9 @@ module tb_classify;
 
   logic [35:0] color_lut[2][COLOR_LUT_ENTRIES];
   logic [35:0] gm_lut[2][GM_LUT_ENTRIES];
+  bit color_poison[2][COLOR_LUT_ENTRIES];
+  bit gm_poison[2][GM_LUT_ENTRIES];
+  int lut_poisoned_count = 0;
 
   typedef struct {
     lane_meta_t  meta;
@@ -163,6 +168,11 @@ module tb_classify;
     result.take = grad.s.exists && grad.s.owned && !grad.s.skipped && !removed(meta, lane);
     if (grad.s.exists && !grad.s.owned) foreign_count++;
     result.poisoned = grad.s.poisoned;
+    if (job.desc.mode == MODE_COMPOSITE &&
+        (color_poison[active_bank][index] || gm_poison[active_bank][grad.gm_index])) begin
+      result.poisoned = 1'b1;
+      if (result.take) lut_poisoned_count++;
+    end
     result.index = 12'(index);
     result.alpha = 12'((int'(color[35:24]) * int'(gm[35:24]) + 2048) >> 12);
     result.red = 12'(widen(color[7:0]));
@@ -207,7 +217,8 @@ module tb_classify;
   // Stimulus
   // ---------------------------------------------------------------------
 
-  task automatic lut_write(lut_kind_e kind, logic bank, int index, logic [35:0] data);
+  task automatic lut_write(lut_kind_e kind, logic bank, int index, logic [35:0] data,
+                           bit poisoned = 1'b0);
     @(posedge clk);
     #1;
     lut_we = 1'b1;
@@ -215,20 +226,30 @@ module tb_classify;
     lut_bank = bank;
     lut_index = 12'(index);
     lut_data = {28'h0, data};
-    if (kind == LUT_COLOR) color_lut[bank][index] = data;
-    else gm_lut[bank][index] = data;
+    lut_poison = poisoned;
+    if (kind == LUT_COLOR) begin
+      color_lut[bank][index] = data;
+      color_poison[bank][index] = poisoned;
+    end else begin
+      gm_lut[bank][index] = data;
+      gm_poison[bank][index] = poisoned;
+    end
     @(posedge clk);
     #1;
     lut_we = 1'b0;
+    lut_poison = 1'b0;
   endtask
 
+  // Load a set with one entry in 64 stored poisoned, as the DMA stores an erroring beat's
   task automatic load_set(logic bank);
     $display("loading LUT set %0d", bank);
     for (int index = 0; index < COLOR_LUT_ENTRIES; index++) begin
-      lut_write(LUT_COLOR, bank, index, {$urandom, $urandom} & 36'hF_FFFF_FFFF);
+      lut_write(LUT_COLOR, bank, index, {$urandom, $urandom} & 36'hF_FFFF_FFFF,
+                $urandom_range(0, 63) == 0);
     end
     for (int index = 0; index < GM_LUT_ENTRIES; index++) begin
-      lut_write(LUT_GM, bank, index, {$urandom, $urandom} & 36'hF_FFFF_FFFF);
+      lut_write(LUT_GM, bank, index, {$urandom, $urandom} & 36'hF_FFFF_FFFF,
+                $urandom_range(0, 63) == 0);
     end
   endtask
 
@@ -261,6 +282,7 @@ module tb_classify;
 
   task automatic random_job(bit regions);
     job = '0;
+    job.desc.mode = $urandom_range(0, 3) == 0 ? MODE_MIP : MODE_COMPOSITE;
     job.desc.win_lo = $urandom_range(0, 3) == 0 ? 16'h0 : 16'($urandom);
     job.desc.win_scale = 16'($urandom);
     job.desc.win_shift = 5'($urandom_range(0, 31));
@@ -281,9 +303,9 @@ module tb_classify;
     job.desc.cut_c = 16'($urandom);
     job.desc.cut_near = -32'sd20000000 + 32'($urandom_range(0, 20000000));
     job.desc.cut_far = job.desc.cut_near + 32'($urandom_range(0, 40000000));
-    $display("job: window lo %0d scale %0d shift %0d, crop %s, cut %s, major %s%s",
-             job.desc.win_lo, job.desc.win_scale, job.desc.win_shift, job.desc.crop_mode.name(),
-             job.desc.cut_mode.name(), job.setup.major.name(),
+    $display("job: %s, window lo %0d scale %0d shift %0d, crop %s, cut %s, major %s%s",
+             job.desc.mode.name(), job.desc.win_lo, job.desc.win_scale, job.desc.win_shift,
+             job.desc.crop_mode.name(), job.desc.cut_mode.name(), job.setup.major.name(),
              job.setup.dir_neg ? " reversed" : "");
   endtask
 
@@ -384,6 +406,50 @@ module tb_classify;
       meta.fx_exact = (pos_t'(16) <<< 24) - pos_t'(1);
       send(meta);
       idle(15);
+    end
+  endtask
+
+  // Directed: poisoned entries mark only the samples that read them, in composite mode only
+  task automatic directed_lut_poison();
+    lane_meta_t meta;
+    logic [1:0] want;
+    $display("directed: LUT entries stored poisoned");
+    lut_write(LUT_COLOR, active_bank, 4000, 36'h0, 1'b1);
+    lut_write(LUT_COLOR, active_bank, 4001, 36'h0, 1'b1);
+    lut_write(LUT_COLOR, active_bank, 7, 36'h0, 1'b1);
+    lut_write(LUT_COLOR, active_bank, 8, 36'h8_0000_0123, 1'b0);
+    lut_write(LUT_GM, active_bank, 9, 36'h0, 1'b1);
+    lut_write(LUT_GM, active_bank, 10, 36'h8_0080_0080, 1'b0);
+    job = '0;
+    job.desc.win_scale = 16'd1;
+    job.desc.win_shift = 5'd0;
+    job.setup.pz = dim_t'(1);
+    meta = '0;
+    meta.kind = TOK_GROUP;
+    for (int lane = 0; lane < Npipe; lane++) begin
+      next_grad[lane] = '0;
+      next_grad[lane].s.exists = 1'b1;
+      next_grad[lane].s.owned = 1'b1;
+      next_grad[lane].s.value = 16'd8;
+      next_grad[lane].gm_index = 8'd10;
+    end
+    next_grad[0].s.value = 16'd7;
+    next_grad[1].gm_index = 8'd9;
+    for (int mode = 0; mode < 2; mode++) begin
+      job.desc.mode = mode == 0 ? MODE_COMPOSITE : MODE_MIP;
+      send(meta);
+      idle(1);
+      wait (out_valid);
+      @(negedge clk);
+      want = mode == 0 ? 2'b11 : 2'b00;
+      for (int lane = 0; lane < Npipe; lane++) begin
+        if (out_class[lane].poisoned !== (lane < 2 ? want[lane] : 1'b0)) begin
+          $error("%s: lane %0d poisoned %b", job.desc.mode.name(), lane,
+                 out_class[lane].poisoned);
+          errors++;
+        end
+      end
+      idle(5);
     end
   endtask
 
@@ -549,6 +615,7 @@ module tb_classify;
     rst_n = 1'b1;
 
     load_set(1'b0);
+    directed_lut_poison();
     directed_window();
     directed_bounds();
     for (int round = 0; round < 3; round++) begin
@@ -585,6 +652,11 @@ module tb_classify;
     $display("crop and cut: %0d samples removed, %0d kept; window: %0d clamped, %0d inside",
              removed_count, kept_count, clamped_count, windowed_count);
     $display("%0d existing samples outside the subvolume", foreign_count);
+    $display("%0d taken samples read a poisoned entry", lut_poisoned_count);
+    if (lut_poisoned_count == 0) begin
+      $error("no taken sample read a poisoned entry");
+      errors++;
+    end
     if (foreign_count == 0) begin
       $error("no sample outside the subvolume was checked");
       errors++;

@@ -35,7 +35,6 @@ module fe_shared_lut (
   logic done_loaded;
   logic done_error;
   logic [31:0] done_errors;
-  logic done_poison;
   logic error_beat;
   ecc_event_t buffer_evt;
   logic lut_we;
@@ -43,6 +42,7 @@ module fe_shared_lut (
   logic lut_bank;
   logic [11:0] lut_index;
   logic [63:0] lut_data;
+  logic lut_poison;
   logic [1:0] set_valid;
   lut_set_t [1:0] set_tag;
   logic dma_busy;
@@ -68,6 +68,9 @@ module fe_shared_lut (
   logic [63:0] color_lut[ColorEntries];
   logic [63:0] gm_lut[GmEntries];
   logic [31:0] refl_lut[ReflEntries];
+  bit color_poison[ColorEntries];
+  bit gm_poison[GmEntries];
+  bit refl_poison[ReflEntries];
 
   mvr_fe_lutdma u_dma (
       .clk_i        (clk_i),
@@ -86,7 +89,6 @@ module fe_shared_lut (
       .done_loaded_o(done_loaded),
       .done_error_o (done_error),
       .done_errors_o(done_errors),
-      .done_poison_o(done_poison),
       .error_o      (error_beat),
       .evt_o        (buffer_evt),
       .axi_req_o    (lut_req),
@@ -96,6 +98,7 @@ module fe_shared_lut (
       .lut_bank_o   (lut_bank),
       .lut_index_o  (lut_index),
       .lut_data_o   (lut_data),
+      .lut_poison_o (lut_poison),
       .set_valid_o  (set_valid),
       .set_tag_o    (set_tag),
       .busy_o       (dma_busy)
@@ -198,9 +201,18 @@ module fe_shared_lut (
   always @(posedge clk_i) begin
     if (rst_ni && lut_we) begin
       unique case (lut_kind)
-        LUT_COLOR: color_lut[lut_index] = lut_data;
-        LUT_GM: gm_lut[lut_index] = lut_data;
-        default: refl_lut[lut_index] = lut_data[31:0];
+        LUT_COLOR: begin
+          color_lut[lut_index] = lut_data;
+          color_poison[lut_index] = lut_poison;
+        end
+        LUT_GM: begin
+          gm_lut[lut_index] = lut_data;
+          gm_poison[lut_index] = lut_poison;
+        end
+        default: begin
+          refl_lut[lut_index] = lut_data[31:0];
+          refl_poison[lut_index] = lut_poison;
+        end
       endcase
     end
   end
@@ -235,6 +247,38 @@ module fe_shared_lut (
     return bad;
   endfunction
 
+  // Poison marks against the erroring beat (none for -1): wrong marks and poisoned entries
+  // that are not zero are returned, and the count of marked entries
+  function automatic int unsigned poison_marks(int error_beat, output int unsigned wrong,
+                                               output int unsigned nonzero);
+    int unsigned marked;
+    marked = 0;
+    wrong = 0;
+    nonzero = 0;
+    for (int i = 0; i < ColorEntries; i++) begin
+      if (color_poison[i] !== ((LUT_COLOR_OFFSET + 8 * i) / 16 == error_beat)) wrong++;
+      if (color_poison[i]) begin
+        marked++;
+        if (color_lut[i] !== '0) nonzero++;
+      end
+    end
+    for (int i = 0; i < GmEntries; i++) begin
+      if (gm_poison[i] !== ((LUT_GM_OFFSET + 8 * i) / 16 == error_beat)) wrong++;
+      if (gm_poison[i]) begin
+        marked++;
+        if (gm_lut[i] !== '0) nonzero++;
+      end
+    end
+    for (int i = 0; i < ReflEntries; i++) begin
+      if (refl_poison[i] !== ((LUT_REFL_OFFSET + 4 * i) / 16 == error_beat)) wrong++;
+      if (refl_poison[i]) begin
+        marked++;
+        if (refl_lut[i] !== '0) nonzero++;
+      end
+    end
+    return marked;
+  endfunction
+
   initial begin
     dma_valid = 1'b0;
     dma_base = '0;
@@ -253,6 +297,9 @@ module fe_shared_lut (
     longint start;
     int unsigned bad;
     int unsigned nonzero;
+    int unsigned marked;
+    int unsigned marks_wrong;
+    int unsigned marked_nonzero;
     int unsigned expect_flips;
     errors = 0;
     expect_flips = flip_bits;
@@ -302,10 +349,12 @@ module fe_shared_lut (
     repeat (5) @(posedge clk_i);
 
     bad = mismatches(base, nonzero);
+    marked = poison_marks(error_beat, marks_wrong, marked_nonzero);
     $display("[%0d] %s: %0d LUT beats in %0d cycles, %0d reader beats interleaved, %0d held",
              cycle, label, lut_beats, last_lut_beat - first_lut_beat + 1, interleaved, held_beats);
     $display("[%0d] %s: %0d corrected and %0d uncorrectable buffer reads, %0d wrong entries",
              cycle, label, buffer_corr, buffer_uncorr, bad);
+    $display("[%0d] %s: %0d entries stored poisoned", cycle, label, marked);
     if (held_beats != 0) begin
       $error("%s: %0d beats held on the shared port", label, held_beats);
       errors++;
@@ -317,12 +366,13 @@ module fe_shared_lut (
     end
 
     // A corrected word leaves the set exact; an uncorrectable one or an erroring beat zeroes
-    // its entries and leaves the set invalid. Only an erroring beat with entries poisons.
+    // its entries, stores them poisoned and leaves the set invalid. Only the entries of an
+    // erroring beat are poisoned, and a padding beat holds none.
     if (error_beat >= 0) begin
       if (!done_loaded || !done_error || set_valid[1] !== 1'b0 || nonzero != 0 || bad > 4 ||
-          done_poison !== (error_beat < LUT_REFL_OFFSET / 16 + (ReflEntries * 4 + 15) / 16)) begin
-        $error("%s: loaded %b, error %b, poison %b, valid %b, %0d wrong entries", label,
-               done_loaded, done_error, done_poison, set_valid, bad);
+          marks_wrong != 0 || marked_nonzero != 0) begin
+        $error("%s: loaded %b, error %b, valid %b, %0d wrong entries, %0d wrong poison marks",
+               label, done_loaded, done_error, set_valid, bad, marks_wrong);
         errors++;
       end
     end else if (buffer_uncorr == 0) begin
@@ -332,14 +382,16 @@ module fe_shared_lut (
                done_loaded, done_error, bad, set_valid);
         errors++;
       end
-      if (done_poison !== 1'b0) begin
-        $error("%s: set marked poisoned", label);
+      if (marked != 0) begin
+        $error("%s: %0d entries stored poisoned", label, marked);
         errors++;
       end
     end else if (!done_loaded || !done_error || set_valid[1] !== 1'b0 || nonzero != 0 ||
-                 bad > 4 * buffer_uncorr || done_poison !== 1'b1) begin
-      $error("%s: loaded %b, error %b, valid %b, %0d wrong entries of which %0d not zero", label,
-             done_loaded, done_error, set_valid, bad, nonzero);
+                 bad > 4 * buffer_uncorr || marked == 0 || marked > 4 * buffer_uncorr ||
+                 marked_nonzero != 0) begin
+      $error("%s: loaded %b, error %b, valid %b, %0d wrong entries of which %0d not zero, %s",
+             label, done_loaded, done_error, set_valid, bad, nonzero,
+             $sformatf("%0d poisoned", marked));
       errors++;
     end
     if ((expect_flips == 1 && (buffer_corr == 0 || buffer_uncorr != 0)) ||

@@ -33,6 +33,7 @@ module tb_frontend;
     desc_image_t w;
     status_e     status;
     logic        loaded;
+    logic        poisoned;
     logic        check_lut;
     logic [31:0] corrected;
     logic [31:0] uncorrected;
@@ -74,6 +75,7 @@ module tb_frontend;
   logic lut_bank;
   logic [11:0] lut_index;
   logic [63:0] lut_data;
+  logic lut_poison;
   logic lut_active_bank;
   logic lut_uncorr;
   logic lut_uncorr_bank;
@@ -106,6 +108,9 @@ module tb_frontend;
   logic [31:0] render_stray_count;
   logic stray_pulse;
   logic stray_at_leave;
+  logic render_poison;
+  logic poison_pulse;
+  logic poison_at_leave;
   ecc_event_t load_evt;
   ecc_event_t lut_evt;
   ecc_event_t desc_evt;
@@ -195,6 +200,7 @@ module tb_frontend;
       .lut_bank_o       (lut_bank),
       .lut_index_o      (lut_index),
       .lut_data_o       (lut_data),
+      .lut_poison_o     (lut_poison),
       .lut_active_bank_o(lut_active_bank),
       .lut_uncorr_i     (lut_uncorr),
       .lut_uncorr_bank_i(lut_uncorr_bank),
@@ -219,6 +225,7 @@ module tb_frontend;
       .corr_count_i     (corr_count),
       .uncorr_count_i   (uncorr_count),
       .render_stray_i   (render_stray),
+      .render_poison_i  (render_poison),
       .load_evt_o       (load_evt),
       .lut_evt_o        (lut_evt),
       .desc_evt_o       (desc_evt),
@@ -259,6 +266,10 @@ module tb_frontend;
 
   // Stray voxel beats of the render stage: one on request, one in the cycle the job leaves
   assign render_stray = {stray_pulse, stray_at_leave && (dut.warp_enter || dut.render_abort_end)};
+
+  // Poisoned data used by the compositor, on request or in the cycle the job leaves
+  assign render_poison = poison_pulse ||
+      (poison_at_leave && (dut.warp_enter || dut.render_abort_end));
 
   always @(posedge clk) begin
     if (!rst_n) render_stray_count <= '0;
@@ -751,6 +762,7 @@ module tb_frontend;
     job.w = w;
     job.status = expect_status(w);
     job.loaded = 1'b0;
+    job.poisoned = 1'b0;
     job.check_lut = 1'b0;
     job.corrected = 0;
     job.uncorrected = 0;
@@ -806,13 +818,14 @@ module tb_frontend;
       for (int k = 0; k < 8; k++) word[k] = u_mem.read_word(addr + 4 * k);
       if (word[0][15:0] !== (jobs[i].first_beat_failed ? 16'h0 : jobs[i].w[DW_CTRL][15:0]) ||
           word[0][23:16] !== jobs[i].status || word[0][24] !== jobs[i].loaded ||
+          word[0][24+REC_FLAG_POISONED] !== jobs[i].poisoned ||
           word[1] !== jobs[i].corrected || word[2] !== jobs[i].uncorrected ||
           word[3] !== jobs[i].crc ||
           word[6] !== {jobs[i].bp_height, jobs[i].bp_width} || word[7] !== 0 ||
           word[4] == 0 || word[5] != 0) begin
-        $error("%s: record %0d is %h %h %h %h %h %h %h %h, expected job %h status %h loaded %0d",
+        $error("%s: record %0d is %h %h %h %h %h %h %h %h, expected job %h status %h flags %b%b",
                label, i, word[0], word[1], word[2], word[3], word[4], word[5], word[6], word[7],
-               jobs[i].w[DW_CTRL][15:0], jobs[i].status, jobs[i].loaded);
+               jobs[i].w[DW_CTRL][15:0], jobs[i].status, jobs[i].poisoned, jobs[i].loaded);
         errors++;
       end
     end
@@ -1075,6 +1088,7 @@ module tb_frontend;
         job.w = w;
         job.status = ST_REJ_DESC_ERR;
         job.loaded = 1'b0;
+        job.poisoned = 1'b0;
         job.check_lut = 1'b0;
         job.corrected = 0;
         job.uncorrected = 0;
@@ -1489,6 +1503,7 @@ module tb_frontend;
     job.w = w;
     job.status = ST_REJ_DESC_ERR;
     job.loaded = 1'b0;
+    job.poisoned = 1'b0;
     job.check_lut = 1'b0;
     job.corrected = 0;
     job.uncorrected = 0;
@@ -1649,8 +1664,10 @@ module tb_frontend;
     u_shared_lut.run("buffer double-bit flips", LutArea + 40'h70_0000, 0, 2, -1, found);
     errors += found;
 
-    // An erroring beat poisons the set only when it holds entries: the last reflectance beat
-    // does, the padding beat after it does not
+    // An erroring beat stores its own entries poisoned and no others: colour entries 4000 and
+    // 4001, the last reflectance entries, and none for the padding beat after them
+    u_shared_lut.run("error on a colour beat", LutArea + 40'hA0_0000, 0, 0, 2000, found);
+    errors += found;
     u_shared_lut.run("error on the last entry beat", LutArea + 40'h80_0000, 0, 0, 2609, found);
     errors += found;
     u_shared_lut.run("error on a padding beat", LutArea + 40'h90_0000, 0, 0, 2623, found);
@@ -1756,6 +1773,39 @@ module tb_frontend;
     render_cycles = 400;
   endtask
 
+  // Record flag bit 1 follows the compositor's poison events of the job alone: an event while
+  // it renders or in the cycle it leaves sets it, the next job's record has it clear, and
+  // uncorrected counts in every stage leave it clear
+  task automatic test_poison_flag();
+    $display("[%0d] test: poisoned data used by the compositor", cycle);
+    reset_dut();
+    render_cycles = 1000;
+    for (int when = 0; when < 3; when++) begin
+      job_t job;
+      job = plan_job(make_desc(16'h1001 + 16'(when), 1, 1'b0));
+      job.poisoned = when < 2;
+      if (when == 2) begin
+        uncorr_stage = '{32'h0, 32'h3, 32'h2};
+        job.uncorrected = 5;
+        job.status = ST_ERROR;
+      end
+      poison_at_leave = when == 1;
+      submit(job);
+      while (!render_start) @(posedge clk);
+      repeat (200) @(posedge clk);
+      if (when == 0) begin
+        poison_pulse <= 1'b1;
+        @(posedge clk);
+        poison_pulse <= 1'b0;
+      end
+      wait_records(jobs.size());
+      poison_at_leave = 1'b0;
+      uncorr_stage = '{32'h0, 32'h0, 32'h0};
+    end
+    check_records("poisoned data");
+    render_cycles = 400;
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -1781,6 +1831,8 @@ module tb_frontend;
     uncorr_stage = '{32'h0, 32'h0, 32'h0};
     stray_pulse = 1'b0;
     stray_at_leave = 1'b0;
+    poison_pulse = 1'b0;
+    poison_at_leave = 1'b0;
     for (int unsigned set = 1; set <= 3; set++) fill_lut(set);
 
     // Every port drops its ready at random
@@ -1807,6 +1859,7 @@ module tb_frontend;
     test_shared_port();
     test_count_saturation();
     test_stray_at_leave();
+    test_poison_flag();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

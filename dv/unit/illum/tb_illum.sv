@@ -21,6 +21,7 @@ module tb_illum;
   logic lut_bank = 1'b0;
   logic [11:0] lut_index = '0;
   logic [63:0] lut_data = '0;
+  logic lut_poison = 1'b0;
   logic in_valid = 1'b0;
   lane_meta_t in_meta = '0;
   lane_class_t in_class[Npipe];
@@ -46,6 +47,7 @@ module tb_illum;
       .lut_bank_i       (lut_bank),
       .lut_index_i      (lut_index),
       .lut_data_i       (lut_data),
+      .lut_poison_i     (lut_poison),
       .in_valid_i       (in_valid),
       .in_meta_i        (in_meta),
       .in_class_i       (in_class),
@@ -73,6 +75,8 @@ module tb_illum;
 
   int unsigned refl_id[2][REFL_LUT_ENTRIES];
   int unsigned refl_is[2][REFL_LUT_ENTRIES];
+  bit refl_poison[2][REFL_LUT_ENTRIES];
+  int lut_poisoned_count = 0;
 
   typedef struct {
     lane_meta_t  meta;
@@ -108,6 +112,18 @@ module tb_illum;
     return round12((e00 * (64 - fa) + e10 * fa) * (64 - fb) + (e01 * (64 - fa) + e11 * fa) * fb);
   endfunction
 
+  // A sample reads the four entries around its cell
+  function automatic bit taps_poisoned(lane_class_t sample);
+    int ia;
+    int ib;
+    int base;
+    ia = sample.qa / 64 > 15 ? 15 : sample.qa / 64;
+    ib = sample.qb / 64 > 15 ? 15 : sample.qb / 64;
+    base = sample.face * 289 + ia * 17 + ib;
+    return refl_poison[active_bank][base] || refl_poison[active_bank][base+17] ||
+        refl_poison[active_bank][base+1] || refl_poison[active_bank][base+18];
+  endfunction
+
   function automatic int unsigned widen(int unsigned value);
     return (value << 4) | (value >> 4);
   endfunction
@@ -129,6 +145,10 @@ module tb_illum;
     color = '{sample.red, sample.green, sample.blue};
     result.take = sample.take;
     result.poisoned = sample.poisoned;
+    if (job.desc.mode == MODE_COMPOSITE && taps_poisoned(sample)) begin
+      result.poisoned = 1'b1;
+      if (sample.take) lut_poisoned_count++;
+    end
     result.index = sample.index;
     result.alpha = sample.alpha;
     for (int channel = 0; channel < 3; channel++) begin
@@ -178,6 +198,7 @@ module tb_illum;
   // Stimulus
   // ---------------------------------------------------------------------
 
+  // Load a set with one entry in 128 stored poisoned, as the DMA stores an erroring beat's
   task automatic load_set(logic bank);
     $display("loading reflectance set %0d", bank);
     for (int index = 0; index < REFL_LUT_ENTRIES; index++) begin
@@ -187,6 +208,7 @@ module tb_illum;
       is = $urandom_range(0, 4095);
       refl_id[bank][index] = id;
       refl_is[bank][index] = is;
+      refl_poison[bank][index] = $urandom_range(0, 127) == 0;
       @(posedge clk);
       #1;
       lut_we = 1'b1;
@@ -194,10 +216,31 @@ module tb_illum;
       lut_bank = bank;
       lut_index = 12'(index);
       lut_data = {$urandom, 4'($urandom), 12'(is), 4'($urandom), 12'(id)};
+      lut_poison = refl_poison[bank][index];
     end
     @(posedge clk);
     #1;
     lut_we = 1'b0;
+    lut_poison = 1'b0;
+  endtask
+
+  // Write one entry of a set
+  task automatic refl_write(logic bank, int index, bit poisoned);
+    refl_id[bank][index] = 2048;
+    refl_is[bank][index] = 1024;
+    refl_poison[bank][index] = poisoned;
+    @(posedge clk);
+    #1;
+    lut_we = 1'b1;
+    lut_kind = LUT_REFL;
+    lut_bank = bank;
+    lut_index = 12'(index);
+    lut_data = {32'h0, 4'h0, 12'd1024, 4'h0, 12'd2048};
+    lut_poison = poisoned;
+    @(posedge clk);
+    #1;
+    lut_we = 1'b0;
+    lut_poison = 1'b0;
   endtask
 
   task automatic send(lane_meta_t meta);
@@ -236,13 +279,14 @@ module tb_illum;
 
   task automatic random_job();
     job = '0;
+    job.desc.mode = $urandom_range(0, 3) == 0 ? MODE_MIP : MODE_COMPOSITE;
     job.desc.ke = 12'($urandom);
     job.desc.kd = 12'($urandom);
     job.desc.ks = 12'($urandom);
     job.desc.spec_rgb = 24'($urandom);
     if ($urandom_range(0, 3) == 0) job.desc.ke = 12'h000;
-    $display("job: ke %0d kd %0d ks %0d specular %h", job.desc.ke, job.desc.kd, job.desc.ks,
-             job.desc.spec_rgb);
+    $display("job: %s, ke %0d kd %0d ks %0d specular %h", job.desc.mode.name(), job.desc.ke,
+             job.desc.kd, job.desc.ks, job.desc.spec_rgb);
   endtask
 
   task automatic random_tokens_no_idle(int count);
@@ -284,6 +328,47 @@ module tb_illum;
       end
       send(meta);
       if ($urandom_range(0, 7) == 0) idle($urandom_range(1, 3));
+    end
+  endtask
+
+  // Directed: a poisoned entry marks the samples whose cell it bounds, in composite mode only
+  task automatic directed_lut_poison();
+    lane_meta_t meta;
+    $display("directed: reflectance entries stored poisoned");
+    for (int index = 0; index < 60; index++) refl_write(active_bank, index, 1'b0);
+    refl_write(active_bank, 18, 1'b1);
+    job = '0;
+    meta = '0;
+    meta.kind = TOK_GROUP;
+    for (int lane = 0; lane < Npipe; lane++) begin
+      next_class[lane] = '0;
+      next_class[lane].take = 1'b1;
+      next_class[lane].face = 3'd0;
+    end
+
+    // Cells (0, 0) and (1, 1) use entry 18, cells (0, 2) and (2, 0) do not
+    next_class[0].qa = cube_q_t'(0);
+    next_class[0].qb = cube_q_t'(0);
+    next_class[1].qa = cube_q_t'(64);
+    next_class[1].qb = cube_q_t'(127);
+    next_class[2].qa = cube_q_t'(0);
+    next_class[2].qb = cube_q_t'(128);
+    next_class[3].qa = cube_q_t'(128);
+    next_class[3].qb = cube_q_t'(0);
+    for (int mode = 0; mode < 2; mode++) begin
+      job.desc.mode = mode == 0 ? MODE_COMPOSITE : MODE_MIP;
+      send(meta);
+      idle(1);
+      wait (out_valid);
+      @(negedge clk);
+      for (int lane = 0; lane < 4; lane++) begin
+        if (out_shade[lane].poisoned !== (mode == 0 && lane < 2)) begin
+          $error("%s: lane %0d poisoned %b", job.desc.mode.name(), lane,
+                 out_shade[lane].poisoned);
+          errors++;
+        end
+      end
+      idle(5);
     end
   endtask
 
@@ -451,6 +536,8 @@ module tb_illum;
     rst_n = 1'b1;
 
     load_set(1'b0);
+    directed_lut_poison();
+    load_set(1'b0);
     for (int round = 0; round < 3; round++) begin
       random_job();
       random_tokens(RandomTokens / 4);
@@ -481,6 +568,11 @@ module tb_illum;
     end
     $display("%0d sample tokens checked, %0d saturated channels, %0d corrected events", checked,
              saturated, corrected_events);
+    $display("%0d taken samples read a poisoned entry", lut_poisoned_count);
+    if (lut_poisoned_count == 0) begin
+      $error("no taken sample read a poisoned entry");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

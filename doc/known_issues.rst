@@ -685,16 +685,12 @@ Weaknesses
   writes the record's counts, poisoned flag and final status then. An assertion checks
   that the same kind of exit does not come again within those cycles, which the stage
   handshakes rule out, but this is checked in simulation only.
-* Record flag bit 1 follows the uncorrected counts of the render and warp stages, less
-  stray voxel beats, rather than poisoned data that was used. An error response to a tile
-  read, CRC read-back, image write or base-plane write sets it, as does an error on a
-  brick that no taken sample reads. A LUT load sets it when an erroring beat held entries,
-  whether or not a sample used them.
 * A sample is marked poisoned only from footprint bricks that have arrived when it issues.
   A poisoned brick in the brick row or layer after the sample's cell, or in the previous
-  layer outside that layer's window, does not mark it. The per-sample flag does not reach
-  the record, so images, status and counts are unchanged. The slice-buffer and gradient
-  unit tests report the lanes affected.
+  layer outside that layer's window, does not mark it. Record flag bit 1 is set from the
+  per-sample flag, so a poisoned brick that only such samples read leaves it clear. Images,
+  status and counts are unchanged. The slice-buffer and gradient unit tests report the
+  lanes affected.
 * With ``skip_en`` a bitmap line is read once per strip only while it stays in the
   32-line buffer between its uses. A layer pass whose lines do not fit reads a line again
   for each layer that needs it. With major axis X each line holds one brick row of a few
@@ -1025,10 +1021,10 @@ Weaknesses
   ``top/regress``, ``top/regress_small`` and ``make regress``, and in any test run with
   ``+axi_interleave`` or ``+axi_early_w``. The other tests keep the memory's default of
   whole bursts and write data behind its address.
-* ``top/regress`` does not compare flag bit 1 of an ``ST_ERROR`` record, because the
-  design sets it for error responses that no taken sample meets (see above). Once it has
-  flipped a RAM bit it allows corrected reads in every later job, so it does not check
-  that a job without a flip counts none. A host abort may end any job of its batch, and
+* ``top/regress`` does not compare flag bit 1 of an ``ST_ERROR`` record, because a sample
+  can miss the mark of a poisoned footprint brick (see above). Once it has flipped a RAM
+  bit it allows corrected reads in every later job, so it does not check that a job
+  without a flip counts none. A host abort may end any job of its batch, and
   the jobs of a batch cut by a reset are not checked.
 * ``top/regress`` never produces ``ST_WATCHDOG`` or ``ST_INTEGRITY``, and its error
   responses fall only on voxel and LUT reads.

@@ -1038,7 +1038,8 @@ Errors, ECC and the error log
        ``irq_elog_ovf``, ``elog_axi_vox0``, ``elog_axi_vox1``, ``elog_axi_shared``
    * - Record flag bit 1 from poisoned samples, LUT entries and partial results, not from
        stray beats
-     - ``top/errors``, ``top/skip_errors``, ``top/super_errors``, ``top/stray_exit``
+     - ``top/errors``, ``top/skip_errors``, ``top/super_errors``, ``top/stray_exit``,
+       ``unit/frontend``, ``unit/classify``, ``unit/illum``
      - ``record_poisoned``
 
 Aborts, watchdogs and recovery

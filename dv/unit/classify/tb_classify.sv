@@ -240,7 +240,7 @@ module tb_classify;
     lut_poison = 1'b0;
   endtask
 
-  // Load a set with one entry in 64 stored poisoned, as the DMA stores an erroring beat's
+  // Load a set with about one entry in 64 marked poisoned by the DMA
   task automatic load_set(logic bank);
     $display("loading LUT set %0d", bank);
     for (int index = 0; index < COLOR_LUT_ENTRIES; index++) begin

@@ -198,7 +198,7 @@ module tb_illum;
   // Stimulus
   // ---------------------------------------------------------------------
 
-  // Load a set with one entry in 128 stored poisoned, as the DMA stores an erroring beat's
+  // Load a set with about one entry in 128 marked poisoned by the DMA
   task automatic load_set(logic bank);
     $display("loading reflectance set %0d", bank);
     for (int index = 0; index < REFL_LUT_ENTRIES; index++) begin

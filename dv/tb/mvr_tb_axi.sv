@@ -56,6 +56,9 @@ class mvr_tb_axi_sub;
   bit hold = 0;
   longint unsigned hold_addr;
 
+  // Write responses with ID b_hold_id are kept back; -1 releases them
+  int b_hold_id = -1;
+
   // The next read burst with ID flip_id flips the byte at flip_addr in memory as it is
   // accepted, before any of its data is returned
   bit flip_armed = 0;
@@ -410,7 +413,8 @@ class mvr_tb_axi_sub;
     bit seen[16];
     foreach (seen[i]) seen[i] = 0;
     foreach (write_rsp[i]) begin
-      if (!seen[write_rsp[i].id] && write_rsp[i].ready_at <= cycle && (reorder || i == 0)) begin
+      if (!seen[write_rsp[i].id] && write_rsp[i].ready_at <= cycle && (reorder || i == 0) &&
+          write_rsp[i].id != b_hold_id) begin
         mvr_tb_axi_burst burst = write_rsp[i];
         write_rsp.delete(i);
         return burst;
@@ -523,6 +527,12 @@ class mvr_tb_axi_sub;
       drive(rsp);
     end
   endtask
+
+  // A write burst with this ID has all its beats and is due for its response
+  function bit response_due(int id);
+    foreach (write_rsp[i]) if (write_rsp[i].id == id && write_rsp[i].ready_at <= cycle) return 1;
+    return 0;
+  endfunction
 
   // Forget the logs, so that later checks see only later traffic
   function void clear_logs();

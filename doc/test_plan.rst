@@ -540,6 +540,11 @@ Descriptor ring and record ring
        ``JOBS_DONE`` count and the interrupt bits set for each record
      - Every top-level run, ``unit/frontend``, the proof in ``formal/recq/``
      - ``shr_record_write``, ``record_queue_full``
+   * - ``RING_TAIL`` steps in the cycle of the record's write response, ``JOBS_DONE`` and
+       the interrupt bits in the cycle after it
+     - ``top/record_timing`` (each register read back to back across its step, with the
+       response held back and released in either phase of the reads)
+     - ``shr_record_write``, ``ring_tail_read``, ``jobs_done_read``, ``irq_status_clear``
    * - An error response on a record write is logged, raises ``IRQ_AXI_ERROR`` and the
        tail still advances
      - ``top/record_errors`` (under both abort policies, with the next job rendering),

@@ -47,6 +47,7 @@ package mvr_top_tests_pkg;
         "record_errors": record_errors();
         "ready_stall": ready_stall();
         "regress": regress();
+        "record_timing": record_timing();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "stray_exit", "last_beat_ecc":
           error_cases(name);
@@ -874,5 +875,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_regress.svh"
 `include "mvr_top_tests_drop.svh"
 `include "mvr_top_tests_review.svh"
+`include "mvr_top_tests_spec_gaps.svh"
   endclass
 endpackage

@@ -434,6 +434,12 @@ Ports and APB transfers
      - ``apb_unmapped``, ``apb_unaligned``, ``apb_partial_strobe``,
        ``apb_read_only_write``, ``apb_locked_write``, ``apb_ring_size_zero``,
        ``apb_ring_head_range``
+   * - ``pslverr`` for ``RING_SIZE`` and ``RING_HEAD`` writes with any of bits 31:16 set,
+       with the ring registers unchanged and no descriptor read
+     - ``top/ring_refusals`` (enabled and idle, beside ``RING_SIZE`` 0, ``RING_HEAD`` at
+       and beyond the size and a partial strobe, then a job in the next slot)
+     - ``apb_locked_write``, ``apb_ring_size_zero``, ``apb_ring_head_range``,
+       ``apb_partial_strobe``
    * - ``ELOG_POP`` reads 0 without an error
      - ``unit/regs``, ``top/register_rules``
      - ``apb_elog_pop_read``

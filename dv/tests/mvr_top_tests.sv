@@ -48,6 +48,7 @@ package mvr_top_tests_pkg;
         "ready_stall": ready_stall();
         "regress": regress();
         "record_timing": record_timing();
+        "ring_refusals": ring_refusals();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "stray_exit", "last_beat_ecc":
           error_cases(name);

@@ -1,4 +1,4 @@
-// Record timing
+// Record timing, ring index refusals and warp limits
 
     // Read a register in the cycle after the previous transfer and note the shared port's
     // count at the edge that ends the access phase
@@ -134,4 +134,87 @@
                    names[index], lag[index] - 1, lag[index]));
       end
       smoke();
+    endtask
+
+    // Expect a refused APB write: PSLVERR and read data 0
+    task expect_refused(string label, bit [APB_ADDR_W-1:0] addr, bit [31:0] wdata,
+                        bit [3:0] strb = 4'hF);
+      bit [31:0] rdata;
+      bit slverr;
+      env.host.transfer(1, addr, wdata, strb, rdata, slverr);
+      $display("[%s] %s: pslverr %0b, prdata %08h", env.test_name, label, slverr, rdata);
+      if (!slverr) env.fail("ring_refusals", $sformatf("%s: pslverr expected 1, actual 0", label));
+      if (rdata != 0)
+        env.fail("ring_refusals", $sformatf("%s: prdata expected 0, actual %08h", label, rdata));
+    endtask
+
+    // Read the ring registers and compare them with the values they must keep
+    task expect_ring(string label, int unsigned size);
+      bit [APB_ADDR_W-1:0] registers[3] = '{REG_RING_SIZE, REG_RING_HEAD, REG_RING_TAIL};
+      string names[3] = '{"RING_SIZE", "RING_HEAD", "RING_TAIL"};
+      bit [31:0] expected[3] = '{size, env.head, env.head};
+      foreach (registers[i]) begin
+        bit [31:0] value;
+        env.host.read_ok(registers[i], value);
+        if (value != expected[i])
+          env.fail("ring_refusals", $sformatf("after %s: %s expected %08h, actual %08h", label,
+                                              names[i], expected[i], value));
+      end
+    endtask
+
+    // Writes of RING_HEAD and RING_SIZE that must be refused, each followed by a read of
+    // the ring registers, then a job in the next slot
+    task ring_refusals();
+      bit [31:0] head_values[3];
+      bit [31:0] size_values[4];
+      int descriptor_reads;
+      if (env.loopback) return;
+      smoke();
+      smoke();
+
+      // Use a head that would fetch at once if it were taken
+      head_values = '{32'h0001_0000 | (env.head + 3), 32'h8000_0000 | (env.head + 3),
+                      32'hFFFF_0000 | (env.head + 3)};
+      size_values = '{32'h0001_0000 | env.ring_size, 32'h8000_0010, 32'hFFFF_FFFF, 32'h0001_0000};
+      descriptor_reads = 0;
+      foreach (env.shr.ar_log_id[i]) descriptor_reads += (env.shr.ar_log_id[i] == 0);
+
+      // Refuse head writes while enabled
+      foreach (head_values[i]) begin
+        string label = $sformatf("RING_HEAD %08h, enabled", head_values[i]);
+        expect_refused(label, REG_RING_HEAD, head_values[i]);
+        expect_ring(label, env.ring_size);
+      end
+      expect_refused("RING_HEAD at RING_SIZE", REG_RING_HEAD, env.ring_size);
+      expect_ring("RING_HEAD at RING_SIZE", env.ring_size);
+      expect_refused("RING_HEAD 0000ffff", REG_RING_HEAD, 32'h0000_FFFF);
+      expect_ring("RING_HEAD 0000ffff", env.ring_size);
+      expect_refused("RING_HEAD with pstrb 0011", REG_RING_HEAD, env.head + 3, 4'h3);
+      expect_ring("RING_HEAD with pstrb 0011", env.ring_size);
+      expect_refused("RING_SIZE 00010040, enabled", REG_RING_SIZE, size_values[0]);
+      expect_ring("RING_SIZE 00010040, enabled", env.ring_size);
+
+      // Refuse size and head writes while disabled and idle
+      env.host.write_ok(REG_CTRL, 32'h0);
+      wait_idle();
+      foreach (size_values[i]) begin
+        string label = $sformatf("RING_SIZE %08h, idle", size_values[i]);
+        expect_refused(label, REG_RING_SIZE, size_values[i]);
+        expect_ring(label, env.ring_size);
+      end
+      expect_refused("RING_SIZE 0, idle", REG_RING_SIZE, 32'h0);
+      expect_ring("RING_SIZE 0, idle", env.ring_size);
+      expect_refused("RING_HEAD with bit 16, idle", REG_RING_HEAD, head_values[0]);
+      expect_ring("RING_HEAD with bit 16, idle", env.ring_size);
+
+      // Check that no descriptor was read, then run a job in the next slot
+      env.host.write_ok(REG_CTRL, 32'h1);
+      wait_cycles(100);
+      foreach (env.shr.ar_log_id[i]) descriptor_reads -= (env.shr.ar_log_id[i] == 0);
+      if (descriptor_reads != 0)
+        env.fail("ring_refusals", $sformatf(
+                 "descriptor reads after the refused writes expected 0, actual %0d",
+                 -descriptor_reads));
+      smoke();
+      expect_ring("the last job", env.ring_size);
     endtask

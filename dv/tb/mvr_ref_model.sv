@@ -183,6 +183,7 @@ class mvr_ref_model;
     for (int r = 0; r < 3; r++)
     for (int c = 0; c < 3; c++)
     if (d.m[r][c] >= (1 << 23) || d.m[r][c] < -(1 << 23)) view_fault = 1;
+    if (v.valid && !v.warp_fits) view_fault = 1;
     if (view_fault || !v.valid) note(definite, ST_REJ_VIEW);
 
     // Address window

@@ -21,6 +21,10 @@ class mvr_ref_view;
   longint signed y0;
   int unsigned bw;
   int unsigned bh;
+  mvr_wide_t inv[2][2];
+  mvr_wide_t tx;
+  mvr_wide_t ty;
+  bit warp_fits;
 
   localparam longint signed HALF = 64'sd1 << (POS_FRAC - 1);
 
@@ -40,6 +44,10 @@ class mvr_ref_view;
 
   function void compute(mvr_ref_desc desc);
     mvr_wide_t r[3][3];
+    mvr_wide_t a[2][2];
+    mvr_wide_t mz[2];
+    mvr_wide_t c[2];
+    mvr_wide_t det;
     mvr_wide_t dot;
     mvr_wide_t az;
     mvr_wide_t dp[3];
@@ -91,6 +99,27 @@ class mvr_ref_view;
     bw = p[0] + int'((span + (64'sd1 << POS_FRAC) - 1) >>> POS_FRAC);
     span = (ay_last > ay0) ? ay_last - ay0 : ay0 - ay_last;
     bh = p[1] + int'((span + (64'sd1 << POS_FRAC) - 1) >>> POS_FRAC);
+
+    // Inverse warp, exact and truncated toward zero
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) a[i][j] = mvr_wide_t'(desc.m[i][perm[j]]);
+      mz[i] = mvr_wide_t'(desc.m[i][perm[2]]);
+    end
+    det = a[0][0] * a[1][1] - a[0][1] * a[1][0];
+    inv[0][0] = (a[1][1] <<< 32) / det;
+    inv[0][1] = -(a[0][1] <<< 32) / det;
+    inv[1][0] = -(a[1][0] <<< 32) / det;
+    inv[1][1] = (a[0][0] <<< 32) / det;
+    for (int i = 0; i < 2; i++)
+      c[i] = a[i][0] * x0 + a[i][1] * y0 +
+          ((mz[i] * mvr_wide_t'(z_front) + mvr_wide_t'(desc.m[i][3])) <<< POS_FRAC);
+    tx = -(a[1][1] * c[0] - a[0][1] * c[1]) / (det <<< 12);
+    ty = -(a[0][0] * c[1] - a[1][0] * c[0]) / (det <<< 12);
+
+    // Reject any entry of magnitude 2^31 or more, and a translation of 2^47 or more
+    warp_fits = wabs(tx) < (mvr_wide_t'(1) <<< 47) && wabs(ty) < (mvr_wide_t'(1) <<< 47);
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 2; j++) if (wabs(inv[i][j]) >= (mvr_wide_t'(1) <<< 31)) warp_fits = 0;
   endfunction
 
   function int planes();

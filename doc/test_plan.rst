@@ -616,7 +616,8 @@ Traversal, view setup and sampling
    * - Major axis, permutation, direction, shear, base-plane origin and size, inverse warp
        and its range checks
      - ``unit/traverse``, ``top/views``, ``top/random``, ``top/bright_voxel``,
-       ``dv/model/mvr_shear_check.py``
+       ``dv/model/mvr_shear_check.py``, ``top/warp_limits`` (I00 of either sign and Tx
+       just below and at their limits)
      - ``reject_view``, job covergroup (major, direction, shear signs)
    * - Samples per plane, sample positions at SS 1, 2 and 4
      - ``top/supersample``, ``top/strip_ends``, ``top/random``, ``unit/slicebuf``

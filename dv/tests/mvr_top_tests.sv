@@ -49,6 +49,7 @@ package mvr_top_tests_pkg;
         "regress": regress();
         "record_timing": record_timing();
         "ring_refusals": ring_refusals();
+        "warp_limits": warp_limits();
         "abort_warp", "lut_double", "bright_voxel", "strip_ends", "reset_random", "overlap",
             "broken_bursts", "lost_events", "stage_exits", "stray_exit", "last_beat_ecc":
           error_cases(name);

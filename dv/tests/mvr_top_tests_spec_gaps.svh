@@ -218,3 +218,51 @@
       smoke();
       expect_ring("the last job", env.ring_size);
     endtask
+
+    // Submit a job on one matrix and check that the model's verdict is the intended one
+    task warp_case(string label, int unsigned nz, int signed m[3][4], status_e intended);
+      mvr_ref_desc d;
+      mvr_ref_result r;
+      int unsigned nx = (nz > 8) ? 1 : 6;
+      int unsigned ny = (nz > 8) ? 1 : 5;
+      bit [7:0] lut_set = 1;
+
+      // Give a rejected job a LUT set of its own, so that a read of its LUT image shows
+      if (intended != ST_OK) lut_set = 8'(60 + env.jobs_submitted);
+      d = env.make_job("noise", nx, ny, nz, FMT_U8, MODE_COMPOSITE, 0, m, lut_set, 0, 0);
+      d = on_view(d, m);
+      env.submit(d);
+      r = env.expected[$];
+      $display("[%s] %s: I00 %0d, I01 %0d, I10 %0d, I11 %0d, Tx %0d, Ty %0d", env.test_name,
+               label, r.view.inv[0][0], r.view.inv[0][1], r.view.inv[1][0], r.view.inv[1][1],
+               r.view.tx, r.view.ty);
+      if (r.status != intended)
+        env.fail("warp_limits", $sformatf("%s: model predicts %s, intended %s", label,
+                                          r.status.name(), intended.name()));
+    endtask
+
+    // Inverse warp entries and Tx just below and at their limits. The translation term
+    // alone stays about 2^24 below the limit of Tx, so the Tx cases add a 45-degree shear
+    // over 342 slices, which moves the base-plane origin the rest of the way. The shear
+    // only adds to positive Tx, so the negative limit of Tx cannot be reached.
+    task warp_limits();
+      int signed near_high[3][4] = '{'{2, 1, 0, 0}, '{-1, 4194304, 0, 0}, '{0, 0, 65536, 0}};
+      int signed at_high[3][4] = '{'{2, 0, 0, 0}, '{0, 4194304, 0, 0}, '{0, 0, 65536, 0}};
+      int signed near_low[3][4] = '{'{-2, 1, 0, 0}, '{1, 4194304, 0, 0}, '{0, 0, 65536, 0}};
+      int signed at_low[3][4] = '{'{-2, 0, 0, 0}, '{0, 4194304, 0, 0}, '{0, 0, 65536, 0}};
+      int signed tx_near[3][4] = '{
+          '{3, -8388606, -3, -2147483647}, '{-1, 8388607, 1, -2147483478}, '{0, 0, 65536, 0}};
+      int signed tx_at[3][4] = '{
+          '{3, -8388606, -3, -2147483647 - 1}, '{-1, 8388607, 1, -2147483477}, '{0, 0, 65536, 0}};
+
+      // Check I00 on both sides of zero
+      warp_case("I00 2^31 - 256", 4, near_high, ST_OK);
+      warp_case("I00 2^31", 4, at_high, ST_REJ_VIEW);
+      warp_case("I00 -(2^31 - 256)", 4, near_low, ST_OK);
+      warp_case("I00 -2^31", 4, at_low, ST_REJ_VIEW);
+
+      // Check Tx on a deep sheared volume
+      warp_case("Tx 2^47 - 1", 342, tx_near, ST_OK);
+      warp_case("Tx 2^47", 342, tx_at, ST_REJ_VIEW);
+      run_jobs();
+    endtask

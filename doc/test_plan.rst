@@ -434,6 +434,12 @@ Ports and APB transfers
      - ``apb_unmapped``, ``apb_unaligned``, ``apb_partial_strobe``,
        ``apb_read_only_write``, ``apb_locked_write``, ``apb_ring_size_zero``,
        ``apb_ring_head_range``
+   * - ``pslverr`` for ``RING_SIZE`` and ``RING_HEAD`` writes with any of bits 31:16 set,
+       with the ring registers unchanged and no descriptor read
+     - ``top/ring_refusals`` (enabled and idle, beside ``RING_SIZE`` 0, ``RING_HEAD`` at
+       and beyond the size and a partial strobe, then a job in the next slot)
+     - ``apb_locked_write``, ``apb_ring_size_zero``, ``apb_ring_head_range``,
+       ``apb_partial_strobe``
    * - ``ELOG_POP`` reads 0 without an error
      - ``unit/regs``, ``top/register_rules``
      - ``apb_elog_pop_read``
@@ -540,6 +546,11 @@ Descriptor ring and record ring
        ``JOBS_DONE`` count and the interrupt bits set for each record
      - Every top-level run, ``unit/frontend``, the proof in ``formal/recq/``
      - ``shr_record_write``, ``record_queue_full``
+   * - ``RING_TAIL`` steps in the cycle of the record's write response, ``JOBS_DONE`` and
+       the interrupt bits in the cycle after it
+     - ``top/record_timing`` (each register read back to back across its step, with the
+       response held back and released in either phase of the reads)
+     - ``shr_record_write``, ``ring_tail_read``, ``jobs_done_read``, ``irq_status_clear``
    * - An error response on a record write is logged, raises ``IRQ_AXI_ERROR`` and the
        tail still advances
      - ``top/record_errors`` (under both abort policies, with the next job rendering),
@@ -606,7 +617,8 @@ Traversal, view setup and sampling
    * - Major axis, permutation, direction, shear, base-plane origin and size, inverse warp
        and its range checks
      - ``unit/traverse``, ``top/views``, ``top/random``, ``top/bright_voxel``,
-       ``dv/model/mvr_shear_check.py``
+       ``dv/model/mvr_shear_check.py``, ``top/warp_limits`` (I00 of either sign and Tx
+       just below and at their limits)
      - ``reject_view``, job covergroup (major, direction, shear signs)
    * - Samples per plane, sample positions at SS 1, 2 and 4
      - ``top/supersample``, ``top/strip_ends``, ``top/random``, ``unit/slicebuf``

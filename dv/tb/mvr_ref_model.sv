@@ -15,6 +15,7 @@ class mvr_ref_result;
   int unsigned bw;
   int unsigned bh;
   bit [63:0] pixel[];
+  mvr_ref_warp warp;
   // The checks before the view setup passed, so a fit or range rejection gives BW and BH
   bit after_setup;
 
@@ -185,6 +186,11 @@ class mvr_ref_model;
     if (d.m[r][c] >= (1 << 23) || d.m[r][c] < -(1 << 23)) view_fault = 1;
     if (view_fault || !v.valid) note(definite, ST_REJ_VIEW);
 
+    // Inverse warp in its format
+    r.warp = new();
+    r.warp.setup(d, v);
+    if (v.valid && !view_fault && !r.warp.fits) note(definite, ST_REJ_VIEW);
+
     // Address window
     if (!in_range(d.vol_base, d.volume_bytes(), win_base, win_limit)) note(definite, ST_REJ_RANGE);
     if (!in_range(d.map_base, d.bitmap_region_bytes(), win_base, win_limit)) begin
@@ -270,6 +276,11 @@ class mvr_ref_model;
     r.crc = render.crc();
     r.poison_used = render.poison_used;
     r.poisoned_bricks = render.poisoned_bricks;
+    if (r.warp == null) begin
+      r.warp = new();
+      r.warp.setup(r.desc, r.view);
+    end
+    r.warp.run(r.pixel, r.bw, r.bh, r.desc.img_width, r.desc.img_height);
     r.status = (render.poisoned_bricks != 0 || luts.current().poisoned) ? ST_ERROR : ST_OK;
     r.allowed.delete();
     r.allowed.push_back(r.status);

@@ -13,6 +13,7 @@ package mvr_tb_pkg;
   `include "mvr_ref_crc.sv"
   `include "mvr_ref_desc.sv"
   `include "mvr_ref_view.sv"
+  `include "mvr_ref_warp.sv"
   `include "mvr_ref_lut.sv"
   `include "mvr_ref_render.sv"
   `include "mvr_ref_model.sv"

@@ -262,6 +262,9 @@ class mvr_tb_env;
       for (int v = 0; v < r.bh; v++)
       for (int u = 0; u < r.bw; u++)
       mem.wr(r.desc.bp_base + v * r.desc.bp_pitch + 8 * u, r.pixel[v*r.bw+u], 8);
+      for (int j = 0; j < int'(r.warp.height); j++)
+      for (int i = 0; i < int'(r.warp.width); i++)
+      mem.wr(r.desc.img_base + j * r.desc.img_pitch + 4 * i, r.warp.pixel[j*r.warp.width+i], 4);
     end
     for (int i = 0; i < REC_BYTES; i++) mem.wr8(rec_base + REC_BYTES * r.slot + i, rec[8*i+:8]);
   endfunction
@@ -413,6 +416,8 @@ class mvr_tb_env;
     if (rec.crc != r.crc)
       fail(job, $sformatf("record crc expected %08h, actual %08h", r.crc, rec.crc));
 
+    check_image(r, rec, job);
+
     // Base plane, first wrong pixel
     for (int v = 0; v < r.bh; v++)
     for (int u = 0; u < r.bw; u++) begin
@@ -430,6 +435,76 @@ class mvr_tb_env;
     $display("[%s] job %04h checked: %s, %0dx%0d pixels, crc %08h, %0d cycles, corrected %0d",
              test_name, r.desc.job_id, rec.status.name(), r.bw, r.bh, rec.crc, rec.cycles,
              rec.corrected);
+  endfunction
+
+  // Why a job's image is left open, or "" when the model defines it
+  function string image_skip_reason(mvr_ref_result r, record_t rec);
+    longint unsigned image_bytes = r.desc.img_pitch * r.desc.img_height;
+    if (rec.status == ST_ERROR) return "an error in the job leaves it undefined";
+    if (rec.status == ST_INTEGRITY) return "its base plane was changed in memory";
+    if (rec.status != ST_OK) return $sformatf("status %02h", rec.status);
+    if (r.warp == null || r.warp.pixel.size() == 0) return "the model has no image";
+
+    // Later jobs that write over this image
+    foreach (expected[k]) begin
+      mvr_ref_desc later = expected[k].desc;
+      if (is_rejection(expected[k].status)) continue;
+      if (model.overlaps(r.desc.img_base, image_bytes, later.bp_base, later.bp_size) ||
+          model.overlaps(r.desc.img_base, image_bytes, later.img_base,
+                         later.img_pitch * later.img_height))
+        return $sformatf("job %04h writes over it", later.job_id);
+    end
+    return "";
+  endfunction
+
+  static function string rgba_text(bit [31:0] pixel);
+    return $sformatf("%02h %02h %02h %02h", pixel[7:0], pixel[15:8], pixel[23:16], pixel[31:24]);
+  endfunction
+
+  // Image, first wrong pixel and the count of wrong ones
+  function void check_image(mvr_ref_result r, record_t rec, string job);
+    mvr_ref_warp warp = r.warp;
+    string reason = image_skip_reason(r, rec);
+    int unsigned wrong = 0;
+    int unsigned lit = 0;
+    int first_x, first_y;
+    bit [31:0] first_expected, first_actual;
+
+    if (reason != "") begin
+      $display("[%s] job %04h image not checked: %s", test_name, r.desc.job_id, reason);
+      return;
+    end
+
+    for (int j = 0; j < int'(warp.height); j++)
+    for (int i = 0; i < int'(warp.width); i++) begin
+      bit [31:0] actual = 32'(mem.rd(r.desc.img_base + j * r.desc.img_pitch + 4 * i, 4));
+      if (warp.pixel[j*warp.width+i] != 0) lit++;
+      if (actual != warp.pixel[j*warp.width+i]) begin
+        if (wrong == 0) begin
+          first_x = i;
+          first_y = j;
+          first_expected = warp.pixel[j*warp.width+i];
+          first_actual = actual;
+        end
+        wrong++;
+      end
+    end
+
+    if (wrong != 0)
+      fail(job, $sformatf(
+           "image pixel (x %0d, y %0d) expected RGBA %s, actual %s, %0d of %0d pixels wrong",
+           first_x,
+           first_y,
+           rgba_text(first_expected),
+           rgba_text(first_actual),
+           wrong,
+           warp.width * warp.height
+           ));
+    else
+      $display(
+          "[%s] job %04h image checked: %0dx%0d pixels, %0d not zero, inverse %0d %0d %0d %0d, offset %0d %0d",
+          test_name, r.desc.job_id, warp.width, warp.height, lit, warp.i00, warp.i01, warp.i10,
+          warp.i11, warp.tx, warp.ty);
   endfunction
 
   // Reset the design and the memory system together, then set the registers up again.
@@ -551,6 +626,7 @@ class mvr_tb_env;
     vol.write(mem, d.vol_base, seed + nx);
     vol.write_bitmap(mem, d.map_base, 16'h2000);
     if (fill_base_plane) mem.fill_junk(d.bp_base, d.bp_size, seed + 5);
+    mem.fill_junk(d.img_base, d.img_pitch * d.img_height, seed + 6);
     return d;
   endfunction
 

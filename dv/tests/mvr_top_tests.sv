@@ -87,6 +87,7 @@ package mvr_top_tests_pkg;
       d.img_pitch = (4 * d.img_width + 15) / 16 * 16;
       d.img_base = env.mem.alloc(d.img_pitch * d.img_height, 16);
       env.mem.fill_junk(d.bp_base, d.bp_size, env.seed + d.job_id);
+      env.mem.fill_junk(d.img_base, d.img_pitch * d.img_height, env.seed + d.job_id + 1);
       return d;
     endfunction
 

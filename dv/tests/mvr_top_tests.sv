@@ -36,6 +36,7 @@ package mvr_top_tests_pkg;
         "reset_start": reset_start();
         "data_change": data_change();
         "common": common();
+        "image": image_views();
         "accuracy": accuracy();
         "bp_write_errors": bp_write_errors();
         "register_rules": register_rules();
@@ -875,5 +876,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_regress.svh"
 `include "mvr_top_tests_drop.svh"
 `include "mvr_top_tests_review.svh"
+`include "mvr_top_tests_image.svh"
   endclass
 endpackage

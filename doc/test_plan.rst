@@ -916,8 +916,15 @@ Warp, CRC and integrity
      - Cover points
    * - Bilinear warp with 8-bit weights, zero outside the base plane, each pixel written
        once, bytes beyond the row untouched
-     - ``unit/warp``, every top-level job's image against the model, ``top/bright_voxel``
+     - ``unit/warp``, ``top/bright_voxel``
      - ``shr_tile_read``, ``shr_image_write``, ``shr_w_partial_strobe``
+   * - Image of every ``ST_OK`` job equal to the model's warp of its base plane, with the
+       inverse warp (I00 .. I11, Tx, Ty) from the view setup. Jobs that end in
+       ``ST_ERROR`` or ``ST_INTEGRITY``, and images that a later job writes over, are
+       skipped with the reason in the log.
+     - Every top-level run, ``top/image`` (whole base planes inside their images, zoomed,
+       mirrored and from the back)
+     - ``shr_image_write``
    * - Frame CRC-32 from the read-back in raster order
      - ``unit/crc32``, ``unit/warp``, every top-level job
      - ``shr_crc_read``

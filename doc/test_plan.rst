@@ -919,9 +919,10 @@ Warp, CRC and integrity
      - ``unit/warp``, ``top/bright_voxel``
      - ``shr_tile_read``, ``shr_image_write``, ``shr_w_partial_strobe``
    * - Image of every ``ST_OK`` job equal to the model's warp of its base plane, with the
-       inverse warp (I00 .. I11, Tx, Ty) from the view setup. Jobs that end in
-       ``ST_ERROR`` or ``ST_INTEGRITY``, and images that a later job writes over, are
-       skipped with the reason in the log.
+       inverse warp (I00 .. I11, Tx, Ty) from the view setup, and the bytes beyond
+       4 * width in each row unchanged. Jobs that end in ``ST_ERROR`` or
+       ``ST_INTEGRITY``, and images that a later job writes over, are skipped with the
+       reason in the log.
      - Every top-level run, ``top/image`` (whole base planes inside their images, zoomed,
        mirrored and from the back)
      - ``shr_image_write``

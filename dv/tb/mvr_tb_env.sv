@@ -33,6 +33,9 @@ class mvr_tb_env;
   mvr_ref_result expected[$];
   longint unsigned lut_base_of[int];
 
+  // Bytes after each image row, by job ID, as they were before the job
+  byte unsigned image_gap[int][$];
+
   // Records of the last checked jobs, for tests that look at counts and flags
   record_t last_record;
   record_t records[$];
@@ -166,6 +169,7 @@ class mvr_tb_env;
     desc.write_to(mem, slot_addr);
     mem.fill_junk(rec_base + REC_BYTES * head, REC_BYTES, head + 99);
     r = model.run_job(mem, slot_addr, head);
+    keep_image_gap(r);
     expected.push_back(r);
     // Tiled jobs are checked per subvolume strip, in the tiles the check stage chooses
     if (!is_rejection(r.status) && r.view.valid) begin
@@ -437,6 +441,27 @@ class mvr_tb_env;
              rec.corrected);
   endfunction
 
+  // Keep the bytes beyond 4 * width of every image row. A job whose image an earlier
+  // unchecked job can write keeps none, because those bytes may change before it runs.
+  function void keep_image_gap(mvr_ref_result r);
+    mvr_ref_desc d = r.desc;
+    longint unsigned image_bytes = d.img_pitch * d.img_height;
+    byte unsigned gap[$];
+    if (is_rejection(r.status)) return;
+    foreach (expected[k]) begin
+      mvr_ref_desc earlier = expected[k].desc;
+      if (is_rejection(expected[k].status)) continue;
+      if (model.overlaps(d.img_base, image_bytes, earlier.bp_base, earlier.bp_size) ||
+          model.overlaps(d.img_base, image_bytes, earlier.img_base,
+                         earlier.img_pitch * earlier.img_height))
+        return;
+    end
+    for (longint unsigned row = 0; row < d.img_height; row++)
+    for (longint unsigned column = 4 * d.img_width; column < d.img_pitch; column++)
+    gap.push_back(mem.rd8(d.img_base + row * d.img_pitch + column));
+    image_gap[d.job_id] = gap;
+  endfunction
+
   // Why a job's image is left open, or "" when the model defines it
   function string image_skip_reason(mvr_ref_result r, record_t rec);
     longint unsigned image_bytes = r.desc.img_pitch * r.desc.img_height;
@@ -472,6 +497,7 @@ class mvr_tb_env;
 
     if (reason != "") begin
       $display("[%s] job %04h image not checked: %s", test_name, r.desc.job_id, reason);
+      image_gap.delete(r.desc.job_id);
       return;
     end
 
@@ -488,6 +514,28 @@ class mvr_tb_env;
         end
         wrong++;
       end
+    end
+
+    // Bytes beyond the row, which the job must not write
+    if (image_gap.exists(r.desc.job_id)) begin
+      int unsigned index = 0;
+      int unsigned changed = 0;
+      string first_change;
+      for (longint unsigned row = 0; row < r.desc.img_height; row++)
+      for (longint unsigned column = 4 * r.desc.img_width; column < r.desc.img_pitch; column++) begin
+        byte unsigned actual = mem.rd8(r.desc.img_base + row * r.desc.img_pitch + column);
+        if (actual != image_gap[r.desc.job_id][index]) begin
+          if (changed == 0)
+            first_change = $sformatf(
+                "image row %0d byte %0d beyond the row written, expected %02h, actual %02h",
+                row, column, image_gap[r.desc.job_id][index], actual);
+          changed++;
+        end
+        index++;
+      end
+      if (changed != 0)
+        fail(job, $sformatf("%s, %0d of %0d bytes changed", first_change, changed, index));
+      image_gap.delete(r.desc.job_id);
     end
 
     if (wrong != 0)

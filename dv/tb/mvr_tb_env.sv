@@ -451,8 +451,8 @@ class mvr_tb_env;
     foreach (expected[k]) begin
       mvr_ref_desc earlier = expected[k].desc;
       if (is_rejection(expected[k].status)) continue;
-      if (model.overlaps(d.img_base, image_bytes, earlier.bp_base, earlier.bp_size) ||
-          model.overlaps(d.img_base, image_bytes, earlier.img_base,
+      if (mvr_ref_model::overlaps(d.img_base, image_bytes, earlier.bp_base, earlier.bp_size) ||
+          mvr_ref_model::overlaps(d.img_base, image_bytes, earlier.img_base,
                          earlier.img_pitch * earlier.img_height))
         return;
     end
@@ -474,8 +474,8 @@ class mvr_tb_env;
     foreach (expected[k]) begin
       mvr_ref_desc later = expected[k].desc;
       if (is_rejection(expected[k].status)) continue;
-      if (model.overlaps(r.desc.img_base, image_bytes, later.bp_base, later.bp_size) ||
-          model.overlaps(r.desc.img_base, image_bytes, later.img_base,
+      if (mvr_ref_model::overlaps(r.desc.img_base, image_bytes, later.bp_base, later.bp_size) ||
+          mvr_ref_model::overlaps(r.desc.img_base, image_bytes, later.img_base,
                          later.img_pitch * later.img_height))
         return $sformatf("job %04h writes over it", later.job_id);
     end

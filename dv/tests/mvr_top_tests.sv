@@ -36,6 +36,7 @@ package mvr_top_tests_pkg;
         "reset_start": reset_start();
         "data_change": data_change();
         "common": common();
+        "image": image_views();
         "accuracy": accuracy();
         "bp_write_errors": bp_write_errors();
         "register_rules": register_rules();
@@ -90,6 +91,7 @@ package mvr_top_tests_pkg;
       d.img_pitch = (4 * d.img_width + 15) / 16 * 16;
       d.img_base = env.mem.alloc(d.img_pitch * d.img_height, 16);
       env.mem.fill_junk(d.bp_base, d.bp_size, env.seed + d.job_id);
+      env.mem.fill_junk(d.img_base, d.img_pitch * d.img_height, env.seed + d.job_id + 1);
       return d;
     endfunction
 
@@ -878,5 +880,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_drop.svh"
 `include "mvr_top_tests_review.svh"
 `include "mvr_top_tests_spec_gaps.svh"
+`include "mvr_top_tests_image.svh"
   endclass
 endpackage

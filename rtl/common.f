@@ -2,6 +2,7 @@ rtl/mvr_pkg.sv
 rtl/mvr_fifo.sv
 rtl/mvr_skid.sv
 rtl/mvr_rr_arb.sv
+rtl/mvr_rsp_timer.sv
 rtl/mvr_mul.sv
 rtl/mvr_mul_parts.sv
 rtl/mvr_div.sv

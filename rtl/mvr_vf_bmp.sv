@@ -35,8 +35,6 @@ module mvr_vf_bmp #(
     input  logic                         r_err_i,
     input  logic                         r_last_i,
     // Status and events
-    input  logic               [   31:0] rsp_timeout_i,
-    output logic                         timeout_o,
     output logic               [    1:0] axi_errors_o,
     output logic               [   31:0] axi_err_index_o,
     output mvr_pkg::ecc_event_t          ecc_o,
@@ -110,8 +108,6 @@ module mvr_vf_bmp #(
   axi_addr_t                 ar_addr_q;
   axi_id_t                   ar_id_q;
   logic      [   LineW-1:0]  ar_line_q;
-  logic      [        31:0]  timer_q;
-  logic                      timeout_q;
   logic      [         1:0]  axi_errors_q;
   logic      [        31:0]  axi_err_index_q;
   logic      [         1:0]  err_events_q;
@@ -641,22 +637,6 @@ module mvr_vf_bmp #(
   assign ecc_o = ecc_q;
 
   assign id_busy_o = busy_q;
-
-  // Time the oldest line read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timer_q   <= '0;
-      timeout_q <= 1'b0;
-    end else begin
-      if (line_pending_q == '0 || r_take) timer_q <= '0;
-      else if (timer_q != '1) timer_q <= timer_q + 1'b1;
-      if (line_pending_q != '0 && rsp_timeout_i != '0 && timer_q >= rsp_timeout_i) begin
-        timeout_q <= 1'b1;
-      end
-    end
-  end
-
-  assign timeout_o = timeout_q;
 
   // Report an erroring line with its address
   // An erroring beat without RLAST has two events, the beat's and the burst's. The line

@@ -50,8 +50,6 @@ module mvr_vf_rob #(
     output logic                                  out_poison_o,
     output logic                [      TAG_W-1:0] out_tag_o,
     // Status and events
-    input  logic                [           31:0] rsp_timeout_i,
-    output logic                                  timeout_o,
     output logic                                  axi_err_o,
     output logic                [           31:0] axi_err_index_o,
     output logic                                  axi_stray_o,
@@ -144,9 +142,6 @@ module mvr_vf_rob #(
   beat_t                        fifo_in;
   beat_t                        fifo_out;
   logic       [    QueuedW-1:0] fifo_count;
-  logic                         head_waiting;
-  logic       [           31:0] timer_q;
-  logic                         timeout_q;
   logic                         axi_err_q;
   logic       [           31:0] axi_err_index_q;
   logic                         err_held_q;
@@ -373,24 +368,6 @@ module mvr_vf_rob #(
   assign out_last_o   = fifo_out.last;
   assign out_poison_o = fifo_out.poison;
   assign out_tag_o    = fifo_out.tag;
-
-  // Time the head burst
-  // A burst that never returns eventually blocks the head, so one timer per
-  // port covers every outstanding burst. During an abort any beat restarts it.
-  assign head_waiting = flush_i ? outstanding_q != '0 : count_q != '0 && !filled_q[rd_ptr_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timer_q   <= '0;
-      timeout_q <= 1'b0;
-    end else begin
-      if (!head_waiting || (flush_i && r_take)) timer_q <= '0;
-      else if (timer_q != '1) timer_q <= timer_q + 1'b1;
-      if (head_waiting && rsp_timeout_i != '0 && timer_q >= rsp_timeout_i) timeout_q <= 1'b1;
-    end
-  end
-
-  assign timeout_o = timeout_q;
 
   // Report erroring beats, bursts of the wrong length and beats of IDs not in flight
   // An erroring beat that also ends or overruns its burst has two events. The burst's

@@ -133,7 +133,6 @@ module mvr_vfetch #(
   logic [Ids-1:0] map_busy;
   logic map_r_valid;
   logic map_r_own;
-  logic map_timeout;
   logic [1:0] map_axi_errors;
   logic [31:0] map_axi_err_index;
   logic map_idle;
@@ -160,7 +159,6 @@ module mvr_vfetch #(
   logic [Ports-1:0] beat_last;
   logic [Ports-1:0] beat_poison;
   logic [Ports-1:0][TagW-1:0] beat_tag;
-  logic [Ports-1:0] rob_timeout;
   logic [Ports-1:0] rob_axi_err;
   logic [Ports-1:0][31:0] rob_axi_err_index;
   logic [Ports-1:0][OutstandingW-1:0] rob_outstanding;
@@ -195,8 +193,6 @@ module mvr_vfetch #(
   logic out_valid_q;
   fetch_brick_t out_q;
   logic abort_done_q;
-  logic fatal_q0;
-  logic fatal_q1;
   logic drained;
   logic unused_fields;
 
@@ -337,8 +333,6 @@ module mvr_vfetch #(
       .r_data_i       (vox0_rsp_i.r.data),
       .r_err_i        (vox0_rsp_i.r.resp[1]),
       .r_last_i       (vox0_rsp_i.r.last),
-      .rsp_timeout_i  (rsp_timeout_i),
-      .timeout_o      (map_timeout),
       .axi_errors_o   (map_axi_errors),
       .axi_err_index_o(map_axi_err_index),
       .ecc_o          (map_ecc_o),
@@ -409,8 +403,6 @@ module mvr_vfetch #(
         .out_last_o     (beat_last[port]),
         .out_poison_o   (beat_poison[port]),
         .out_tag_o      (beat_tag[port]),
-        .rsp_timeout_i  (rsp_timeout_i),
-        .timeout_o      (rob_timeout[port]),
         .axi_err_o      (rob_axi_err[port]),
         .axi_err_index_o(rob_axi_err_index[port]),
         .axi_stray_o    (axi_stray_o[port]),
@@ -554,6 +546,40 @@ module mvr_vfetch #(
     vox1_req_o.b_ready = run_q;
   end
 
+  // Time each port from its last handshake
+  // Leave out the ID of an address that still waits, because a burst is outstanding only
+  // from its handshake. The port's own valid covers the wait.
+  logic [Ports-1:0][Ids-1:0] issued_ids;
+  logic [Ports-1:0] port_busy;
+  logic [Ports-1:0] port_handshake;
+
+  always_comb begin
+    issued_ids[0] = map_busy | rob_busy[0];
+    issued_ids[1] = rob_busy[1];
+    if (map_ar_valid) issued_ids[0][map_ar_id] = 1'b0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (rob_ar_valid[port]) issued_ids[port][rob_ar_id[port]] = 1'b0;
+    end
+  end
+
+  assign port_busy[0] = vox0_req_o.ar_valid || issued_ids[0] != '0;
+  assign port_busy[1] = vox1_req_o.ar_valid || issued_ids[1] != '0;
+  assign port_handshake[0] = (vox0_req_o.ar_valid && vox0_rsp_i.ar_ready) ||
+      (vox0_req_o.r_ready && vox0_rsp_i.r_valid);
+  assign port_handshake[1] = (vox1_req_o.ar_valid && vox1_rsp_i.ar_ready) ||
+      (vox1_req_o.r_ready && vox1_rsp_i.r_valid);
+
+  for (genvar port = 0; port < Ports; port++) begin : g_timer
+    mvr_rsp_timer u_timer (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .handshake_i  (port_handshake[port]),
+        .busy_i       (port_busy[port]),
+        .rsp_timeout_i(rsp_timeout_i),
+        .timeout_o    (fatal_o[port])
+    );
+  end
+
   // Report erroring beats to the RAS
   always_comb begin
     axi_err_o[0] = '0;
@@ -567,7 +593,7 @@ module mvr_vfetch #(
   end
 
   // Tags and block flags are for checks only
-  assign unused_fields = ^{beat_tag, map_req.map_bit, map_req.first, rob_busy[1], rob_next_id[1],
+  assign unused_fields = ^{beat_tag, map_req.map_bit, map_req.first, rob_next_id[1],
                           skip_count, map_req.stride_y, map_req.stride_z, map_req.near_valid,
                           map_req.fresh};
 
@@ -580,8 +606,6 @@ module mvr_vfetch #(
       run_q        <= 1'b0;
       state_q      <= StRun;
       abort_done_q <= 1'b0;
-      fatal_q0     <= 1'b0;
-      fatal_q1     <= 1'b0;
     end else begin
       run_q        <= 1'b1;
       abort_done_q <= 1'b0;
@@ -591,13 +615,10 @@ module mvr_vfetch #(
         state_q      <= StRun;
         abort_done_q <= 1'b1;
       end
-      if (rob_timeout[0] || map_timeout) fatal_q0 <= 1'b1;
-      if (rob_timeout[1]) fatal_q1 <= 1'b1;
     end
   end
 
   assign abort_done_o = abort_done_q;
-  assign fatal_o = {fatal_q1, fatal_q0};
   assign idle_o = state_q == StRun && drained && !out_valid_q && !cmd_valid_i;
 
 `ifndef SYNTHESIS

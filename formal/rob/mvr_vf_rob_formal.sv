@@ -117,7 +117,6 @@ module mvr_vf_rob_formal #(
       .out_last_o   (out_last),
       .out_poison_o (out_poison),
       .out_tag_o    (out_tag),
-      .rsp_timeout_i(32'd0),
       .axi_err_o    (axi_err),
       .outstanding_o(outstanding),
       .count_o      (count),

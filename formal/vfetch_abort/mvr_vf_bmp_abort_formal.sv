@@ -79,7 +79,6 @@ module mvr_vf_bmp_abort_formal #(
       .r_data_i     ('0),
       .r_err_i      (r_err_i),
       .r_last_i     (r_last_i),
-      .rsp_timeout_i(32'd0),
       .idle_o       (idle)
   );
 

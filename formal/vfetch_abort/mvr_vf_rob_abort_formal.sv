@@ -86,7 +86,6 @@ module mvr_vf_rob_abort_formal #(
       .out_last_o   (),
       .out_poison_o (),
       .out_tag_o    (),
-      .rsp_timeout_i(32'd0),
       .outstanding_o(),
       .count_o      (),
       .idle_o       (idle)

@@ -61,9 +61,9 @@ rob_slow: read_slang -DSYNTHESIS -G LATENCY=168 -G BOUND=176 mvr_pkg.sv mvr_fifo
 unit: prep -top mvr_vf_rob_abort_formal
 bmp: read_slang -DSYNTHESIS --no-implicit-memories -G LINES=4 -G QUEUE_DEPTH=4 mvr_pkg.sv mvr_fifo.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_bmp_abort_formal.sv --top mvr_vf_bmp_abort_formal
 bmp: prep -top mvr_vf_bmp_abort_formal
-fetch_slow: read_slang -DSYNTHESIS -G UNIT_BOUND=176 -G BOUND=177 mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
-fetch: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
-cover: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
+fetch_slow: read_slang -DSYNTHESIS -G UNIT_BOUND=176 -G BOUND=177 mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_rsp_timer.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
+fetch: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_rsp_timer.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
+cover: read_slang -DSYNTHESIS mvr_pkg.sv mvr_fifo.sv mvr_mul.sv ram_dp_control.sv mvr_vf_opq.sv mvr_vf_addr.sv mvr_secded_enc.sv mvr_vf_bmp.sv mvr_vf_rob.sv mvr_vf_pack.sv mvr_rsp_timer.sv mvr_vfetch.sv mvr_vfetch_abort_formal.sv --top mvr_vfetch_abort_formal
 top: prep -top mvr_vfetch_abort_formal
 top: flatten
 top: cutpoint w:dut.map_empty w:dut.addr_req w:dut.u_bmp.head_bit w:dut.u_bmp.head_uncorr w:dut.u_bmp.head_corr w:dut.u_bmp.head_syndrome
@@ -84,6 +84,7 @@ ram_dp_control.sv
 ../../rtl/mvr_vf_bmp.sv
 ../../rtl/mvr_vf_rob.sv
 ../../rtl/mvr_vf_pack.sv
+../../rtl/mvr_rsp_timer.sv
 ../../rtl/mvr_vfetch.sv
 abort_checks.svh
 mvr_vf_rob_abort_formal.sv

@@ -51,7 +51,6 @@ module tb_rob;
   logic out_last;
   logic out_poison;
   logic [TagW-1:0] out_tag;
-  logic timeout;
   logic axi_err;
   logic [31:0] axi_err_index;
   logic axi_stray;
@@ -89,8 +88,6 @@ module tb_rob;
       .out_last_o     (out_last),
       .out_poison_o   (out_poison),
       .out_tag_o      (out_tag),
-      .rsp_timeout_i  (32'd0),
-      .timeout_o      (timeout),
       .axi_err_o      (axi_err),
       .axi_err_index_o(axi_err_index),
       .axi_stray_o    (axi_stray),

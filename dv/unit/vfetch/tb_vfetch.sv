@@ -149,6 +149,55 @@ module tb_vfetch;
 
   always @(posedge clk) cycle++;
 
+  // Response timeout model, per port
+  // The count restarts at any AR or R handshake and runs while an address waits or a burst
+  // whose address was accepted has not ended. A beat on an ID not in flight ends no burst.
+  bit            flight_ids        [2][axi_id_t];
+  longint        idle_run          [2];
+  longint        last_handshake    [2];
+  longint        fatal_rise        [2];
+  logic          fatal_expected    [2];
+
+  task automatic model_timeout(int port, axi_req_t req, axi_rsp_t rsp);
+    bit ar_fire;
+    bit r_fire;
+    ar_fire = req.ar_valid && rsp.ar_ready;
+    r_fire  = req.r_ready && rsp.r_valid;
+    if (fatal[port] !== fatal_expected[port]) begin
+      $error("port %0d: fatal %b, expected %b (limit %0d, last handshake in cycle %0d, now %0d)",
+             port, fatal[port], fatal_expected[port], rsp_timeout, last_handshake[port], cycle);
+      failures++;
+      fatal_expected[port] = fatal[port];
+    end
+    if (fatal[port] === 1'b1 && fatal_rise[port] < 0) fatal_rise[port] = cycle;
+    if (ar_fire || r_fire) begin
+      idle_run[port] = 0;
+      last_handshake[port] = cycle;
+    end else if (req.ar_valid || flight_ids[port].size() != 0) begin
+      idle_run[port]++;
+    end else begin
+      idle_run[port] = 0;
+    end
+    if (r_fire && rsp.r.last) flight_ids[port].delete(rsp.r.id);
+    if (ar_fire) flight_ids[port][req.ar.id] = 1'b1;
+    if (rsp_timeout != 0 && idle_run[port] >= longint'(rsp_timeout)) fatal_expected[port] = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < 2; port++) begin
+        flight_ids[port].delete();
+        idle_run[port] = 0;
+        last_handshake[port] = 0;
+        fatal_rise[port] = -1;
+        fatal_expected[port] = 1'b0;
+      end
+    end else begin
+      model_timeout(0, vox0_req, vox0_rsp);
+      model_timeout(1, vox1_req, vox1_rsp);
+    end
+  end
+
   // Watchdog
   initial begin
     repeat (Watchdog) @(posedge clk);
@@ -1256,20 +1305,41 @@ module tb_vfetch;
       failures++;
     end
 
-    // A burst that never returns sets the fatal output
-    rsp_timeout = 32'd300;
+    // A memory that takes every address at once and answers one beat every 60 cycles, bitmap
+    // lines among them, never times out at a limit of 150
+    rsp_timeout = 32'd150;
+    beat_gap = 60;
+    u_mem0.max_seen = 0;
+    u_mem1.max_seen = 0;
+    plan_job(FMT_U8, AXIS_X, 16, 16, 12, 1'b1, 0, 100);
+    finish_job("slow memory");
+    $display("[%0t] slow memory: up to %0d and %0d bursts outstanding, fatal %b", $time,
+             u_mem0.max_seen, u_mem1.max_seen, fatal);
+    if (fatal != 2'b00) begin
+      $error("slow memory: fatal %b, expected no timeout", fatal);
+      failures++;
+    end
+    beat_gap = 0;
+
+    // Port 0's read data held back and a port 1 burst that never returns set both fatal bits,
+    // each at the limit counted from its own port's last handshake
+    rsp_timeout = 32'd120;
+    hold_data[0] = 1'b1;
     plan_job(FMT_U16, AXIS_Z, 16, 16, 8, 1'b0, 0, 100);
     dropped_addr = fetch_queue[1][2].addr;
     begin
       longint start;
       start = cycle;
-      while (fatal != 2'b10 && cycle - start < 5000) @(posedge clk);
-      if (fatal != 2'b10) begin
-        $error("timeout not raised on port 1 (fatal %b)", fatal);
+      while (fatal != 2'b11 && cycle - start < 5000) @(posedge clk);
+      repeat (2) @(posedge clk);
+      if (fatal != 2'b11) begin
+        $error("timeouts not raised on both ports (fatal %b)", fatal);
         failures++;
       end else begin
-        $display("[%0t] port 1 timeout raised %0d cycles after the job started", $time,
-                 cycle - start);
+        for (int port = 0; port < 2; port++) begin
+          $display("[%0t] port %0d timeout raised in cycle %0d, %0d cycles after its last handshake",
+                   $time, port, fatal_rise[port], fatal_rise[port] - last_handshake[port]);
+        end
       end
     end
 

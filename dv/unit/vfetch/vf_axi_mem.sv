@@ -29,6 +29,7 @@ module vf_axi_mem #(
   longint cycle;
   int ar_count;
   int max_seen;
+  longint last_beat;
 
   function automatic int outstanding();
     return bursts.size();
@@ -57,7 +58,7 @@ module vf_axi_mem #(
       if (bursts[i].ready_at <= cycle && !bursts[i].dropped) ready.push_back(i);
     end
     if (ready.size() == 0) return -1;
-    if (mem_mode == MEM_FIXED40) return ready[0];
+    if (mem_mode == MEM_FIXED40 || beat_gap != 0) return ready[0];
     return ready[$urandom_range(ready.size()-1, 0)];
   endfunction
 
@@ -67,6 +68,7 @@ module vf_axi_mem #(
       current = -1;
       early_q = 1'b0;
       cycle   = 0;
+      last_beat = 0;
       rsp_o <= '0;
     end else begin
       cycle++;
@@ -75,6 +77,7 @@ module vf_axi_mem #(
       if (rsp_o.r_valid && req_i.r_ready && early_q) begin
         early_q = 1'b0;
       end else if (rsp_o.r_valid && req_i.r_ready) begin
+        last_beat = cycle;
         bursts[current].beat++;
         if (bursts[current].beat > bursts[current].len + bursts[current].extra) begin
           bursts.delete(current);
@@ -101,7 +104,8 @@ module vf_axi_mem #(
         burst.len = int'(req_i.ar.len);
         burst.extra = extra_beats.exists(req_i.ar.addr) ? int'(extra_beats[req_i.ar.addr]) : 0;
         burst.beat = 0;
-        burst.ready_at = cycle + (mem_mode == MEM_FIXED40 ? 39 : $urandom_range(120, 4));
+        if (beat_gap != 0) burst.ready_at = cycle;
+        else burst.ready_at = cycle + (mem_mode == MEM_FIXED40 ? 39 : $urandom_range(120, 4));
         burst.dropped = req_i.ar.addr == dropped_addr;
         bursts.push_back(burst);
         ar_count++;
@@ -129,6 +133,16 @@ module vf_axi_mem #(
           early_left--;
           if (is_map_addr(req_i.ar.addr)) early_map_sent++;
           else early_brick_sent[PORT]++;
+        end else if (hold_data[PORT]) begin
+          rsp_o.r_valid <= 1'b0;
+        end else if (beat_gap != 0) begin
+          // Show the beat so that it is taken beat_gap cycles after the last one
+          if (current >= 0 && cycle - last_beat + 1 >= longint'(beat_gap)) begin
+            rsp_o.r <= make_beat(bursts[current]);
+            rsp_o.r_valid <= 1'b1;
+          end else begin
+            rsp_o.r_valid <= 1'b0;
+          end
         end else if (current >= 0 && (mem_mode == MEM_FIXED40 || $urandom_range(9, 0) != 0)) begin
           rsp_o.r <= make_beat(bursts[current]);
           rsp_o.r_valid <= 1'b1;
@@ -137,7 +151,7 @@ module vf_axi_mem #(
         end
       end
 
-      rsp_o.ar_ready <= mem_mode == MEM_FIXED40 || $urandom_range(3, 0) != 0;
+      rsp_o.ar_ready <= mem_mode == MEM_FIXED40 || beat_gap != 0 || $urandom_range(3, 0) != 0;
     end
   end
 

@@ -29,6 +29,13 @@ package vf_tb_pkg;
   // Burst that is never answered
   axi_addr_t dropped_addr = '1;
 
+  // Slow memory, when above 0: every address taken at once, bursts answered in order, and
+  // one read beat taken every beat_gap cycles
+  int unsigned beat_gap = 0;
+
+  // Ports whose read data is held back
+  bit hold_data[2] = '{0, 0};
+
   // Beats sent on the ID of a read address that is not yet accepted, while early_left is
   // above 0, counted by the kind of read
   int unsigned early_left = 0;

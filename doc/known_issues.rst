@@ -644,9 +644,9 @@ Weaknesses
   ``mvr_axi_shared``  ``client_rsp_o``,               Arbiter passes the AXI channels with
                       ``mgr_req_o``                   their valid and ready
   ``mvr_axi_shared``  ``timeout_o``                   Raised in the cycle the idle count
-                                                      reaches ``RSP_TIMEOUT``, a cycle ahead of
-                                                      the voxel ports' timeouts. Mutant M01 is
-                                                      drawn on this line, so it was kept.
+                                                      reaches ``RSP_TIMEOUT``, the same cycle
+                                                      as the voxel ports' timeouts. Mutant M01
+                                                      is drawn on this line, so it was kept.
   ``mvr_traverse``    ``vf_blk_valid_o``,             Block goes to the fetch only while the
                       ``vf_blk_o``                    slice queue has room, and a register
                                                       would need a skid buffer

@@ -641,8 +641,14 @@ Weaknesses
                                                       still aborts it
   ``mvr_ras``         ``irq_set_o`` (overflow bit)    Set in the cycle the log drops an entry,
                                                       together with the ECC interrupt events
-  ``mvr_axi_shared``  ``client_rsp_o``,               Arbiter passes the AXI channels with
-                      ``mgr_req_o``                   their valid and ready
+  ``mvr_axi_shared``  ``client_rsp_o``                Grants in the cycle of the request, and
+                      (``ar_ready``, ``aw_ready``,    the port's write ready passed to the
+                      ``w_ready``)                    client at the head of the write queue.
+                                                      Read and write responses leave skid
+                                                      buffers.
+  ``mvr_axi_shared``  ``mgr_req_o`` (write data)      Passed from the client at the head of the
+                                                      write queue, whose data and valid leave
+                                                      its own registers
   ``mvr_axi_shared``  ``timeout_o``                   Raised in the cycle the idle count
                                                       reaches ``RSP_TIMEOUT``, a cycle ahead of
                                                       the voxel ports' timeouts. Mutant M01 is
@@ -1054,8 +1060,8 @@ Weaknesses
 * ``make coverage`` gives each run 1,200 s of wall time. On a machine with a load average
   near 50, ``top/errors`` reached that limit and failed. The limit is ``--timeout`` of
   ``dv/coverage.py``.
-* ``mvr_skid`` is instantiated by no other RTL file, so only its own unit test covers it,
-  and ``unit/skid`` is listed in ``make coverage`` for that reason.
+* ``unit/skid`` is listed in ``make coverage``, although the shared manager's response
+  channels now also reach ``mvr_skid`` in the top-level tests.
 * The coverage runs leave out most unit tests and every supervolume test, so
   ``mvr_tr_fit``, ``mvr_tr_search``, ``mvr_tr_setup``, ``mvr_ras``, ``mvr_illum``,
   ``mvr_cl_region`` and three front-end files are below 90% of lines or branches each

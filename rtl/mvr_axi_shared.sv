@@ -198,6 +198,18 @@ module mvr_axi_shared #(
   assign ar_room = in_flight < OUTST_W'(MAX_OUTSTANDING);
   assign aw_room = in_flight + OUTST_W'(ar_take) < OUTST_W'(MAX_OUTSTANDING);
 
+  // Response skid buffers
+  // Responses reach their clients a cycle after the port takes them, so that r_ready and
+  // b_ready leave registers and never depend on the ID of the beat on the port.
+  axi_r_t           r_head;
+  logic             r_head_valid;
+  logic             r_skid_ready;
+  logic [IDX_W-1:0] r_client;
+  axi_b_t           b_head;
+  logic             b_head_valid;
+  logic             b_skid_ready;
+  logic [IDX_W-1:0] b_client;
+
   // Manager request
   always_comb begin
     mgr_req_o          = '0;
@@ -207,9 +219,39 @@ module mvr_axi_shared #(
     mgr_req_o.aw_valid = aw_full_q;
     mgr_req_o.w        = client_req_i[wq_head].w;
     mgr_req_o.w_valid  = wq_pop_valid && client_req_i[wq_head].w_valid;
-    mgr_req_o.r_ready  = active_q && client_req_i[mgr_rsp_i.r.id[IDX_W-1:0]].r_ready;
-    mgr_req_o.b_ready  = active_q && client_req_i[mgr_rsp_i.b.id[IDX_W-1:0]].b_ready;
+    mgr_req_o.r_ready  = r_skid_ready;
+    mgr_req_o.b_ready  = b_skid_ready;
   end
+
+  // Route each response by the ID of the beat held
+  assign r_client = r_head.id[IDX_W-1:0];
+  assign b_client = b_head.id[IDX_W-1:0];
+
+  mvr_skid #(
+      .T(axi_r_t)
+  ) u_r_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mgr_rsp_i.r_valid),
+      .in_ready_o (r_skid_ready),
+      .in_data_i  (mgr_rsp_i.r),
+      .out_valid_o(r_head_valid),
+      .out_ready_i(client_req_i[r_client].r_ready),
+      .out_data_o (r_head)
+  );
+
+  mvr_skid #(
+      .T(axi_b_t)
+  ) u_b_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mgr_rsp_i.b_valid),
+      .in_ready_o (b_skid_ready),
+      .in_data_i  (mgr_rsp_i.b),
+      .out_valid_o(b_head_valid),
+      .out_ready_i(client_req_i[b_client].b_ready),
+      .out_data_o (b_head)
+  );
 
   // Client responses, routed by ID
   always_comb begin
@@ -218,10 +260,10 @@ module mvr_axi_shared #(
       client_rsp_o[k].ar_ready = ar_take && ar_grant[k];
       client_rsp_o[k].aw_ready = aw_take && aw_grant_idx == IDX_W'(k);
       client_rsp_o[k].w_ready  = wq_pop_valid && wq_head == IDX_W'(k) && mgr_rsp_i.w_ready;
-      client_rsp_o[k].r        = mgr_rsp_i.r;
-      client_rsp_o[k].r_valid  = mgr_rsp_i.r_valid && mgr_rsp_i.r.id[IDX_W-1:0] == IDX_W'(k);
-      client_rsp_o[k].b        = mgr_rsp_i.b;
-      client_rsp_o[k].b_valid  = mgr_rsp_i.b_valid && mgr_rsp_i.b.id[IDX_W-1:0] == IDX_W'(k);
+      client_rsp_o[k].r        = r_head;
+      client_rsp_o[k].r_valid  = r_head_valid && r_client == IDX_W'(k);
+      client_rsp_o[k].b        = b_head;
+      client_rsp_o[k].b_valid  = b_head_valid && b_client == IDX_W'(k);
     end
   end
 
@@ -297,6 +339,7 @@ module mvr_axi_shared #(
 
   a_no_orphan_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> writes_q != '0);
+
 `endif
 
 endmodule

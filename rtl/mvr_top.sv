@@ -966,6 +966,10 @@ module mvr_top #(
   assert property (@(posedge clk_i) !active_q |->
     !shr_req_o.ar_valid && !shr_req_o.aw_valid && !shr_req_o.w_valid);
 
+  // The shared port takes every write response, so the manager must always have room
+  a_shared_b_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shr_rsp_i.b_valid |-> shr_req.b_ready);
+
   // Voxel ports only read
   a_vox_read_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -29,6 +29,7 @@ module mvr_axi_shared_formal #(
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned OrderW = $clog2(OrderDepth);
   localparam int unsigned MaxOutstanding = 8;
+  localparam int unsigned HeldDepth = 2;
 
   typedef logic [NCLIENT-1:0][CountW-1:0] counts_t;
 
@@ -54,6 +55,12 @@ module mvr_axi_shared_formal #(
   counts_t                             w_bursts_q;
   counts_t                             r_done_q;
   counts_t                             b_done_q;
+
+  // Responses taken at the port and not yet by a client, oldest first
+  axi_r_t   [ HeldDepth-1:0]           r_held_q;
+  axi_b_t   [ HeldDepth-1:0]           b_held_q;
+  logic     [           1:0]           r_count_q;
+  logic     [           1:0]           b_count_q;
 
   // Order in which write bursts were granted
   logic     [OrderDepth-1:0][IdxW-1:0] order_q;
@@ -201,7 +208,16 @@ module mvr_axi_shared_formal #(
       r_done_q      <= '0;
       b_done_q      <= '0;
       order_count_q <= '0;
+      r_count_q     <= '0;
+      b_count_q     <= '0;
     end else begin
+      r_count_q <= r_count_q + 2'(mgr_r) - 2'(client_r != '0);
+      b_count_q <= b_count_q + 2'(mgr_b) - 2'(client_b != '0);
+      if (client_r != '0) r_held_q[0] <= r_held_q[1];
+      if (mgr_r) r_held_q[r_count_q-2'(client_r != '0)] <= mgr_rsp.r;
+      if (client_b != '0) b_held_q[0] <= b_held_q[1];
+      if (mgr_b) b_held_q[b_count_q-2'(client_b != '0)] <= mgr_rsp.b;
+
       for (int client = 0; client < NCLIENT; client++) begin
         ar_wait_q[client] <= ar_valid_i[client] && !client_rsp[client].ar_ready;
         aw_wait_q[client] <= aw_valid_i[client] && !client_rsp[client].aw_ready;
@@ -255,19 +271,21 @@ module mvr_axi_shared_formal #(
         !rst_ni || client_w[client] == (mgr_w && order_count_q != '0 &&
         order_head == IdxW'(client)));
 
-    // Responses reach the client named by their ID, and only it
+    // The oldest response taken at the port goes to the client its ID names, and only to it
     ap_r_route :
     assert property (@(posedge clk_i)
-        !rst_ni || client_r_valid[client] == (r_valid_i && r_id_i == IdxW'(client)));
+        !rst_ni || client_r_valid[client] ==
+        (r_count_q != '0 && r_held_q[0].id == AXI_ID_W'(client)));
     ap_r_data :
     assert property (@(posedge clk_i)
-        !rst_ni || !client_r_valid[client] || client_rsp[client].r == mgr_rsp.r);
+        !rst_ni || !client_r_valid[client] || client_rsp[client].r == r_held_q[0]);
     ap_b_route :
     assert property (@(posedge clk_i)
-        !rst_ni || client_b_valid[client] == (b_valid_i && b_id_i == IdxW'(client)));
+        !rst_ni || client_b_valid[client] ==
+        (b_count_q != '0 && b_held_q[0].id == AXI_ID_W'(client)));
     ap_b_data :
     assert property (@(posedge clk_i)
-        !rst_ni || !client_b_valid[client] || client_rsp[client].b == mgr_rsp.b);
+        !rst_ni || !client_b_valid[client] || client_rsp[client].b == b_held_q[0]);
   end
 
   // Issued addresses carry the client's own ID and its next number
@@ -288,11 +306,17 @@ module mvr_axi_shared_formal #(
   ap_order_room :
   assert property (@(posedge clk_i) !rst_ni || 32'(order_count_q) < OrderDepth);
 
-  // A response handshake at the port is one at exactly one client
+  // A response is taken at the port only with room for it, and by one client
+  ap_r_room :
+  assert property (@(posedge clk_i)
+      !rst_ni || (32'(r_count_q) <= HeldDepth && (!mgr_req.r_ready || 32'(r_count_q) < HeldDepth)));
+  ap_b_room :
+  assert property (@(posedge clk_i)
+      !rst_ni || (32'(b_count_q) <= HeldDepth && (!mgr_req.b_ready || 32'(b_count_q) < HeldDepth)));
   ap_r_once :
-  assert property (@(posedge clk_i) !rst_ni || (client_r == '0) == !mgr_r);
+  assert property (@(posedge clk_i) !rst_ni || (client_r & (client_r - 1'b1)) == '0);
   ap_b_once :
-  assert property (@(posedge clk_i) !rst_ni || (client_b == '0) == !mgr_b);
+  assert property (@(posedge clk_i) !rst_ni || (client_b & (client_b - 1'b1)) == '0);
 
   cp_reorder :
   cover property (@(posedge clk_i)

@@ -17,6 +17,7 @@ module mvr_axi_shared_check #(
   localparam int unsigned CountW = 4;
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned OrderW = $clog2(OrderDepth);
+  localparam int unsigned HeldDepth = 2;
 
   // Client and port handshakes
   logic [NCLIENT-1:0] client_ar;
@@ -78,6 +79,29 @@ module mvr_axi_shared_check #(
     aw_expect.id = AXI_ID_W'(aw_client);
   end
 
+  // Responses taken at the port and not yet by a client, oldest first
+  axi_r_t       r_held_q [HeldDepth];
+  axi_b_t       b_held_q [HeldDepth];
+  logic   [1:0] r_count_q;
+  logic   [1:0] b_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_count_q <= '0;
+      b_count_q <= '0;
+    end else begin
+      r_count_q <= r_count_q + 2'(mgr_r) - 2'(client_r != '0);
+      b_count_q <= b_count_q + 2'(mgr_b) - 2'(client_b != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (client_r != '0) r_held_q[0] <= r_held_q[1];
+    if (mgr_r) r_held_q[r_count_q-2'(client_r != '0)] <= mgr_rsp_i.r;
+    if (client_b != '0) b_held_q[0] <= b_held_q[1];
+    if (mgr_b) b_held_q[b_count_q-2'(client_b != '0)] <= mgr_rsp_i.b;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_held_q     <= '0;
@@ -122,25 +146,25 @@ module mvr_axi_shared_check #(
         client_w[client] == (mgr_w && order_count_q != '0 && order_head == IdxW'(client)))
     else $error("client %0d write beat not passed in grant order", client);
 
-    // Route responses to the client named by their ID, and only to it
+    // Offer the oldest response taken at the port to the client its ID names, and only to it
     a_r_route :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        client_r_valid[client] == (mgr_rsp_i.r_valid && mgr_rsp_i.r.id == AXI_ID_W'(client)))
+        client_r_valid[client] == (r_count_q != '0 && r_held_q[0].id == AXI_ID_W'(client)))
     else $error("read response routed wrongly at client %0d", client);
 
     a_r_data :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        client_r_valid[client] |-> client_rsp_o[client].r == mgr_rsp_i.r)
+        client_r_valid[client] |-> client_rsp_o[client].r == r_held_q[0])
     else $error("read response changed on its way to client %0d", client);
 
     a_b_route :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        client_b_valid[client] == (mgr_rsp_i.b_valid && mgr_rsp_i.b.id == AXI_ID_W'(client)))
+        client_b_valid[client] == (b_count_q != '0 && b_held_q[0].id == AXI_ID_W'(client)))
     else $error("write response routed wrongly at client %0d", client);
 
     a_b_data :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        client_b_valid[client] |-> client_rsp_o[client].b == mgr_rsp_i.b)
+        client_b_valid[client] |-> client_rsp_o[client].b == b_held_q[0])
     else $error("write response changed on its way to client %0d", client);
   end
 
@@ -166,14 +190,24 @@ module mvr_axi_shared_check #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(order_count_q) < OrderDepth)
   else $error("too many write bursts granted ahead of their data");
 
-  // Complete each response handshake at the port at exactly one client
+  // Take a response at the port only with room for it, and hand each to one client
+  a_r_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(r_count_q) <= HeldDepth && (!mgr_req_o.r_ready || 32'(r_count_q) < HeldDepth))
+  else $error("read response taken at the port without room");
+
+  a_b_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(b_count_q) <= HeldDepth && (!mgr_req_o.b_ready || 32'(b_count_q) < HeldDepth))
+  else $error("write response taken at the port without room");
+
   a_r_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (client_r == '0) == !mgr_r)
-  else $error("read response taken at no client or without the port");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(client_r))
+  else $error("read response taken at more than one client");
 
   a_b_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (client_b == '0) == !mgr_b)
-  else $error("write response taken at no client or without the port");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(client_b))
+  else $error("write response taken at more than one client");
 
 endmodule
 

@@ -26,8 +26,12 @@ module tb_axi_shared;
   axi_rsp_t client_rsp[NumClients];
   axi_req_t mgr_req;
   axi_rsp_t mgr_rsp;
+  axi_rsp_t dut_rsp;
   logic [31:0] rsp_timeout;
   logic timeout;
+  bit probe_on;
+  bit probe_active;
+  axi_rsp_t probe_rsp;
 
   mvr_axi_shared #(
       .axi_req_t   (axi_req_t),
@@ -41,10 +45,13 @@ module tb_axi_shared;
       .client_req_i (client_req),
       .client_rsp_o (client_rsp),
       .mgr_req_o    (mgr_req),
-      .mgr_rsp_i    (mgr_rsp),
+      .mgr_rsp_i    (dut_rsp),
       .rsp_timeout_i(rsp_timeout),
       .timeout_o    (timeout)
   );
+
+  // The manager sees the memory's response, or a random one while the probe is active
+  assign dut_rsp = probe_active ? probe_rsp : mgr_rsp;
 
   for (genvar index = 0; index < NumClients; index++) begin : g_client
     shared_client #(
@@ -216,6 +223,43 @@ module tb_axi_shared;
     last_client_rsp = client_rsp;
     if (errors > 2000) $fatal(1, "too many failures");
   end
+
+  // ---------------------------------------------------------------------
+  // Input probe
+  // ---------------------------------------------------------------------
+
+  // Change every manager port input within the cycle and require the port outputs to hold
+  // Every input settles by the third time unit after the edge, and the probe ends before the
+  // clients and the memory sample at the falling edge.
+  always @(posedge clk) begin
+    axi_req_t settled;
+    #3;
+    if (probe_on && rst_n) begin
+      settled = mgr_req;
+      for (int bit_index = 0; bit_index < $bits(axi_rsp_t); bit_index++) begin
+        probe_rsp[bit_index] = 1'($urandom);
+      end
+      probe_active = 1'b1;
+      #1;
+      if (mgr_req !== settled) begin
+        fail($sformatf("manager port outputs changed with its inputs in the same cycle:%s",
+                       changed_fields(settled, mgr_req)), "same-cycle path");
+      end
+      probe_active = 1'b0;
+    end
+  end
+
+  // Name the channels that differ
+  function automatic string changed_fields(axi_req_t settled, axi_req_t probed);
+    string names;
+    names = "";
+    if (settled.ar_valid !== probed.ar_valid || settled.ar !== probed.ar) names = {names, " AR"};
+    if (settled.aw_valid !== probed.aw_valid || settled.aw !== probed.aw) names = {names, " AW"};
+    if (settled.w_valid !== probed.w_valid || settled.w !== probed.w) names = {names, " W"};
+    if (settled.r_ready !== probed.r_ready) names = {names, " r_ready"};
+    if (settled.b_ready !== probed.b_ready) names = {names, " b_ready"};
+    return names;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Test steps
@@ -489,8 +533,11 @@ module tb_axi_shared;
   endtask
 
   initial begin
-    errors      = 0;
-    rsp_timeout = '0;
+    errors       = 0;
+    rsp_timeout  = '0;
+    probe_on     = 1'b1;
+    probe_active = 1'b0;
+    probe_rsp    = '0;
     foreach (aw_longest[client]) begin
       aw_longest[client] = 0;
       ar_longest[client] = 0;

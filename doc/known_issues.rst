@@ -649,6 +649,9 @@ Weaknesses
   ``mvr_axi_shared``  ``mgr_req_o`` (write data)      Passed from the client at the head of the
                                                       write queue, whose data and valid leave
                                                       its own registers
+  ``mvr_axi_shared``  ``ar_accepted_o``               Read address handshake at the port, in
+                                                      its cycle, which starts the record's
+                                                      cycle count
   ``mvr_axi_shared``  ``timeout_o``                   Raised in the cycle the idle count
                                                       reaches ``RSP_TIMEOUT``, a cycle ahead of
                                                       the voxel ports' timeouts. Mutant M01 is

@@ -7,14 +7,16 @@ module mvr_axi_shared #(
     parameter int unsigned FAVOURED = 2,
     parameter int unsigned FAVOUR_LIMIT = 3
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  axi_req_t        client_req_i [NCLIENT],
-    output axi_rsp_t        client_rsp_o [NCLIENT],
-    output axi_req_t        mgr_req_o,
-    input  axi_rsp_t        mgr_rsp_i,
-    input  logic     [31:0] rsp_timeout_i,
-    output logic            timeout_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  axi_req_t               client_req_i  [NCLIENT],
+    output axi_rsp_t               client_rsp_o  [NCLIENT],
+    output axi_req_t               mgr_req_o,
+    input  axi_rsp_t               mgr_rsp_i,
+    input  logic     [       31:0] rsp_timeout_i,
+    output logic                   timeout_o,
+    output logic     [NCLIENT-1:0] ar_accepted_o,
+    output logic     [NCLIENT-1:0] aw_presented_o
 );
 
   import mvr_pkg::*;
@@ -310,6 +312,28 @@ module mvr_axi_shared #(
 
   assign timeout_o = timeout_q || (rsp_timeout_i != '0 && idle_q >= rsp_timeout_i);
 
+  // Port address events by client
+  // A write address is valid at the port from the cycle after its grant.
+  logic [NCLIENT-1:0] aw_presented_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_presented_q <= '0;
+    end else begin
+      for (int k = 0; k < NCLIENT; k++) begin
+        aw_presented_q[k] <= aw_take && aw_grant_idx == IDX_W'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NCLIENT; k++) begin
+      ar_accepted_o[k] = ar_fire && ar_q.id[IDX_W-1:0] == IDX_W'(k);
+    end
+  end
+
+  assign aw_presented_o = aw_presented_q;
+
 `ifndef SYNTHESIS
   // Manager address channels hold their payload until accepted
   a_ar_stable :
@@ -340,6 +364,19 @@ module mvr_axi_shared #(
   a_no_orphan_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> writes_q != '0);
 
+  // Address events name the burst on the port
+  a_ar_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(ar_accepted_o) && (ar_accepted_o != '0) == ar_fire);
+
+  a_aw_presented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(aw_presented_o) && (aw_presented_o != '0) == (mgr_req_o.aw_valid &&
+    !$past(mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready)));
+
+  a_aw_presented_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_presented_o != '0 |-> aw_presented_o[mgr_req_o.aw.id[IDX_W-1:0]]);
 `endif
 
 endmodule

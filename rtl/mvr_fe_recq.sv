@@ -18,6 +18,9 @@ module mvr_fe_recq #(
     input  logic              [15:0] alloc_slot_i,
     output mvr_pkg::rec_idx_t        alloc_index_o,
 
+    input logic desc_accepted_i,
+    input logic rec_presented_i,
+
     input logic              post_valid_i[NUM_POST],
     input mvr_pkg::fe_done_t post_i      [NUM_POST],
 
@@ -87,6 +90,10 @@ module mvr_fe_recq #(
   logic aw_sent_q;
   logic w_beat_q;
   logic w_sent_q;
+  logic counted_q;
+  logic start_wait_q;
+  ptr_t start_ptr_q;
+  logic [15:0] start_slot_q;
   logic [15:0] tail_q;
   logic written_q;
   logic [IRQ_W-1:0] irq_q;
@@ -119,7 +126,7 @@ module mvr_fe_recq #(
   status_e head_status;
 
   assign alloc = alloc_valid_i && alloc_ready_o;
-  assign alloc_ready_o = 32'(count_q) < Depth;
+  assign alloc_ready_o = 32'(count_q) < Depth && !start_wait_q;
   assign alloc_index_o = rec_idx_t'(alloc_ptr_q);
 
   // Pick one posted result a cycle, lowest source first
@@ -143,6 +150,24 @@ module mvr_fe_recq #(
     post_result.bp_height   = post_data.bp_height;
   end
 
+  // Hold the newest entry until its descriptor read address is accepted at the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wait_q <= 1'b0;
+    end else if (alloc) begin
+      start_wait_q <= 1'b1;
+    end else if (desc_accepted_i) begin
+      start_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      start_ptr_q  <= alloc_ptr_q;
+      start_slot_q <= alloc_slot_i;
+    end
+  end
+
   // Acceptance time and slot per entry
   mvr_ram_dp #(
       .DEPTH   (Depth),
@@ -151,9 +176,9 @@ module mvr_fe_recq #(
   ) u_accept (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .we_i        (alloc),
-      .waddr_i     (alloc_ptr_q),
-      .wdata_i     ({alloc_slot_i, cycle_q}),
+      .we_i        (desc_accepted_i),
+      .waddr_i     (start_ptr_q),
+      .wdata_i     ({start_slot_q, cycle_q}),
       .re_i        (read_start),
       .raddr_i     (head_ptr_q),
       .rvalid_o    (accept_rvalid),
@@ -205,6 +230,7 @@ module mvr_fe_recq #(
       aw_sent_q   <= 1'b0;
       w_beat_q    <= 1'b0;
       w_sent_q    <= 1'b0;
+      counted_q   <= 1'b0;
       tail_q      <= '0;
       written_q   <= 1'b0;
       irq_q       <= '0;
@@ -243,6 +269,7 @@ module mvr_fe_recq #(
             aw_sent_q <= 1'b0;
             w_beat_q  <= 1'b0;
             w_sent_q  <= 1'b0;
+            counted_q <= 1'b0;
             if (accept_corr || result_corr || accept_uncorr || result_uncorr) begin
               evt_q.corrected <= ecc_count_t'(accept_corr) + ecc_count_t'(result_corr);
               evt_q.uncorrected <= ecc_count_t'(accept_uncorr) + ecc_count_t'(result_uncorr);
@@ -254,6 +281,7 @@ module mvr_fe_recq #(
         end
         REC_SEND: begin
           if (aw_fire) aw_sent_q <= 1'b1;
+          if (rec_presented_i) counted_q <= 1'b1;
           if (w_fire) w_beat_q <= 1'b1;
           if (w_fire && w_beat_q) w_sent_q <= 1'b1;
           if ((aw_sent_q || aw_fire) && (w_sent_q || (w_fire && w_beat_q))) state_q <= REC_RESP;
@@ -320,10 +348,15 @@ module mvr_fe_recq #(
       record_q.corrected   <= entry_corr;
       record_q.uncorrected <= entry_uncorr;
       record_q.crc         <= result_rdata.crc;
-      record_q.cycles      <= cycle_q - accept_rdata.accepted;
+      record_q.cycles      <= accept_rdata.accepted;
       record_q.bp_width    <= result_rdata.bp_width;
       record_q.bp_height   <= result_rdata.bp_height;
       record_q.reserved    <= '0;
+    end
+
+    // Turn the start held in the cycles field into the count at the port's first address cycle
+    if (state_q == REC_SEND && rec_presented_i) begin
+      record_q.cycles <= cycle_q - record_q.cycles;
     end
   end
 
@@ -339,7 +372,7 @@ module mvr_fe_recq #(
     axi_req_o.w.data   = w_beat_q ? record_q[255:128] : record_q[127:0];
     axi_req_o.w.strb   = '1;
     axi_req_o.w.last   = w_beat_q;
-    axi_req_o.w_valid  = state_q == REC_SEND && !w_sent_q;
+    axi_req_o.w_valid  = state_q == REC_SEND && !w_sent_q && (!w_beat_q || counted_q);
     axi_req_o.b_ready  = 1'b1;
     axi_req_o.r_ready  = 1'b1;
   end
@@ -408,6 +441,20 @@ module mvr_fe_recq #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_sent_q |-> w_beat_q)
   else $error("record write ended before its first beat");
+
+  // Port events come one per job and in order
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_accepted_i |-> start_wait_q)
+  else $error("descriptor read accepted without an entry waiting for it");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_presented_i |-> state_q == REC_SEND && !counted_q)
+  else $error("record address event outside the record's write");
+
+  for (genvar source = 0; source < NUM_POST; source++) begin : g_start_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        post_valid_i[source] && start_wait_q |-> PtrW'(post_i[source].index) != start_ptr_q)
+    else $error("result posted before its descriptor read was accepted");
+  end
 
   for (genvar entry = 0; entry < Depth; entry++) begin : g_entry_check
     int unsigned place;

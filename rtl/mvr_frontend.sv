@@ -33,6 +33,8 @@ module mvr_frontend #(
     input  axi_rsp_t lut_rsp_i,
     output axi_req_t rec_req_o,
     input  axi_rsp_t rec_rsp_i,
+    input  logic     desc_accepted_i,
+    input  logic     rec_presented_i,
 
     // Setup engine
     output logic                         setup_valid_o,
@@ -663,6 +665,8 @@ module mvr_frontend #(
       .alloc_ready_o   (alloc_ready),
       .alloc_slot_i    (alloc_slot),
       .alloc_index_o   (alloc_index),
+      .desc_accepted_i (desc_accepted_i),
+      .rec_presented_i (rec_presented_i),
       .post_valid_i    (post_valid),
       .post_i          (post),
       .axi_req_o       (rec_req_o),

@@ -118,6 +118,8 @@ module mvr_top #(
 
   axi_req_t            client_req           [N_SHARED];
   axi_rsp_t            client_rsp           [N_SHARED];
+  logic [N_SHARED-1:0] shr_ar_accepted;
+  logic [N_SHARED-1:0] shr_aw_presented;
 
   logic                setup_valid;
   logic                setup_ready;
@@ -198,6 +200,8 @@ module mvr_top #(
       .lut_rsp_i        (client_rsp[CL_LUT]),
       .rec_req_o        (client_req[CL_RECORD]),
       .rec_rsp_i        (client_rsp[CL_RECORD]),
+      .desc_accepted_i  (shr_ar_accepted[CL_DESC]),
+      .rec_presented_i  (shr_aw_presented[CL_RECORD]),
       .setup_valid_o    (setup_valid),
       .setup_ready_i    (setup_ready),
       .setup_desc_o     (setup_desc),
@@ -797,14 +801,16 @@ module mvr_top #(
       .NCLIENT  (N_SHARED),
       .FAVOURED (CL_BP)
   ) u_axi_shared (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .client_req_i (client_req),
-      .client_rsp_o (client_rsp),
-      .mgr_req_o    (shr_req),
-      .mgr_rsp_i    (shr_rsp_i),
-      .rsp_timeout_i(rsp_timeout),
-      .timeout_o    (shr_timeout)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .client_req_i  (client_req),
+      .client_rsp_o  (client_rsp),
+      .mgr_req_o     (shr_req),
+      .mgr_rsp_i     (shr_rsp_i),
+      .rsp_timeout_i (rsp_timeout),
+      .timeout_o     (shr_timeout),
+      .ar_accepted_o (shr_ar_accepted),
+      .aw_presented_o(shr_aw_presented)
   );
 
   // ---------------------------------------------------------------------

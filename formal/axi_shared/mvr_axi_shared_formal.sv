@@ -149,14 +149,16 @@ module mvr_axi_shared_formal #(
       .FAVOURED    (2),
       .FAVOUR_LIMIT(3)
   ) dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .client_req_i (client_req),
-      .client_rsp_o (client_rsp),
-      .mgr_req_o    (mgr_req),
-      .mgr_rsp_i    (mgr_rsp),
-      .rsp_timeout_i(32'd0),
-      .timeout_o    ()
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .client_req_i  (client_req),
+      .client_rsp_o  (client_rsp),
+      .mgr_req_o     (mgr_req),
+      .mgr_rsp_i     (mgr_rsp),
+      .rsp_timeout_i (32'd0),
+      .timeout_o     (),
+      .ar_accepted_o (),
+      .aw_presented_o()
   );
 
   // Handshakes on both sides

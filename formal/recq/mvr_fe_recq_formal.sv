@@ -9,6 +9,7 @@ module mvr_fe_recq_formal #(
     input logic                         rst_ni,
     input logic                         ring_reset_i,
     input logic                         alloc_valid_i,
+    input logic                         desc_accepted_i,
     input logic [NumPost-1:0]           post_valid_i,
     input logic [NumPost-1:0][PtrW-1:0] post_index_i,
     input logic                         aw_ready_i,
@@ -52,6 +53,10 @@ module mvr_fe_recq_formal #(
   logic                               aw_done_q;
   logic     [          1:0]           beats_q;
   logic                               b_fire_q;
+  logic                               start_wait_q;
+  logic     [         PtrW-1:0]         start_entry_q;
+  logic                               aw_waiting_q;
+  logic                               rec_presented;
 
   logic                               alloc;
   logic                               aw_fire;
@@ -80,6 +85,17 @@ module mvr_fe_recq_formal #(
       end
     end
   end
+
+  // Accept the descriptor read of the newest entry once, before any result is posted for it
+  always_comb begin
+    if (desc_accepted_i) assume (start_wait_q);
+    for (int source = 0; source < NumPost; source++) begin
+      if (post_valid_i[source] && start_wait_q) assume (post_index_i[source] != start_entry_q);
+    end
+  end
+
+  // The record address is first valid at the queue's own port
+  assign rec_presented = axi_req.aw_valid && !aw_waiting_q;
 
   // Answer a write only once its address and both beats are taken
   always_comb begin
@@ -118,6 +134,8 @@ module mvr_fe_recq_formal #(
       .alloc_ready_o   (alloc_ready),
       .alloc_slot_i    (16'(accepted_q)),
       .alloc_index_o   (alloc_index),
+      .desc_accepted_i (desc_accepted_i),
+      .rec_presented_i (rec_presented),
       .post_valid_i    (post_valid),
       .post_i          (post),
       .axi_req_o       (axi_req),
@@ -154,8 +172,17 @@ module mvr_fe_recq_formal #(
       aw_done_q  <= 1'b0;
       beats_q    <= '0;
       b_fire_q   <= 1'b0;
+      start_wait_q <= 1'b0;
+      aw_waiting_q <= 1'b0;
     end else begin
       b_fire_q <= b_fire;
+      aw_waiting_q <= axi_req.aw_valid && !aw_ready_i;
+      if (alloc) begin
+        start_wait_q  <= 1'b1;
+        start_entry_q <= PtrW'(alloc_index);
+      end else if (desc_accepted_i) begin
+        start_wait_q <= 1'b0;
+      end
       if (alloc) begin
         accepted_q                   <= accepted_q + 1'b1;
         busy_q[PtrW'(alloc_index)]   <= 1'b1;
@@ -207,7 +234,8 @@ module mvr_fe_recq_formal #(
   ap_count :
   assert property (@(posedge clk_i) !rst_ni || SeqW'(count) == held);
   ap_room :
-  assert property (@(posedge clk_i) !rst_ni || alloc_ready == (32'(held) < REC_DEPTH));
+  assert property (@(posedge clk_i)
+      !rst_ni || alloc_ready == (32'(held) < REC_DEPTH && !start_wait_q));
 
   // Follow the queue's entries, results and write, so that induction closes
   localparam int unsigned ResultW = $bits(fe_done_t) - REC_IDX_W;
@@ -229,6 +257,10 @@ module mvr_fe_recq_formal #(
   assign head  = dut.head_ptr_q;
   assign tail  = PtrW'((32'(head) + 32'(dut.count_q)) % REC_DEPTH);
   assign reads = $countones(dut.u_result.valid_q);
+
+  function automatic logic [PtrW-1:0] place_of(logic [PtrW-1:0] entry);
+    return PtrW'((32'(entry) + REC_DEPTH - 32'(head)) % REC_DEPTH);
+  endfunction
 
   ap_link_pointers :
   assert property (@(posedge clk_i)
@@ -253,6 +285,17 @@ module mvr_fe_recq_formal #(
   ap_link_resp :
   assert property (@(posedge clk_i)
       !rst_ni || state != RecResp || (aw_done_q && beats_q == 2'd2 && dut.u_result.valid_q == '0));
+  ap_link_start :
+  assert property (@(posedge clk_i)
+      !rst_ni || (dut.start_wait_q == start_wait_q && (!start_wait_q || (
+      32'(start_entry_q) < REC_DEPTH && dut.start_ptr_q == start_entry_q &&
+      busy_q[start_entry_q] && !posted_q[start_entry_q] &&
+      !dut.done_q[start_entry_q] && dut.start_slot_q == 16'(seq_q[start_entry_q]) &&
+      32'(place_of(start_entry_q)) + 1 == 32'(dut.count_q)))));
+  ap_link_counted :
+  assert property (@(posedge clk_i)
+      !rst_ni || (state == RecSend ? (!(dut.aw_sent_q || aw_waiting_q) || dut.counted_q) :
+                  !aw_waiting_q));
   ap_link_head :
   assert property (@(posedge clk_i)
       !rst_ni || state == RecIdle || (busy_q[head] && dut.done_q[head] && seq_q[head] == expect_q));
@@ -283,7 +326,8 @@ module mvr_fe_recq_formal #(
         !rst_ni || !busy_q[entry] || seq_q[entry] == expect_q + SeqW'(place));
     ap_entry_slot :
     assert property (@(posedge clk_i)
-        !rst_ni || !busy_q[entry] || accept[AcceptW-1-:16] == 16'(seq_q[entry]));
+        !rst_ni || !busy_q[entry] || (start_wait_q && 32'(start_entry_q) == entry) ||
+        accept[AcceptW-1-:16] == 16'(seq_q[entry]));
     ap_entry_done :
     assert property (@(posedge clk_i)
         !rst_ni || !dut.done_q[entry] || (

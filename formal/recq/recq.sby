@@ -1,7 +1,10 @@
 # Record queue writes each accepted job's record once, in acceptance order,
 # with three posting sources, at 3 and 4 entries. A source posts again only
-# after four quiet cycles, as the stages do. The SECDED RAM wrapper is replaced
-# by an ideal RAM of the same read latency, so ECC paths are not covered here.
+# after four quiet cycles, as the stages do. The descriptor read of the newest
+# entry is accepted once, before any result is posted for it, and the record
+# address event comes from the queue's own port. The SECDED RAM wrapper is
+# replaced by an ideal RAM of the same read latency, so ECC paths are not
+# covered here.
 # prove: unbounded, by k-induction (depth 6). The induction rests on invariants
 # that tie the queue's pointers, entries, posted results, RAM words and write
 # state to the harness's acceptance numbers. Those on the queue's own ring are

@@ -10,6 +10,8 @@ module mvr_fe_recq_m34_miter #(
     input logic               [       15:0] ring_size_i,
     input logic                             ring_reset_i,
     input logic                             alloc_valid_i,
+    input logic                             desc_accepted_i,
+    input logic                             rec_presented_i,
     input logic               [       15:0] alloc_slot_i,
     input logic               [NumPost-1:0] post_valid_i,
     input mvr_pkg::fe_done_t  [NumPost-1:0] post_i,
@@ -73,6 +75,8 @@ module mvr_fe_recq_m34_miter #(
       .alloc_ready_o   (original.alloc_ready),
       .alloc_slot_i    (alloc_slot_i),
       .alloc_index_o   (original.alloc_index),
+      .desc_accepted_i (desc_accepted_i),
+      .rec_presented_i (rec_presented_i),
       .post_valid_i    (post_valid),
       .post_i          (post),
       .axi_req_o       (original.axi_req),
@@ -98,6 +102,8 @@ module mvr_fe_recq_m34_miter #(
       .alloc_ready_o   (mutant.alloc_ready),
       .alloc_slot_i    (alloc_slot_i),
       .alloc_index_o   (mutant.alloc_index),
+      .desc_accepted_i (desc_accepted_i),
+      .rec_presented_i (rec_presented_i),
       .post_valid_i    (post_valid),
       .post_i          (post),
       .axi_req_o       (mutant.axi_req),
@@ -137,6 +143,8 @@ module mvr_fe_recq_m34_miter #(
     if (!started_q) begin
       assume (u_original.record_q == u_mutant.record_q);
       assume (u_original.slot_q == u_mutant.slot_q);
+      assume (u_original.start_ptr_q == u_mutant.start_ptr_q);
+      assume (u_original.start_slot_q == u_mutant.start_slot_q);
       for (int source = 0; source < NumPost; source++)
         assume (u_original.pending_data_q[source] == u_mutant.pending_data_q[source]);
       for (int row = 0; row < REC_DEPTH; row++) begin
@@ -156,6 +164,10 @@ module mvr_fe_recq_m34_miter #(
     if (started_q) begin
       assert (u_original.record_q == u_mutant.record_q);
       assert (u_original.slot_q == u_mutant.slot_q);
+      assert (u_original.start_ptr_q == u_mutant.start_ptr_q);
+      assert (u_original.start_slot_q == u_mutant.start_slot_q);
+      assert (u_original.start_wait_q == u_mutant.start_wait_q);
+      assert (u_original.counted_q == u_mutant.counted_q);
       for (int source = 0; source < NumPost; source++)
         assert (u_original.pending_data_q[source] == u_mutant.pending_data_q[source]);
       for (int row = 0; row < REC_DEPTH; row++) begin

@@ -13,6 +13,8 @@ module mvr_fe_recq_check #(
     input logic                      alloc_ready_o,
     input logic               [15:0] alloc_slot_i,
     input mvr_pkg::rec_idx_t         alloc_index_o,
+    input logic                      desc_accepted_i,
+    input logic                      rec_presented_i,
     input logic                      post_valid_i    [NUM_POST],
     input mvr_pkg::fe_done_t         post_i          [NUM_POST],
     input mvr_pkg::axi_req_t         axi_req_o,
@@ -41,6 +43,11 @@ module mvr_fe_recq_check #(
   logic    [      1:0] beats_q;
   logic                b_fire_q;
   logic                uncorr_q;
+  logic                start_wait_q;
+  logic    [ PtrW-1:0] start_entry_q;
+  logic    [     63:0] cycle_q;
+  logic    [     63:0] start_at_q [Depth];
+  logic    [     63:0] presented_at_q;
   logic    [ PtrW-1:0] head;
   logic                alloc;
   logic                aw_fire;
@@ -63,8 +70,21 @@ module mvr_fe_recq_check #(
       beats_q    <= '0;
       b_fire_q   <= 1'b0;
       uncorr_q   <= 1'b0;
+      start_wait_q <= 1'b0;
+      cycle_q      <= '0;
     end else begin
       b_fire_q <= b_fire;
+      cycle_q  <= cycle_q + 64'd1;
+
+      // Note the port events of each job's cycle count
+      if (alloc) begin
+        start_wait_q  <= 1'b1;
+        start_entry_q <= PtrW'(alloc_index_o);
+      end else if (desc_accepted_i) begin
+        start_wait_q <= 1'b0;
+      end
+      if (desc_accepted_i) start_at_q[start_entry_q] <= cycle_q;
+      if (rec_presented_i) presented_at_q <= cycle_q;
       if (alloc) begin
         slot_q[PtrW'(alloc_index_o)]   <= alloc_slot_i;
         posted_q[PtrW'(alloc_index_o)] <= 1'b0;
@@ -128,8 +148,20 @@ module mvr_fe_recq_check #(
   else $error("record count differs from allocations less writes");
 
   a_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_ready_o == (32'(held_q) < Depth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_ready_o == (32'(held_q) < Depth && !start_wait_q))
   else $error("record allocation ready differs from the room");
+
+  // Count from the descriptor read handshake to the record's first address cycle at the port
+  a_start_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_accepted_i |-> start_wait_q)
+  else $error("descriptor read accepted with no entry waiting for it");
+
+  a_cycles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.w_valid && axi_req_o.w.last && !uncorr_q |->
+      axi_req_o.w.data[63:0] == presented_at_q - start_at_q[head])
+  else $error("record cycle count differs from the distance of its port events");
 
 endmodule
 
@@ -144,6 +176,8 @@ bind mvr_fe_recq mvr_fe_recq_check #(
     .alloc_ready_o   (alloc_ready_o),
     .alloc_slot_i    (alloc_slot_i),
     .alloc_index_o   (alloc_index_o),
+    .desc_accepted_i (desc_accepted_i),
+    .rec_presented_i (rec_presented_i),
     .post_valid_i    (post_valid_i),
     .post_i          (post_i),
     .axi_req_o       (axi_req_o),

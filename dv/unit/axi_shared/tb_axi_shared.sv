@@ -29,6 +29,8 @@ module tb_axi_shared;
   axi_rsp_t dut_rsp;
   logic [31:0] rsp_timeout;
   logic timeout;
+  logic [NumClients-1:0] ar_accepted;
+  logic [NumClients-1:0] aw_presented;
   bit probe_on;
   bit probe_active;
   axi_rsp_t probe_rsp;
@@ -40,14 +42,16 @@ module tb_axi_shared;
       .FAVOURED    (Favoured),
       .FAVOUR_LIMIT(FavourLimit)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .client_req_i (client_req),
-      .client_rsp_o (client_rsp),
-      .mgr_req_o    (mgr_req),
-      .mgr_rsp_i    (dut_rsp),
-      .rsp_timeout_i(rsp_timeout),
-      .timeout_o    (timeout)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .client_req_i  (client_req),
+      .client_rsp_o  (client_rsp),
+      .mgr_req_o     (mgr_req),
+      .mgr_rsp_i     (dut_rsp),
+      .rsp_timeout_i (rsp_timeout),
+      .timeout_o     (timeout),
+      .ar_accepted_o (ar_accepted),
+      .aw_presented_o(aw_presented)
   );
 
   // The manager sees the memory's response, or a random one while the probe is active
@@ -161,6 +165,23 @@ module tb_axi_shared;
             fail($sformatf("B to client %0d dropped or changed before ready", client),
                  "client B stability");
           end
+        end
+      end
+
+      // Address events of each client at the port
+      foreach (client_req[client]) begin
+        bit ar_expected;
+        bit aw_expected;
+        ar_expected = mgr_req.ar_valid && mgr_rsp.ar_ready && int'(mgr_req.ar.id) == client;
+        aw_expected = mgr_req.aw_valid && int'(mgr_req.aw.id) == client &&
+            !(monitor_valid && last_req.aw_valid && !last_rsp.aw_ready);
+        if (ar_accepted[client] !== ar_expected) begin
+          fail($sformatf("ar_accepted_o[%0d] %b, expected %b", client, ar_accepted[client],
+                         ar_expected), "read address event");
+        end
+        if (aw_presented[client] !== aw_expected) begin
+          fail($sformatf("aw_presented_o[%0d] %b, expected %b", client, aw_presented[client],
+                         aw_expected), "write address event");
         end
       end
 

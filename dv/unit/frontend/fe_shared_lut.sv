@@ -126,14 +126,16 @@ module fe_shared_lut (
   mvr_axi_shared #(
       .NCLIENT(Clients)
   ) u_shared (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .client_req_i (client_req),
-      .client_rsp_o (client_rsp),
-      .mgr_req_o    (mgr_req),
-      .mgr_rsp_i    (mgr_rsp),
-      .rsp_timeout_i(32'd0),
-      .timeout_o    (timeout)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .client_req_i  (client_req),
+      .client_rsp_o  (client_rsp),
+      .mgr_req_o     (mgr_req),
+      .mgr_rsp_i     (mgr_rsp),
+      .rsp_timeout_i (32'd0),
+      .timeout_o     (timeout),
+      .ar_accepted_o (),
+      .aw_presented_o()
   );
 
   // Bursts come back in the order they were asked for, so a held beat blocks the rest

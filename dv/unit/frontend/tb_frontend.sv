@@ -122,6 +122,10 @@ module tb_frontend;
   longint render_done_at[$];
   longint warp_done_at[$];
   longint desc_read_at[$];
+  longint rec_address_at[$];
+  logic rec_aw_waiting;
+  logic desc_accepted;
+  logic rec_presented;
   job_id_t render_order[$];
   int unsigned lut_fetches;
   int unsigned abort_render_at;
@@ -182,6 +186,8 @@ module tb_frontend;
       .lut_rsp_i        (rsp[PortLut]),
       .rec_req_o        (req[PortRec]),
       .rec_rsp_i        (rsp[PortRec]),
+      .desc_accepted_i  (desc_accepted),
+      .rec_presented_i  (rec_presented),
       .setup_valid_o    (setup_valid),
       .setup_ready_i    (setup_ready),
       .setup_desc_o     (setup_desc),
@@ -485,9 +491,19 @@ module tb_frontend;
     if (abort_outside_render) soft_abort <= !(dut.render_valid_q || dut.render_enter);
   end
 
-  // Note descriptor reads
+  // Port events of the cycle count, as the shared manager reports them at its own port
+  assign desc_accepted = req[PortDesc].ar_valid && rsp[PortDesc].ar_ready;
+  assign rec_presented = req[PortRec].aw_valid && !rec_aw_waiting;
+
   always @(posedge clk) begin
-    if (rst_n && req[PortDesc].ar_valid && rsp[PortDesc].ar_ready) desc_read_at.push_back(cycle);
+    if (!rst_n) rec_aw_waiting <= 1'b0;
+    else rec_aw_waiting <= req[PortRec].aw_valid && !rsp[PortRec].aw_ready;
+  end
+
+  // Note descriptor reads and the first cycle of each record address
+  always @(posedge clk) begin
+    if (rst_n && desc_accepted) desc_read_at.push_back(cycle);
+    if (rst_n && rec_presented) rec_address_at.push_back(cycle);
   end
 
   // Count LUT bursts and check their shape
@@ -720,6 +736,7 @@ module tb_frontend;
     render_done_at.delete();
     warp_done_at.delete();
     desc_read_at.delete();
+    rec_address_at.delete();
     render_order.delete();
     lut_fetches = 0;
     abort_render_at = 0;

@@ -832,6 +832,17 @@ module tb_frontend;
                jobs[i].w[DW_CTRL][15:0], jobs[i].status, jobs[i].loaded);
         errors++;
       end
+
+      // Count from the descriptor read address handshake to the record's first address cycle
+      if (i >= desc_read_at.size() || i >= rec_address_at.size()) begin
+        $error("%s: record %0d has no descriptor read or record address at the ports", label, i);
+        errors++;
+      end else if ({word[5], word[4]} !== 64'(rec_address_at[i] - desc_read_at[i])) begin
+        $error("%s: record %0d counts %0d cycles, the ports show %0d (cycles %0d to %0d)", label,
+               i, {word[5], word[4]}, rec_address_at[i] - desc_read_at[i], desc_read_at[i],
+               rec_address_at[i]);
+        errors++;
+      end
     end
     begin
       int unsigned expect_count[IRQ_W];

@@ -163,10 +163,11 @@ needs next to it:
    * - ``mvr_axi_shared_check``
      - Addresses taken from each client and the grant order of write bursts. Each address
        issued once with its client's ID and payload, write data in grant order, responses
-       routed by ID and taken at exactly one client.
+       held in port order and routed by ID, and each taken at exactly one client.
    * - ``mvr_fe_recq_check``
      - Slots, posted job IDs and allocation order of the entries. Record address and job
-       ID, posting before the write, one address and two beats per record, count and room.
+       ID, posting before the write, one address and two beats per record, count and room,
+       and each record's cycle count against its descriptor read and record address events.
    * - ``mvr_vf_rob_check``
      - A scoreboard of every brick's address, length, beats, error and length fault.
        Address order, head reads, error flags, and every beat sent with its own tag, last
@@ -951,7 +952,8 @@ Records and job stages
        ``record_integrity``, ``record_lut_loaded``, ``record_poisoned``,
        ``record_corrected``, ``record_uncorrected``
    * - Cycle count from the descriptor address handshake to the record address
-     - Every top-level run checks only that it is not 0.
+     - ``unit/frontend`` against the unit's own ports, and every run of the record queue's
+       bound check against the shared manager's port events
      -
    * - Four stages in ring order, render of job n+1 during the warp of job n
      - ``top/render_warp``, ``top/abort_warp``, ``unit/frontend``
@@ -1164,7 +1166,7 @@ Rules that no test checks
 * The cases that the specification leaves undefined: a slot rewritten while the engine
   owns it, head moved behind the fetch index, overlapping rings, and inputs of a job that
   overlap the outputs of an earlier job in flight.
-* The exact cycle count of a record, and a descriptor slot edited after its read.
+* A descriptor slot edited after its read.
 * ``BUILD`` and ``BUILD_DIM`` in the configurations other than ``CFG_DEFAULT``.
 * The throughput target at NPIPE 4 and 16.
 

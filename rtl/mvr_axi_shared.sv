@@ -41,6 +41,8 @@ module mvr_axi_shared #(
   logic    [OUTST_W-1:0] reads_q;
   logic    [OUTST_W-1:0] writes_q;
   logic    [OUTST_W-1:0] in_flight;
+  logic    [        1:0] r_last_held_q;
+  logic    [        1:0] b_held_q;
   logic                  ar_room;
   logic                  aw_room;
 
@@ -196,7 +198,8 @@ module mvr_axi_shared #(
   assign w_fire = mgr_req_o.w_valid && mgr_rsp_i.w_ready;
 
   // Room for another burst
-  assign in_flight = reads_q + writes_q + OUTST_W'(ar_full_q) + OUTST_W'(aw_full_q);
+  assign in_flight = reads_q + writes_q + OUTST_W'(ar_full_q) + OUTST_W'(aw_full_q) +
+                     OUTST_W'(r_last_held_q) + OUTST_W'(b_held_q);
   assign ar_room = in_flight < OUTST_W'(MAX_OUTSTANDING);
   assign aw_room = in_flight + OUTST_W'(ar_take) < OUTST_W'(MAX_OUTSTANDING);
 
@@ -312,6 +315,25 @@ module mvr_axi_shared #(
 
   assign timeout_o = timeout_q || (rsp_timeout_i != '0 && idle_q >= rsp_timeout_i);
 
+  // Count bursts whose last response waits for its client
+  // A burst keeps its room until its client has the response, so that a client never has
+  // more than MAX_OUTSTANDING bursts open.
+  logic r_last_taken;
+  logic b_taken;
+
+  assign r_last_taken = r_head_valid && r_head.last && client_req_i[r_client].r_ready;
+  assign b_taken      = b_head_valid && client_req_i[b_client].b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_last_held_q <= '0;
+      b_held_q      <= '0;
+    end else begin
+      r_last_held_q <= r_last_held_q + 2'(r_last_fire) - 2'(r_last_taken);
+      b_held_q      <= b_held_q + 2'(b_fire) - 2'(b_taken);
+    end
+  end
+
   // Port address events by client
   // A write address is valid at the port from the cycle after its grant.
   logic [NCLIENT-1:0] aw_presented_q;
@@ -363,6 +385,11 @@ module mvr_axi_shared #(
 
   a_no_orphan_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> writes_q != '0);
+
+  // Bursts open at the port or at a client stay within the limit
+  a_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_flight <= OUTST_W'(MAX_OUTSTANDING));
 
   // Address events name the burst on the port
   a_ar_accepted :

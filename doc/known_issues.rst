@@ -60,6 +60,14 @@ Failing tests
        cases of seed 1 pass, and so do seeds 2 and 3. A memory that returns the broken burst
        first whenever another burst is due would keep the check running, but that is a
        change of the testbench.
+   * - ``top/ecc_double``
+     - In the double-bit ``ARR_BITMAP`` case with the abort policy on (job 0x0119, seed 1),
+       a brick request waits at the bitmap lookup's output while its ready is low, and in
+       the next cycle its error flag rises from 0 to 1 with no abort yet, so the lookup's
+       assertion that a waiting request holds (``mvr_vf_bmp.sv``, "brick request changed
+       before acceptance") fails. The flag is decoded from the stored line word in the
+       same cycle, and the test flips two bits of a word while a read of it is pending.
+       Every job's status, counts and log entries still match.
 
 Targets
 -------

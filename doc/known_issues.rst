@@ -23,9 +23,9 @@ Failing tests
      - Reason
    * - ``top/term_skip``
      - The dense job passes both checks: 258 brick reads with ``term_skip`` against 260
-       without, in 6,007 record cycles against 6,226. The opaque job reads 192 bricks both
+       without, in 6,040 record cycles against 6,286. The opaque job reads 192 bricks both
        ways, so its check that ``term_skip`` reads fewer bricks fails, and it now also
-       fails its cycle check, with 5,009 record cycles against 4,989. All figures are from
+       fails its cycle check, with 5,030 record cycles against 5,006. All figures are from
        the CI run of the design as it stands (``make test``, seed 1), and every image is
        bit-exact with the model. Before this round's changes the opaque job passed its
        cycle check with 5,016 cycles against 5,059, and the dense job took 6,084 against
@@ -50,6 +50,24 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
+   * - ``top/ready_stall``
+     - On port 1 with the abort policy off (seed 1), the check of ``r_ready`` in the
+       cycle after the broken burst cannot run, so the test fails. The testbench memory
+       holds a lone broken burst back for up to 2,000 cycles until another burst can follow
+       it. Here it returned the other due bursts first, in its random order, until the
+       broken burst was left alone, and the voxel fetch asked for no further brick on that
+       port before the wait ran out, so no beat followed the broken one. The other three
+       cases of seed 1 pass, and so do seeds 2 and 3. A memory that returns the broken burst
+       first whenever another burst is due would keep the check running, but that is a
+       change of the testbench.
+   * - ``top/ecc_double``
+     - In the double-bit ``ARR_BITMAP`` case with the abort policy on (job 0x0119, seed 1),
+       a brick request waits at the bitmap lookup's output while its ready is low, and in
+       the next cycle its error flag rises from 0 to 1 with no abort yet, so the lookup's
+       assertion that a waiting request holds (``mvr_vf_bmp.sv``, "brick request changed
+       before acceptance") fails. The flag is decoded from the stored line word in the
+       same cycle, and the test flips two bits of a word while a read of it is pending.
+       Every job's status, counts and log entries still match.
 
 Targets
 -------
@@ -641,8 +659,17 @@ Weaknesses
                                                       still aborts it
   ``mvr_ras``         ``irq_set_o`` (overflow bit)    Set in the cycle the log drops an entry,
                                                       together with the ECC interrupt events
-  ``mvr_axi_shared``  ``client_rsp_o``,               Arbiter passes the AXI channels with
-                      ``mgr_req_o``                   their valid and ready
+  ``mvr_axi_shared``  ``client_rsp_o``                Grants in the cycle of the request, and
+                      (``ar_ready``, ``aw_ready``,    the port's write ready passed to the
+                      ``w_ready``)                    client at the head of the write queue.
+                                                      Read and write responses leave skid
+                                                      buffers.
+  ``mvr_axi_shared``  ``mgr_req_o`` (write data)      Passed from the client at the head of the
+                                                      write queue, whose data and valid leave
+                                                      its own registers
+  ``mvr_axi_shared``  ``ar_accepted_o``               Read address handshake at the port, in
+                                                      its cycle, which starts the record's
+                                                      cycle count
   ``mvr_axi_shared``  ``timeout_o``                   Raised in the cycle the idle count
                                                       reaches ``RSP_TIMEOUT``, the same cycle
                                                       as the voxel ports' timeouts. Mutant M01
@@ -926,7 +953,7 @@ Weaknesses
   set loaded first and with probes in the top level, which are not kept. The test now
   sizes every image of the pairs to its base plane, loads set 0x72 before the pairs and
   checks the opaque job's cycles (see the failing tests above). The sparse job's cycles
-  are printed (7,435 with ``term_skip`` against 7,652) but not checked, because they
+  are printed (7,575 with ``term_skip`` against 7,588) but not checked, because they
   contain the wait for the opaque job's warp. The pause of about 6,000 cycles that an
   earlier probe of the brick walk found lies between the opaque job's last brick and the
   sparse job's first, while set 0x72 loads (5,146 cycles from the opaque job's last
@@ -1047,8 +1074,8 @@ Weaknesses
 * ``make coverage`` gives each run 1,200 s of wall time. On a machine with a load average
   near 50, ``top/errors`` reached that limit and failed. The limit is ``--timeout`` of
   ``dv/coverage.py``.
-* ``mvr_skid`` is instantiated by no other RTL file, so only its own unit test covers it,
-  and ``unit/skid`` is listed in ``make coverage`` for that reason.
+* ``unit/skid`` is listed in ``make coverage``, although the shared manager's response
+  channels now also reach ``mvr_skid`` in the top-level tests.
 * The coverage runs leave out most unit tests and every supervolume test, so
   ``mvr_tr_fit``, ``mvr_tr_search``, ``mvr_tr_setup``, ``mvr_ras``, ``mvr_illum``,
   ``mvr_cl_region`` and three front-end files are below 90% of lines or branches each

@@ -7,14 +7,16 @@ module mvr_axi_shared #(
     parameter int unsigned FAVOURED = 2,
     parameter int unsigned FAVOUR_LIMIT = 3
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  axi_req_t        client_req_i [NCLIENT],
-    output axi_rsp_t        client_rsp_o [NCLIENT],
-    output axi_req_t        mgr_req_o,
-    input  axi_rsp_t        mgr_rsp_i,
-    input  logic     [31:0] rsp_timeout_i,
-    output logic            timeout_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  axi_req_t               client_req_i  [NCLIENT],
+    output axi_rsp_t               client_rsp_o  [NCLIENT],
+    output axi_req_t               mgr_req_o,
+    input  axi_rsp_t               mgr_rsp_i,
+    input  logic     [       31:0] rsp_timeout_i,
+    output logic                   timeout_o,
+    output logic     [NCLIENT-1:0] ar_accepted_o,
+    output logic     [NCLIENT-1:0] aw_presented_o
 );
 
   import mvr_pkg::*;
@@ -39,6 +41,8 @@ module mvr_axi_shared #(
   logic    [OUTST_W-1:0] reads_q;
   logic    [OUTST_W-1:0] writes_q;
   logic    [OUTST_W-1:0] in_flight;
+  logic    [        1:0] r_last_held_q;
+  logic    [        1:0] b_held_q;
   logic                  ar_room;
   logic                  aw_room;
 
@@ -194,9 +198,22 @@ module mvr_axi_shared #(
   assign w_fire = mgr_req_o.w_valid && mgr_rsp_i.w_ready;
 
   // Room for another burst
-  assign in_flight = reads_q + writes_q + OUTST_W'(ar_full_q) + OUTST_W'(aw_full_q);
+  assign in_flight = reads_q + writes_q + OUTST_W'(ar_full_q) + OUTST_W'(aw_full_q) +
+                     OUTST_W'(r_last_held_q) + OUTST_W'(b_held_q);
   assign ar_room = in_flight < OUTST_W'(MAX_OUTSTANDING);
   assign aw_room = in_flight + OUTST_W'(ar_take) < OUTST_W'(MAX_OUTSTANDING);
+
+  // Response skid buffers
+  // Responses reach their clients a cycle after the port takes them, so that r_ready and
+  // b_ready leave registers and never depend on the ID of the beat on the port.
+  axi_r_t           r_head;
+  logic             r_head_valid;
+  logic             r_skid_ready;
+  logic [IDX_W-1:0] r_client;
+  axi_b_t           b_head;
+  logic             b_head_valid;
+  logic             b_skid_ready;
+  logic [IDX_W-1:0] b_client;
 
   // Manager request
   always_comb begin
@@ -207,9 +224,39 @@ module mvr_axi_shared #(
     mgr_req_o.aw_valid = aw_full_q;
     mgr_req_o.w        = client_req_i[wq_head].w;
     mgr_req_o.w_valid  = wq_pop_valid && client_req_i[wq_head].w_valid;
-    mgr_req_o.r_ready  = active_q && client_req_i[mgr_rsp_i.r.id[IDX_W-1:0]].r_ready;
-    mgr_req_o.b_ready  = active_q && client_req_i[mgr_rsp_i.b.id[IDX_W-1:0]].b_ready;
+    mgr_req_o.r_ready  = r_skid_ready;
+    mgr_req_o.b_ready  = b_skid_ready;
   end
+
+  // Route each response by the ID of the beat held
+  assign r_client = r_head.id[IDX_W-1:0];
+  assign b_client = b_head.id[IDX_W-1:0];
+
+  mvr_skid #(
+      .T(axi_r_t)
+  ) u_r_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mgr_rsp_i.r_valid),
+      .in_ready_o (r_skid_ready),
+      .in_data_i  (mgr_rsp_i.r),
+      .out_valid_o(r_head_valid),
+      .out_ready_i(client_req_i[r_client].r_ready),
+      .out_data_o (r_head)
+  );
+
+  mvr_skid #(
+      .T(axi_b_t)
+  ) u_b_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mgr_rsp_i.b_valid),
+      .in_ready_o (b_skid_ready),
+      .in_data_i  (mgr_rsp_i.b),
+      .out_valid_o(b_head_valid),
+      .out_ready_i(client_req_i[b_client].b_ready),
+      .out_data_o (b_head)
+  );
 
   // Client responses, routed by ID
   always_comb begin
@@ -218,10 +265,10 @@ module mvr_axi_shared #(
       client_rsp_o[k].ar_ready = ar_take && ar_grant[k];
       client_rsp_o[k].aw_ready = aw_take && aw_grant_idx == IDX_W'(k);
       client_rsp_o[k].w_ready  = wq_pop_valid && wq_head == IDX_W'(k) && mgr_rsp_i.w_ready;
-      client_rsp_o[k].r        = mgr_rsp_i.r;
-      client_rsp_o[k].r_valid  = mgr_rsp_i.r_valid && mgr_rsp_i.r.id[IDX_W-1:0] == IDX_W'(k);
-      client_rsp_o[k].b        = mgr_rsp_i.b;
-      client_rsp_o[k].b_valid  = mgr_rsp_i.b_valid && mgr_rsp_i.b.id[IDX_W-1:0] == IDX_W'(k);
+      client_rsp_o[k].r        = r_head;
+      client_rsp_o[k].r_valid  = r_head_valid && r_client == IDX_W'(k);
+      client_rsp_o[k].b        = b_head;
+      client_rsp_o[k].b_valid  = b_head_valid && b_client == IDX_W'(k);
     end
   end
 
@@ -268,6 +315,47 @@ module mvr_axi_shared #(
 
   assign timeout_o = timeout_q || (rsp_timeout_i != '0 && idle_q >= rsp_timeout_i);
 
+  // Count bursts whose last response waits for its client
+  // A burst keeps its room until its client has the response, so that a client never has
+  // more than MAX_OUTSTANDING bursts open.
+  logic r_last_taken;
+  logic b_taken;
+
+  assign r_last_taken = r_head_valid && r_head.last && client_req_i[r_client].r_ready;
+  assign b_taken      = b_head_valid && client_req_i[b_client].b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_last_held_q <= '0;
+      b_held_q      <= '0;
+    end else begin
+      r_last_held_q <= r_last_held_q + 2'(r_last_fire) - 2'(r_last_taken);
+      b_held_q      <= b_held_q + 2'(b_fire) - 2'(b_taken);
+    end
+  end
+
+  // Port address events by client
+  // A write address is valid at the port from the cycle after its grant.
+  logic [NCLIENT-1:0] aw_presented_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_presented_q <= '0;
+    end else begin
+      for (int k = 0; k < NCLIENT; k++) begin
+        aw_presented_q[k] <= aw_take && aw_grant_idx == IDX_W'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NCLIENT; k++) begin
+      ar_accepted_o[k] = ar_fire && ar_q.id[IDX_W-1:0] == IDX_W'(k);
+    end
+  end
+
+  assign aw_presented_o = aw_presented_q;
+
 `ifndef SYNTHESIS
   // Manager address channels hold their payload until accepted
   a_ar_stable :
@@ -297,6 +385,25 @@ module mvr_axi_shared #(
 
   a_no_orphan_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> writes_q != '0);
+
+  // Bursts open at the port or at a client stay within the limit
+  a_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_flight <= OUTST_W'(MAX_OUTSTANDING));
+
+  // Address events name the burst on the port
+  a_ar_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(ar_accepted_o) && (ar_accepted_o != '0) == ar_fire);
+
+  a_aw_presented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(aw_presented_o) && (aw_presented_o != '0) == (mgr_req_o.aw_valid &&
+    !$past(mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready)));
+
+  a_aw_presented_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_presented_o != '0 |-> aw_presented_o[mgr_req_o.aw.id[IDX_W-1:0]]);
 `endif
 
 endmodule

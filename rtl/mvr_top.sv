@@ -118,6 +118,8 @@ module mvr_top #(
 
   axi_req_t            client_req           [N_SHARED];
   axi_rsp_t            client_rsp           [N_SHARED];
+  logic [N_SHARED-1:0] shr_ar_accepted;
+  logic [N_SHARED-1:0] shr_aw_presented;
 
   logic                setup_valid;
   logic                setup_ready;
@@ -200,6 +202,8 @@ module mvr_top #(
       .lut_rsp_i        (client_rsp[CL_LUT]),
       .rec_req_o        (client_req[CL_RECORD]),
       .rec_rsp_i        (client_rsp[CL_RECORD]),
+      .desc_accepted_i  (shr_ar_accepted[CL_DESC]),
+      .rec_presented_i  (shr_aw_presented[CL_RECORD]),
       .setup_valid_o    (setup_valid),
       .setup_ready_i    (setup_ready),
       .setup_desc_o     (setup_desc),
@@ -800,14 +804,16 @@ module mvr_top #(
       .NCLIENT  (N_SHARED),
       .FAVOURED (CL_BP)
   ) u_axi_shared (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .client_req_i (client_req),
-      .client_rsp_o (client_rsp),
-      .mgr_req_o    (shr_req),
-      .mgr_rsp_i    (shr_rsp_i),
-      .rsp_timeout_i(rsp_timeout),
-      .timeout_o    (shr_timeout)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .client_req_i  (client_req),
+      .client_rsp_o  (client_rsp),
+      .mgr_req_o     (shr_req),
+      .mgr_rsp_i     (shr_rsp_i),
+      .rsp_timeout_i (rsp_timeout),
+      .timeout_o     (shr_timeout),
+      .ar_accepted_o (shr_ar_accepted),
+      .aw_presented_o(shr_aw_presented)
   );
 
   // ---------------------------------------------------------------------
@@ -968,6 +974,10 @@ module mvr_top #(
   a_quiet_shared :
   assert property (@(posedge clk_i) !active_q |->
     !shr_req_o.ar_valid && !shr_req_o.aw_valid && !shr_req_o.w_valid);
+
+  // The shared port takes every write response, so the manager must always have room
+  a_shared_b_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shr_rsp_i.b_valid |-> shr_req.b_ready);
 
   // Voxel ports only read
   a_vox_read_only :

@@ -26,8 +26,14 @@ module tb_axi_shared;
   axi_rsp_t client_rsp[NumClients];
   axi_req_t mgr_req;
   axi_rsp_t mgr_rsp;
+  axi_rsp_t dut_rsp;
   logic [31:0] rsp_timeout;
   logic timeout;
+  logic [NumClients-1:0] ar_accepted;
+  logic [NumClients-1:0] aw_presented;
+  bit probe_on;
+  bit probe_active;
+  axi_rsp_t probe_rsp;
 
   mvr_axi_shared #(
       .axi_req_t   (axi_req_t),
@@ -36,15 +42,20 @@ module tb_axi_shared;
       .FAVOURED    (Favoured),
       .FAVOUR_LIMIT(FavourLimit)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .client_req_i (client_req),
-      .client_rsp_o (client_rsp),
-      .mgr_req_o    (mgr_req),
-      .mgr_rsp_i    (mgr_rsp),
-      .rsp_timeout_i(rsp_timeout),
-      .timeout_o    (timeout)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .client_req_i  (client_req),
+      .client_rsp_o  (client_rsp),
+      .mgr_req_o     (mgr_req),
+      .mgr_rsp_i     (dut_rsp),
+      .rsp_timeout_i (rsp_timeout),
+      .timeout_o     (timeout),
+      .ar_accepted_o (ar_accepted),
+      .aw_presented_o(aw_presented)
   );
+
+  // The manager sees the memory's response, or a random one while the probe is active
+  assign dut_rsp = probe_active ? probe_rsp : mgr_rsp;
 
   for (genvar index = 0; index < NumClients; index++) begin : g_client
     shared_client #(
@@ -157,6 +168,23 @@ module tb_axi_shared;
         end
       end
 
+      // Address events of each client at the port
+      foreach (client_req[client]) begin
+        bit ar_expected;
+        bit aw_expected;
+        ar_expected = mgr_req.ar_valid && mgr_rsp.ar_ready && int'(mgr_req.ar.id) == client;
+        aw_expected = mgr_req.aw_valid && int'(mgr_req.aw.id) == client &&
+            !(monitor_valid && last_req.aw_valid && !last_rsp.aw_ready);
+        if (ar_accepted[client] !== ar_expected) begin
+          fail($sformatf("ar_accepted_o[%0d] %b, expected %b", client, ar_accepted[client],
+                         ar_expected), "read address event");
+        end
+        if (aw_presented[client] !== aw_expected) begin
+          fail($sformatf("aw_presented_o[%0d] %b, expected %b", client, aw_presented[client],
+                         aw_expected), "write address event");
+        end
+      end
+
       // Timeout model: idle cycles with work pending, restarted by any handshake
       if (timeout !== expected_timeout) begin
         fail($sformatf(
@@ -216,6 +244,43 @@ module tb_axi_shared;
     last_client_rsp = client_rsp;
     if (errors > 2000) $fatal(1, "too many failures");
   end
+
+  // ---------------------------------------------------------------------
+  // Input probe
+  // ---------------------------------------------------------------------
+
+  // Change every manager port input within the cycle and require the port outputs to hold
+  // Every input settles by the third time unit after the edge, and the probe ends before the
+  // clients and the memory sample at the falling edge.
+  always @(posedge clk) begin
+    axi_req_t settled;
+    #3;
+    if (probe_on && rst_n) begin
+      settled = mgr_req;
+      for (int bit_index = 0; bit_index < $bits(axi_rsp_t); bit_index++) begin
+        probe_rsp[bit_index] = 1'($urandom);
+      end
+      probe_active = 1'b1;
+      #1;
+      if (mgr_req !== settled) begin
+        fail($sformatf("manager port outputs changed with its inputs in the same cycle:%s",
+                       changed_fields(settled, mgr_req)), "same-cycle path");
+      end
+      probe_active = 1'b0;
+    end
+  end
+
+  // Name the channels that differ
+  function automatic string changed_fields(axi_req_t settled, axi_req_t probed);
+    string names;
+    names = "";
+    if (settled.ar_valid !== probed.ar_valid || settled.ar !== probed.ar) names = {names, " AR"};
+    if (settled.aw_valid !== probed.aw_valid || settled.aw !== probed.aw) names = {names, " AW"};
+    if (settled.w_valid !== probed.w_valid || settled.w !== probed.w) names = {names, " W"};
+    if (settled.r_ready !== probed.r_ready) names = {names, " r_ready"};
+    if (settled.b_ready !== probed.b_ready) names = {names, " b_ready"};
+    return names;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Test steps
@@ -489,8 +554,11 @@ module tb_axi_shared;
   endtask
 
   initial begin
-    errors      = 0;
-    rsp_timeout = '0;
+    errors       = 0;
+    rsp_timeout  = '0;
+    probe_on     = 1'b1;
+    probe_active = 1'b0;
+    probe_rsp    = '0;
     foreach (aw_longest[client]) begin
       aw_longest[client] = 0;
       ar_longest[client] = 0;

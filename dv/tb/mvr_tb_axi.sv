@@ -52,6 +52,17 @@ class mvr_tb_axi_sub;
   int order_write_id = -1;
   int order_violations;
 
+  // No read beat is presented while r_hold is set, and read addresses are still accepted
+  bit r_hold = 0;
+
+  // Read beats are at least r_beat_gap cycles apart when it is above 1
+  int r_beat_gap = 0;
+
+  // A read address with ID ar_delay_id (any ID when negative) waits at least ar_delay
+  // cycles for its ready
+  int ar_delay = 0;
+  int ar_delay_id = -1;
+
   // A read burst starting at hold_addr is kept back while hold is set
   bit hold = 0;
   longint unsigned hold_addr;
@@ -88,6 +99,11 @@ class mvr_tb_axi_sub;
 
   // State
   longint unsigned cycle;
+  longint unsigned last_handshake;
+  longint unsigned last_r_beat;
+  int ar_waited;
+  bit aw_waiting;
+  longint unsigned aw_valid_from;
   mvr_tb_axi_burst reads[$];
   mvr_tb_axi_burst writes[$];
   mvr_tb_axi_burst write_rsp[$];
@@ -107,6 +123,14 @@ class mvr_tb_axi_sub;
   longint unsigned aw_log_bytes[$];
   longint unsigned aw_log_cycle[$];
   bit [AXI_ID_W-1:0] aw_log_id[$];
+
+  // Read address handshakes with ID mark_read_id and the first valid cycle of write
+  // addresses with ID mark_write_id, by address. They are kept until reset, for the
+  // record cycle count.
+  int mark_read_id = -1;
+  int mark_write_id = -1;
+  longint unsigned read_marks[longint unsigned][$];
+  longint unsigned write_marks[longint unsigned][$];
 
   // Read addresses for the fetch scoreboard, which empties it; clear_logs leaves it alone
   longint unsigned fetch_log[$];
@@ -207,6 +231,10 @@ class mvr_tb_axi_sub;
     w_early.delete();
     b_active = null;
     foreach (bank_free[i]) bank_free[i] = 0;
+    ar_waited = 0;
+    aw_waiting = 0;
+    read_marks.delete();
+    write_marks.delete();
   endfunction
 
   function int outstanding();
@@ -455,6 +483,24 @@ class mvr_tb_axi_sub;
       end
       if (rsp.r_valid && !req.r_ready) r_ready_stalls++;
 
+      // Note handshakes and waiting addresses
+      if ((req.ar_valid && rsp.ar_ready) || (req.aw_valid && rsp.aw_ready) ||
+          (req.w_valid && rsp.w_ready) || (rsp.r_valid && req.r_ready) ||
+          (rsp.b_valid && req.b_ready))
+        last_handshake = cycle;
+      if (rsp.r_valid && req.r_ready) last_r_beat = cycle;
+      ar_waited = (req.ar_valid && !rsp.ar_ready) ? ar_waited + 1 : 0;
+      if (req.aw_valid && !aw_waiting) begin
+        aw_waiting = 1;
+        aw_valid_from = cycle;
+      end
+      if (req.ar_valid && rsp.ar_ready && req.ar.id == mark_read_id)
+        read_marks[req.ar.addr].push_back(cycle);
+      if (req.aw_valid && rsp.aw_ready) begin
+        if (req.aw.id == mark_write_id) write_marks[req.aw.addr].push_back(aw_valid_from);
+        aw_waiting = 0;
+      end
+
       // Transfers completed at this edge
       if (req.ar_valid && rsp.ar_ready) accept_read(req.ar);
       if (req.aw_valid && rsp.aw_ready) accept_write(req.aw);
@@ -492,6 +538,9 @@ class mvr_tb_axi_sub;
 
       // Next outputs
       rsp.ar_ready = !stop && outstanding() < max_outstanding && chance(ready_pct);
+      if (ar_delay > 0 && ar_waited < ar_delay &&
+          (!req.ar_valid || ar_delay_id < 0 || req.ar.id == ar_delay_id))
+        rsp.ar_ready = 0;
       rsp.aw_ready = !stop && write_allowed && outstanding() < max_outstanding &&
           chance(aw_ready_pct >= 0 ? aw_ready_pct : ready_pct);
       rsp.w_ready = !stop && (writes.size() != 0 || w_early.size() < early_w_beats) &&
@@ -502,7 +551,8 @@ class mvr_tb_axi_sub;
         if (read_active == null && !stop && stray_armed && read_open.size() == 0)
           read_active = stray_beat();
         if (read_active == null && !stop) read_active = next_read();
-        if (read_active != null && !stop && (chance(valid_pct) || follow_now)) begin
+        if (read_active != null && !stop && !r_hold && cycle + 1 >= last_r_beat + r_beat_gap &&
+            (chance(valid_pct) || follow_now)) begin
           rsp.r_valid = 1;
           rsp.r.id = read_active.id;
           rsp.r.data = mem.rd_beat(read_active.addr + 16 * read_active.beat);

@@ -105,6 +105,8 @@ class mvr_tb_env;
     shr = new("shared", shr_if, mem, seed + 3);
     vox[0].write_allowed = 0;
     vox[1].write_allowed = 0;
+    shr.mark_read_id = 0;
+    shr.mark_write_id = 7;
     host = new(apb_if);
     ring_size = 64;
     ring_base = 64'h0010_0000;
@@ -266,6 +268,30 @@ class mvr_tb_env;
     for (int i = 0; i < REC_BYTES; i++) mem.wr8(rec_base + REC_BYTES * r.slot + i, rec[8*i+:8]);
   endfunction
 
+  // The cycle count runs from the descriptor's read address handshake to the first cycle
+  // of the record's write address, both seen at the shared port. Each slot is read and
+  // written once per pass, so the oldest mark of its addresses belongs to this job.
+  function void check_cycle_count(mvr_ref_result r, record_t rec, string job);
+    longint unsigned desc_addr = ring_base + DESC_BYTES * r.slot;
+    longint unsigned rec_addr = rec_base + REC_BYTES * r.slot;
+    longint unsigned read_at, write_at;
+    if (loopback) return;
+    if (!shr.read_marks.exists(desc_addr) || shr.read_marks[desc_addr].size() == 0) begin
+      fail(job, $sformatf("no descriptor read address handshake at %010h", desc_addr));
+      return;
+    end
+    if (!shr.write_marks.exists(rec_addr) || shr.write_marks[rec_addr].size() == 0) begin
+      fail(job, $sformatf("no record write address at %010h", rec_addr));
+      return;
+    end
+    read_at  = shr.read_marks[desc_addr].pop_front();
+    write_at = shr.write_marks[rec_addr].pop_front();
+    if (rec.cycles != write_at - read_at)
+      fail(job, $sformatf(
+           "record cycles expected %0d (descriptor read address handshake in cycle %0d, record write address valid from cycle %0d), actual %0d",
+           write_at - read_at, read_at, write_at, rec.cycles));
+  endfunction
+
   function bit [255:0] read_record(int unsigned slot);
     bit [255:0] bits;
     for (int i = 0; i < REC_BYTES; i++) bits[8*i+:8] = mem.rd8(rec_base + REC_BYTES * slot + i);
@@ -349,6 +375,7 @@ class mvr_tb_env;
       fail(job, $sformatf("record status expected %s, actual %02h", r.allowed_text(), rec.status));
     if (rec.reserved != 0)
       fail(job, $sformatf("record word 7 expected 0, actual %08h", rec.reserved));
+    check_cycle_count(r, rec, job);
     if (rec.corrected != 0 && !r.allow_corrected && !r.need_corrected)
       fail(job, $sformatf("record corrected expected 0, actual %0d", rec.corrected));
     if (r.need_corrected && rec.corrected == 0)

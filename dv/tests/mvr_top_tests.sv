@@ -68,6 +68,9 @@ package mvr_top_tests_pkg;
         "drop_rows", "drop_modes", "drop_edges", "drop_super", "drop_abort": drop_tests(name);
         "bmp_once", "bmp_abort", "bmp_evict", "bmp_double", "drop_all", "drop_all_abort":
           review_tests(name);
+        "timeout_slow", "timeout_stall", "record_cycles_wait", "record_cycles_busy",
+            "shared_read_ids":
+          port_tests(name);
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -874,5 +877,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_regress.svh"
 `include "mvr_top_tests_drop.svh"
 `include "mvr_top_tests_review.svh"
+`include "mvr_top_tests_ports.svh"
   endclass
 endpackage

@@ -469,6 +469,11 @@ Ports and APB transfers
    * - Read data of different IDs interleaved on every port
      - ``unit/axi_shared``, ``unit/rob``, ``top/regress``, ``top/regress_small``
      -
+   * - No manager output depends on an input of the same cycle
+     - Check of ``tb_top`` in every run (every request field changes only at a rising
+       edge once reset is released), ``top/shared_read_ids`` (read data of four IDs
+       interleaved under random valid and ready)
+     -
    * - Response timing does not change the image, CRC or record
      - ``top/common`` (four configurations), ``top/super_bdelay`` (seed 2), every random
        run against the model
@@ -951,7 +956,10 @@ Records and job stages
        ``record_integrity``, ``record_lut_loaded``, ``record_poisoned``,
        ``record_corrected``, ``record_uncorrected``
    * - Cycle count from the descriptor address handshake to the record address
-     - Every top-level run checks only that it is not 0.
+     - The scoreboard of every top-level run, on every job (rejected and aborted jobs
+       included), against both events as the shared port sees them,
+       ``top/record_cycles_wait`` (descriptor address held 6 cycles),
+       ``top/record_cycles_busy`` (heavy shared traffic, slow write addresses, a rejected job)
      -
    * - Four stages in ring order, render of job n+1 during the warp of job n
      - ``top/render_warp``, ``top/abort_warp``, ``unit/frontend``
@@ -1077,6 +1085,12 @@ Aborts, watchdogs and recovery
        ``unit/vfetch``, ``unit/ras``
      - ``fatal_tmo_vox0``, ``fatal_tmo_vox1``, ``fatal_tmo_shared``,
        ``status_fatal_read``, ``irq_fatal``
+   * - Response timeout restarts at every handshake, equal stalls expire in the same cycle
+     - ``top/timeout_slow`` (one voxel beat every 60 cycles under a limit of 150),
+       ``top/timeout_stall`` (read data held on voxel port 0 and on the shared port, the
+       interrupt at least 121 cycles after the last handshake under a limit of 120 and
+       equally late on both)
+     - ``fatal_tmo_vox0``, ``fatal_tmo_shared``
    * - Stage watchdogs (check, load, warp, render drain) are fatal, lowest code first
      - ``top/stage_watchdogs`` (check, load and warp), ``top/drain_watchdog`` (render drain
        after an abort, with no record written and late read data dropped), ``unit/ras``
@@ -1164,7 +1178,7 @@ Rules that no test checks
 * The cases that the specification leaves undefined: a slot rewritten while the engine
   owns it, head moved behind the fetch index, overlapping rings, and inputs of a job that
   overlap the outputs of an earlier job in flight.
-* The exact cycle count of a record, and a descriptor slot edited after its read.
+* A descriptor slot edited after its read.
 * ``BUILD`` and ``BUILD_DIM`` in the configurations other than ``CFG_DEFAULT``.
 * The throughput target at NPIPE 4 and 16.
 

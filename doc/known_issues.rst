@@ -1060,3 +1060,14 @@ Weaknesses
   ``mvr_tr_fit``, ``mvr_tr_search``, ``mvr_tr_setup``, ``mvr_ras``, ``mvr_illum``,
   ``mvr_cl_region`` and three front-end files are below 90% of lines or branches each
   (``build/coverage/report.txt``), although the totals meet the target.
+* The same-cycle check of ``tb_top`` ignores changes in the time step of the reset
+  release. The testbench releases ``rst_ni`` between edges, and every manager's
+  ``b_ready`` rises in that time step, so it follows ``rst_ni`` without a register. The
+  specification asks only that ``b_ready`` be high out of reset.
+* ``top/timeout_stall`` requires the interrupt RSP_TIMEOUT + 1 or more cycles after the
+  port's last handshake and equally late on both ports, but no fixed cycle. With a limit
+  of 120 the shared port raises ``irq_o`` 124 cycles after its last handshake, and on
+  voxel port 0 ``FATAL`` reads nonzero two cycles before ``irq_o`` rises. Read as
+  written, the specification gives 121 or 122 cycles (``IRQ_FATAL`` set with ``FATAL``,
+  ``irq_o`` one cycle after the status bit), so the timeout and the interrupt path may
+  each take a cycle more than specified.

@@ -209,7 +209,9 @@
     task shared_read_ids();
       int signed m[3][4];
       bit seen[16];
+      bit seen_b[16];
       int ids = 0;
+      int b_ids = 0;
       if (env.loopback) return;
       env.shr.ready_pct = 50;
       env.shr.valid_pct = 60;
@@ -222,13 +224,22 @@
       run_jobs();
 
       // Read IDs and interleaving seen
-      foreach (seen[i]) seen[i] = 0;
+      foreach (seen[i]) begin
+        seen[i] = 0;
+        seen_b[i] = 0;
+      end
       foreach (env.shr.r_last_id[i]) seen[env.shr.r_last_id[i]] = 1;
-      foreach (seen[i]) ids += seen[i];
-      $display("[%s] shared port: read bursts of %0d IDs, %0d beats interleaved, %0d write responses",
-               env.test_name, ids, env.shr.beats_interleaved, env.shr.b_log_id.size());
+      foreach (env.shr.b_log_id[i]) seen_b[env.shr.b_log_id[i]] = 1;
+      foreach (seen[i]) begin
+        ids += seen[i];
+        b_ids += seen_b[i];
+      end
+      $display("[%s] shared port: read bursts of %0d IDs, %0d beats interleaved, %0d write responses of %0d IDs",
+               env.test_name, ids, env.shr.beats_interleaved, env.shr.b_log_id.size(), b_ids);
       if (ids < 3 || env.shr.beats_interleaved == 0)
         env.fail("mixed read IDs", $sformatf(
                  "expected read data of 3 or more IDs interleaved, actual %0d IDs, %0d beats interleaved",
                  ids, env.shr.beats_interleaved));
+      if (b_ids < 3)
+        env.fail("mixed write IDs", $sformatf("expected write responses of 3 IDs, actual %0d", b_ids));
     endtask

@@ -489,11 +489,11 @@ module mvr_frontend #(
     render_event = 1'b0;
     render_event_status = ST_ABORTED;
     if (render_valid_q) begin
-      if (soft_abort_i || render_abort_i) begin
-        render_event = 1'b1;
-      end else if (render_wdog_i) begin
+      if (render_wdog_i) begin
         render_event        = 1'b1;
         render_event_status = ST_WATCHDOG;
+      end else if (soft_abort_i || render_abort_i) begin
+        render_event = 1'b1;
       end
     end
   end

@@ -116,6 +116,7 @@ module mvr_fe_recq #(
   logic aw_fire;
   logic w_fire;
   logic b_fire;
+  status_e entry_status_q[Depth];
   status_e head_status;
 
   assign alloc = alloc_valid_i && alloc_ready_o;
@@ -187,8 +188,21 @@ module mvr_fe_recq #(
 
   assign read_start = state_q == REC_IDLE && count_q != '0 && done_q[head_ptr_q];
 
-  // A record whose queue entry could not be corrected is reported as an error
-  assign head_status = (accept_uncorr || result_uncorr) ? ST_ERROR : result_rdata.status;
+  // Keep each entry's status in flops as well
+  // A double-bit error in the result entry can change the status stored there, so the copy
+  // decides the status of an entry that reads back uncorrectable.
+  always_ff @(posedge clk_i) begin
+    if (post_pick) entry_status_q[PtrW'(post_data.index)] <= post_data.status;
+  end
+
+  // Report an uncorrectable entry as an error unless the job was aborted or rejected
+  always_comb begin
+    head_status = result_rdata.status;
+    if (accept_uncorr || result_uncorr) begin
+      head_status = entry_status_q[head_ptr_q];
+      if (head_status == ST_OK || head_status == ST_INTEGRITY) head_status = ST_ERROR;
+    end
+  end
 
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;

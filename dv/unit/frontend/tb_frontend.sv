@@ -130,6 +130,8 @@ module tb_frontend;
   job_id_t render_order[$];
   int unsigned lut_fetches;
   int unsigned abort_render_at;
+  int unsigned wdog_render_at;
+  logic abort_with_wdog;
   logic abort_outside_render;
   int unsigned written_total;
   int unsigned render_elapsed;
@@ -253,7 +255,6 @@ module tb_frontend;
   assign uncorr_now[1] = uncorr_stage[1] + (stage_clear[1] ? '0 : render_stray_count) +
       32'(render_stray[0]) + 32'(render_stray[1]);
   assign uncorr_now[2] = uncorr_stage[2];
-  assign render_wdog = 1'b0;
 
   always @(posedge clk) begin
     corr_delay[0]   <= corr_now;
@@ -400,6 +401,13 @@ module tb_frontend;
   // RAS abort a fixed number of cycles into the render, driven from a register
   always @(posedge clk) begin
     render_abort <= rst_n && abort_render_at != 0 && render_elapsed == abort_render_at;
+  end
+
+  // Strip watchdog at a fixed render cycle, with a host abort in the same cycle on request
+  always @(posedge clk) begin
+    render_wdog <= rst_n && wdog_render_at != 0 && render_elapsed == wdog_render_at;
+    if (abort_with_wdog)
+      soft_abort <= rst_n && wdog_render_at != 0 && render_elapsed == wdog_render_at;
   end
 
   function automatic int find_job(job_id_t id);
@@ -770,6 +778,8 @@ module tb_frontend;
     render_order.delete();
     lut_fetches = 0;
     abort_render_at = 0;
+    wdog_render_at = 0;
+    abort_with_wdog = 1'b0;
     load_events.delete();
     logged_events.delete();
     logged_jobs.delete();
@@ -1891,6 +1901,136 @@ module tb_frontend;
     uncorr_stage = '{32'h0, 32'h0, 32'h0};
   endtask
 
+  // An abort and the strip watchdog in one cycle give ST_WATCHDOG, and the first abort to
+  // take effect decides otherwise
+  task automatic test_abort_and_watchdog();
+    typedef struct {
+      string       label;
+      int unsigned abort_at;
+      int unsigned wdog_at;
+      logic        host;
+      status_e     status;
+    } wdog_case_t;
+    wdog_case_t cases[$];
+    cases.push_back('{"watchdog alone", 0, 500, 1'b0, ST_WATCHDOG});
+    cases.push_back('{"watchdog and policy abort in one cycle", 500, 500, 1'b0, ST_WATCHDOG});
+    cases.push_back('{"watchdog and host abort in one cycle", 0, 500, 1'b1, ST_WATCHDOG});
+    cases.push_back('{"policy abort a cycle before the watchdog", 499, 500, 1'b0, ST_ABORTED});
+    cases.push_back('{"watchdog a cycle before the policy abort", 501, 500, 1'b0, ST_WATCHDOG});
+    $display("[%0d] test: abort and strip watchdog", cycle);
+    foreach (cases[i]) begin
+      job_t job;
+      reset_dut();
+      render_cycles = 2000;
+      abort_render_at = cases[i].abort_at;
+      wdog_render_at = cases[i].wdog_at;
+      abort_with_wdog = cases[i].host;
+      job = plan_job(make_desc(16'h1201 + 16'(i), 1, 1'b0));
+      job.status = cases[i].status;
+      job.corrected = CorrLoad + CorrRender;
+      job.crc = 0;
+      job.bp_width = 0;
+      job.bp_height = 0;
+      submit(job);
+      wait_records(1);
+      abort_with_wdog = 1'b0;
+      soft_abort <= 1'b0;
+      check_records({"abort and watchdog, ", cases[i].label});
+    end
+    abort_render_at = 0;
+    wdog_render_at = 0;
+    render_cycles = 400;
+  endtask
+
+  // Flip two bits of a job's record queue entry in the cycle after its result is written
+  task automatic flip_recq_entry(job_id_t id, logic accept_word, int unsigned first_bit);
+    fork
+      begin
+        int unsigned entry;
+        do @(posedge clk); while (!(dut.u_recq.post_pick && dut.u_recq.post_data.job_id == id));
+        entry = dut.u_recq.post_data.index;
+        #1;
+        if (accept_word) begin
+          dut.u_recq.u_accept.flip_bit(entry, first_bit);
+          dut.u_recq.u_accept.flip_bit(entry, first_bit + 1);
+        end else begin
+          dut.u_recq.u_result.flip_bit(entry, first_bit);
+          dut.u_recq.u_result.flip_bit(entry, first_bit + 1);
+        end
+        $display("[%0d] flipped bits %0d and %0d of %s entry %0d, job %h", cycle, first_bit,
+                 first_bit + 1, accept_word ? "acceptance" : "result", entry, id);
+      end
+    join_none
+  endtask
+
+  // An uncorrectable record queue entry gives ST_ERROR only to a job that would end ST_OK,
+  // ST_ERROR or ST_INTEGRITY, and the read counts in the job's record
+  task automatic test_recq_uncorrectable();
+    typedef enum {
+      JobGood,
+      JobRejected,
+      JobHostAbort,
+      JobPolicyAbort,
+      JobWatchdog
+    } job_kind_e;
+    typedef struct {
+      string       label;
+      job_kind_e   kind;
+      logic        accept_word;
+      int unsigned first_bit;
+      status_e     status;
+    } entry_case_t;
+    entry_case_t cases[$];
+    int unsigned status_bit;
+    int unsigned check_bit;
+
+    // The status sits below the job ID at the top of the result word, and the check bits
+    // follow the data
+    status_bit = $bits(dut.u_recq.result_rdata) - $bits(job_id_t) - $bits(status_e);
+    check_bit = $bits(dut.u_recq.result_rdata);
+    cases.push_back('{"good job, status bits", JobGood, 1'b0, status_bit, ST_ERROR});
+    cases.push_back('{"rejected job, status bits", JobRejected, 1'b0, status_bit, ST_REJ_DIMS});
+    cases.push_back('{"host abort, status bits", JobHostAbort, 1'b0, status_bit, ST_ABORTED});
+    cases.push_back('{"policy abort, check bits", JobPolicyAbort, 1'b0, check_bit, ST_ABORTED});
+    cases.push_back('{"watchdog, acceptance time", JobWatchdog, 1'b1, 4, ST_WATCHDOG});
+    $display("[%0d] test: uncorrectable record queue entry", cycle);
+    foreach (cases[i]) begin
+      job_t job;
+      desc_image_t w;
+      job_id_t id;
+      reset_dut();
+      render_cycles = 2000;
+      id = 16'h1301 + 16'(i);
+      w = make_desc(id, 1, 1'b0);
+      if (cases[i].kind == JobRejected) w[DW_DIM_Z] = 32'd0;
+      job = plan_job(w);
+      if (cases[i].kind inside {JobHostAbort, JobPolicyAbort, JobWatchdog}) begin
+        job.corrected = CorrLoad + CorrRender;
+        job.crc = 0;
+        job.bp_width = 0;
+        job.bp_height = 0;
+      end
+      if (cases[i].kind == JobPolicyAbort) abort_render_at = 500;
+      if (cases[i].kind == JobWatchdog) wdog_render_at = 500;
+      job.status = cases[i].status;
+      job.uncorrected = 1;
+      flip_recq_entry(id, cases[i].accept_word, cases[i].first_bit);
+      submit(job);
+      if (cases[i].kind == JobHostAbort) begin
+        while (!render_start) @(posedge clk);
+        repeat (100) @(posedge clk);
+        soft_abort <= 1'b1;
+        @(posedge clk);
+        soft_abort <= 1'b0;
+      end
+      wait_records(1);
+      abort_render_at = 0;
+      wdog_render_at = 0;
+      check_records({"uncorrectable entry, ", cases[i].label});
+    end
+    render_cycles = 400;
+  endtask
+
   // Record flag bit 1 follows the compositor's poison events of the job alone: an event while
   // it renders or in the cycle it leaves sets it, the next job's record has it clear, and
   // uncorrected counts in every stage leave it clear
@@ -1942,6 +2082,9 @@ module tb_frontend;
     enable = 1'b0;
     soft_abort = 1'b0;
     abort_outside_render = 1'b0;
+    wdog_render_at = 0;
+    abort_with_wdog = 1'b0;
+    render_wdog = 1'b0;
     ring_head = '0;
     lut_uncorr = 1'b0;
     lut_uncorr_bank = 1'b0;
@@ -1981,6 +2124,8 @@ module tb_frontend;
     test_abort_at_render_end();
     test_status_precedence();
     test_poison_flag();
+    test_abort_and_watchdog();
+    test_recq_uncorrectable();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -971,6 +971,11 @@ Records and job stages
      - ``record_ok``, ``record_error``, ``record_aborted``, ``record_watchdog``,
        ``record_integrity``, ``record_lut_loaded``, ``record_poisoned``,
        ``record_corrected``, ``record_uncorrected``
+   * - Status precedence when the strip watchdog and an abort take effect in one cycle, and
+       when a job's own record queue entry reads back uncorrectable
+     - ``top/status_queue_entry`` (a host abort, a strip watchdog and a completed job, each
+       with its entry made uncorrectable), ``unit/frontend``
+     -
    * - Cycle count from the descriptor address handshake to the record address
      - Every top-level run checks only that it is not 0.
      -

@@ -46,6 +46,7 @@ package mvr_top_tests_pkg;
         "stage_watchdogs": stage_watchdogs();
         "drain_watchdog": drain_watchdog();
         "record_errors": record_errors();
+        "status_queue_entry": status_queue_entry();
         "ready_stall": ready_stall();
         "regress": regress();
         "record_timing": record_timing();
@@ -881,5 +882,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_review.svh"
 `include "mvr_top_tests_spec_gaps.svh"
 `include "mvr_top_tests_image.svh"
+`include "mvr_top_tests_status.svh"
   endclass
 endpackage

@@ -85,9 +85,12 @@ class mvr_tb_axi_sub;
   int rlast_shift;
   longint unsigned rlast_cycle;
 
-  // With follow_broken set, a broken burst is returned only when another burst is due, and
-  // that burst's first beat is presented in the cycle after the broken burst's last beat.
-  // The request of that cycle is kept in rlast_next_valid and rlast_next_ready.
+  // With follow_broken set, a waiting broken burst keeps back the bursts that may follow it.
+  // It goes out once it is due and another burst waits behind it, and the oldest waiting
+  // burst is made due then, so its first beat is presented in the cycle after the broken
+  // burst's last beat. The request of that cycle is kept in rlast_next_valid and
+  // rlast_next_ready. A broken burst still alone 2,000 cycles after it is due goes out
+  // with no beat to follow.
   bit follow_broken = 0;
   bit follow_now = 0;
   bit rlast_watch = 0;
@@ -344,6 +347,7 @@ class mvr_tb_axi_sub;
   // Choose the next read burst: any ID whose oldest burst is due, in order within an ID
   function mvr_tb_axi_burst next_read();
     int candidates[$];
+    int broken = -1;
     bit seen[16];
     foreach (seen[i]) seen[i] = 0;
 
@@ -358,11 +362,36 @@ class mvr_tb_axi_sub;
     end
     if (candidates.size() == 0) return null;
 
-    // Keep a lone broken burst back until another burst can follow it
-    if (follow_broken && candidates.size() == 1 &&
-        reads[candidates[0]].delivered != reads[candidates[0]].len &&
-        cycle < reads[candidates[0]].ready_at + 2000)
-      return null;
+    // Find a waiting broken burst
+    if (follow_broken)
+      foreach (reads[i])
+        if (reads[i].delivered != reads[i].len) begin
+          broken = i;
+          break;
+        end
+
+    // Keep the other bursts back, but let the bursts that must precede it go first
+    if (broken >= 0) begin
+      int kept[$];
+      bit due = 0;
+      foreach (candidates[i]) begin
+        if (candidates[i] < broken && (!reorder || reads[candidates[i]].id == reads[broken].id))
+          kept.push_back(candidates[i]);
+        if (candidates[i] == broken) due = 1;
+      end
+      if (kept.size() != 0) candidates = kept;
+      else if (!due) return null;
+      else if (reads.size() == 1 && cycle < reads[broken].ready_at + 2000) return null;
+      else begin
+        mvr_tb_axi_burst burst = reads[broken];
+        reads.delete(broken);
+
+        // Make the oldest waiting burst due to follow the broken one
+        if (reads.size() != 0 && reads[0].ready_at > cycle) reads[0].ready_at = cycle;
+        return burst;
+      end
+    end
+
     begin
       int pick = reorder ? candidates[$urandom_range(candidates.size()-1, 0)] : candidates[0];
       mvr_tb_axi_burst burst = reads[pick];

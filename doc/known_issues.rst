@@ -50,16 +50,6 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
-   * - ``top/ready_stall``
-     - On port 1 with the abort policy off (seed 1), the check of ``r_ready`` in the
-       cycle after the broken burst cannot run, so the test fails. The testbench memory
-       holds a lone broken burst back for up to 2,000 cycles until another burst can follow
-       it. Here it returned the other due bursts first, in its random order, until the
-       broken burst was left alone, and the voxel fetch asked for no further brick on that
-       port before the wait ran out, so no beat followed the broken one. The other three
-       cases of seed 1 pass, and so do seeds 2 and 3. A memory that returns the broken burst
-       first whenever another burst is due would keep the check running, but that is a
-       change of the testbench.
    * - ``top/ecc_double``
      - In the double-bit ``ARR_BITMAP`` case with the abort policy on (job 0x0119, seed 1),
        a brick request waits at the bitmap lookup's output while its ready is low, and in

@@ -41,6 +41,7 @@ module tb_frontend;
     logic [31:0] crc;
     logic [15:0] bp_width;
     logic [15:0] bp_height;
+    logic        cycles_lost;
   } job_t;
 
   logic clk;
@@ -830,6 +831,7 @@ module tb_frontend;
     job.corrected = 0;
     job.uncorrected = 0;
     job.first_beat_failed = 1'b0;
+    job.cycles_lost = 1'b0;
     job.crc = 0;
     job.bp_width = 0;
     job.bp_height = 0;
@@ -893,7 +895,11 @@ module tb_frontend;
       end
 
       // Count from the descriptor read address handshake to the record's first address cycle
-      if (i >= desc_read_at.size() || i >= rec_address_at.size()) begin
+      // A start cycle read back uncorrectable leaves the count undefined.
+      if (jobs[i].cycles_lost) begin
+        $display("[%0d] %s: record %0d cycle count not checked, its start cycle was lost",
+                 cycle, label, i);
+      end else if (i >= desc_read_at.size() || i >= rec_address_at.size()) begin
         $error("%s: record %0d has no descriptor read or record address at the ports", label, i);
         errors++;
       end else if ({word[5], word[4]} !== 64'(rec_address_at[i] - desc_read_at[i])) begin
@@ -2042,6 +2048,7 @@ module tb_frontend;
       if (cases[i].kind == JobWatchdog) wdog_render_at = 500;
       job.status = cases[i].status;
       job.uncorrected = 1;
+      job.cycles_lost = cases[i].accept_word;
       flip_recq_entry(id, cases[i].accept_word, cases[i].first_bit);
       submit(job);
       if (cases[i].kind == JobHostAbort) begin

@@ -41,8 +41,8 @@ module mvr_axi_shared #(
   logic    [OUTST_W-1:0] reads_q;
   logic    [OUTST_W-1:0] writes_q;
   logic    [OUTST_W-1:0] in_flight;
-  logic    [        1:0] r_last_held_q;
-  logic    [        1:0] b_held_q;
+  logic                  r_last_held;
+  logic                  b_held;
   logic                  ar_room;
   logic                  aw_room;
 
@@ -199,21 +199,28 @@ module mvr_axi_shared #(
 
   // Room for another burst
   assign in_flight = reads_q + writes_q + OUTST_W'(ar_full_q) + OUTST_W'(aw_full_q) +
-                     OUTST_W'(r_last_held_q) + OUTST_W'(b_held_q);
+                     OUTST_W'(r_last_held) + OUTST_W'(b_held);
   assign ar_room = in_flight < OUTST_W'(MAX_OUTSTANDING);
   assign aw_room = in_flight + OUTST_W'(ar_take) < OUTST_W'(MAX_OUTSTANDING);
 
-  // Response skid buffers
-  // Responses reach their clients a cycle after the port takes them, so that r_ready and
-  // b_ready leave registers and never depend on the ID of the beat on the port.
+  // Response holds
+  // A beat passes to its client in the cycle the port takes it and is held only if that
+  // client is not ready. The port's r_ready and b_ready are the holds' empty flags, so they
+  // leave registers and never follow the ID of the beat on the port.
+  axi_r_t           r_hold_q;
+  logic             r_hold_full_q;
   axi_r_t           r_head;
   logic             r_head_valid;
-  logic             r_skid_ready;
   logic [IDX_W-1:0] r_client;
+  axi_b_t           b_hold_q;
+  logic             b_hold_full_q;
   axi_b_t           b_head;
   logic             b_head_valid;
-  logic             b_skid_ready;
   logic [IDX_W-1:0] b_client;
+  logic             r_port_fire;
+  logic             b_port_fire;
+  logic             r_taken;
+  logic             b_taken;
 
   // Manager request
   always_comb begin
@@ -224,39 +231,43 @@ module mvr_axi_shared #(
     mgr_req_o.aw_valid = aw_full_q;
     mgr_req_o.w        = client_req_i[wq_head].w;
     mgr_req_o.w_valid  = wq_pop_valid && client_req_i[wq_head].w_valid;
-    mgr_req_o.r_ready  = r_skid_ready;
-    mgr_req_o.b_ready  = b_skid_ready;
+    mgr_req_o.r_ready  = active_q && !r_hold_full_q;
+    mgr_req_o.b_ready  = active_q && !b_hold_full_q;
   end
 
-  // Route each response by the ID of the beat held
+  // Offer the held beat, or else the beat the port takes
+  assign r_port_fire  = mgr_rsp_i.r_valid && mgr_req_o.r_ready;
+  assign b_port_fire  = mgr_rsp_i.b_valid && mgr_req_o.b_ready;
+  assign r_head       = r_hold_full_q ? r_hold_q : mgr_rsp_i.r;
+  assign r_head_valid = r_hold_full_q || r_port_fire;
+  assign b_head       = b_hold_full_q ? b_hold_q : mgr_rsp_i.b;
+  assign b_head_valid = b_hold_full_q || b_port_fire;
+
+  // Route each response by its ID
   assign r_client = r_head.id[IDX_W-1:0];
   assign b_client = b_head.id[IDX_W-1:0];
+  assign r_taken  = r_head_valid && client_req_i[r_client].r_ready;
+  assign b_taken  = b_head_valid && client_req_i[b_client].b_ready;
 
-  mvr_skid #(
-      .T(axi_r_t)
-  ) u_r_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (mgr_rsp_i.r_valid),
-      .in_ready_o (r_skid_ready),
-      .in_data_i  (mgr_rsp_i.r),
-      .out_valid_o(r_head_valid),
-      .out_ready_i(client_req_i[r_client].r_ready),
-      .out_data_o (r_head)
-  );
+  // Hold a beat its client did not take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_hold_full_q <= 1'b0;
+      b_hold_full_q <= 1'b0;
+    end else begin
+      r_hold_full_q <= r_head_valid && !r_taken;
+      b_hold_full_q <= b_head_valid && !b_taken;
+    end
+  end
 
-  mvr_skid #(
-      .T(axi_b_t)
-  ) u_b_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (mgr_rsp_i.b_valid),
-      .in_ready_o (b_skid_ready),
-      .in_data_i  (mgr_rsp_i.b),
-      .out_valid_o(b_head_valid),
-      .out_ready_i(client_req_i[b_client].b_ready),
-      .out_data_o (b_head)
-  );
+  always_ff @(posedge clk_i) begin
+    if (r_port_fire && !r_taken) begin
+      r_hold_q <= mgr_rsp_i.r;
+    end
+    if (b_port_fire && !b_taken) begin
+      b_hold_q <= mgr_rsp_i.b;
+    end
+  end
 
   // Client responses, routed by ID
   always_comb begin
@@ -318,21 +329,8 @@ module mvr_axi_shared #(
   // Count bursts whose last response waits for its client
   // A burst keeps its room until its client has the response, so that a client never has
   // more than MAX_OUTSTANDING bursts open.
-  logic r_last_taken;
-  logic b_taken;
-
-  assign r_last_taken = r_head_valid && r_head.last && client_req_i[r_client].r_ready;
-  assign b_taken      = b_head_valid && client_req_i[b_client].b_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_last_held_q <= '0;
-      b_held_q      <= '0;
-    end else begin
-      r_last_held_q <= r_last_held_q + 2'(r_last_fire) - 2'(r_last_taken);
-      b_held_q      <= b_held_q + 2'(b_fire) - 2'(b_taken);
-    end
-  end
+  assign r_last_held = r_hold_full_q && r_hold_q.last;
+  assign b_held      = b_hold_full_q;
 
   // Port address events by client
   // A write address is valid at the port from the cycle after its grant.

@@ -29,7 +29,6 @@ module mvr_axi_shared_formal #(
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned OrderW = $clog2(OrderDepth);
   localparam int unsigned MaxOutstanding = 8;
-  localparam int unsigned HeldDepth = 2;
 
   typedef logic [NCLIENT-1:0][CountW-1:0] counts_t;
 
@@ -56,11 +55,15 @@ module mvr_axi_shared_formal #(
   counts_t                             r_done_q;
   counts_t                             b_done_q;
 
-  // Responses taken at the port and not yet by a client, oldest first
-  axi_r_t   [ HeldDepth-1:0]           r_held_q;
-  axi_b_t   [ HeldDepth-1:0]           b_held_q;
+  // Response taken at the port and not yet by a client
+  axi_r_t                              r_held_q;
+  axi_b_t                              b_held_q;
   logic     [           1:0]           r_count_q;
   logic     [           1:0]           b_count_q;
+  axi_r_t                              r_expect;
+  axi_b_t                              b_expect;
+  logic                                r_expect_valid;
+  logic                                b_expect_valid;
 
   // Order in which write bursts were granted
   logic     [OrderDepth-1:0][IdxW-1:0] order_q;
@@ -184,6 +187,12 @@ module mvr_axi_shared_formal #(
   assign w_client   = mgr_req.w.data[CountW+:IdxW];
   assign order_head = order_q[0];
 
+  // Expect the held beat first, else the beat the port takes
+  assign r_expect       = r_count_q != '0 ? r_held_q : mgr_rsp.r;
+  assign r_expect_valid = r_count_q != '0 || mgr_r;
+  assign b_expect       = b_count_q != '0 ? b_held_q : mgr_rsp.b;
+  assign b_expect_valid = b_count_q != '0 || mgr_b;
+
   // Bursts the manager port has issued and not yet seen answered
   always_comb begin
     outstanding = '0;
@@ -215,10 +224,8 @@ module mvr_axi_shared_formal #(
     end else begin
       r_count_q <= r_count_q + 2'(mgr_r) - 2'(client_r != '0);
       b_count_q <= b_count_q + 2'(mgr_b) - 2'(client_b != '0);
-      if (client_r != '0) r_held_q[0] <= r_held_q[1];
-      if (mgr_r) r_held_q[r_count_q-2'(client_r != '0)] <= mgr_rsp.r;
-      if (client_b != '0) b_held_q[0] <= b_held_q[1];
-      if (mgr_b) b_held_q[b_count_q-2'(client_b != '0)] <= mgr_rsp.b;
+      if (mgr_r && (r_count_q != '0 || client_r == '0)) r_held_q <= mgr_rsp.r;
+      if (mgr_b && (b_count_q != '0 || client_b == '0)) b_held_q <= mgr_rsp.b;
 
       for (int client = 0; client < NCLIENT; client++) begin
         ar_wait_q[client] <= ar_valid_i[client] && !client_rsp[client].ar_ready;
@@ -273,21 +280,19 @@ module mvr_axi_shared_formal #(
         !rst_ni || client_w[client] == (mgr_w && order_count_q != '0 &&
         order_head == IdxW'(client)));
 
-    // The oldest response taken at the port goes to the client its ID names, and only to it
+    // The held response, or else the one the port takes, goes to the client its ID names
     ap_r_route :
     assert property (@(posedge clk_i)
-        !rst_ni || client_r_valid[client] ==
-        (r_count_q != '0 && r_held_q[0].id == AXI_ID_W'(client)));
+        !rst_ni || client_r_valid[client] == (r_expect_valid && r_expect.id == AXI_ID_W'(client)));
     ap_r_data :
     assert property (@(posedge clk_i)
-        !rst_ni || !client_r_valid[client] || client_rsp[client].r == r_held_q[0]);
+        !rst_ni || !client_r_valid[client] || client_rsp[client].r == r_expect);
     ap_b_route :
     assert property (@(posedge clk_i)
-        !rst_ni || client_b_valid[client] ==
-        (b_count_q != '0 && b_held_q[0].id == AXI_ID_W'(client)));
+        !rst_ni || client_b_valid[client] == (b_expect_valid && b_expect.id == AXI_ID_W'(client)));
     ap_b_data :
     assert property (@(posedge clk_i)
-        !rst_ni || !client_b_valid[client] || client_rsp[client].b == b_held_q[0]);
+        !rst_ni || !client_b_valid[client] || client_rsp[client].b == b_expect);
   end
 
   // Issued addresses carry the client's own ID and its next number
@@ -308,13 +313,15 @@ module mvr_axi_shared_formal #(
   ap_order_room :
   assert property (@(posedge clk_i) !rst_ni || 32'(order_count_q) < OrderDepth);
 
-  // A response is taken at the port only with room for it, and by one client
-  ap_r_room :
+  // At most one response is held per channel, and the port's ready is low while it is
+  ap_r_hold :
   assert property (@(posedge clk_i)
-      !rst_ni || (32'(r_count_q) <= HeldDepth && (!mgr_req.r_ready || 32'(r_count_q) < HeldDepth)));
-  ap_b_room :
+      !rst_ni || (r_count_q <= 2'd1 && !(mgr_req.r_ready && r_count_q != '0)));
+  ap_b_hold :
   assert property (@(posedge clk_i)
-      !rst_ni || (32'(b_count_q) <= HeldDepth && (!mgr_req.b_ready || 32'(b_count_q) < HeldDepth)));
+      !rst_ni || (b_count_q <= 2'd1 && !(mgr_req.b_ready && b_count_q != '0)));
+
+  // Each response is taken by one client
   ap_r_once :
   assert property (@(posedge clk_i) !rst_ni || (client_r & (client_r - 1'b1)) == '0);
   ap_b_once :

@@ -17,7 +17,6 @@ module mvr_axi_shared_check #(
   localparam int unsigned CountW = 4;
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned OrderW = $clog2(OrderDepth);
-  localparam int unsigned HeldDepth = 2;
 
   // Client and port handshakes
   logic [NCLIENT-1:0] client_ar;
@@ -79,11 +78,15 @@ module mvr_axi_shared_check #(
     aw_expect.id = AXI_ID_W'(aw_client);
   end
 
-  // Responses taken at the port and not yet by a client, oldest first
-  axi_r_t       r_held_q [HeldDepth];
-  axi_b_t       b_held_q [HeldDepth];
+  // Response taken at the port and not yet by a client
+  axi_r_t       r_held_q;
+  axi_b_t       b_held_q;
   logic   [1:0] r_count_q;
   logic   [1:0] b_count_q;
+  axi_r_t       r_expect;
+  axi_b_t       b_expect;
+  logic         r_expect_valid;
+  logic         b_expect_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,11 +99,15 @@ module mvr_axi_shared_check #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (client_r != '0) r_held_q[0] <= r_held_q[1];
-    if (mgr_r) r_held_q[r_count_q-2'(client_r != '0)] <= mgr_rsp_i.r;
-    if (client_b != '0) b_held_q[0] <= b_held_q[1];
-    if (mgr_b) b_held_q[b_count_q-2'(client_b != '0)] <= mgr_rsp_i.b;
+    if (mgr_r && (r_count_q != '0 || client_r == '0)) r_held_q <= mgr_rsp_i.r;
+    if (mgr_b && (b_count_q != '0 || client_b == '0)) b_held_q <= mgr_rsp_i.b;
   end
+
+  // Expect the held beat first, else the beat the port takes
+  assign r_expect       = r_count_q != '0 ? r_held_q : mgr_rsp_i.r;
+  assign r_expect_valid = r_count_q != '0 || mgr_r;
+  assign b_expect       = b_count_q != '0 ? b_held_q : mgr_rsp_i.b;
+  assign b_expect_valid = b_count_q != '0 || mgr_b;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,25 +153,25 @@ module mvr_axi_shared_check #(
         client_w[client] == (mgr_w && order_count_q != '0 && order_head == IdxW'(client)))
     else $error("client %0d write beat not passed in grant order", client);
 
-    // Offer the oldest response taken at the port to the client its ID names, and only to it
+    // Offer the held response, or the one on the port, to the client its ID names
     a_r_route :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        client_r_valid[client] == (r_count_q != '0 && r_held_q[0].id == AXI_ID_W'(client)))
+        client_r_valid[client] == (r_expect_valid && r_expect.id == AXI_ID_W'(client)))
     else $error("read response routed wrongly at client %0d", client);
 
     a_r_data :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        client_r_valid[client] |-> client_rsp_o[client].r == r_held_q[0])
+        client_r_valid[client] |-> client_rsp_o[client].r == r_expect)
     else $error("read response changed on its way to client %0d", client);
 
     a_b_route :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        client_b_valid[client] == (b_count_q != '0 && b_held_q[0].id == AXI_ID_W'(client)))
+        client_b_valid[client] == (b_expect_valid && b_expect.id == AXI_ID_W'(client)))
     else $error("write response routed wrongly at client %0d", client);
 
     a_b_data :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        client_b_valid[client] |-> client_rsp_o[client].b == b_held_q[0])
+        client_b_valid[client] |-> client_rsp_o[client].b == b_expect)
     else $error("write response changed on its way to client %0d", client);
   end
 
@@ -190,17 +197,18 @@ module mvr_axi_shared_check #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(order_count_q) < OrderDepth)
   else $error("too many write bursts granted ahead of their data");
 
-  // Take a response at the port only with room for it, and hand each to one client
-  a_r_room :
+  // Hold at most one response per channel, with the port's ready low while it is held
+  a_r_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(r_count_q) <= HeldDepth && (!mgr_req_o.r_ready || 32'(r_count_q) < HeldDepth))
-  else $error("read response taken at the port without room");
+      r_count_q <= 2'd1 && !(mgr_req_o.r_ready && r_count_q != '0))
+  else $error("read response taken at the port while one is held");
 
-  a_b_room :
+  a_b_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(b_count_q) <= HeldDepth && (!mgr_req_o.b_ready || 32'(b_count_q) < HeldDepth))
-  else $error("write response taken at the port without room");
+      b_count_q <= 2'd1 && !(mgr_req_o.b_ready && b_count_q != '0))
+  else $error("write response taken at the port while one is held");
 
+  // Hand each response to one client
   a_r_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(client_r))
   else $error("read response taken at more than one client");

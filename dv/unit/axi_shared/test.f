@@ -1,6 +1,5 @@
 rtl/mvr_pkg.sv
 rtl/mvr_fifo.sv
-rtl/mvr_skid.sv
 rtl/mvr_rr_arb.sv
 rtl/mvr_axi_shared.sv
 dv/tb/bind/mvr_fifo_check.sv

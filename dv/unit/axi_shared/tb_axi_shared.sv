@@ -104,6 +104,8 @@ module tb_axi_shared;
   int ar_longest[NumClients];
   int r_beats_to[NumClients];
   int b_to[NumClients];
+  int r_waiting;
+  int b_waiting;
   bit monitor_valid;
 
   task automatic reset_monitor();
@@ -112,6 +114,8 @@ module tb_axi_shared;
     timeout_rise     = -1;
     idle_run         = 0;
     expected_timeout = 1'b0;
+    r_waiting        = 0;
+    b_waiting        = 0;
     foreach (aw_waited[client]) begin
       aw_waited[client] = 0;
       ar_waited[client] = 0;
@@ -166,6 +170,32 @@ module tb_axi_shared;
                  "client B stability");
           end
         end
+      end
+
+      // Responses with none waiting reach their client in the port's cycle
+      if (mgr_req.r_ready && mgr_rsp.r_valid && r_waiting == 0) begin
+        int client;
+        client = int'(mgr_rsp.r.id);
+        if (!client_rsp[client].r_valid || client_rsp[client].r != mgr_rsp.r) begin
+          fail($sformatf("R beat taken at the port not offered to client %0d in that cycle",
+                         client), "R pass-through");
+        end
+      end
+      if (mgr_req.b_ready && mgr_rsp.b_valid && b_waiting == 0) begin
+        int client;
+        client = int'(mgr_rsp.b.id);
+        if (!client_rsp[client].b_valid || client_rsp[client].b != mgr_rsp.b) begin
+          fail($sformatf("B taken at the port not offered to client %0d in that cycle",
+                         client), "B pass-through");
+        end
+      end
+
+      // Count responses taken at the port and not yet by a client
+      r_waiting += int'(mgr_req.r_ready && mgr_rsp.r_valid);
+      b_waiting += int'(mgr_req.b_ready && mgr_rsp.b_valid);
+      foreach (client_req[client]) begin
+        r_waiting -= int'(client_req[client].r_ready && client_rsp[client].r_valid);
+        b_waiting -= int'(client_req[client].b_ready && client_rsp[client].b_valid);
       end
 
       // Address events of each client at the port

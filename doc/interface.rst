@@ -1702,9 +1702,8 @@ gradient beam buffer copy * 64 + word, and the warp tile cache bank * 512 + half
 word, where the two halves of a bank hold alternate tiles. Every other array logs the word
 index within the copy that reported, and the lane or copy is not identified.
 The RAS registers every event as it arrives, takes it into the counts and the log two
-cycles after the cycle in which a RAM or a voxel port reports it, or three cycles after the
-handshake of an erroring response on the shared port, and sets the event's interrupt bits
-in that cycle. An event that is not logged reaches ``ELOG_LOST`` one cycle later
+cycles after the cycle in which a RAM or port reports it, and sets the event's interrupt
+bits in that cycle. An event that is not logged reaches ``ELOG_LOST`` one cycle later
 still. A pop or a full log acts on the events taken in its cycle, and "one cycle" below
 means that cycle. The counts of a stage are read into the record three cycles after the
 job leaves the stage, so they hold exactly that job's events, and the record is posted a

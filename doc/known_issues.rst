@@ -659,11 +659,13 @@ Weaknesses
                                                       still aborts it
   ``mvr_ras``         ``irq_set_o`` (overflow bit)    Set in the cycle the log drops an entry,
                                                       together with the ECC interrupt events
-  ``mvr_axi_shared``  ``client_rsp_o``                Grants in the cycle of the request, and
-                      (``ar_ready``, ``aw_ready``,    the port's write ready passed to the
-                      ``w_ready``)                    client at the head of the write queue.
-                                                      Read and write responses leave skid
-                                                      buffers.
+  ``mvr_axi_shared``  ``client_rsp_o``                Grants in the cycle of the request, the
+                      (``ar_ready``, ``aw_ready``,    port's write ready passed to the client
+                      ``w_ready``, ``r_valid``,       at the head of the write queue, and each
+                      ``r``, ``b_valid``, ``b``)      response passed to its client in the
+                                                      cycle the port takes it while nothing is
+                                                      held. The port's ``r_ready`` and
+                                                      ``b_ready`` leave the holds' registers.
   ``mvr_axi_shared``  ``mgr_req_o`` (write data)      Passed from the client at the head of the
                                                       write queue, whose data and valid leave
                                                       its own registers
@@ -1074,8 +1076,8 @@ Weaknesses
 * ``make coverage`` gives each run 1,200 s of wall time. On a machine with a load average
   near 50, ``top/errors`` reached that limit and failed. The limit is ``--timeout`` of
   ``dv/coverage.py``.
-* ``unit/skid`` is listed in ``make coverage``, although the shared manager's response
-  channels now also reach ``mvr_skid`` in the top-level tests.
+* ``mvr_skid`` is instantiated by no other RTL file, so only its own unit test covers it,
+  and ``unit/skid`` is listed in ``make coverage`` for that reason.
 * The coverage runs leave out most unit tests and every supervolume test, so
   ``mvr_tr_fit``, ``mvr_tr_search``, ``mvr_tr_setup``, ``mvr_ras``, ``mvr_illum``,
   ``mvr_cl_region`` and three front-end files are below 90% of lines or branches each

@@ -23,14 +23,14 @@ Failing tests
      - Reason
    * - ``top/term_skip``
      - The dense job passes both checks: 258 brick reads with ``term_skip`` against 260
-       without, in 6,040 record cycles against 6,286. The opaque job reads 192 bricks both
+       without, in 6,007 record cycles against 6,225. The opaque job reads 192 bricks both
        ways, so its check that ``term_skip`` reads fewer bricks fails, and it now also
-       fails its cycle check, with 5,030 record cycles against 5,006. All figures are from
+       fails its cycle check, with 5,009 record cycles against 4,987. All figures are from
        the CI run of the design as it stands (``make test``, seed 1), and every image is
        bit-exact with the model. Before this round's changes the opaque job passed its
        cycle check with 5,016 cycles against 5,059, and the dense job took 6,084 against
        6,330. Which change of this round made the job without ``term_skip``
-       70 cycles faster, and the one with it 7 cycles faster, has not been examined.
+       72 cycles faster, and the one with it 7 cycles faster, has not been examined.
        A probe of the fetch's questions showed that no brick of the opaque job could be
        skipped at any point of its walk. A brick column needs about nine neighbouring rays
        opaque in every one of eight or nine beams. In every answer the fetch got for the
@@ -50,16 +50,6 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
-   * - ``top/ready_stall``
-     - On port 1 with the abort policy off (seed 1), the check of ``r_ready`` in the
-       cycle after the broken burst cannot run, so the test fails. The testbench memory
-       holds a lone broken burst back for up to 2,000 cycles until another burst can follow
-       it. Here it returned the other due bursts first, in its random order, until the
-       broken burst was left alone, and the voxel fetch asked for no further brick on that
-       port before the wait ran out, so no beat followed the broken one. The other three
-       cases of seed 1 pass, and so do seeds 2 and 3. A memory that returns the broken burst
-       first whenever another burst is due would keep the check running, but that is a
-       change of the testbench.
    * - ``top/ecc_double``
      - In the double-bit ``ARR_BITMAP`` case with the abort policy on (job 0x0119, seed 1),
        a brick request waits at the bitmap lookup's output while its ready is low, and in
@@ -955,7 +945,7 @@ Weaknesses
   set loaded first and with probes in the top level, which are not kept. The test now
   sizes every image of the pairs to its base plane, loads set 0x72 before the pairs and
   checks the opaque job's cycles (see the failing tests above). The sparse job's cycles
-  are printed (7,575 with ``term_skip`` against 7,588) but not checked, because they
+  are printed (7,467 with ``term_skip`` against 7,615) but not checked, because they
   contain the wait for the opaque job's warp. The pause of about 6,000 cycles that an
   earlier probe of the brick walk found lies between the opaque job's last brick and the
   sparse job's first, while set 0x72 loads (5,146 cycles from the opaque job's last

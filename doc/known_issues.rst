@@ -23,14 +23,14 @@ Failing tests
      - Reason
    * - ``top/term_skip``
      - The dense job passes both checks: 258 brick reads with ``term_skip`` against 260
-       without, in 6,040 record cycles against 6,286. The opaque job reads 192 bricks both
+       without, in 6,007 record cycles against 6,225. The opaque job reads 192 bricks both
        ways, so its check that ``term_skip`` reads fewer bricks fails, and it now also
-       fails its cycle check, with 5,030 record cycles against 5,006. All figures are from
+       fails its cycle check, with 5,009 record cycles against 4,987. All figures are from
        the CI run of the design as it stands (``make test``, seed 1), and every image is
        bit-exact with the model. Before this round's changes the opaque job passed its
        cycle check with 5,016 cycles against 5,059, and the dense job took 6,084 against
        6,330. Which change of this round made the job without ``term_skip``
-       70 cycles faster, and the one with it 7 cycles faster, has not been examined.
+       72 cycles faster, and the one with it 7 cycles faster, has not been examined.
        A probe of the fetch's questions showed that no brick of the opaque job could be
        skipped at any point of its walk. A brick column needs about nine neighbouring rays
        opaque in every one of eight or nine beams. In every answer the fetch got for the
@@ -649,11 +649,13 @@ Weaknesses
                                                       still aborts it
   ``mvr_ras``         ``irq_set_o`` (overflow bit)    Set in the cycle the log drops an entry,
                                                       together with the ECC interrupt events
-  ``mvr_axi_shared``  ``client_rsp_o``                Grants in the cycle of the request, and
-                      (``ar_ready``, ``aw_ready``,    the port's write ready passed to the
-                      ``w_ready``)                    client at the head of the write queue.
-                                                      Read and write responses leave skid
-                                                      buffers.
+  ``mvr_axi_shared``  ``client_rsp_o``                Grants in the cycle of the request, the
+                      (``ar_ready``, ``aw_ready``,    port's write ready passed to the client
+                      ``w_ready``, ``r_valid``,       at the head of the write queue, and each
+                      ``r``, ``b_valid``, ``b``)      response passed to its client in the
+                                                      cycle the port takes it while nothing is
+                                                      held. The port's ``r_ready`` and
+                                                      ``b_ready`` leave the holds' registers.
   ``mvr_axi_shared``  ``mgr_req_o`` (write data)      Passed from the client at the head of the
                                                       write queue, whose data and valid leave
                                                       its own registers
@@ -943,7 +945,7 @@ Weaknesses
   set loaded first and with probes in the top level, which are not kept. The test now
   sizes every image of the pairs to its base plane, loads set 0x72 before the pairs and
   checks the opaque job's cycles (see the failing tests above). The sparse job's cycles
-  are printed (7,575 with ``term_skip`` against 7,588) but not checked, because they
+  are printed (7,467 with ``term_skip`` against 7,615) but not checked, because they
   contain the wait for the opaque job's warp. The pause of about 6,000 cycles that an
   earlier probe of the brick walk found lies between the opaque job's last brick and the
   sparse job's first, while set 0x72 loads (5,146 cycles from the opaque job's last
@@ -1064,8 +1066,8 @@ Weaknesses
 * ``make coverage`` gives each run 1,200 s of wall time. On a machine with a load average
   near 50, ``top/errors`` reached that limit and failed. The limit is ``--timeout`` of
   ``dv/coverage.py``.
-* ``unit/skid`` is listed in ``make coverage``, although the shared manager's response
-  channels now also reach ``mvr_skid`` in the top-level tests.
+* ``mvr_skid`` is instantiated by no other RTL file, so only its own unit test covers it,
+  and ``unit/skid`` is listed in ``make coverage`` for that reason.
 * The coverage runs leave out most unit tests and every supervolume test, so
   ``mvr_tr_fit``, ``mvr_tr_search``, ``mvr_tr_setup``, ``mvr_ras``, ``mvr_illum``,
   ``mvr_cl_region`` and three front-end files are below 90% of lines or branches each

@@ -22,6 +22,8 @@ class mvr_ref_result;
   // Scoreboard expectations beyond the status: the base plane is not defined after an
   // uncorrectable on-chip error, and a job that meets a flipped bit must count it
   bit image_defined = 1;
+  // A double-bit flip in the job's record queue entry can hit its start cycle
+  bit cycles_undefined = 0;
   bit need_corrected;
   bit need_uncorrected;
   bit allow_corrected;

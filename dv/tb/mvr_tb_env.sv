@@ -293,6 +293,11 @@ class mvr_tb_env;
     end
     read_at  = shr.read_marks[desc_addr].pop_front();
     write_at = shr.write_marks[rec_addr].pop_front();
+    if (r.cycles_undefined) begin
+      $display("[%s] job %04h cycle count not checked, its record queue entry was read uncorrectable",
+               test_name, r.desc.job_id);
+      return;
+    end
     if (rec.cycles != write_at - read_at)
       fail(job, $sformatf(
            "record cycles expected %0d (descriptor read address handshake in cycle %0d, record write address valid from cycle %0d), actual %0d",

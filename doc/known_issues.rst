@@ -694,6 +694,9 @@ Weaknesses
                       ``img_req_o``
   ==================  ==============================  ==========================================
 
+* The fetch's ``fatal_o`` leaves its two response timers through logic, as the shared
+  port's ``timeout_o`` does, so both expire in the cycle their count reaches
+  ``RSP_TIMEOUT``. This was read from the RTL, not from a netlist.
 * Not every output of the slice buffer leaves a register. The block, plane and brick
   readies follow ``abort_i`` in the same cycle, and the strip descriptor and the flag
   question (``strip_valid_o``, ``strip_o``, ``drop_query_*``) leave the issue stage
@@ -867,7 +870,8 @@ Weaknesses
 * Trigger-only slots of the gradient scheme add about 2% to 3% of issue cycles at
   128-cubed.
 * After an uncorrectable gradient-store word, a sample at the volume edge can be marked
-  poisoned although the neighbour taken from that word lies outside the volume.
+  poisoned although the neighbour taken from that word lies outside the volume. Such a
+  sample sets record flag bit 1 when it is taken.
 * The gradient follows the float gradient's direction down to 1/256 of a sample step. A
   smaller float gradient, as next to a flat region where a voxel one step lower enters a
   sample with a small weight, still gives a zero gradient that is lit from face 4 (+Z).
@@ -1083,3 +1087,24 @@ Weaknesses
   written, the specification gives 121 or 122 cycles (``IRQ_FATAL`` set with ``FATAL``,
   ``irq_o`` one cycle after the status bit), so the timeout and the interrupt path may
   each take a cycle more than specified.
+* A double-bit flip in a job's record queue entry is counted, and the record keeps the
+  status that the rules give, from a copy of each entry's status in flops. The other
+  fields come from the entry as it was read, so its job ID, counts, CRC, base-plane size
+  and cycle count can be wrong, and a flip in the slot bits of the acceptance word can
+  send the record to another slot. The specification says that the counts stay defined
+  after an uncorrectable error. ``top/ecc_double`` leaves the cycle count of such a record
+  unchecked, and no test flips the slot bits.
+* The scoreboard requires zero counts in the record of every rejected job. The
+  specification counts the record queue's own ECC reads of the entry there, so a test
+  that flips a rejected job's entry would fail that check. No top-level test does;
+  ``unit/frontend`` checks the case.
+* The front end keeps its ``render_stray_i`` input, which its logic no longer reads,
+  because the testbench's stage monitor (``dv/tb/mvr_tb_stages.sv``) is bound to the front
+  end and reads the stray beats there.
+* At the top level, the rule that each image pixel is written once is checked only by
+  ``unit/warp``. The scoreboard compares every image of an ``ST_OK`` job with the model,
+  but most jobs of the older tests warp to images with few non-zero pixels, so
+  ``top/image`` carries the image check's real content.
+* A strip watchdog and an abort in the same cycle give ``ST_WATCHDOG`` in
+  ``unit/frontend`` only. The strip's first cycle is not visible at the ports, so no
+  top-level test places an abort in that cycle.

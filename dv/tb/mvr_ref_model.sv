@@ -155,7 +155,8 @@ class mvr_ref_model;
     list.push_back(value);
   endfunction
 
-  // Run every check; definite faults go to the front, looser readings only allow a code
+  // Run every check in the order of the specification. The first definite fault gives the
+  // status, and looser readings only allow a code.
   function void check(mvr_ref_result r, bit desc_error, bit loads_lut);
     mvr_ref_desc d = r.desc;
     mvr_ref_view v = r.view;
@@ -180,11 +181,6 @@ class mvr_ref_model;
         d.img_base % 16 != 0 || d.img_pitch % 16 != 0)
       note(definite, ST_REJ_ALIGN);
 
-    for (int r = 0; r < 3; r++)
-    for (int c = 0; c < 3; c++)
-    if (d.m[r][c] >= (1 << 23) || d.m[r][c] < -(1 << 23)) view_fault = 1;
-    if (view_fault || !v.valid) note(definite, ST_REJ_VIEW);
-
     // Address window
     if (!in_range(d.vol_base, d.volume_bytes(), win_base, win_limit)) note(definite, ST_REJ_RANGE);
     if (!in_range(d.map_base, d.bitmap_region_bytes(), win_base, win_limit)) begin
@@ -196,6 +192,13 @@ class mvr_ref_model;
       else note(possible, ST_REJ_RANGE);
     end
     if (!in_range(d.bp_base, d.bp_size, win_base, win_limit)) note(possible, ST_REJ_RANGE);
+
+    // View setup, the inverse warp included
+    for (int r = 0; r < 3; r++)
+    for (int c = 0; c < 3; c++)
+    if (d.m[r][c] >= (1 << 23) || d.m[r][c] < -(1 << 23)) view_fault = 1;
+    if (v.valid && !v.warp_fits) view_fault = 1;
+    if (view_fault || !v.valid) note(definite, ST_REJ_VIEW);
 
     // Checks 1 to 8, with the regions of check 7 as listed
     r.after_setup = definite.size() == 0 && v.valid && !view_fault &&
@@ -226,7 +229,7 @@ class mvr_ref_model;
       r.allowed.push_back(ST_OK);
     end else begin
       r.status = definite[0];
-      foreach (definite[i]) r.allowed.push_back(definite[i]);
+      r.allowed.push_back(definite[0]);
     end
     foreach (possible[i]) note(r.allowed, possible[i]);
   endfunction

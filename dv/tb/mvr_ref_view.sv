@@ -22,6 +22,12 @@ class mvr_ref_view;
   int unsigned bw;
   int unsigned bh;
 
+  // Inverse warp terms, and whether they fit their formats
+  mvr_wide_t inv[2][2];
+  mvr_wide_t tx;
+  mvr_wide_t ty;
+  bit warp_fits;
+
   localparam longint signed HALF = 64'sd1 << (POS_FRAC - 1);
 
   static function mvr_wide_t wabs(mvr_wide_t value);
@@ -91,6 +97,27 @@ class mvr_ref_view;
     bw = p[0] + int'((span + (64'sd1 << POS_FRAC) - 1) >>> POS_FRAC);
     span = (ay_last > ay0) ? ay_last - ay0 : ay0 - ay_last;
     bh = p[1] + int'((span + (64'sd1 << POS_FRAC) - 1) >>> POS_FRAC);
+
+    // Invert the in-plane part of the view
+    begin
+      mvr_wide_t a[2][2], det, c[2];
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) a[i][j] = r[i][perm[j]];
+        c[i] = r[i][perm[2]] * mvr_wide_t'(z_front) + mvr_wide_t'(desc.m[i][3]);
+      end
+      det = a[0][0] * a[1][1] - a[0][1] * a[1][0];
+      inv[0][0] = (a[1][1] <<< 32) / det;
+      inv[0][1] = (-a[0][1] <<< 32) / det;
+      inv[1][0] = (-a[1][0] <<< 32) / det;
+      inv[1][1] = (a[0][0] <<< 32) / det;
+      tx = (-(inv[0][0] * c[0] + inv[0][1] * c[1]) - 16 * mvr_wide_t'(x0) + (1 << 15)) >>> 16;
+      ty = (-(inv[1][0] * c[0] + inv[1][1] * c[1]) - 16 * mvr_wide_t'(y0) + (1 << 15)) >>> 16;
+      warp_fits = tx >= -(mvr_wide_t'(1) <<< 47) && tx < (mvr_wide_t'(1) <<< 47) &&
+          ty >= -(mvr_wide_t'(1) <<< 47) && ty < (mvr_wide_t'(1) <<< 47);
+      foreach (inv[i, j])
+      if (inv[i][j] < -(mvr_wide_t'(1) <<< 31) || inv[i][j] >= (mvr_wide_t'(1) <<< 31))
+        warp_fits = 0;
+    end
   endfunction
 
   function int planes();

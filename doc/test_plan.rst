@@ -591,6 +591,10 @@ Descriptor fields and checks
        short of 2 * MAX_DIM, the job between two that render), ``top/super_tiling``
        (the decision at both ring sizes)
      - ``reject_fit``
+   * - The inverse-warp part of check 8 ahead of checks 9 to 13, and checks 3, 6 and 7
+       ahead of it, with I00 just out of range (diagonal 2) and just inside (diagonal 3)
+     - ``top/records_check_order``
+     - ``reject_view``, ``reject_fit``
 
 Traversal, view setup and sampling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -68,6 +68,10 @@ package mvr_top_tests_pkg;
         "drop_rows", "drop_modes", "drop_edges", "drop_super", "drop_abort": drop_tests(name);
         "bmp_once", "bmp_abort", "bmp_evict", "bmp_double", "drop_all", "drop_all_abort":
           review_tests(name);
+        "records_check_order": records_check_order();
+        "records_bp_write": records_bp_write();
+        "records_flag_poison": records_flag_poison();
+        "records_abort_last": records_abort_last();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -874,5 +878,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_regress.svh"
 `include "mvr_top_tests_drop.svh"
 `include "mvr_top_tests_review.svh"
+`include "mvr_top_tests_records.svh"
   endclass
 endpackage

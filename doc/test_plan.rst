@@ -1044,6 +1044,18 @@ Errors, ECC and the error log
        stray beats
      - ``top/errors``, ``top/skip_errors``, ``top/super_errors``, ``top/stray_exit``
      - ``record_poisoned``
+   * - Record flag bit 1 set by a LUT beat of entries that samples read and by a voxel
+       beat of a brick they read, and not set by a LUT beat of entries no sample reads
+       (colour entries 4000 and 4001 with a window that keeps every index below 256), a
+       tile read, a CRC read-back, an image write or a base-plane write, each with its
+       status and exact counts
+     - ``top/records_flag_poison``
+     - ``error_lut``, ``error_tile``, ``error_crc``, ``error_image``, ``error_bp_write``
+   * - A failed base-plane write whose data is not stored ends ``ST_ERROR`` with the CRC
+       of the data read back, or ``ST_ABORTED`` with ``abort_axi``, on the second burst
+       and on the last
+     - ``top/records_bp_write``
+     - ``error_bp_write``, ``record_error``
 
 Aborts, watchdogs and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

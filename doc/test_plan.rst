@@ -1077,6 +1077,13 @@ Aborts, watchdogs and recovery
    * - Host abort of the rendering job, previous warp and next jobs unaffected
      - ``top/abort_warp``, ``top/skip_abort``, ``top/super_abort``
      - ``abort_render_host``, ``abort_during_warp``, ``abort_next_waiting``
+   * - ``CTRL.abort`` with its access phase from 3 cycles before to 4 cycles after the
+       cycle of the job's last base-plane write response, with the next job fetched and
+       without one. An abort that takes effect by that cycle gives ``ST_ABORTED``, a later
+       one either ``ST_ABORTED`` or ``ST_OK`` with its CRC, with the matching interrupts,
+       one record per job and the next job bit-exact
+     - ``top/records_abort_last``
+     - ``abort_render_host``, ``abort_next_waiting``
    * - Abort in the supervolume clear and in a partial load
      - ``top/super_abort``
      - ``abort_clear``, ``abort_partial_load``, ``super_clear_write_error``

@@ -298,10 +298,13 @@
 
     // Abort with its access phase placed against the last base-plane write response
     task records_abort_last();
+      int first = -3, last = 4;
       if (env.loopback) return;
+      void'($value$plusargs("abort_first=%d", first));
+      void'($value$plusargs("abort_last=%d", last));
       env.shr.set_throughput();
       for (int waiting = 1; waiting >= 0; waiting--)
-      for (int offset = -3; offset <= 4; offset++) abort_at_last_response(offset, waiting);
+      for (int offset = first; offset <= last; offset++) abort_at_last_response(offset, waiting);
     endtask
 
     // Hold the response of the job's last base-plane write burst, then release it so that
@@ -369,17 +372,18 @@
         end
       end
 
-      // The job renders and the next waits in the load stage with its set held
+      // The job renders and the next one has been fetched
       env.host.read_ok(REG_STATUS, status);
-      if (!status[3] || status[2] != waiting)
-        env.fail(job, $sformatf("STATUS expected render_busy 1 and load_busy %0d, actual %08h",
-                                waiting, status));
+      $display("[%s] %s: STATUS %08h before the abort", env.test_name, job, status);
+      if (!status[3] || status[11:8] != (waiting ? 2 : 1))
+        env.fail(job, $sformatf("STATUS expected render_busy 1 and recq_count %0d, actual %08h",
+                                waiting ? 2 : 1, status));
 
       // Start the APB write `lead` edges from now and release the response so that it
       // completes offset cycles before the access phase
       @(negedge env.host.vif.clk_i);
       lead = (offset > 1) ? offset - 1 : 0;
-      release_cycle = shared_cycle() + 1 + lead - offset;
+      release_cycle = shared_cycle() + longint'(1 + lead - offset);
       fork
         begin
           bit [31:0] unused;
@@ -394,8 +398,13 @@
           held.ready_at = release_cycle;
         end
       join
-      foreach (env.shr.b_log_addr[i]) if (env.shr.b_log_addr[i] == held.addr)
-        response_cycle = env.shr.b_log_cycle[i];
+
+      // Find the cycle of the held response, which can come after the abort
+      for (int waited = 0; response_cycle == 0 && waited < 100; waited++) begin
+        foreach (env.shr.b_log_addr[i]) if (env.shr.b_log_addr[i] == held.addr)
+          response_cycle = env.shr.b_log_cycle[i];
+        if (response_cycle == 0) @(negedge env.host.vif.clk_i);
+      end
       $display("[%s] %s: last response in cycle %0d, abort access phase in cycle %0d",
                env.test_name, job, response_cycle, access_cycle);
       if (response_cycle == 0 || longint'(access_cycle) - longint'(response_cycle) != offset)

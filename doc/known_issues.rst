@@ -50,6 +50,14 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
+   * - ``top/bp_write_errors``
+     - The scoreboard now checks record flag bit 1 also for jobs whose base plane is not
+       defined. The job with the base-plane write error and the policy off has flags 03,
+       where 01 is expected, because the front end sets bit 1 from the warp's error
+       count. Its status and counts are right.
+   * - ``top/image_write_errors``
+     - For the same reason the two jobs with an image write error and the policy off
+       have flag bit 1 set (flags 03 and 02, where 01 and 00 are expected).
 
 Targets
 -------

@@ -18,8 +18,9 @@ The reference model (``dv/tb/mvr_ref_*.sv``) implements the rendering rules, the
 the LUT set rules, the frame CRC and the record as the specification writes them, with
 no knowledge of the pipeline. For every descriptor it predicts the record, the base plane
 and the image, and the testbench compares them bit for bit after the record is written.
-Where an error makes the base plane undefined, only the status, counts and log are
-compared. The model also runs alone (``top/model_only``) and against three independent
+Where an error makes the base plane undefined, only the status, counts, flags and log are
+compared, and flag bit 1 is left out after an uncorrectable error in an on-chip RAM,
+because the model does not know which samples read the word. The model also runs alone (``top/model_only``) and against three independent
 checks: ``dv/model/mvr_shear_check.py`` (a plain object-space ray caster for views against
 the object axis), ``dv/model/mvr_tile_check.py`` (tiling against the untiled rules,
 ``top/super_tiling``) and ``dv/model/mvr_accuracy.py`` (a float64 renderer,

@@ -24,6 +24,8 @@ class mvr_ref_result;
   bit need_corrected;
   bit need_uncorrected;
   bit allow_corrected;
+  // Flag bit 1 is not defined after an uncorrectable error in an on-chip RAM, because the
+  // model does not know which samples read the word
   bit loose_poison_flag;
 
   function bit allows(status_e value);

@@ -401,15 +401,17 @@ class mvr_tb_env;
            rec.bp_height
            ));
     if (rec.cycles == 0) fail(job, "record cycle count expected nonzero, actual 0");
+
+    // Flags, also where only the base plane is not defined
+    flags = {6'h0, r.poison_used, r.lut_loaded};
+    if (r.loose_poison_flag && rec.status == ST_ERROR) flags[1] = rec.flags[1];
+    if (rec.flags != flags)
+      fail(job, $sformatf("record flags expected %02h, actual %02h", flags, rec.flags));
     if (!r.image_defined) begin
       $display("[%s] job %04h checked: %s, corrected %0d, uncorrected %0d, base plane not defined",
                test_name, r.desc.job_id, rec.status.name(), rec.corrected, rec.uncorrected);
       return;
     end
-    flags = {6'h0, r.poison_used, r.lut_loaded};
-    if (r.loose_poison_flag && rec.status == ST_ERROR) flags[1] = rec.flags[1];
-    if (rec.flags != flags)
-      fail(job, $sformatf("record flags expected %02h, actual %02h", flags, rec.flags));
     if (rec.crc != r.crc)
       fail(job, $sformatf("record crc expected %08h, actual %08h", r.crc, rec.crc));
 

@@ -296,6 +296,7 @@
         env.expected[$].status = status;
         env.expected[$].need_uncorrected = 1;
         env.expected[$].image_defined = 0;
+        env.expected[$].loose_poison_flag = 1;
         label = $sformatf("double-bit %s, abort_ecc %0d, job %04h", kinds[k].name(), policy,
                           d.job_id);
 

@@ -136,11 +136,13 @@
       end
 
       // Any job may count a corrected word once a bit has been flipped, and any job of a
-      // batch with a host abort may be the one aborted. Flag bit 1 of an erroring job is
-      // not checked, because the design sets it for errors that no taken sample meets.
+      // batch with a host abort may be the one aborted. Flag bit 1 is not defined once a
+      // RAM word may have been flipped uncorrectably.
       foreach (env.expected[i]) begin
-        if (regress_flipped || regress_plan.flips != 0) env.expected[i].allow_corrected = 1;
-        env.expected[i].loose_poison_flag = 1;
+        if (regress_flipped || regress_plan.flips != 0) begin
+          env.expected[i].allow_corrected = 1;
+          env.expected[i].loose_poison_flag = 1;
+        end
         if (regress_plan.host_abort && !mvr_tb_env::is_rejection(env.expected[i].status) &&
             !env.expected[i].allows(ST_ABORTED))
           env.expected[i].allowed.push_back(ST_ABORTED);

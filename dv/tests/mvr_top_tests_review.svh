@@ -197,6 +197,7 @@
       env.expected[$].status = ST_ERROR;
       env.expected[$].need_uncorrected = 1;
       env.expected[$].image_defined = 0;
+      env.expected[$].loose_poison_flag = 1;
       label = $sformatf("bitmap double-bit flip, job %04h", d.job_id);
       ram.arm(2, budget, 40, 0);
       ecc_clear();

@@ -58,6 +58,9 @@ Failing tests
    * - ``top/image_write_errors``
      - For the same reason the two jobs with an image write error and the policy off
        have flag bit 1 set (flags 03 and 02, where 01 and 00 are expected).
+   * - ``top/stage_exits``
+     - For the same reason the job whose last CRC read-back beat answers SLVERR has
+       flags 03, where 01 is expected.
 
 Targets
 -------

@@ -275,13 +275,27 @@ class mvr_ref_model;
     r.crc = render.crc();
     r.poison_used = render.poison_used;
     r.poisoned_bricks = render.poisoned_bricks;
-    r.status = (render.poisoned_bricks != 0 || luts.current().poisoned) ? ST_ERROR : ST_OK;
+    r.status = (render.poisoned_bricks != 0 || luts.current().poisoned ||
+                output_error(mem, r)) ? ST_ERROR : ST_OK;
     r.allowed.delete();
     r.allowed.push_back(r.status);
 
     // Opacity skipping may drop the read of a poisoned brick, and its error with it
     if (r.desc.term_skip && r.status == ST_ERROR && !luts.current().poisoned)
       r.allowed.push_back(ST_OK);
+  endfunction
+
+  // True when an error response meets the job's base-plane writes and read-backs or its
+  // image writes, each of which makes the job ST_ERROR ahead of ST_INTEGRITY
+  function bit output_error(mvr_tb_mem mem, mvr_ref_result r);
+    mvr_ref_desc d = r.desc;
+    longint unsigned bp_row = 16 * ((r.view.bw + 1) / 2);
+    longint unsigned image_row = (4 * d.img_width + 15) / 16 * 16;
+    for (int v = 0; v < r.view.bh; v++)
+    if (mem.error_for(d.bp_base + v * d.bp_pitch, bp_row) != 2'b00) return 1;
+    for (int j = 0; j < d.img_height; j++)
+    if (mem.write_error_for(d.img_base + j * d.img_pitch, image_row) != 2'b00) return 1;
+    return 0;
   endfunction
 
   // Predict the last submitted job again after its LUT load, from the error windows the

@@ -284,7 +284,7 @@
       d = cube_job(8'h32);
       env.mem.add_error(d.img_base, 16, AXI_RESP_SLVERR);
       env.submit(d);
-      expect_outcome(job, ST_OK);
+      expect_outcome(job, ST_ERROR);
       expect_error(ST_ERROR);
       r = env.expected[$];
       run_jobs();

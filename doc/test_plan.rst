@@ -18,8 +18,9 @@ The reference model (``dv/tb/mvr_ref_*.sv``) implements the rendering rules, the
 the LUT set rules, the frame CRC and the record as the specification writes them, with
 no knowledge of the pipeline. For every descriptor it predicts the record, the base plane
 and the image, and the testbench compares them bit for bit after the record is written.
-Where an error makes the base plane undefined, only the status, counts and log are
-compared. The model also runs alone (``top/model_only``) and against three independent
+Where an error makes the base plane undefined, only the status, counts, flags and log are
+compared, and flag bit 1 is left out after an uncorrectable error in an on-chip RAM,
+because the model does not know which samples read the word. The model also runs alone (``top/model_only``) and against three independent
 checks: ``dv/model/mvr_shear_check.py`` (a plain object-space ray caster for views against
 the object axis), ``dv/model/mvr_tile_check.py`` (tiling against the untiled rules,
 ``top/super_tiling``) and ``dv/model/mvr_accuracy.py`` (a float64 renderer,
@@ -609,6 +610,10 @@ Descriptor fields and checks
        short of 2 * MAX_DIM, the job between two that render), ``top/super_tiling``
        (the decision at both ring sizes)
      - ``reject_fit``
+   * - The inverse-warp part of check 8 ahead of checks 9 to 13, and checks 3, 6 and 7
+       ahead of it, with I00 just out of range (diagonal 2) and just inside (diagonal 3)
+     - ``top/records_check_order``
+     - ``reject_view``, ``reject_fit``
 
 Traversal, view setup and sampling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1078,6 +1083,18 @@ Errors, ECC and the error log
      - ``top/errors``, ``top/skip_errors``, ``top/super_errors``, ``top/stray_exit``,
        ``unit/frontend``, ``unit/classify``, ``unit/illum``
      - ``record_poisoned``
+   * - Record flag bit 1 set by a LUT beat of entries that samples read and by a voxel
+       beat of a brick they read, and not set by a LUT beat of entries no sample reads
+       (colour entries 4000 and 4001 with a window that keeps every index below 256), a
+       tile read, a CRC read-back, an image write or a base-plane write, each with its
+       status and exact counts
+     - ``top/records_flag_poison``
+     - ``error_lut``, ``error_tile``, ``error_crc``, ``error_image``, ``error_bp_write``
+   * - A failed base-plane write whose data is not stored ends ``ST_ERROR`` with the CRC
+       of the data read back, or ``ST_ABORTED`` with ``abort_axi``, on the second burst
+       and on the last
+     - ``top/records_bp_write``
+     - ``error_bp_write``, ``record_error``
 
 Aborts, watchdogs and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1099,6 +1116,13 @@ Aborts, watchdogs and recovery
    * - Host abort of the rendering job, previous warp and next jobs unaffected
      - ``top/abort_warp``, ``top/skip_abort``, ``top/super_abort``
      - ``abort_render_host``, ``abort_during_warp``, ``abort_next_waiting``
+   * - ``CTRL.abort`` with its access phase from 3 cycles before to 4 cycles after the
+       cycle of the job's last base-plane write response, with the next job fetched and
+       without one. An abort that takes effect by that cycle gives ``ST_ABORTED``, a later
+       one either ``ST_ABORTED`` or ``ST_OK`` with its CRC, with the matching interrupts,
+       one record per job and the next job bit-exact
+     - ``top/records_abort_last``
+     - ``abort_render_host``, ``abort_next_waiting``
    * - Abort in the supervolume clear and in a partial load
      - ``top/super_abort``
      - ``abort_clear``, ``abort_partial_load``, ``super_clear_write_error``

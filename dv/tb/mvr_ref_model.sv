@@ -27,6 +27,8 @@ class mvr_ref_result;
   bit need_corrected;
   bit need_uncorrected;
   bit allow_corrected;
+  // Flag bit 1 is not defined after an uncorrectable error in an on-chip RAM, because the
+  // model does not know which samples read the word
   bit loose_poison_flag;
 
   function bit allows(status_e value);
@@ -158,7 +160,8 @@ class mvr_ref_model;
     list.push_back(value);
   endfunction
 
-  // Run every check; definite faults go to the front, looser readings only allow a code
+  // Run every check in the order of the specification. The first definite fault gives the
+  // status, and looser readings only allow a code.
   function void check(mvr_ref_result r, bit desc_error, bit loads_lut);
     mvr_ref_desc d = r.desc;
     mvr_ref_view v = r.view;
@@ -183,15 +186,6 @@ class mvr_ref_model;
         d.img_base % 16 != 0 || d.img_pitch % 16 != 0)
       note(definite, ST_REJ_ALIGN);
 
-    for (int r = 0; r < 3; r++)
-    for (int c = 0; c < 3; c++)
-    if (d.m[r][c] >= (1 << 23) || d.m[r][c] < -(1 << 23)) view_fault = 1;
-    if (v.valid && !v.warp_fits) view_fault = 1;
-    if (view_fault || !v.valid) note(definite, ST_REJ_VIEW);
-
-    r.warp = new();
-    r.warp.setup(d, v);
-
     // Address window
     if (!in_range(d.vol_base, d.volume_bytes(), win_base, win_limit)) note(definite, ST_REJ_RANGE);
     if (!in_range(d.map_base, d.bitmap_region_bytes(), win_base, win_limit)) begin
@@ -203,6 +197,15 @@ class mvr_ref_model;
       else note(possible, ST_REJ_RANGE);
     end
     if (!in_range(d.bp_base, d.bp_size, win_base, win_limit)) note(possible, ST_REJ_RANGE);
+
+    // View setup, the inverse warp included
+    for (int r = 0; r < 3; r++)
+    for (int c = 0; c < 3; c++)
+    if (d.m[r][c] >= (1 << 23) || d.m[r][c] < -(1 << 23)) view_fault = 1;
+    if (v.valid && !v.warp_fits) view_fault = 1;
+    if (view_fault || !v.valid) note(definite, ST_REJ_VIEW);
+    r.warp = new();
+    r.warp.setup(d, v);
 
     // Checks 1 to 8, with the regions of check 7 as listed
     r.after_setup = definite.size() == 0 && v.valid && !view_fault &&
@@ -233,7 +236,7 @@ class mvr_ref_model;
       r.allowed.push_back(ST_OK);
     end else begin
       r.status = definite[0];
-      foreach (definite[i]) r.allowed.push_back(definite[i]);
+      r.allowed.push_back(definite[0]);
     end
     foreach (possible[i]) note(r.allowed, possible[i]);
   endfunction
@@ -282,13 +285,27 @@ class mvr_ref_model;
       r.warp.setup(r.desc, r.view);
     end
     r.warp.run(r.pixel, r.bw, r.bh, r.desc.img_width, r.desc.img_height);
-    r.status = (render.poisoned_bricks != 0 || luts.current().poisoned) ? ST_ERROR : ST_OK;
+    r.status = (render.poisoned_bricks != 0 || luts.current().poisoned ||
+                output_error(mem, r)) ? ST_ERROR : ST_OK;
     r.allowed.delete();
     r.allowed.push_back(r.status);
 
     // Opacity skipping may drop the read of a poisoned brick, and its error with it
     if (r.desc.term_skip && r.status == ST_ERROR && !luts.current().poisoned)
       r.allowed.push_back(ST_OK);
+  endfunction
+
+  // True when an error response meets the job's base-plane writes and read-backs or its
+  // image writes, each of which makes the job ST_ERROR ahead of ST_INTEGRITY
+  function bit output_error(mvr_tb_mem mem, mvr_ref_result r);
+    mvr_ref_desc d = r.desc;
+    longint unsigned bp_row = 16 * ((r.view.bw + 1) / 2);
+    longint unsigned image_row = (4 * d.img_width + 15) / 16 * 16;
+    for (int v = 0; v < r.view.bh; v++)
+    if (mem.error_for(d.bp_base + v * d.bp_pitch, bp_row) != 2'b00) return 1;
+    for (int j = 0; j < d.img_height; j++)
+    if (mem.write_error_for(d.img_base + j * d.img_pitch, image_row) != 2'b00) return 1;
+    return 0;
   endfunction
 
   // Predict the last submitted job again after its LUT load, from the error windows the

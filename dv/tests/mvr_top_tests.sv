@@ -76,6 +76,10 @@ package mvr_top_tests_pkg;
         "timeout_slow", "timeout_stall", "record_cycles_wait", "record_cycles_busy",
             "shared_read_ids":
           port_tests(name);
+        "records_check_order": records_check_order();
+        "records_bp_write": records_bp_write();
+        "records_flag_poison": records_flag_poison();
+        "records_abort_last": records_abort_last();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -887,5 +891,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_image.svh"
 `include "mvr_top_tests_ports.svh"
 `include "mvr_top_tests_status.svh"
+`include "mvr_top_tests_records.svh"
   endclass
 endpackage

@@ -1100,3 +1100,14 @@ Weaknesses
 * A strip watchdog and an abort in the same cycle give ``ST_WATCHDOG`` in
   ``unit/frontend`` only. The strip's first cycle is not visible at the ports, so no
   top-level test places an abort in that cycle.
+* ``STATUS.load_busy`` reads 0 while a loaded job waits in the load stage for the render
+  stage, and ``check_busy`` is also 1 while a descriptor is being fetched. The register
+  table describes both bits as "holds a job". The bits are the stage watchdogs' work in
+  progress (``stage_busy_o`` of the front end). ``top/records_abort_last`` found this
+  and checks ``recq_count`` and ``render_busy`` instead. Neither the design nor the table
+  has been changed.
+* The reference model treats a base-plane buffer outside the window, and a LUT image
+  outside it for a job that does not load its set, as a possible ``ST_REJ_RANGE`` rather
+  than a certain one, and it allows ``ST_REJ_FORMAT`` beside ``ST_REJ_RESERVED`` for a
+  mode, crop or cut of 3. A design that skipped one of these checks would still pass.
+

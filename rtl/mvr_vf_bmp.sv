@@ -406,6 +406,48 @@ module mvr_vf_bmp #(
   assign out_fire = out_valid_o && out_ready_i;
   assign queue_pop = out_fire;
 
+  // Keep the reads of a brick that waits at the output
+  // A stored bit can flip while the brick waits, so the brick leaves with what it read
+  // when it was first offered. A held corrected read of a line whose write-back lands is
+  // dropped, because the read that queued the write-back has already counted that error.
+  logic                                hold_q;
+  neighbours_t                         held_bit_q;
+  neighbours_t                         held_err_q;
+  neighbours_t                         held_corr_q;
+  neighbours_t                         held_uncorr_q;
+  logic        [Near-1:0][ CheckW-1:0] held_syndrome_q;
+  neighbours_t                         offer_bit;
+  neighbours_t                         offer_err;
+  neighbours_t                         offer_corr;
+  neighbours_t                         offer_uncorr;
+  logic        [Near-1:0][ CheckW-1:0] offer_syndrome;
+  neighbours_t                         landing;
+
+  assign offer_bit      = hold_q ? held_bit_q : head_bit;
+  assign offer_err      = hold_q ? held_err_q : head_err;
+  assign offer_corr     = hold_q ? held_corr_q : head_corr;
+  assign offer_uncorr   = hold_q ? held_uncorr_q : head_uncorr;
+  assign offer_syndrome = hold_q ? held_syndrome_q : head_syndrome;
+
+  always_comb begin
+    for (int unsigned neighbour = 0; neighbour < Near; neighbour++) begin
+      landing[neighbour] = fix_done[queue_out.line[neighbour]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= 1'b0;
+    else hold_q <= out_valid_o && !out_ready_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_bit_q      <= offer_bit;
+    held_err_q      <= offer_err;
+    held_corr_q     <= offer_corr & ~landing;
+    held_uncorr_q   <= offer_uncorr;
+    held_syndrome_q <= offer_syndrome;
+  end
+
   // Rebuild the request with the fields the dispatch reads
   always_comb begin
     out_o      = '0;
@@ -414,13 +456,13 @@ module mvr_vf_bmp #(
     out_o.port = queue_out.port;
     out_o.last = queue_out.last;
   end
-  assign out_error_o = queue_out.need[NEIGHBOUR_SELF] && head_err[NEIGHBOUR_SELF];
-  assign out_empty_o = queue_out.need[NEIGHBOUR_SELF] && !head_err[NEIGHBOUR_SELF] &&
-      !head_bit[NEIGHBOUR_SELF];
+  assign out_error_o = queue_out.need[NEIGHBOUR_SELF] && offer_err[NEIGHBOUR_SELF];
+  assign out_empty_o = queue_out.need[NEIGHBOUR_SELF] && !offer_err[NEIGHBOUR_SELF] &&
+      !offer_bit[NEIGHBOUR_SELF];
 
   // Count an erroring neighbour line as occupied
   always_comb begin
-    out_near_o = queue_out.need & ~head_err & ~head_bit;
+    out_near_o = queue_out.need & ~offer_err & ~offer_bit;
     out_near_o[NEIGHBOUR_SELF] = 1'b0;
   end
 
@@ -540,8 +582,8 @@ module mvr_vf_bmp #(
       taken_uncorr_q <= '0;
       landed_q       <= '0;
     end else begin
-      taken_corr_q   <= out_fire ? queue_out.need & head_corr : '0;
-      taken_uncorr_q <= out_fire ? queue_out.need & head_uncorr : '0;
+      taken_corr_q   <= out_fire ? queue_out.need & offer_corr : '0;
+      taken_uncorr_q <= out_fire ? queue_out.need & offer_uncorr : '0;
       landed_q       <= fix_done;
     end
   end
@@ -549,7 +591,7 @@ module mvr_vf_bmp #(
   always_ff @(posedge clk_i) begin
     if (out_fire) begin
       taken_line_q     <= queue_out.line;
-      taken_syndrome_q <= head_syndrome;
+      taken_syndrome_q <= offer_syndrome;
     end
   end
 

@@ -455,6 +455,48 @@ module tb_vfetch;
     if (rst_n && dut.u_bmp.fix_valid) lines_flipped.delete(int'(dut.u_bmp.fix_line));
   end
 
+  // Flip two bits of a line that a waiting brick needs, and turn them back at the negedge
+  // after the brick leaves, before another brick reads the line. The brick read its lines
+  // when it was first offered, so its request must hold and no event is expected.
+  bit                                    wait_flips;
+  bit                                    map_waiting;
+  bit                                    wait_left;
+  int                                    wait_line = -1;
+  int                                    wait_bits     [2];
+  int                                    wait_flip_count;
+  logic [$bits(vf_req_t)+NEIGHBOUR_N+1:0] offered;
+
+  always @(posedge clk) begin
+    if (rst_n && map_waiting && !dut.flush &&
+        (!dut.map_valid || {dut.map_req, dut.map_empty, dut.map_error, dut.map_near} != offered)) begin
+      $error("waiting brick request changed before it was taken");
+      failures++;
+    end
+    map_waiting <= rst_n && !dut.flush && dut.map_valid && !dut.map_ready;
+    offered <= {dut.map_req, dut.map_empty, dut.map_error, dut.map_near};
+  end
+
+  always @(negedge clk) begin
+    if (wait_line >= 0 && wait_left) begin
+      dut.u_bmp.flip_bit(wait_line, wait_bits[0]);
+      dut.u_bmp.flip_bit(wait_line, wait_bits[1]);
+      wait_line = -1;
+      wait_left = 1'b0;
+    end
+    if (rst_n && wait_flips && wait_line < 0 && map_waiting && $urandom_range(3, 0) == 0) begin
+      int neighbour = $urandom_range(NEIGHBOUR_N - 1, 0);
+      if (dut.u_bmp.queue_out.need[neighbour]) begin
+        wait_line = int'(dut.u_bmp.queue_out.line[neighbour]);
+        wait_bits[0] = $urandom_range(AXI_DATA_W + 8, 0);
+        wait_bits[1] = (wait_bits[0] + 1 + $urandom_range(AXI_DATA_W + 7, 0)) % (AXI_DATA_W + 9);
+        dut.u_bmp.flip_bit(wait_line, wait_bits[0]);
+        dut.u_bmp.flip_bit(wait_line, wait_bits[1]);
+        wait_flip_count++;
+      end
+    end
+    if (wait_line >= 0 && dut.u_bmp.out_valid_o && dut.u_bmp.out_ready_i) wait_left = 1'b1;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       map_corrected += int'(map_ecc.corrected);
@@ -1280,6 +1322,19 @@ module tb_vfetch;
     // Bitmap lines of the wrong length poison their bricks as erroring lines do
     plan_job(FMT_U12, AXIS_Y, 40, 36, 24, 1'b1, 0, 70, 1'b1, 1'b0, 1'b0, 1'b1);
     finish_job("bitmap lengths");
+
+    // Double flips in the lines of a waiting brick, undone once it leaves, change no brick
+    // request and count no event
+    wait_flips = 1'b1;
+    plan_job(FMT_U12, AXIS_Z, 40, 36, 24, 1'b1, 0, 60);
+    finish_job("bitmap flips while waiting");
+    wait_flips = 1'b0;
+    $display("[%0t] bitmap flips while waiting: %0d lines flipped under a waiting brick", $time,
+             wait_flip_count);
+    if (wait_flip_count == 0) begin
+      $error("bitmap flips while waiting: no brick waited at the lookup's output");
+      failures++;
+    end
 
     // Beats on the ID of a waiting read address, of bitmap lines and of bricks, are dropped as
     // stray beats, and every brick arrives whole

@@ -804,9 +804,11 @@ takes the error. A bitmap error on a neighbouring row's line makes its bricks co
 occupied for the footprint, as it does for the bricks that are fetched.
 
 Each line of the buffer is one SECDED word of 137 bits (128 data bits and 9 check
-bits), written when its beat arrives. A brick reads the words of its lines when it leaves
-the lookup, and each of the nine bits it needs is one read of the word that holds it, so
-one brick can read a word several times. A corrected read uses the corrected bit. An
+bits), written when its beat arrives. A brick reads the words of its lines in the cycle
+it is first offered at the lookup's output, and it keeps what it read until it is taken,
+so a bit that flips while it waits is seen by the next brick that reads the line. Each of
+the nine bits it needs is one read of the word that holds it, so one brick can read a
+word several times. A corrected read uses the corrected bit. An
 uncorrectable read is taken as a bitmap error on that bit: a brick whose own bit is read
 uncorrectably is fetched as if its bit were 1 and poisoned, and a neighbour read
 uncorrectably counts as occupied. The reads are counted and logged as ``ARR_BITMAP`` with

@@ -61,13 +61,12 @@ Failing tests
        first whenever another burst is due would keep the check running, but that is a
        change of the testbench.
    * - ``top/ecc_double``
-     - In the double-bit ``ARR_BITMAP`` case with the abort policy on (job 0x0119, seed 1),
-       a brick request waits at the bitmap lookup's output while its ready is low, and in
-       the next cycle its error flag rises from 0 to 1 with no abort yet, so the lookup's
-       assertion that a waiting request holds (``mvr_vf_bmp.sv``, "brick request changed
-       before acceptance") fails. The flag is decoded from the stored line word in the
-       same cycle, and the test flips two bits of a word while a read of it is pending.
-       Every job's status, counts and log entries still match.
+     - In the two double-bit ``ARR_RECQ`` cases (jobs 0x0114 and 0x0115, seed 1), the
+       record's cycle count does not match the testbench's count from the descriptor
+       read address to the record write address. It is short by exactly the bits that
+       the test flipped in the start cycle held in the record queue's word (2^49 in job
+       0x0114, 2^43 + 2^15 in job 0x0115), so the start is taken from the flipped word.
+       Every job's status and ECC counts still match.
 
 Targets
 -------

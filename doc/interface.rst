@@ -805,9 +805,11 @@ takes the error. A bitmap error on a neighbouring row's line makes its bricks co
 occupied for the footprint, as it does for the bricks that are fetched.
 
 Each line of the buffer is one SECDED word of 137 bits (128 data bits and 9 check
-bits), written when its beat arrives. A brick reads the words of its lines when it leaves
-the lookup, and each of the nine bits it needs is one read of the word that holds it, so
-one brick can read a word several times. A corrected read uses the corrected bit. An
+bits), written when its beat arrives. A brick reads the words of its lines in the cycle
+it is first offered at the lookup's output, and it keeps what it read until it is taken,
+so a bit that flips while it waits is seen by the next brick that reads the line. Each of
+the nine bits it needs is one read of the word that holds it, so one brick can read a
+word several times. A corrected read uses the corrected bit. An
 uncorrectable read is taken as a bitmap error on that bit: a brick whose own bit is read
 uncorrectably is fetched as if its bit were 1 and poisoned, and a neighbour read
 uncorrectably counts as occupied. The reads are counted and logged as ``ARR_BITMAP`` with
@@ -1549,7 +1551,9 @@ stage, and it is never counted for the job before or after it in that stage. Aft
 uncorrectable error in an on-chip RAM the base plane is not defined by this
 specification, but the status, the counts, the log and all later jobs are. Error responses to a descriptor read or a record write are
 logged and raise ``IRQ_AXI_ERROR``, but are counted in no record. The record queue's own
-ECC reads of a job's entry are counted in that job's record. A read error on a beat that
+ECC reads of a job's entry are counted in that job's record. When such a read is
+uncorrectable, the record's status follows the order above and its other fields are not
+defined. A read error on a beat that
 an abort drops is counted and logged for the aborted job.
 
 The effect of an error response depends on what was read:

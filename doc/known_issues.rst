@@ -1081,11 +1081,10 @@ Weaknesses
   each take a cycle more than specified.
 * A double-bit flip in a job's record queue entry is counted, and the record keeps the
   status that the rules give, from a copy of each entry's status in flops. The other
-  fields come from the entry as it was read, so its job ID, counts, CRC, base-plane size
-  and cycle count can be wrong, and a flip in the slot bits of the acceptance word can
-  send the record to another slot. The specification says that the counts stay defined
-  after an uncorrectable error. ``top/ecc_double`` leaves the cycle count of such a record
-  unchecked, and no test flips the slot bits.
+  fields come from the entry as it was read, which the specification allows, but a flip
+  in the slot bits of the acceptance word can send the record to another slot, so the
+  job's own slot keeps its old record. ``top/ecc_double`` leaves the cycle count of such a
+  record unchecked and checks its other fields, and no test flips the slot bits.
 * The scoreboard requires zero counts in the record of every rejected job. The
   specification counts the record queue's own ECC reads of the entry there, so a test
   that flips a rejected job's entry would fail that check. No top-level test does;

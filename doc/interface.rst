@@ -1345,12 +1345,11 @@ records, so records appear in ring order whatever the order in which jobs finish
 ``STATUS.recq_count`` shows the number of entries in use, at most 4.
 
 A job's render stage starts only when the previous job's render stage is free. It ends
-when every base-plane write has its response. The job leaves the render stage in the third
-cycle after its last base-plane write response, or later while the previous job still
-warps, and a ``CTRL.abort`` that takes effect in that cycle or earlier aborts it. The warp
-of job n starts after that. Its
-image writes and its CRC read-back may run in either order, and its record is written
-after both.
+when every base-plane write has its response. The job leaves the render stage in the
+third cycle after its last base-plane write response, or later while the previous job
+still warps, and a ``CTRL.abort`` that takes effect in that cycle or earlier aborts it.
+The warp of job n starts after that. Its image writes and its CRC read-back may run in
+either order, and its record is written after both.
 
 Base plane and warp overlap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1552,8 +1551,8 @@ uncorrectable error in an on-chip RAM the base plane is not defined by this
 specification, but the status, the counts, the log and all later jobs are. Error responses to a descriptor read or a record write are
 logged and raise ``IRQ_AXI_ERROR``, but are counted in no record. The record queue's own
 ECC reads of a job's entry are counted in that job's record. When such a read is
-uncorrectable, the record's status follows the order above and its other fields are not
-defined. A read error on a beat that
+uncorrectable, the record's status follows the order given under `Completion record`_
+and its other fields are not defined. A read error on a beat that
 an abort drops is counted and logged for the aborted job.
 
 The effect of an error response depends on what was read:

@@ -282,6 +282,7 @@ class mvr_tb_env;
     longint unsigned desc_addr = ring_base + DESC_BYTES * r.slot;
     longint unsigned rec_addr = rec_base + REC_BYTES * r.slot;
     longint unsigned read_at, write_at;
+    longint unsigned marks[$];
     if (loopback) return;
     if (!shr.read_marks.exists(desc_addr) || shr.read_marks[desc_addr].size() == 0) begin
       fail(job, $sformatf("no descriptor read address handshake at %010h", desc_addr));
@@ -291,8 +292,14 @@ class mvr_tb_env;
       fail(job, $sformatf("no record write address at %010h", rec_addr));
       return;
     end
-    read_at  = shr.read_marks[desc_addr].pop_front();
-    write_at = shr.write_marks[rec_addr].pop_front();
+    // Pop the oldest marks through a copy, because the coverage build cannot pop a queue
+    // held in an associative array in place
+    marks = shr.read_marks[desc_addr];
+    read_at = marks.pop_front();
+    shr.read_marks[desc_addr] = marks;
+    marks = shr.write_marks[rec_addr];
+    write_at = marks.pop_front();
+    shr.write_marks[rec_addr] = marks;
     if (r.cycles_undefined) begin
       $display("[%s] job %04h cycle count not checked, its record queue entry was read uncorrectable",
                test_name, r.desc.job_id);

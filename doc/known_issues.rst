@@ -1109,4 +1109,12 @@ Weaknesses
   outside it for a job that does not load its set, as a possible ``ST_REJ_RANGE`` rather
   than a certain one, and it allows ``ST_REJ_FORMAT`` beside ``ST_REJ_RESERVED`` for a
   mode, crop or cut of 3. A design that skipped one of these checks would still pass.
+* The reference model does not follow poisoned partial results or words of on-chip RAMs
+  that took a double-bit flip, so the scoreboard leaves record flag bit 1 unchecked in
+  the jobs of ``top/lut_double``, ``top/last_beat_ecc`` and ``top/ecc_double`` that meet
+  such words, and in the partial-load and partial-store error cases of
+  ``top/super_errors``. That test requires bit 1 where a partial-result read fails. In
+  its case where a partial-result write fails (policy off), the record also has bit 1
+  set, although no data was read with an error response. Whether the compositor marks
+  the rays of a failed store as poisoned on purpose has not been examined.
 

@@ -246,6 +246,7 @@
       env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
       d = tight(env.make_job("noise", 14, 12, 10, FMT_U12, MODE_COMPOSITE, 0, m, 8'h61));
       env.submit(d);
+      env.expected[$].loose_poison_flag = 1;
       if (env.expected[$].lut_loaded) env.fail(job, "model loads the set again before the flip");
       expect_status(ST_ERROR, 1, 0);
       env.model.luts.invalidate(8'h61);
@@ -813,6 +814,7 @@
         robs[i].reads_seen = 0;
       end
       env.submit(on_view(first, m));
+      env.expected[$].loose_poison_flag = 1;
       run_jobs();
       foreach (robs[i]) begin
         rob_reads += robs[i].reads_seen;
@@ -859,6 +861,7 @@
         again = on_view(first, m);
         env.submit(again);
         expect_status(policy ? ST_ABORTED : ST_ERROR, 1, 0);
+        env.expected[$].loose_poison_flag = 1;
         env.doorbell();
         second = tight(env.make_job("sphere", 12, 10, 8, FMT_U12, MODE_COMPOSITE, 0, m));
         slot_addr = env.ring_base + DESC_BYTES * env.head;

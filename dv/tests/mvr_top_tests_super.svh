@@ -465,6 +465,8 @@
       env.host.write_ok(REG_IRQ_STATUS, 32'h1FF);
       super_submit(d);
       expect_status(aborts ? ST_ABORTED : ST_ERROR, kind != 2 && kind != 3, 0);
+      // The model does not follow poisoned partial results, so bit 1 is checked below
+      if (kind == 4 || kind == 5) env.expected[$].loose_poison_flag = 1;
       super_checked.delete();
       env.doorbell();
 

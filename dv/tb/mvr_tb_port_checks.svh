@@ -82,9 +82,12 @@ always @(shr.req) note_change(2, shr.req);
 // in the time step of the reset release belong to the reset.
 always @(negedge clk) begin
   while (change_time.size() != 0) begin
-    time at = change_time.pop_front();
-    int port = change_port.pop_front();
-    string names = change_fields.pop_front();
+    time at;
+    int port;
+    string names;
+    at = change_time.pop_front();
+    port = change_port.pop_front();
+    names = change_fields.pop_front();
     if (at != rise_time && at != release_time) begin
       edge_violations++;
       if (env != null) env.errors++;

@@ -135,98 +135,44 @@ Targets
        1.080 cycles per output pixel for a 256x256 image of a 128-cubed job's 188x209
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches, and the test plan's cover points
-     - 96.3% of lines, 92.4% of branches; cover points checked by ``make test``
+     - 96.3% of lines, 92.3% of branches; cover points checked by ``make test``
      - Lines and branches met, measured by ``make coverage`` over the runs of
-       ``dv/coverage_tests.txt`` (five unit tests and eight top-level tests) in a CI
-       run before the latest changes. These runs hit 87 of the 177 cover points.
-       ``make test`` hits all 177 on the design as it stands.
+       ``dv/coverage_tests.txt`` (five unit tests and eight top-level tests) in the CI
+       run of the design as it stands. These runs hit 87 of the 177 cover points, and
+       ``make test`` hit all 177 in the same run.
        The ECC, fatal time-out, error, reject, option, supervolume and abort points need
        tests whose Verilator runs would take the step far past its share of CI
        (``top/errors`` reached the 1,200 s limit), so ``make coverage`` reports the
        points and ``make test`` fails on a point that no test of the whole list hits,
-       from the hits that every top-level run prints. The
-       listed runs cost 3,343 CPU seconds against the share of about 2,000, 1,587 of
-       them for the whole design's build, which was measured with one C++ file a group
-       and now uses 16 groups (not measured). ``doc/test_plan.rst`` gives the figures per
+       from the hits that every top-level run prints. The listed runs cost 909 CPU
+       seconds, 598 of them for the builds. ``doc/test_plan.rst`` gives the figures per
        unit.
    * - Formal proofs
      - 24 of 24 tasks pass
-     - Met. In a CI run before the latest changes, ``make formal`` decided and passed
-       every task in 1,711 s on 8 cores with other targets beside it, the fetch's cover
-       task longest. ``make formal`` proves the FIFO,
-       the arbiter and the shared manager unbounded by property-directed reachability.
-       The record queue and the reorder buffer at reduced size are proved unbounded by
-       k-induction at depth 6, and the voxel fetch's abort drain bounds (bitmap lookup,
-       reorder buffers and the fetch with its opacity query) by k-induction at depth 4
-       to 12, with stray beats and bursts of any length from the memory. The reorder
-       buffer at its built size is bounded to depth 10. On the current design the six
-       tasks of ``formal/vfetch_abort`` were run again and pass, with the fetch harness
-       holding invariants for the opacity query's held blocks and the answers still due
-       after an abort. After the reorder buffer's per-ID beat address and the record
-       queue's split cycle counter were added, the six tasks of ``formal/rob`` and
-       ``formal/recq`` were run again and pass (``make formal FORMAL_FILTER='^(rob|recq):'``,
-       200 s). The six tasks of ``formal/vfetch_abort``, which read the reorder buffer too,
-       were run again and pass (1,176 s with one job on the loaded machine). After the
-       opacity query's repeated rounds, the walk's hold and the query port's ready were
-       added, the fetch harness drives the ready and the slice buffer's block takes as
-       free inputs and answers only the questions taken. On that design ``rob``, ``bmp``,
-       ``fetch`` and ``fetch_slow`` pass (``make formal`` with ``FORMAL_FILTER`` set to
-       ``vf`` and then to the last two tasks, 140, 71, 246 and 289 s). ``rob_slow`` passed on the design before the ready (the reorder buffer
-       has not changed since), and the ``cover`` task is undecided on this design. It
-       reached the runner's limit of 1,800 s at step 14 of 25 with only 81 s of CPU time,
-       on a machine with a load average near 36, after a first run had been stopped at
-       step 12 to leave the cores to the tests.
-       After SECDED was added to the bitmap lines, the six tasks of
-       ``formal/vfetch_abort`` were run again (``make formal FORMAL_FILTER=vf``, one
-       job). ``bmp`` (68 s), ``rob``, ``rob_slow``, ``fetch`` and ``fetch_slow`` pass.
-       ``cover`` reached the wall-clock limit of 1,800 s at step 15 of 25, so it is
-       undecided, which counts as a failure. With the line decoders in its model it had
-       reached only step 14 at the limit. The whole-fetch tasks (``fetch``,
-       ``fetch_slow`` and ``cover``) now also cut the nine decoded bitmap bits and their
-       uncorrectable flags to free values, as they cut the occupancy bit, and the two
-       proofs pass again with the cut (205 s and 225 s). The machine was heavily loaded
-       (load average 16 to 34 on 8 cores), and in the second run the solver had 11.5
-       minutes of CPU time in 27 minutes of wall time. Run once more by
-       ``formal/run.py`` with a limit of 2,400 s, the cover task passed in 1,899 s
-       (1,349 CPU seconds). ``make formal`` now gives each task 2,700 s, because the cover
-       task needs more than the 1,800 s it had on a loaded machine. The other 18 tasks
-       were not run again.
-       After the bitmap lookup's write-back, its smaller wait queue and its line-number
-       register were added, the whole-fetch tasks also cut the lookup's corrected flags
-       and syndromes. ``bmp``, ``rob``, ``fetch`` and ``fetch_slow`` pass (44, 81, 134 and
-       152 s, ``make formal`` with one job), and ``cover`` passes in 1,900 s (1,676 CPU
-       seconds, run alone after them). ``rob_slow`` was not run again.
-       After the walk's hold was given its yield, with the yield a free input of the fetch
-       harness, ``fetch`` and ``fetch_slow`` were run again and pass (``make formal
-       FORMAL_FILTER=vfetch_abort:fetch``, one job, 88 s and 111 s). The ``cover`` task
-       was not run on that design.
-       Every proved property
-       except the harnesses' link assertions also runs in the simulator through the
-       binds of ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
-
+     - Met. In the CI run of the design as it stands, ``make formal`` decided and passed
+       every task in 885 s (1,013 CPU seconds) on 8 cores with other targets beside it,
+       the fetch's cover task longest. ``make formal`` proves the FIFO, the arbiter and
+       the shared manager unbounded by property-directed reachability. The record queue
+       and the reorder buffer at reduced size are proved unbounded by k-induction at
+       depth 6, and the voxel fetch's abort drain bounds (bitmap lookup, reorder buffers
+       and the fetch with its opacity query) by k-induction at depth 4 to 12, with stray
+       beats and bursts of any length from the memory. The reorder buffer at its built
+       size is bounded to depth 10. The whole-fetch tasks cut the nine decoded bitmap
+       bits, their corrected and uncorrectable flags, their syndromes, the occupancy bit
+       and the walk hold's yield to free values. Every proved property except the
+       harnesses' link assertions also runs in the simulator through the binds of
+       ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
    * - CI run within half an hour on 8 cores, 100 minutes on 2
-     - 38.3 minutes on 8 cores, 2 cores not measured
-     - Not met on 8 cores. ``.ci/run`` on a clean clone of the design before the latest changes, with an
-       empty HOME and no other load on this 8-core machine, passed in 2,295 s.
-       ``make test`` took 2,292 s and 13,255 CPU seconds over its 193 tests (longest
-       ``top/throughput_skip``, 287 s), ``make coverage`` 758 s and 1,802 CPU seconds,
-       ``make mutants`` 487 s and 815 CPU seconds, and ``make formal`` 1,711 s and 1,673
-       CPU seconds, most of them in the fetch's cover task. The CPU seconds of the four
-       targets sum to about 17,500, which would be about 146 minutes on two cores if the
-       tests cost the same CPU time there. That is an upper estimate, because eight
-       simulations side by side share the machine's caches and memory, but it is past the
-       100 minutes that a 2-core CI machine allows. A run pinned to two cores
-       (``taskset -c 0,1``, otherwise idle machine) was started after the 8-core run and
-       stopped after 47 minutes, when the session's time ran out. By then lint, elab,
-       mutants and formal had passed (formal in 1,237 s), coverage was still running, and
-       29 of the 193 tests had passed, 37% of the tests' CPU seconds that the 8-core run
-       recorded in ``dv/tests/run_times.txt``. The 2-core figure is therefore not measured, but that
-       pace points to a run near or past the 100 minutes that a 2-core CI machine allows.
-       The tests cost less CPU time there than side by side on 8 cores
-       (``top/throughput`` took 223 CPU seconds against 345). Most of a top-level
-       test's CPU time is its build: every test compiles the whole design and testbench
-       again, about 50 CPU seconds, before it simulates. The previous 8-core run, on a
-       machine with other load, took 45.4 minutes.
+     - 18.8 minutes on 8 cores, 2 cores not measured
+     - Met on 8 cores. ``.ci/run`` on a clean clone of the design as it stands, with an
+       empty HOME and no other load on this 8-core machine, passed in 1,126 s.
+       ``make test`` took 1,123 s and 6,436 CPU seconds over its 209 tests (longest
+       ``top/throughput_skip``, 179 s), ``make coverage`` 909 CPU seconds, ``make
+       mutants`` 303 s and 458 CPU seconds, and ``make formal`` 885 s and 1,013 CPU
+       seconds. The CPU seconds of the four targets sum to about 8,800, which would be
+       about 75 minutes on two cores if the tests cost the same CPU time there, inside
+       the 100 minutes that a 2-core CI machine allows. No run pinned to two cores was
+       made, so the 2-core figure is an estimate and not a measurement.
 
 Synthesis and area
 ------------------

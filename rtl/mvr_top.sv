@@ -700,7 +700,6 @@ module mvr_top #(
     bp_evt.index       = bp_error_index_q;
   end
 
-
   // Render stage completion and signature for the CRC stage
   logic [31:0] signature_q;
 

@@ -688,6 +688,30 @@ package mvr_pkg;
     TOK_JOB_END   = 2'd3   // every sample of the job has passed
   } tok_kind_e;
 
+  // Brick columns of a block's staged window, up to (W + 14) / 4 for W = 64
+  localparam int unsigned WINDOW_BRICKS = 20;
+
+  // Next brick layer that the gradient centre's footprint reaches. Inner lane l of the
+  // centre has footprint columns ix + l .. ix + l + 3, clamped to the volume, and brick
+  // rows by_lo .. by_hi. The layer's poison is known only once that layer is staged.
+  typedef struct packed {
+    logic       z_ahead;  // footprint meets brick layer bz, which the centre's block lacks
+    brick_idx_t bz;       // object brick z of that layer
+    brick_idx_t by_lo;
+    brick_idx_t by_hi;
+    coord_t     ix;
+  } ahead_t;
+
+  // Poisoned bricks of a block, carried by the block's last slot. Bit j of mask is brick
+  // (bx + j, by, bz), and only the block's own bricks are named.
+  typedef struct packed {
+    logic                     valid;
+    brick_idx_t               bz;
+    brick_idx_t               by;
+    brick_idx_t               bx;
+    logic [WINDOW_BRICKS-1:0] mask;
+  } block_poison_t;
+
   typedef struct packed {
     tok_kind_e              kind;
     logic [PLANE_W-1:0]     m;            // plane index within the job
@@ -704,6 +728,8 @@ package mvr_pkg;
     logic                   owns_centre; // a cell of the slot's gradient centre is owned
     dim_t                   org_y;        // subvolume origin, cell row
     dim_t                   org_z;        // subvolume origin, step
+    ahead_t                 ahead;        // of the gradient centre
+    block_poison_t          block_poison; // of the slot's own block
   } lane_meta_t;
 
   // Strip descriptor from the issue stage to the compositor, sent before the strip's

@@ -2059,7 +2059,8 @@ Accuracy                        Within 4 LSB of the 12-bit channel (bits 15:4) o
                                 algorithm on 99% of base-plane pixels, and within 16 LSB on every pixel, for
                                 sphere, ramp and noise phantoms at SS = 1 and SS = 4
 Voxel fetch                     No brick is read twice within one strip. A brick is read again by the next strip
-                                only when both strips' sample footprints reach it
+                                only when both strips' footprints reach it, counting the footprints of all rays
+                                on all planes of each strip, clamped to the volume, also where no sample exists
 Recovery                        At most 1,500 cycles, as defined under `Recovery time`_
 Single-bit RAM errors           All corrected,      with an identical base plane, CRC and image
 Double-bit RAM errors           All flagged as uncorrectable

@@ -22,6 +22,7 @@ module mvr_frontend #(
     output logic               [              15:0] ring_tail_o,
     output logic                                    idle_o,
     output logic               [               3:0] stage_busy_o,
+    output logic               [               3:0] stage_occupied_o,
     output logic               [               3:0] recq_count_o,
     output logic                                    record_written_o,
     output logic               [mvr_pkg::IRQ_W-1:0] irq_set_o,
@@ -680,6 +681,11 @@ module mvr_frontend #(
   assign warp_job_o = warp_job_q;
   assign load_evt_o = load_evt_q;
 
+  // Stages holding a job, read in STATUS
+  assign stage_occupied_o = {warp_valid_q, render_valid_q, load_valid_q, ring_busy || check_busy};
+
+  // Stages with work in progress, counted by the stage watchdogs
+  // A loaded job that waits for the render stage or for an overlapping warp is left out.
   assign stage_busy_o = {
     warp_valid_q,
     render_valid_q,
@@ -740,6 +746,10 @@ module mvr_frontend #(
       warp_cfg_o
   ))
   else $error("warp hand-over dropped or changed");
+
+  // Work in progress only in a stage that holds a job
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stage_busy_o & ~stage_occupied_o) == '0)
+  else $error("stage work in progress without a job");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_done_i |-> abort_req_o)
   else $error("abort done without a request");

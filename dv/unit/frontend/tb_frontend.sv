@@ -55,6 +55,7 @@ module tb_frontend;
   logic [15:0] ring_tail;
   logic idle;
   logic [3:0] stage_busy;
+  logic [3:0] stage_occupied;
   logic [3:0] recq_count;
   logic record_written;
   logic [IRQ_W-1:0] irq_set;
@@ -188,6 +189,7 @@ module tb_frontend;
       .ring_tail_o      (ring_tail),
       .idle_o           (idle),
       .stage_busy_o     (stage_busy),
+      .stage_occupied_o (stage_occupied),
       .recq_count_o     (recq_count),
       .record_written_o (record_written),
       .irq_set_o        (irq_set),
@@ -2099,6 +2101,156 @@ module tb_frontend;
     render_cycles = 400;
   endtask
 
+  // STATUS shows a job in exactly one stage. A job is in the sending stage up to and
+  // including the cycle of its hand-over and in the receiving stage from the next cycle.
+  // A job that loads nothing and waits behind a long render therefore reads load_busy 1
+  // from the cycle after the check passes it on to the cycle it enters the render stage
+  // (the cycle before its render start), and 0 from the next cycle. The load watchdog
+  // counts none of the cycles in which the loaded job waits.
+  typedef struct {
+    longint     at;
+    logic [3:0] occupied;
+    logic [3:0] busy;
+    logic       passed;
+    logic       waiting;
+    logic       entering;
+    logic       warp_entering;
+    logic       warp_leaving;
+  } status_sample_t;
+
+  // Check a STATUS stage bit in one sampled cycle
+  function automatic void expect_stage_bit(status_sample_t sample, int unsigned bit_index,
+                                           logic value, string what);
+    if (sample.occupied[bit_index] !== value) begin
+      $error("load wait: %s, cycle %0d reads stage bits %b", what, sample.at, sample.occupied);
+      errors++;
+    end
+  endfunction
+
+  task automatic test_load_wait_status();
+    status_sample_t trace[$];
+    job_id_t first_id;
+    job_id_t second_id;
+    job_t second;
+    longint start;
+    int passed_at;
+    int entered_at;
+    int warp_at;
+    int warp_end_at;
+    int unsigned waited;
+    int unsigned wrong_busy;
+    int unsigned wrong_free;
+    int unsigned counted;
+
+    $display("[%0d] test: STATUS stage bits while a loaded job waits for the render stage",
+             cycle);
+    reset_dut();
+    render_cycles = 3000;
+    first_id = 16'h1401;
+    second_id = 16'h1402;
+
+    // Render one job and queue one behind it on the same LUT set
+    submit(plan_job(make_desc(first_id, 1, 1'b0)));
+    second = plan_job(make_desc(second_id, 1, 1'b0));
+    if (second.loaded) $fatal(1, "load wait: rule model loads the set held valid");
+    submit(second);
+
+    // Sample every cycle between the clock edges until the second job is well into its render
+    start = cycle;
+    entered_at = -1;
+    forever begin
+      status_sample_t sample;
+      @(negedge clk);
+      if (cycle - start > WatchdogCycles) $fatal(1, "load wait: second job never rendered");
+      sample.at = cycle;
+      sample.occupied = stage_occupied;
+      sample.busy = stage_busy;
+      sample.passed = dut.pass_valid && dut.pass_ready && dut.pass_cfg.desc.job_id == second_id;
+      sample.waiting = dut.load_valid_q && dut.load_state_q == dut.LOAD_READY &&
+          dut.load_cfg_q.desc.job_id == second_id;
+      sample.entering = dut.render_enter && dut.load_cfg_q.desc.job_id == second_id;
+      sample.warp_entering = warp_valid && warp_ready && warp_cfg.desc.job_id == first_id;
+      sample.warp_leaving = crc_valid && crc_ready && crc == stub_crc(first_id);
+      trace.push_back(sample);
+      if (render_start && render_cfg.desc.job_id == second_id && entered_at < 0)
+        entered_at = trace.size() - 2;
+      if (entered_at >= 0 && trace.size() > entered_at + 300) break;
+    end
+
+    // Find the hand-overs of the two jobs
+    passed_at = -1;
+    warp_at = -1;
+    warp_end_at = -1;
+    foreach (trace[i]) begin
+      if (trace[i].passed) passed_at = i;
+      if (trace[i].warp_entering) warp_at = i;
+      if (trace[i].warp_leaving && warp_end_at < 0) warp_end_at = i;
+    end
+    if (passed_at < 0 || warp_at < 0 || warp_end_at < 0 || !trace[entered_at].entering) begin
+      $error("load wait: hand-overs not seen (load %0d, render %0d, warp %0d to %0d)", passed_at,
+             entered_at, warp_at, warp_end_at);
+      errors++;
+      return;
+    end
+    $display("[%0d] load wait: check to load at %0d, render entry at %0d, warp from %0d to %0d",
+             cycle, trace[passed_at].at, trace[entered_at].at, trace[warp_at].at,
+             trace[warp_end_at].at);
+
+    // Load bit from the cycle after the check hands over to the render entry, then clear
+    wrong_busy = 0;
+    wrong_free = 0;
+    waited = 0;
+    counted = 0;
+    for (int i = passed_at + 1; i <= entered_at; i++) begin
+      if (!trace[i].occupied[1]) begin
+        if (wrong_free == 0)
+          $error("load wait: load_busy 0 in cycle %0d while the job waits in the load stage",
+                 trace[i].at);
+        wrong_free++;
+      end
+      if (trace[i].waiting) begin
+        waited++;
+        if (trace[i].busy[1]) counted++;
+      end
+    end
+    for (int i = entered_at + 1; i < trace.size(); i++) begin
+      if (trace[i].occupied[1]) begin
+        if (wrong_busy == 0)
+          $error("load wait: load_busy 1 in cycle %0d after the job entered the render stage",
+                 trace[i].at);
+        wrong_busy++;
+      end
+    end
+    errors += wrong_free + wrong_busy;
+    $display("[%0d] load wait: %0d cycles in the load stage, %0d of them waiting loaded", cycle,
+             entered_at - passed_at, waited);
+    if (waited < 1000) begin
+      $error("load wait: the job waited loaded for %0d cycles, expected at least 1000", waited);
+      errors++;
+    end
+    if (counted != 0) begin
+      $error("load wait: the load watchdog counts %0d of the job's waiting cycles", counted);
+      errors++;
+    end
+
+    // Each hand-over moves the job to the next stage bit in the cycle after it
+    expect_stage_bit(trace[passed_at], 0, 1'b1, "check_busy 0 at the check's hand-over");
+    expect_stage_bit(trace[passed_at], 1, 1'b0, "load_busy 1 at the check's hand-over");
+    expect_stage_bit(trace[passed_at+1], 0, 1'b0, "check_busy 1 after the check's hand-over");
+    expect_stage_bit(trace[entered_at], 2, 1'b0, "render_busy 1 at the render entry");
+    expect_stage_bit(trace[entered_at+1], 2, 1'b1, "render_busy 0 after the render entry");
+    expect_stage_bit(trace[warp_at], 2, 1'b1, "render_busy 0 at the warp entry");
+    expect_stage_bit(trace[warp_at], 3, 1'b0, "warp_busy 1 at the warp entry");
+    expect_stage_bit(trace[warp_at+1], 2, 1'b0, "render_busy 1 after the warp entry");
+    expect_stage_bit(trace[warp_at+1], 3, 1'b1, "warp_busy 0 after the warp entry");
+    expect_stage_bit(trace[warp_end_at], 3, 1'b1, "warp_busy 0 at the warp's result");
+    expect_stage_bit(trace[warp_end_at+1], 3, 1'b0, "warp_busy 1 after the warp's result");
+
+    wait_records(2);
+    check_records("load wait");
+    render_cycles = 400;
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -2157,6 +2309,7 @@ module tb_frontend;
     test_count_saturation();
     test_stray_at_leave();
     test_abort_at_render_end();
+    test_load_wait_status();
     test_status_precedence();
     test_poison_flag();
     test_abort_and_watchdog();

@@ -60,6 +60,7 @@ module mvr_top #(
   logic      [     15:0] ring_tail;
   logic                  fe_idle;
   logic      [      3:0] stage_busy;
+  logic      [      3:0] stage_occupied;
   logic      [      3:0] recq_count;
   logic                  record_written;
   logic      [IRQ_W-1:0] fe_irq_set;
@@ -97,7 +98,7 @@ module mvr_top #(
       .scrub_ival_o    (scrub_ival),
       .ring_tail_i     (ring_tail),
       .idle_i          (fe_idle),
-      .stage_busy_i    (stage_busy),
+      .stage_busy_i    (stage_occupied),
       .recq_count_i    (recq_count),
       .fatal_i         (fatal),
       .fatal_src_i     (fatal_src),
@@ -193,6 +194,7 @@ module mvr_top #(
       .ring_tail_o      (ring_tail),
       .idle_o           (fe_idle),
       .stage_busy_o     (stage_busy),
+      .stage_occupied_o (stage_occupied),
       .recq_count_o     (recq_count),
       .record_written_o (record_written),
       .irq_set_o        (fe_irq_set),

@@ -603,8 +603,9 @@ Weaknesses
   ``mvr_traverse``    ``busy_o``                      Feeds only the drain watchdog. A register
                                                       is possible but was not added.
   ``mvr_frontend``    ``idle_o``,                     Read in ``STATUS`` beside the registered
-                      ``stage_busy_o`` (bits 1:0)     render and warp bits, which the RAS needs
-                                                      in the same cycle
+                      ``stage_occupied_o`` (bit 0)    load, render and warp bits
+  ``mvr_frontend``    ``stage_busy_o`` (bits 1:0)     Stage work in progress, which the RAS
+                                                      needs in the same cycle
   ``mvr_frontend``    ``setup_valid_o``,              Handshakes decoded from the state
                       ``abort_req_o``,                registers. ``warp_valid_o`` also holds
                       ``warp_valid_o``                back a job aborted in the same cycle.
@@ -1025,12 +1026,15 @@ Weaknesses
 * A strip watchdog and an abort in the same cycle give ``ST_WATCHDOG`` in
   ``unit/frontend`` only. The strip's first cycle is not visible at the ports, so no
   top-level test places an abort in that cycle.
-* ``STATUS.load_busy`` reads 0 while a loaded job waits in the load stage for the render
-  stage, and ``check_busy`` is also 1 while a descriptor is being fetched. The register
-  table describes both bits as "holds a job". The bits are the stage watchdogs' work in
-  progress (``stage_busy_o`` of the front end). ``top/records_abort_last`` found this
-  and checks ``recq_count`` and ``render_busy`` instead. Neither the design nor the table
-  has been changed.
+* Reading the front end's code gave three doubts that no test has examined. The check
+  watchdog appears to count the cycles a checked job waits for the load stage, and the
+  cycles a fetched descriptor waits for the check stage. The render drain watchdog
+  (``render_valid_q && !tr_busy`` in ``mvr_top``) appears to count the cycles a finished
+  render waits for the previous job's warp. The specification counts no waiting cycles.
+  The descriptor fetch also appears able to hold a fetched descriptor while the check
+  stage works on another job, against "each stage holds one job at a time" and the rule
+  that slot F is read only when the check stage is free. ``check_busy`` reads 1 in either
+  case.
 * The reference model treats a base-plane buffer outside the window, and a LUT image
   outside it for a job that does not load its set, as a possible ``ST_REJ_RANGE`` rather
   than a certain one, and it allows ``ST_REJ_FORMAT`` beside ``ST_REJ_RESERVED`` for a

@@ -53,7 +53,9 @@ export TNS_END_PERCENT    = 100
 # Floorplan and power grid
 # At 35% utilization the smallest units get a core too narrow for the TopMetal1 straps
 # (42 um for rr_arb_8), so those get a fixed core. Units with more ports than a 35% core
-# has pin positions (3,851 for axi_shared) get a larger core and a pin on every track.
+# has pin positions (3,867 for axi_shared) get a 25% core and pins on two layers of each
+# direction, two tracks apart. Pins on neighbouring tracks of one layer leave the router
+# too little room at the die's edge for the vias and jogs that reach them.
 SMALL_UNITS     = rr_arb_8
 PIN_BOUND_UNITS = axi_shared
 ifneq ($(filter $(FLOW_VARIANT),$(SMALL_UNITS)),)
@@ -61,7 +63,8 @@ export DIE_AREA  = 0 0 130 130
 export CORE_AREA = 17.5 17.5 112.5 112.5
 else ifneq ($(filter $(FLOW_VARIANT),$(PIN_BOUND_UNITS)),)
 export CORE_UTILIZATION = 25
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H      = Metal3 Metal5
+export IO_PLACER_V      = Metal2 Metal4
 else
 export CORE_UTILIZATION ?= 35
 endif

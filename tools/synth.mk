@@ -23,7 +23,7 @@ PNR_OUT    ?= build/pnr
 PNR_CORES  ?= $(SYNTH_JOBS)
 PNR_UNITS  ?= rr_arb_8 skid fifo div_32_16 ram_sp_4096x36 mul_12x12 ram_dp_1024x32 \
   mul_s17x12 regs div_pipe_32_16 sqrt_40 mul_24x24 ram_sp_512x256 mul_s32x32 crc32 \
-  ras ram_sp_64x32 ram_dp_32x64 gradient_lane traverse frontend warp \
+  axi_shared ras ram_sp_64x32 ram_dp_32x64 gradient_lane traverse frontend warp \
   classify interp
 PNR_UNITS  += illum_p4
 EQUIV_UNITS ?= $(PNR_UNITS)

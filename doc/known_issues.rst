@@ -411,16 +411,14 @@ the clock with at least 0.5 ns of setup slack left for routing.
        gives the figures). The units below have not been laid out, or missed, so the
        layout requirement is unmet for them. Those not started were left because the time
        set for the layout work ran out on a shared
-       machine with three cores, so no attempt has failed. Each of these units but
-       ``axi_shared`` is past 40,000 cells, so it may be laid out at a reduced
-       configuration or by its parts. The cell counts are from ``make synth``, and that of ``top`` from
+       machine with three cores, so no attempt has failed. Each of these units is
+       past 40,000 cells, so it may be laid out at a reduced configuration or by its
+       parts. The cell counts are from ``make synth``, and that of ``top`` from
        ``make synth-top``.
 
        ==================  ==================  ================================
        Unit                Cells (synthesis)   State
        ==================  ==================  ================================
-       ``axi_shared``      6,523               two attempts, 1,462 router DRC
-                                               violations at best
        ``vfetch``          248,863             attempt 1 stopped after the
                                                floorplan, no figure
        ``illum``           192,540             met at ``CFG_P4_W16``
@@ -443,14 +441,6 @@ the clock with at least 0.5 ns of setup slack left for routing.
        clock by 0.66 ns by the estimate (see Units), but it has not been laid out since.
        A reduced configuration leaves the lookup as it is, because its 32 lines and
        32-brick queue do not depend on ``cfg_t``.
-
-       The shared manager (``axi_shared``) routed clean before its response channels
-       gained their one-beat holds and its two port-event outputs were added. On the
-       design as it stands, two attempts left router DRC violations between neighbouring
-       pin nets at the die's edge: 1,462 at 25% core utilization and 2,850 at 20%. The
-       final report's extraction stops on them, so neither attempt gave slack figures,
-       and ``PNR_UNITS`` leaves the unit out. Its synthesized netlist meets the clock by
-       0.60 ns by the layout estimate and is proved equal to the RTL.
 
        ``illum`` and ``composite`` were taken up later at ``CFG_P4_W16`` (``illum_p4`` and
        ``composite_p4`` in ``syn/units.txt``), because the default configuration did not

@@ -36,6 +36,9 @@ class mvr_ref_render;
   bit refl_poison_read;
   longint unsigned samples_taken;
 
+  // Taken samples whose footprint meets a poisoned brick
+  longint unsigned samples_poisoned;
+
   localparam longint signed ONE = 64'sd1 << POS_FRAC;
   localparam longint signed HALF = 64'sd1 << (POS_FRAC - 1);
 
@@ -315,7 +318,10 @@ class mvr_ref_render;
       index = window(s);
 
       samples_taken++;
-      if (poison) poison_used = 1;
+      if (poison) begin
+        poison_used = 1;
+        samples_poisoned++;
+      end
 
       if (desc.mode != MODE_COMPOSITE) begin
         int unsigned best = acc[0] >> 4;
@@ -409,6 +415,7 @@ class mvr_ref_render;
     bh = view.bh;
     poison_used = 0;
     samples_taken = 0;
+    samples_poisoned = 0;
     load_volume(mem);
     sample_planes();
     pixel = new[bw * bh];

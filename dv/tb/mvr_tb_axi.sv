@@ -63,6 +63,11 @@ class mvr_tb_axi_sub;
   int ar_delay = 0;
   int ar_delay_id = -1;
 
+  // A read burst that touches a late window is answered its extra cycles after the others
+  longint unsigned late_lo[$];
+  longint unsigned late_hi[$];
+  int late_extra[$];
+
   // A read burst starting at hold_addr is kept back while hold is set
   bit hold = 0;
   longint unsigned hold_addr;
@@ -268,6 +273,9 @@ class mvr_tb_axi_sub;
     burst.beat = 0;
     burst.issued_at = cycle;
     burst.ready_at = start + latency();
+    foreach (late_lo[i])
+      if (ar.addr < late_hi[i] && late_lo[i] < ar.addr + burst.len * 16)
+        burst.ready_at += late_extra[i];
     burst.resp = mem.error_for(ar.addr, burst.len * 16);
     burst.delivered = burst.len;
     if (rlast_armed && ar.addr == rlast_addr) begin
@@ -606,6 +614,18 @@ class mvr_tb_axi_sub;
       drive(rsp);
     end
   endtask
+
+  function void add_late(longint unsigned lo, longint unsigned bytes, int extra);
+    late_lo.push_back(lo);
+    late_hi.push_back(lo + bytes);
+    late_extra.push_back(extra);
+  endfunction
+
+  function void clear_late();
+    late_lo.delete();
+    late_hi.delete();
+    late_extra.delete();
+  endfunction
 
   // A write burst with this ID has all its beats and is due for its response
   function bit response_due(int id);

@@ -80,6 +80,9 @@ package mvr_top_tests_pkg;
         "records_bp_write": records_bp_write();
         "records_flag_poison": records_flag_poison();
         "records_abort_last": records_abort_last();
+        "flag_poison_mip": flag_poison_mip();
+        "flag_poison_gradient": flag_poison_gradient();
+        "status_load_busy": status_load_busy();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -892,5 +895,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_ports.svh"
 `include "mvr_top_tests_status.svh"
 `include "mvr_top_tests_records.svh"
+`include "mvr_top_tests_poison.svh"
   endclass
 endpackage

@@ -32,7 +32,7 @@ module mvr_co_blend (
   localparam logic [ACC_W+CHAN_W-1:0] Half = (ACC_W + CHAN_W)'(2048);
 
   typedef struct packed {
-    logic   taken;
+    logic   update;
     logic   poisoned;
     acc_t   alpha;
     acc_t   red;
@@ -47,6 +47,7 @@ module mvr_co_blend (
   acc_t early_alpha_q[EarlyStage:Stages];
   acc_t early_red_q[EarlyStage:Stages];
   logic taken;
+  logic update;
   logic mip;
   acc_t transparency;
   logic [ACC_W+CHAN_W-1:0] alpha_product;
@@ -60,11 +61,14 @@ module mvr_co_blend (
   assign mip = mode_i != MODE_COMPOSITE;
 
   // Decide whether the sample is taken
+  // MIP and MinIP take every sample, also one that leaves its ray as it is.
+  assign taken = shade_i.take && (mip || alpha_i[ACC_W-1:4] < threshold_i);
+
+  // Decide whether the sample changes the ray
   always_comb begin
-    if (!mip) taken = shade_i.take && alpha_i[ACC_W-1:4] < threshold_i;
-    else if (alpha_i == '0) taken = shade_i.take;
-    else if (mode_i == MODE_MIP) taken = shade_i.take && shade_i.index > red_i[ACC_W-1:4];
-    else taken = shade_i.take && shade_i.index < red_i[ACC_W-1:4];
+    if (!mip || alpha_i == '0) update = taken;
+    else if (mode_i == MODE_MIP) update = taken && shade_i.index > red_i[ACC_W-1:4];
+    else update = taken && shade_i.index < red_i[ACC_W-1:4];
   end
 
   assign transparency = ACC_ONE - alpha_i;
@@ -79,7 +83,7 @@ module mvr_co_blend (
       .rst_ni (rst_ni),
       .valid_i(valid_i),
       .a_i    (transparency),
-      .b_i    ((taken && !mip) ? shade_i.alpha : '0),
+      .b_i    ((update && !mip) ? shade_i.alpha : '0),
       .valid_o(unused_valid),
       .p_o    (alpha_product)
   );
@@ -87,7 +91,7 @@ module mvr_co_blend (
   // Carry the sample
   always_ff @(posedge clk_i) begin
     stage_q[1] <= '{
-        taken: taken,
+        update: update,
         poisoned: shade_i.poisoned,
         alpha: alpha_i,
         red: red_i,
@@ -116,7 +120,7 @@ module mvr_co_blend (
     if (!mip) begin
       early_alpha_q[EarlyStage] <= stage_q[AlphaLatency].alpha + weight;
       early_red_q[EarlyStage]   <= stage_q[AlphaLatency].red;
-    end else if (stage_q[AlphaLatency].taken) begin
+    end else if (stage_q[AlphaLatency].update) begin
       early_alpha_q[EarlyStage] <= ACC_ONE;
       early_red_q[EarlyStage]   <= {stage_q[AlphaLatency].index, 4'h0};
     end else begin
@@ -162,7 +166,7 @@ module mvr_co_blend (
   always_comb begin
     for (int unsigned channel = 0; channel < 3; channel++) begin
       if (!mip) blended[channel] = base[channel] + ACC_W'((color_product[channel] + Half) >> 12);
-      else if (stage_q[ColorStage].taken) blended[channel] = {stage_q[ColorStage].index, 4'h0};
+      else if (stage_q[ColorStage].update) blended[channel] = {stage_q[ColorStage].index, 4'h0};
       else blended[channel] = base[channel];
     end
   end

@@ -19,6 +19,8 @@ module mvr_co_blend (
     input  mvr_pkg::acc_t                base_blue_i,
     // New ray state seven cycles after valid_i
     output logic                  [63:0] result_o,
+    // Sample taken, and taken with poisoned voxels, a cycle after valid_i
+    output logic                         taken_o,
     output logic                         poison_used_o
 );
 
@@ -106,9 +108,11 @@ module mvr_co_blend (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q       <= '0;
+      taken_o       <= 1'b0;
       poison_used_o <= 1'b0;
     end else begin
       valid_q       <= {valid_q[Stages-1:1], valid_i};
+      taken_o       <= valid_i && taken;
       poison_used_o <= valid_i && taken && shade_i.poisoned;
     end
   end

@@ -61,8 +61,9 @@ module mvr_co_lane #(
     input  mvr_pkg::bp_coord_t                          write_u_first_i,
     output logic                  [         WORD_W-1:0] asm_o,
     output logic                  [         GROUPS-1:0] opaque_o,
-    // Poison and error events
+    // Taken samples, poison and error events
     output logic                                        read_poison_o,
+    output logic                                        taken_o,
     output logic                                        poison_o,
     output mvr_pkg::ecc_event_t                         ecc_o            [            2]
 );
@@ -328,6 +329,7 @@ module mvr_co_lane #(
       .base_green_i (color_ray[ACC_W+:ACC_W]),
       .base_blue_i  (color_ray[2*ACC_W+:ACC_W]),
       .result_o     (result),
+      .taken_o      (taken_o),
       .poison_used_o(poison_o)
   );
 

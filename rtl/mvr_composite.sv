@@ -397,8 +397,10 @@ module mvr_composite #(
   word_t drain_word[Npipe];
   groups_t lane_opaque[Npipe];
   logic [StripW-1:0] rays_opaque;
+  logic [Npipe-1:0] lane_taken;
   logic [Npipe-1:0] lane_poison;
   logic [Npipe-1:0] read_poison;
+  logic ahead_poison;
 
   assign merge_fresh = fresh_q[ctl_q[StData].row];
 
@@ -485,6 +487,7 @@ module mvr_composite #(
         .asm_o            (asm_q[lane]),
         .opaque_o         (lane_opaque[lane]),
         .read_poison_o    (read_poison[lane]),
+        .taken_o          (lane_taken[lane]),
         .poison_o         (lane_poison[lane]),
         .ecc_o            (ecc)
     );
@@ -512,9 +515,24 @@ module mvr_composite #(
     end
   end
 
+  // Find taken samples whose footprint meets a poisoned brick of the next layer
+  mvr_co_ahead #(
+      .CFG    (CFG),
+      .LATENCY(StBase + 2)
+  ) u_ahead (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush),
+      .px_i      (job_i.setup.px),
+      .in_valid_i(in_valid_i),
+      .in_meta_i (in_meta_i),
+      .taken_i   (lane_taken),
+      .poison_o  (ahead_poison)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) poison_used_o <= 1'b0;
-    else poison_used_o <= |lane_poison || |read_poison || load_poison;
+    else poison_used_o <= |lane_poison || |read_poison || load_poison || ahead_poison;
   end
 
   // Note bank reads whose error events have not yet left

@@ -469,6 +469,7 @@ module tb_composite;
   bit narrow = 1'b0;
   bit hollow = 1'b0;
   bit poison = 1'b0;
+  bit directed = 1'b0;
   bit drain_abort = 1'b0;
   int row_strip[RingRows];
   int row_v[RingRows];
@@ -1526,7 +1527,7 @@ module tb_composite;
       end
 
       // Expect the poison flag with an accumulator event and a cycle after a load's
-      if (poison_used !== (uncorrected || part_uncorrected_seen)) begin
+      if (!directed && poison_used !== (uncorrected || part_uncorrected_seen)) begin
         $error("poison flag %b, expected %b", poison_used, uncorrected || part_uncorrected_seen);
         errors++;
       end
@@ -1547,6 +1548,414 @@ module tb_composite;
     end
     $display("  %0d reads of the poisoned word (%0d by passes), %0d uncorrectable events",
              poison_reads, poison_pass_reads, poison_events);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Poison of taken samples and of the next brick layer
+  // ---------------------------------------------------------------------
+
+  // Directed jobs send one group of beam 0 per step, each on the strip's next plane, and
+  // count the poison flags that the step raises within a fixed window
+  localparam int StepCycles = 24;
+  localparam int LastLane = Npipe - 1;
+  localparam int WindowCols = (StripW + 14) / 4;
+  localparam int BrickRows = CFG.max_dim / 4;
+
+  int directed_pulses = 0;
+  int directed_checks = 0;
+  int directed_base = 0;
+  int directed_plane = 0;
+  int directed_org_y = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && directed && poison_used) directed_pulses++;
+  end
+
+  function automatic ahead_t ahead_at(int bz, int by_lo, int by_hi, int ix);
+    ahead_t ahead;
+    ahead = '0;
+    ahead.z_ahead = 1'b1;
+    ahead.bz = BRICK_IDX_W'(bz);
+    ahead.by_lo = BRICK_IDX_W'(by_lo);
+    ahead.by_hi = BRICK_IDX_W'(by_hi);
+    ahead.ix = COORD_W'(ix);
+    return ahead;
+  endfunction
+
+  function automatic block_poison_t bricks_at(int bz, int by, int bx,
+                                              logic [WINDOW_BRICKS-1:0] mask);
+    block_poison_t block;
+    block.valid = 1'b1;
+    block.bz = BRICK_IDX_W'(bz);
+    block.by = BRICK_IDX_W'(by);
+    block.bx = BRICK_IDX_W'(bx);
+    block.mask = mask;
+    return block;
+  endfunction
+
+  // Tell whether a taken lane's footprint columns ix + lane .. ix + lane + 3 reach a brick
+  function automatic bit brick_needed(int ix, logic [Npipe-1:0] taken, int px, int bx);
+    for (int lane = 0; lane < Npipe; lane++) begin
+      int first;
+      int last;
+      if (!taken[lane]) continue;
+      first = ix + lane < 0 ? 0 : (ix + lane > px - 1 ? px - 1 : ix + lane);
+      last = ix + lane + 3 < 0 ? 0 : (ix + lane + 3 > px - 1 ? px - 1 : ix + lane + 3);
+      if (bx >= first / 4 && bx <= last / 4) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Start a directed job of plain strips of two beams over a flat volume
+  task automatic start_directed_job(int index, render_mode_e mode, int strips, string what);
+    int width;
+    width = strips * StripW;
+    job = '0;
+    job.desc.mode = mode;
+    job.desc.threshold = 12'h800;
+    job.desc.bp_base = 40'h30_0000_0000 + 40'(index) * 40'h10_0000;
+    job.desc.bp_pitch = 32'(width * 8);
+    job.setup.bp_width = BP_COORD_W'(width);
+    job.setup.bp_height = BP_COORD_W'(2);
+    job.setup.px = DIM_W'(width);
+    job.setup.py = DIM_W'(2);
+    job.setup.pz = DIM_W'(64);
+    geo_x0 = -(longint'(1) << 27);
+    geo_y0 = -(longint'(1) << 27);
+    geo_dax = 0;
+    geo_day = 0;
+    geo_nx = width;
+    geo_ny = 2;
+    check_base = job.desc.bp_base;
+    check_pitch = job.desc.bp_pitch;
+    check_width = width;
+    check_height = 2;
+    rays.delete();
+    poisoned_rays.delete();
+    model_signature = '0;
+    $display("job %0d: %s threshold %0d, %0d x 2, %0d strips, %s", index, mode.name(),
+             job.desc.threshold, width, strips, what);
+    directed = 1'b1;
+    @(posedge clk);
+    #1;
+    job_start = 1'b1;
+    @(posedge clk);
+    #1;
+    job_start = 1'b0;
+    job_started = cycle;
+  endtask
+
+  task automatic finish_directed_job();
+    lane_meta_t meta;
+    meta = '0;
+    meta.kind = TOK_JOB_END;
+    send_token(meta);
+    @(posedge clk);
+    #1;
+    in_valid = 1'b0;
+    while (!writes_done) @(posedge clk);
+    #1;
+    if (signature !== model_signature) begin
+      $error("write signature %h, expected %h", signature, model_signature);
+      errors++;
+    end
+    check_image(check_width, check_height);
+    strip_ends.delete();
+    directed = 1'b0;
+  endtask
+
+  // Take ring rows for a strip of two beams, as run_strip does for a plain strip
+  task automatic open_strip(int strip);
+    while (((alloc_count + 2 - free_row) & 11'h7FF) > RingRows || strip_ends.size() >= 4) begin
+      while (strip_ends.size() > 0 && ((free_row - strip_ends[0]) & 11'h400) == 0) begin
+        void'(strip_ends.pop_front());
+      end
+      send_idle();
+    end
+    directed_base = alloc_count % RingRows;
+    alloc_count += 2;
+    for (int v = 0; v < 2; v++) begin
+      row_strip[(directed_base+v)%RingRows] = strip;
+      row_v[(directed_base+v)%RingRows] = v;
+    end
+    strip_ends.push_back(alloc_count);
+    strip_of_seq[strip_seq] = strip;
+    directed_plane = 0;
+  endtask
+
+  task automatic close_strip(int strip);
+    lane_meta_t meta;
+    meta = '0;
+    meta.kind = TOK_STRIP_END;
+    meta.acc_row = ACC_ROW_W'(directed_base);
+    meta.u0 = BP_COORD_W'(strip * StripW);
+    meta.strip_seq = STRIP_SEQ_W'(strip_seq);
+    meta.strip = STRIP_IDX_W'(strip);
+    send_token(meta);
+    strip_seq++;
+    wait_cycles(StepCycles);
+  endtask
+
+  task automatic expect_poison(int pulses, bit expected, string what);
+    directed_checks++;
+    $display("  %s: %0d poison flags, expected %0d", what, pulses, expected);
+    if (pulses != int'(expected)) begin
+      $error("%s: %0d poison flags, expected %0d", what, pulses, expected);
+      errors++;
+    end
+  endtask
+
+  // Send one group of the strip's first lanes on beam 0: take and poisoned by lane, opaque
+  // lanes at full opacity, every lane at one index
+  task automatic send_step(int strip, logic [Npipe-1:0] take, logic [Npipe-1:0] poisoned,
+                           logic [Npipe-1:0] opaque, int index, ahead_t ahead,
+                           block_poison_t block, output int pulses);
+    lane_meta_t meta;
+    int pulses_before;
+    meta = '0;
+    meta.kind = TOK_GROUP;
+    meta.m = PLANE_W'(directed_plane);
+    meta.u0 = BP_COORD_W'(strip * StripW);
+    meta.acc_row = ACC_ROW_W'(directed_base);
+    meta.strip_seq = STRIP_SEQ_W'(strip_seq);
+    meta.strip = STRIP_IDX_W'(strip);
+    meta.fx_exact = pos_t'(geo_x0);
+    meta.fy_exact = pos_t'(geo_y0);
+    meta.first_plane = directed_plane == 0;
+    meta.org_y = DIM_W'(directed_org_y);
+    meta.ahead = ahead;
+    meta.block_poison = block;
+    for (int lane = 0; lane < Npipe; lane++) begin
+      next_shade[lane] = '0;
+      next_shade[lane].take = take[lane];
+      next_shade[lane].poisoned = poisoned[lane];
+      next_shade[lane].index = INDEX_W'(index);
+      next_shade[lane].alpha = opaque[lane] ? 12'hFFF : 12'h000;
+      model_sample(strip * StripW + lane, 0, next_shade[lane], job.desc.mode, job.desc.threshold);
+    end
+    pulses_before = directed_pulses;
+    send_token(meta);
+    for (int lane = 0; lane < Npipe; lane++) next_shade[lane] = '0;
+    directed_plane++;
+    wait_cycles(StepCycles);
+    pulses = directed_pulses - pulses_before;
+  endtask
+
+  // A group that names a layer ahead or a block's poisoned bricks and takes no sample
+  task automatic step_check(int strip, logic [Npipe-1:0] take, ahead_t ahead,
+                            block_poison_t block, bit expected, string what);
+    int pulses;
+    send_step(strip, take, '0, '0, 0, ahead, block, pulses);
+    expect_poison(pulses, expected, what);
+  endtask
+
+  task automatic token_check(block_poison_t block, bit expected, string what);
+    lane_meta_t meta;
+    int pulses_before;
+    meta = '0;
+    meta.kind = TOK_SCRUB;
+    meta.block_poison = block;
+    pulses_before = directed_pulses;
+    send_token(meta);
+    wait_cycles(StepCycles);
+    expect_poison(directed_pulses - pulses_before, expected, what);
+  endtask
+
+  // MIP and MinIP take a sample that leaves its ray as it is, and a poisoned one sets the flag
+  task automatic run_extreme_job(int index, render_mode_e mode);
+    int front;
+    int behind;
+    int pulses;
+    front  = mode == MODE_MIP ? 100 : 50;
+    behind = mode == MODE_MIP ? 50 : 100;
+    start_directed_job(index, mode, 2, "poisoned samples that keep their ray");
+    open_strip(0);
+    send_step(0, '1, '0, '0, front, '0, '0, pulses);
+    expect_poison(pulses, 1'b0, "front sample");
+    send_step(0, '1, '1, '0, behind, '0, '0, pulses);
+    expect_poison(pulses, 1'b1, "poisoned sample that keeps its ray");
+    send_step(0, '0, '1, '0, front, '0, '0, pulses);
+    expect_poison(pulses, 1'b0, "poisoned lanes without take");
+    close_strip(0);
+
+    // The footprint of a sample that keeps its ray counts too
+    open_strip(1);
+    send_step(1, '1, '0, '0, front, '0, '0, pulses);
+    send_step(1, 1, '0, '0, behind, ahead_at(1, 0, 0, 5), '0, pulses);
+    expect_poison(pulses, 1'b0, "lane 0 needs bricks 1 and 2 of layer 1");
+    step_check(1, '0, '0, bricks_at(1, 0, 1, 1), 1'b1, "brick 1 of layer 1 poisoned");
+    close_strip(1);
+    finish_directed_job();
+  endtask
+
+  // Next-layer footprints in composite mode, one case per strip
+  task automatic run_ahead_job(int index);
+    int pulses;
+    int last_brick;
+    start_directed_job(index, MODE_COMPOSITE, 13, "next-layer footprints");
+
+    // Lane 0 at ix = 5 covers columns 5 to 8: bricks 1 and 2, rows 0 and 1
+    open_strip(0);
+    step_check(0, 1, ahead_at(1, 0, 1, 5), '0, 1'b0, "lane 0 needs bricks 1 and 2 of rows 0 and 1");
+    step_check(0, '0, '0, bricks_at(1, 0, 0, 20'h8), 1'b0, "brick 3, next column");
+    step_check(0, '0, '0, bricks_at(1, 2, 0, 20'h4), 1'b0, "brick 2 of row 2, next row");
+    step_check(0, '0, '0, bricks_at(2, 0, 0, 20'h4), 1'b0, "brick 2 of layer 2, next layer");
+    step_check(0, '0, '0, bricks_at(1, 1, 1, 20'h1), 1'b1, "brick 1 of row 1");
+    close_strip(0);
+
+    // Events first, then the need-set within the next block
+    open_strip(1);
+    step_check(1, '0, '0, bricks_at(3, 5, 2, 20'h2), 1'b0, "brick 3 of row 5 poisoned");
+    step_check(1, '0, '0, bricks_at(3, 4, 2, 20'h0), 1'b0, "next block, nothing poisoned");
+    step_check(1, 1 << 1, ahead_at(3, 4, 5, 10), '0, 1'b1,
+               "lane 1 needs bricks 2 and 3 of rows 4 and 5");
+    close_strip(1);
+
+    // Only the last lane reaches brick 3; it is left out, then its ray is opaque
+    open_strip(2);
+    send_step(2, 1 << LastLane, '0, 1 << LastLane, 0, '0, '0, pulses);
+    step_check(2, ~(Npipe'(1) << LastLane), ahead_at(0, 0, 0, 9 - LastLane), '0, 1'b0,
+               "last lane left out");
+    step_check(2, '1, ahead_at(0, 0, 0, 9 - LastLane), '0, 1'b0, "last lane's ray opaque");
+    step_check(2, '0, '0, bricks_at(0, 0, 0, 20'h8), 1'b0,
+               "brick 3, reached by the last lane only");
+    step_check(2, '0, '0, bricks_at(0, 0, 0, 20'h4), 1'b1, "brick 2");
+    close_strip(2);
+
+    // A third layer takes over the first layer's plane and clears it
+    open_strip(3);
+    step_check(3, 1, ahead_at(4, 0, 1, 5), '0, 1'b0,
+               "layer 4 needs bricks 1 and 2 of rows 0 and 1");
+    step_check(3, 1, ahead_at(5, 0, 0, 13), '0, 1'b0, "layer 5 needs bricks 3 and 4 of row 0");
+    step_check(3, 1, ahead_at(6, 1, 1, 21), '0, 1'b0, "layer 6 needs bricks 5 and 6 of row 1");
+    step_check(3, '0, '0, bricks_at(6, 0, 0, 20'h6), 1'b0, "bricks 1 and 2 of row 0 of layer 6");
+    step_check(3, '0, '0, bricks_at(6, 1, 0, 20'h6), 1'b0, "bricks 1 and 2 of row 1 of layer 6");
+    step_check(3, '0, '0, bricks_at(6, 1, 5, 20'h1), 1'b1, "brick 5 of row 1 of layer 6");
+    step_check(3, '0, '0, bricks_at(5, 0, 4, 20'h1), 1'b1, "brick 4 of row 0 of layer 5");
+    close_strip(3);
+
+    // A strip end clears the map and the events
+    open_strip(4);
+    step_check(4, 1, ahead_at(7, 2, 2, 5), '0, 1'b0, "layer 7 needs bricks 1 and 2 of row 2");
+    step_check(4, '0, '0, bricks_at(9, 2, 0, 20'h6), 1'b0, "bricks 1 and 2 of row 2 of layer 9");
+    close_strip(4);
+    open_strip(5);
+    step_check(5, '0, '0, bricks_at(7, 2, 0, 20'h6), 1'b0, "next strip, bricks 1 and 2 poisoned");
+    step_check(5, 1, ahead_at(7, 2, 2, 5), '0, 1'b1, "next strip, need-set after the event");
+    close_strip(5);
+    open_strip(6);
+    step_check(6, 1, ahead_at(7, 2, 2, 5), '0, 1'b0, "next strip, the same need-set");
+    step_check(6, '0, '0, bricks_at(7, 2, 1, 20'h1), 1'b1, "next strip, brick 1 poisoned");
+    close_strip(6);
+
+    // Need-set and event in one slot, and an event on a token
+    open_strip(7);
+    step_check(7, 1, ahead_at(9, 1, 2, 5), bricks_at(9, 2, 2, 20'h1), 1'b1,
+               "need-set and brick 2 of row 2 together");
+    token_check(bricks_at(9, 1, 1, 20'h1), 1'b1, "brick 1 of row 1 on a scrub token");
+    close_strip(7);
+
+    // Apron rows above and below a subvolume's brick rows
+    open_strip(8);
+    directed_org_y = 4 * BrickRows;
+    step_check(8, 1, ahead_at(30, BrickRows - 1, BrickRows, 5), '0, 1'b0,
+               "layer 30 needs the apron row above the subvolume");
+    step_check(8, 1, ahead_at(30, 2 * BrickRows - 1, 2 * BrickRows, 5), '0, 1'b0,
+               "and the apron row below");
+    step_check(8, '0, '0, bricks_at(30, BrickRows - 1, 1, 20'h1), 1'b1, "brick 1 of the row above");
+    step_check(8, '0, '0, bricks_at(30, 2 * BrickRows, 2, 20'h1), 1'b1, "brick 2 of the row below");
+    directed_org_y = 0;
+    close_strip(8);
+
+    // Footprints clamped to the plane's first and last columns
+    open_strip(9);
+    last_brick = (int'(job.setup.px) - 1) / 4;
+    step_check(9, '1, ahead_at(10, 0, 0, int'(job.setup.px) - 2), '0, 1'b0,
+               "every lane at the last two columns");
+    step_check(9, '0, '0, bricks_at(10, 0, last_brick + 1, 20'h3), 1'b0,
+               "bricks past the plane");
+    step_check(9, '0, '0, bricks_at(10, 0, last_brick - 1, 20'h2), 1'b1, "last brick");
+    step_check(9, 1, ahead_at(11, 0, 0, -4), '0, 1'b0, "lane 0 left of the plane");
+    step_check(9, '0, '0, bricks_at(11, 0, 0, 20'h1), 1'b1, "brick 0");
+    close_strip(9);
+
+    // Random footprints, taken lanes and poisoned bricks, in random order, one layer each,
+    // sixteen to a strip
+    for (int trial = 0; trial < 48; trial++) begin
+      int ix;
+      int bz;
+      int by_lo;
+      int by_hi;
+      int by;
+      int bx;
+      int first_brick;
+      int order;
+      int pulses_first;
+      int pulses_second;
+      int strip;
+      logic [Npipe-1:0] taken;
+      logic [WINDOW_BRICKS-1:0] mask;
+      bit expected;
+      string what;
+      strip = 10 + trial / 16;
+      bz = 12 + trial;
+      if (trial % 16 == 0) open_strip(strip);
+      case ($urandom_range(0, 2))
+        0: ix = $urandom_range(0, 8) - 4;
+        1: ix = int'(job.setup.px) - $urandom_range(0, 8);
+        default: ix = $urandom_range(0, int'(job.setup.px) - 1);
+      endcase
+      taken = $urandom_range(0, 4) == 0 ? Npipe'(1) << $urandom_range(0, LastLane) :
+          Npipe'($urandom);
+      by_lo = $urandom_range(0, BrickRows - 1);
+      by_hi = by_lo + $urandom_range(0, 1);
+      by = $urandom_range(0, 2) != 0 ? $urandom_range(by_lo, by_hi) :
+          by_lo + 3 * $urandom_range(0, 1) - 1;
+      if (by < 0) by = 0;
+      if (by > BrickRows) by = BrickRows;
+
+      // Name bricks around the footprint, most of them near its first brick
+      first_brick = ix < 0 ? 0 : (ix > int'(job.setup.px) - 1 ? int'(job.setup.px) - 1 : ix) / 4;
+      bx = first_brick + $urandom_range(0, 4) - 3;
+      if (bx < 0) bx = 0;
+      mask = '0;
+      repeat ($urandom_range(1, 3)) begin
+        int position;
+        position = $urandom_range(0, 3) == 0 ? $urandom_range(0, WindowCols - 1) :
+            first_brick - bx + $urandom_range(0, 6) - 1;
+        if (position >= 0 && position < WindowCols) mask[position] = 1'b1;
+      end
+      expected = 1'b0;
+      for (int bit_index = 0; bit_index < WINDOW_BRICKS; bit_index++) begin
+        if (mask[bit_index] && by >= by_lo && by <= by_hi &&
+            brick_needed(ix, taken, int'(job.setup.px), bx + bit_index))
+          expected = 1'b1;
+      end
+      order = $urandom_range(0, 2);
+      what = $sformatf(
+          "trial %0d: ix %0d, lanes %b, rows %0d to %0d, bricks %b from %0d of row %0d, %s",
+          trial, ix, taken, by_lo, by_hi, mask, bx, by,
+          order == 0 ? "need-set first" : (order == 1 ? "event first" : "one slot"));
+      pulses_second = 0;
+      if (order == 0) begin
+        send_step(strip, taken, '0, '0, 0, ahead_at(bz, by_lo, by_hi, ix), '0, pulses_first);
+        send_step(strip, '0, '0, '0, 0, '0, bricks_at(bz, by, bx, mask), pulses_second);
+      end else if (order == 1) begin
+        send_step(strip, '0, '0, '0, 0, '0, bricks_at(bz, by, bx, mask), pulses_first);
+        send_step(strip, taken, '0, '0, 0, ahead_at(bz, by_lo, by_hi, ix), '0, pulses_second);
+      end else begin
+        send_step(strip, taken, '0, '0, 0, ahead_at(bz, by_lo, by_hi, ix),
+                  bricks_at(bz, by, bx, mask), pulses_second);
+        pulses_first = 0;
+      end
+      if (pulses_first != 0) begin
+        $error("%s: poison flag before the pair was complete", what);
+        errors++;
+      end
+      expect_poison(pulses_second, expected, what);
+      if (trial % 16 == 15) close_strip(strip);
+    end
+    finish_directed_job();
   endtask
 
   initial begin
@@ -1623,6 +2032,12 @@ module tb_composite;
     run_super_job(Jobs + 24, 1'b0, 0, 100);
     run_super_job(Jobs + 25, 1'b0, 10, 60);
     b_delay_max = 30;
+
+    // Poison of taken samples and of the next brick layer
+    run_extreme_job(Jobs + 26, MODE_MIP);
+    run_extreme_job(Jobs + 27, MODE_MINIP);
+    run_ahead_job(Jobs + 28);
+    $display("%0d poison checks of directed steps", directed_checks);
 
     $display("%0d samples sent, %0d partial reads, %0d reads overtook a write", samples,
              read_bursts, overtakes);

@@ -36,6 +36,10 @@ class mvr_ref_render;
   bit refl_poison_read;
   longint unsigned samples_taken;
 
+  // Samples taken, and the MIP and MinIP samples that changed their ray, [m][v][u]
+  bit taken[];
+  bit changed[];
+
   localparam longint signed ONE = 64'sd1 << POS_FRAC;
   localparam longint signed HALF = 64'sd1 << (POS_FRAC - 1);
 
@@ -315,6 +319,7 @@ class mvr_ref_render;
       index = window(s);
 
       samples_taken++;
+      taken[i] = 1;
       if (poison) poison_used = 1;
 
       if (desc.mode != MODE_COMPOSITE) begin
@@ -325,6 +330,7 @@ class mvr_ref_render;
           acc[1] = index << 4;
           acc[2] = index << 4;
           acc[3] = ACC_ONE;
+          changed[i] = 1;
         end
         continue;
       end
@@ -411,6 +417,8 @@ class mvr_ref_render;
     samples_taken = 0;
     load_volume(mem);
     sample_planes();
+    taken = new[planes * bh * bw];
+    changed = new[planes * bh * bw];
     pixel = new[bw * bh];
     for (int v = 0; v < bh; v++) for (int u = 0; u < bw; u++) pixel[v*bw+u] = cast(u, v);
   endfunction

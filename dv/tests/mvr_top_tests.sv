@@ -80,6 +80,7 @@ package mvr_top_tests_pkg;
         "records_bp_write": records_bp_write();
         "records_flag_poison": records_flag_poison();
         "records_abort_last": records_abort_last();
+        "poison_sweep": poison_sweep();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -892,5 +893,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_ports.svh"
 `include "mvr_top_tests_status.svh"
 `include "mvr_top_tests_records.svh"
+`include "mvr_top_tests_poison_sweep.svh"
   endclass
 endpackage

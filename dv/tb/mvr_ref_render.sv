@@ -39,6 +39,10 @@ class mvr_ref_render;
   // Taken samples whose footprint meets a poisoned brick
   longint unsigned samples_poisoned;
 
+  // Samples taken, and the MIP and MinIP samples that changed their ray, [m][v][u]
+  bit taken[];
+  bit changed[];
+
   localparam longint signed ONE = 64'sd1 << POS_FRAC;
   localparam longint signed HALF = 64'sd1 << (POS_FRAC - 1);
 
@@ -318,6 +322,7 @@ class mvr_ref_render;
       index = window(s);
 
       samples_taken++;
+      taken[i] = 1;
       if (poison) begin
         poison_used = 1;
         samples_poisoned++;
@@ -331,6 +336,7 @@ class mvr_ref_render;
           acc[1] = index << 4;
           acc[2] = index << 4;
           acc[3] = ACC_ONE;
+          changed[i] = 1;
         end
         continue;
       end
@@ -418,6 +424,8 @@ class mvr_ref_render;
     samples_poisoned = 0;
     load_volume(mem);
     sample_planes();
+    taken = new[planes * bh * bw];
+    changed = new[planes * bh * bw];
     pixel = new[bw * bh];
     for (int v = 0; v < bh; v++) for (int u = 0; u < bw; u++) pixel[v*bw+u] = cast(u, v);
   endfunction

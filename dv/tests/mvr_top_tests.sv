@@ -83,6 +83,7 @@ package mvr_top_tests_pkg;
         "flag_poison_mip": flag_poison_mip();
         "flag_poison_gradient": flag_poison_gradient();
         "status_load_busy": status_load_busy();
+        "poison_sweep": poison_sweep();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -896,5 +897,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_status.svh"
 `include "mvr_top_tests_records.svh"
 `include "mvr_top_tests_poison.svh"
+`include "mvr_top_tests_poison_sweep.svh"
   endclass
 endpackage

@@ -28,6 +28,7 @@ module mvr_sb_fill #(
     output logic                  [SLOT_W-1:0] stage_slot_o,
     output mvr_pkg::sb_slice_t                 stage_data_o  [mvr_pkg::SB_SPAN],
     output mvr_pkg::neighbours_t               stage_near_o  [               2][SLOTS],
+    output mvr_pkg::block_poison_t             half_poison_o [               2],
     output mvr_pkg::ecc_event_t                slice_ecc_o,
     output mvr_pkg::ecc_event_t                beam_ecc_o
 );
@@ -82,6 +83,7 @@ module mvr_sb_fill #(
   logic         [ SlotProdW-1:0] base_product;
   logic         [    SLOT_W-1:0] read_slot_q;
   logic         [SliceAddrW-1:0] read_addr_q;
+  block_poison_t                 half_poison_q    [         2];
 
   // Layer windows for slice buffer reads
   logic                          cur_valid_q;
@@ -325,6 +327,32 @@ module mvr_sb_fill #(
   end
 
   assign stage_near_o = near_q;
+
+  // Note each half's own poisoned bricks
+  // A block of the strip's first layer gets no entry, because no sample of the strip lies in
+  // the layer before it to read its bricks from there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_poison_q <= '{default: '0};
+    end else begin
+      if (accept_block) begin
+        half_poison_q[half_next_q] <= '{
+            valid: block_has_bricks && !block_i.first_layer,
+            bz: block_i.bz,
+            by: block_i.brow,
+            bx: block_i.bx_first,
+            mask: '0
+        };
+      end
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (accept_brick && brick_i.poisoned && index_q == CountW'(slot)) begin
+          half_poison_q[fill_half_q].mask[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign half_poison_o = half_poison_q;
 
   // Mark a half live once a fetched brick lands in it
   // The flag is set when the brick is accepted, so it is final by the time the half is staged.
@@ -597,6 +625,11 @@ module mvr_sb_fill #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_we_o |-> owned_q[fill_half_q] &&
                    !staged_q[fill_half_q])
   else $error("fill into a half in use");
+
+  initial begin
+    assert (SLOTS <= WINDOW_BRICKS)
+    else $fatal(1, "staged window wider than the poisoned-brick mask");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[0] |-> owned_q[0])
   else $error("staging half 0 live while free");

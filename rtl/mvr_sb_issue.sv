@@ -15,6 +15,7 @@ module mvr_sb_issue #(
     input  mvr_pkg::sb_plane_t                                desc_i,
     input  logic                     [                   1:0] staged_i,
     input  logic                     [                   1:0] live_i,
+    input  mvr_pkg::block_poison_t                            half_poison_i  [2],
     input  logic                     [mvr_pkg::ACC_ROW_W-1:0] rows_ready_i,
     input  logic                                              opaque_strip_i,
     input  logic                     [             SEQ_W-1:0] opaque_seq_i,
@@ -38,6 +39,7 @@ module mvr_sb_issue #(
     output logic                                              read_half_o,
     output logic                                              slot_valid_o,
     output mvr_pkg::lane_meta_t                               slot_meta_o,
+    output mvr_pkg::block_poison_t                            slot_poison_o,
     output mvr_pkg::sample_weights_t                          slot_weights_o,
     output logic                     [                   2:0] slot_row_a_o,
     output logic                     [                   2:0] slot_row_b_o,
@@ -617,6 +619,17 @@ module mvr_sb_issue #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) slot_valid_o <= 1'b0;
     else slot_valid_o <= emit;
+  end
+
+  // Hand on the block's poisoned bricks as its half is released
+  // This cycle's slot, if any, is the block's last. Blocks of a stopped strip report nothing,
+  // because no slot but the end tokens may follow to carry the report.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_poison_o <= '0;
+    else begin
+      slot_poison_o       <= half_poison_i[desc_i.half];
+      slot_poison_o.valid <= release_o && half_poison_i[desc_i.half].valid && !stopped;
+    end
   end
 
   always_ff @(posedge clk_i) begin

@@ -13,8 +13,10 @@ module mvr_sb_select #(
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 abort_i,
+    input  mvr_pkg::job_cfg_t                    job_cfg_i,
     input  logic                                 slot_valid_i,
     input  mvr_pkg::lane_meta_t                  slot_meta_i,
+    input  mvr_pkg::block_poison_t               slot_poison_i,
     input  mvr_pkg::sample_weights_t             slot_weights_i,
     input  logic                     [      2:0] slot_row_a_i,
     input  logic                     [      2:0] slot_row_b_i,
@@ -47,9 +49,25 @@ module mvr_sb_select #(
 
   // Slot registers until the staged read returns
   localparam int unsigned Wait = RAM_READ_LATENCY - 1;
+  localparam int unsigned WideW = COORD_W + 3;
+  localparam int unsigned StepW = PLANE_W + 3;
+  localparam int unsigned HeldEvents = 4;
+  localparam int unsigned HeldW = $clog2(HeldEvents + 1);
+  localparam int unsigned HeldIdxW = $clog2(HeldEvents);
+
+  typedef logic signed [WideW-1:0] wide_t;
+  typedef logic signed [StepW-1:0] step_t;
+
+  // Gradient centre's cell, floor(Fx), floor(Fy) and the step of plane m - 1
+  typedef struct packed {
+    wide_t x_floor;
+    wide_t y_floor;
+    step_t step;
+  } centre_t;
 
   typedef struct packed {
     lane_meta_t                       meta;
+    centre_t                          centre;
     sample_weights_t                  weights;
     logic [1:0][2:0]                  row;
     logic [1:0][2:0]                  slice;
@@ -108,9 +126,57 @@ module mvr_sb_select #(
   cell_lines_t                       bank_lines       [STAGE_BANKS];
   sample_cell_t                      lane_cell        [      LANES];
 
+  // Block events waiting for a slot
+  block_poison_t                     held_q           [ HeldEvents];
+  logic            [      HeldW-1:0] held_count_q;
+  block_poison_t                     carried;
+  logic                              take_held;
+  logic                              hold_new;
+  logic                              strip_end_in;
+  lane_meta_t                        ahead_meta;
+
+  // Carry each block's poisoned bricks on a slot
+  // The event of a block released without a slot in its cycle waits for the next slot,
+  // whatever its kind. An event without a poisoned brick tells nothing, so it does not wait.
+  // A strip end takes the oldest waiting event, and none passes on into the next strip.
+  assign strip_end_in = slot_valid_i && slot_meta_i.kind == TOK_STRIP_END;
+  assign take_held = slot_valid_i && held_count_q != '0;
+  assign hold_new = slot_poison_i.valid && slot_poison_i.mask != '0 &&
+      (!slot_valid_i || held_count_q != '0) && !strip_end_in;
+
+  always_comb begin
+    carried = '0;
+    if (take_held) carried = held_q[0];
+    else if (slot_valid_i) carried = slot_poison_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_count_q <= '0;
+      held_q       <= '{default: '0};
+    end else if (abort_i || strip_end_in) begin
+      held_count_q <= '0;
+    end else begin
+      logic [HeldW-1:0] count;
+      count = held_count_q;
+      if (take_held) begin
+        for (int unsigned index = 0; index + 1 < HeldEvents; index++) begin
+          held_q[index] <= held_q[index+1];
+        end
+        count = count - 1'b1;
+      end
+      if (hold_new && 32'(count) < HeldEvents) begin
+        held_q[HeldIdxW'(count)] <= slot_poison_i;
+        count = count + 1'b1;
+      end
+      held_count_q <= count;
+    end
+  end
+
   // Wait for the staged read
   always_comb begin
     slot_in.meta       = slot_meta_i;
+    slot_in.meta.block_poison = carried;
     slot_in.weights    = slot_weights_i;
     slot_in.row[0]     = slot_row_a_i;
     slot_in.row[1]     = slot_row_b_i;
@@ -129,6 +195,13 @@ module mvr_sb_select #(
       slot_in.col_lo[lane] = slot_col_lo_i[lane];
       slot_in.col_hi[lane] = slot_col_hi_i[lane];
     end
+
+    // Place the slot's gradient centre, one plane back
+    slot_in.centre.x_floor = wide_t'((slot_meta_i.fx_exact - job_cfg_i.setup.dax) >>> POS_FRAC);
+    slot_in.centre.y_floor = wide_t'((slot_meta_i.fy_exact - job_cfg_i.setup.day) >>> POS_FRAC);
+    slot_in.centre.step = ((step_t'(slot_meta_i.m) <<< 1) - step_t'(1) -
+                           (step_t'(1) <<< job_cfg_i.desc.ss_log2)) >>>
+        (job_cfg_i.desc.ss_log2 + 1'b1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,6 +255,45 @@ module mvr_sb_select #(
     end
   end
 
+  // Find the next brick layer that the centre's footprint reaches
+  // Only a centre on its layer's last cell slice reaches it, through footprint slice iz0 + 2.
+  // The rows are clamped to the volume, the first column is not.
+  always_comb begin
+    centre_t centre;
+    wide_t   ny;
+    wide_t   nz;
+    wide_t   pad;
+    wide_t   row;
+    wide_t   row_lo;
+    wide_t   row_hi;
+    wide_t   step;
+    wide_t   far_slice;
+    centre     = slot_q[Wait-1].centre;
+    ny         = wide_t'(job_cfg_i.setup.py);
+    nz         = wide_t'(job_cfg_i.setup.pz);
+    pad        = job_cfg_i.setup.dir_neg ? wide_t'((-nz) & wide_t'(BRICK_W - 1)) : '0;
+    step       = wide_t'(centre.step);
+    far_slice  = job_cfg_i.setup.dir_neg ? nz - wide_t'(3) - step : step + wide_t'(2);
+    row        = centre.y_floor + wide_t'($signed(meta_q.v)) -
+        (job_cfg_i.setup.sy[SHEAR_W-1] ? wide_t'(-1) : wide_t'(1));
+    row_lo     = row - wide_t'(1);
+    row_hi     = row + wide_t'(2);
+    if (row_lo < 0) row_lo = '0;
+    if (row_lo > ny - 1) row_lo = ny - 1;
+    if (row_hi < 0) row_hi = '0;
+    if (row_hi > ny - 1) row_hi = ny - 1;
+    ahead_meta = meta_q;
+    ahead_meta.ahead = '0;
+    if (meta_q.kind == TOK_GROUP && !meta_q.first_plane && ((step + pad) & wide_t'(3)) == 2 &&
+        step + wide_t'(2) <= nz - 1) begin
+      ahead_meta.ahead.z_ahead = 1'b1;
+      ahead_meta.ahead.bz      = brick_idx_t'(far_slice >>> 2);
+      ahead_meta.ahead.by_lo   = brick_idx_t'(row_lo >>> 2);
+      ahead_meta.ahead.by_hi   = brick_idx_t'(row_hi >>> 2);
+      ahead_meta.ahead.ix      = coord_t'(centre.x_floor + wide_t'(meta_q.u0) - wide_t'(1));
+    end
+  end
+
   // Register the slot beside the staged read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) lines_valid_q <= 1'b0;
@@ -190,7 +302,7 @@ module mvr_sb_select #(
 
   always_ff @(posedge clk_i) begin
     if (valid_q) begin
-      lines_meta_q     <= meta_q;
+      lines_meta_q     <= ahead_meta;
       lines_weights_q  <= weights_q;
       lines_row_q      <= row_q;
       lines_slice_q    <= slice_q;
@@ -280,7 +392,21 @@ module mvr_sb_select #(
     end
   end
 
+  // Fields read elsewhere
+  logic unused_inputs;
+  assign unused_inputs = ^job_cfg_i;
+
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) hold_new && !take_held |->
+                   32'(held_count_q) < HeldEvents)
+  else $warning("poisoned bricks of brick row %0d layer %0d dropped, no slot to carry them",
+                $sampled(slot_poison_i.by), $sampled(slot_poison_i.bz));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) strip_end_in |->
+                   held_count_q <= 1 && !(slot_poison_i.valid && slot_poison_i.mask != '0 &&
+                                          held_count_q != '0))
+  else $warning("poisoned bricks dropped at the strip end, no slot to carry them");
+
   function automatic bit in_window(logic [COL_W-3:0] first, logic [COL_W-3:0] brick);
     return int'(brick) >= int'(first) && int'(brick) < int'(first) + int'(STAGE_BANKS);
   endfunction

@@ -133,6 +133,8 @@ module mvr_slicebuf #(
   logic            [ COL_W-1:0] slot_col_lo        [           LANES];
   logic            [ COL_W-1:0] slot_col_hi        [           LANES];
   neighbours_t                  stage_near         [               2] [  SLOTS];
+  block_poison_t                half_poison        [               2];
+  block_poison_t                slot_poison;
   neighbours_t                  near_read_q        [RAM_READ_LATENCY] [  SLOTS];
 
   // Staging banks
@@ -181,6 +183,7 @@ module mvr_slicebuf #(
       .stage_slot_o  (stage_slot),
       .stage_data_o  (stage_wdata),
       .stage_near_o  (stage_near),
+      .half_poison_o (half_poison),
       .slice_ecc_o   (slice_ecc),
       .beam_ecc_o    (beam_ecc)
   );
@@ -264,6 +267,7 @@ module mvr_slicebuf #(
       .desc_i         (desc_head),
       .staged_i       (staged),
       .live_i         (live),
+      .half_poison_i  (half_poison),
       .rows_ready_i   (rows_ready_i),
       .opaque_strip_i (opaque_strip_i),
       .opaque_seq_i   (opaque_seq_i),
@@ -287,6 +291,7 @@ module mvr_slicebuf #(
       .read_half_o    (read_half),
       .slot_valid_o   (slot_valid),
       .slot_meta_o    (slot_meta),
+      .slot_poison_o  (slot_poison),
       .slot_weights_o (slot_weights),
       .slot_row_a_o   (slot_row_a),
       .slot_row_b_o   (slot_row_b),
@@ -385,8 +390,10 @@ module mvr_slicebuf #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .abort_i        (abort_i),
+      .job_cfg_i      (job_cfg_i),
       .slot_valid_i   (slot_valid),
       .slot_meta_i    (slot_meta),
+      .slot_poison_i  (slot_poison),
       .slot_weights_i (slot_weights),
       .slot_row_a_i   (slot_row_a),
       .slot_row_b_i   (slot_row_b),

@@ -282,6 +282,7 @@ module gr_path_check #(
     longint ix, iy;
     int iw;
     bit poison_ahead;
+    bit poison_row;
     lane_cell = '0;
     ix = floor_div(u * One + shear_x(m), One);
     iy = floor_div(v * One + shear_y(m), One);
@@ -300,7 +301,8 @@ module gr_path_check #(
           16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
     end
     footprint(u < 0 ? 0 : int'(u / W), ix, iy, iw, lane_cell.skipped, lane_cell.poisoned,
-              poison_ahead);
+              poison_row, poison_ahead);
+    poison_ahead |= poison_row;
     if (poison_ahead && lane_cell.exists && !lane_cell.poisoned) poison_ahead_lanes++;
   endtask
 

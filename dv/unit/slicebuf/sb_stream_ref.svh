@@ -1,5 +1,30 @@
 // Reference bricks and plane constants for the slice-buffer streams
 
+  // Poisoned-brick event of a block, by its place in the walk
+  typedef struct {
+    int            walk;
+    int            strip;
+    int            layer;
+    block_poison_t poison;
+  } block_event_t;
+
+  block_event_t expected_events[$];
+  int walk_of_block[longint];
+  int event_next;
+  int event_last_walk;
+  int events_seen;
+  int events_late;
+  int events_next_layer;
+  int events_after_layer;
+  int empty_events_lost;
+  int unneeded_events_lost;
+  int slot_layer_max;
+  bit needed_bricks[longint];
+
+  function automatic longint block_key(int s, int layer, int brow);
+    return (longint'(s) * 4096 + layer) * 4096 + brow;
+  endfunction
+
   // Subvolume of the block commands, whole volume unless a job draws a box
   task automatic whole_subvolume();
     sub_org  = '{0, 0, 0};
@@ -132,6 +157,12 @@
     live_row_first = row_first;
     live_row_last = row_last;
     samples_expected = 0;
+    expected_events.delete();
+    walk_of_block.delete();
+    event_next = 0;
+    event_last_walk = -1;
+    slot_layer_max = -1;
+    needed_bricks.delete();
     strip_samples.delete();
     strip_expected.delete();
     strip_v_first.delete();
@@ -202,6 +233,23 @@
           cmd.first_brow = row == row_first;
           cmd.last_brow = row == row_last;
           block_queue.push_back(cmd);
+          walk_of_block[block_key(s, layer, brow)] = block_queue.size() - 1;
+          if (!cmd.empty && !cmd.first_layer) begin
+            block_event_t expected;
+            expected.walk = block_queue.size() - 1;
+            expected.strip = s;
+            expected.layer = layer;
+            expected.poison = '0;
+            expected.poison.valid = 1'b1;
+            expected.poison.bz = cmd.bz;
+            expected.poison.by = cmd.brow;
+            expected.poison.bx = cmd.bx_first;
+            for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++) begin
+              expected.poison.mask[bx-cmd.bx_first] =
+                  brick_poison[object_brick(bx, brow, cmd.bz)];
+            end
+            expected_events.push_back(expected);
+          end
           // An empty layer sends its first row only, without planes
           if (cmd.empty) break;
           for (int bx = cmd.bx_first; bx <= cmd.bx_last; bx++) begin
@@ -273,12 +321,135 @@
     return pc;
   endfunction
 
+  // Layer and brick row of the block that walks beam v of plane m, in walk order within the
+  // strip's blocks
+  function automatic int slot_layer(longint v, int m);
+    int layer;
+    layer = int'(floor_div(step_floor(m) + live_pad + 1, 4));
+    if (layer < 0) layer = 0;
+    if (layer > live_layers - 1) layer = live_layers - 1;
+    return layer;
+  endfunction
+
+  function automatic int slot_walk(int s, longint v, int m);
+    int row;
+    longint iy;
+    iy = floor_div(v * One + shear_y(m), One);
+    row = int'(sy >= 0 ? floor_div(iy + 1, 4) : floor_div(iy, 4));
+    if (row < live_row_first) row = live_row_first;
+    if (row > live_row_last) row = live_row_last;
+    if (!walk_of_block.exists(block_key(s, slot_layer(v, m), row))) return -1;
+    return walk_of_block[block_key(s, slot_layer(v, m), row)];
+  endfunction
+
+  // Check the poisoned-brick event of a slot against the blocks of the walk
+  // An event comes with its block's last slot or later, never after a slot of a later block
+  // that follows it, and a block without a poisoned brick may send none. An event that waits
+  // for a slot can come with or after slots of the next layer, and such events are counted.
+  task automatic check_event(int s, bit group, int walk, int layer, block_poison_t got);
+    int layer_before;
+    layer_before = slot_layer_max;
+    if (group && layer > slot_layer_max) slot_layer_max = layer;
+    if (group && walk <= event_last_walk) begin
+      $error("slot of walk block %0d after the event of block %0d", walk, event_last_walk);
+      errors++;
+    end
+    if (!got.valid) return;
+    events_seen++;
+    while (event_next < expected_events.size() && expected_events[event_next].poison != got &&
+           expected_events[event_next].poison.mask == '0) begin
+      empty_events_lost++;
+      event_next++;
+    end
+    if (event_next >= expected_events.size() || expected_events[event_next].poison != got ||
+        expected_events[event_next].strip != s) begin
+      $error("strip %0d: block event %p, expected %p", s, got,
+             event_next < expected_events.size() ? expected_events[event_next].poison : '0);
+      errors++;
+      return;
+    end
+    if (group && expected_events[event_next].walk < walk) events_late++;
+    if (layer_before > expected_events[event_next].layer) events_after_layer++;
+    else if (group && layer > expected_events[event_next].layer) events_next_layer++;
+    if (group && expected_events[event_next].walk > walk) begin
+      $error("event of walk block %0d on a slot of block %0d", expected_events[event_next].walk,
+             walk);
+      errors++;
+    end
+    event_last_walk = expected_events[event_next].walk;
+    event_next++;
+  endtask
+
+  // Expect by the strip's end every event with a poisoned brick that a centre's next-layer
+  // footprint named
+  task automatic check_strip_events(int s);
+    while (event_next < expected_events.size() && expected_events[event_next].strip == s) begin
+      block_poison_t lost;
+      bit needed;
+      lost = expected_events[event_next].poison;
+      needed = 1'b0;
+      for (int bit_index = 0; bit_index < WINDOW_BRICKS; bit_index++) begin
+        if (lost.mask[bit_index] &&
+            needed_bricks.exists((longint'(lost.bx + bit_index) * 4096 + lost.by) * 4096 + lost.bz))
+          needed = 1'b1;
+      end
+      if (needed) begin
+        $error("strip %0d ended without the event of walk block %0d, %p, which a centre needs", s,
+               expected_events[event_next].walk, lost);
+        errors++;
+      end else if (lost.mask != '0) begin
+        unneeded_events_lost++;
+      end else begin
+        empty_events_lost++;
+      end
+      event_next++;
+    end
+    event_last_walk = -1;
+    slot_layer_max = -1;
+    needed_bricks.delete();
+  endtask
+
+  // Bricks of the next layer that the footprint of the centre's inner lanes reaches, as the
+  // ahead field names them and as the footprint finds them
+  task automatic ahead_bricks(input ahead_t ahead, input int lane, output bit named[longint]);
+    named.delete();
+    if (!ahead.z_ahead) return;
+    for (int by = ahead.by_lo; by <= ahead.by_hi; by++)
+    for (int bx = clamp(ahead.ix + lane, px - 1) / 4; bx <= clamp(ahead.ix + lane + 3, px - 1) / 4;
+         bx++) begin
+      named[(longint'(bx) * 4096 + by) * 4096 + ahead.bz] = 1'b1;
+    end
+  endtask
+
+  task automatic next_layer_bricks(input longint ix, input longint iy, input int iw,
+                                   output bit found[longint]);
+    int pad, layer_high;
+    pad = dir_neg ? 4 * ((pz + 3) / 4) - pz : 0;
+    layer_high = (clamp(iw + 1, pz - 1) + pad) / 4;
+    found.delete();
+    for (int c = -1; c <= 2; c++)
+    for (int b = -1; b <= 2; b++)
+    for (int a = -1; a <= 2; a++) begin
+      int fx, fy, fw, zp;
+      fx = clamp(ix + a, px - 1);
+      fy = clamp(iy + b, py - 1);
+      fw = clamp(iw + c, pz - 1);
+      zp = dir_neg ? pz - 1 - fw : fw;
+      if ((fw + pad) / 4 > layer_high) begin
+        found[(longint'(fx / 4) * 4096 + fy / 4) * 4096 + zp / 4] = 1'b1;
+      end
+    end
+  endtask
+
   // Skip and poison flags of the footprint, x0 - 1 to x0 + 2 on every axis after clamping
   // A poisoned brick has not arrived when the sample issues if it lies in the brick row or
   // layer after the sample's cell, or in the layer before outside that layer's window. It
-  // cannot mark the sample and is reported in poison_ahead.
+  // cannot mark the sample. One in the next brick row of the walk alone is reported in
+  // poison_row, since the gradient unit takes it from the ahead neighbour, and the others in
+  // poison_ahead.
   task automatic footprint(input int strip, input longint ix, input longint iy, input int iw,
-                           output logic skipped, output logic poisoned, output bit poison_ahead);
+                           output logic skipped, output logic poisoned, output bit poison_row,
+                           output bit poison_ahead);
     int row_low, row_high, layer_high, pad;
     pad = dir_neg ? 4 * ((pz + 3) / 4) - pz : 0;
     row_low = clamp(iy, py - 1) / 4;
@@ -286,27 +457,29 @@
     layer_high = (clamp(iw + 1, pz - 1) + pad) / 4;
     skipped = 1'b0;
     poisoned = 1'b0;
+    poison_row = 1'b0;
     poison_ahead = 1'b0;
     for (int c = -1; c <= 2; c++)
     for (int b = -1; b <= 2; b++)
     for (int a = -1; a <= 2; a++) begin
       int fx, fy, fw, zp, ox, oy, oz, index;
-      bit ahead;
+      bit ahead, row_ahead;
       fx = clamp(ix + a, px - 1);
       fy = clamp(iy + b, py - 1);
       fw = clamp(iw + c, pz - 1);
       zp = dir_neg ? pz - 1 - fw : fw;
       to_object(fx, fy, zp, ox, oy, oz);
       index = brick_index(ox, oy, oz);
-      ahead = (fw + pad) / 4 > layer_high ||
-          (sy >= 0 ? fy / 4 > row_high : fy / 4 < row_low);
+      ahead = (fw + pad) / 4 > layer_high;
+      row_ahead = sy >= 0 ? fy / 4 > row_high : fy / 4 < row_low;
       if ((fw + pad) / 4 < layer_high && (!window_first.exists(strip * 4096 + layer_high - 1) ||
           fx / 4 < window_first[strip*4096+layer_high-1] ||
           fx / 4 > window_last[strip*4096+layer_high-1])) begin
         ahead = 1'b1;
       end
       skipped |= brick_skip[index];
-      if (!ahead) poisoned |= brick_poison[index];
-      else if (brick_poison[index]) poison_ahead = 1'b1;
+      if (ahead) poison_ahead |= brick_poison[index];
+      else if (row_ahead) poison_row |= brick_poison[index];
+      else poisoned |= brick_poison[index];
     end
   endtask

@@ -47,6 +47,25 @@ module tb_slicebuf;
     for (int index = 0; index < Configs; index++) begin
       if (errors[index] != 0) $fatal(1, "configuration %0d: %0d errors", index, errors[index]);
     end
+
+    // Expect next-layer bricks and poisoned blocks for both walks, every SS and tiled strips
+    for (int reverse = 0; reverse < 2; reverse++) begin
+      for (int ss_log2 = 0; ss_log2 < 3; ss_log2++) begin
+        for (int tiled = 0; tiled < 2; tiled++) begin
+          int ahead, poisoned;
+          ahead = u_default.ahead_cover[reverse][ss_log2][tiled] +
+              u_p4_w16.ahead_cover[reverse][ss_log2][tiled] +
+              u_p16_w64.ahead_cover[reverse][ss_log2][tiled];
+          poisoned = u_default.event_cover[reverse][ss_log2][tiled] +
+              u_p4_w16.event_cover[reverse][ss_log2][tiled] +
+              u_p16_w64.event_cover[reverse][ss_log2][tiled];
+          $display("%s walk, SS %0d%s: %0d centre lanes naming next-layer bricks, %0d events with a poisoned brick",
+                   reverse ? "reverse" : "forward", 1 << ss_log2, tiled ? ", tiled" : "", ahead,
+                   poisoned);
+          if (ahead == 0 || poisoned == 0) $fatal(1, "case not exercised");
+        end
+      end
+    end
     $display("TEST PASSED");
     $finish;
   end
@@ -76,7 +95,8 @@ module sb_harness #(
   localparam int unsigned LANES = NPIPE + 2;
   localparam longint One = 64'sd1 <<< POS_FRAC;
   localparam longint HalfVoxel = 64'sd1 <<< (POS_FRAC - 1);
-  localparam int unsigned Jobs = 18;
+  localparam int unsigned PoisonJob = 18;
+  localparam int unsigned Jobs = PoisonJob + 12;
 
   // Jobs to run, all unless +jobs=N asks for the first N only
   int unsigned job_count;
@@ -174,6 +194,12 @@ module sb_harness #(
   int checked_lanes;
   int foreign_lanes;
   int poison_ahead_lanes;
+  int ahead_lanes;
+  int ahead_checked;
+  int poisoned_events;
+  // By walk direction, SS and tiling, for the coverage of the two checks
+  int ahead_cover[2][3][2];
+  int event_cover[2][3][2];
   int window_first[int];
   int window_last[int];
   bit skip_on;
@@ -311,6 +337,7 @@ module sb_harness #(
                                output sample_cell_t lane_cell, output bit poison_ahead);
     longint ix, iy;
     int iw;
+    bit poison_row;
     lane_cell = '0;
     ix = floor_div(u * One + shear_x(m), One);
     iy = floor_div(v * One + shear_y(m), One);
@@ -329,7 +356,8 @@ module sb_harness #(
           16'(volume[ox+obj_nx*(oy+obj_ny*oz)]);
     end
     footprint(u < 0 ? 0 : int'(u / W), ix, iy, iw, lane_cell.skipped, lane_cell.poisoned,
-              poison_ahead);
+              poison_row, poison_ahead);
+    poison_ahead |= poison_row;
   endtask
 
   // Random job in permuted axes
@@ -385,9 +413,10 @@ module sb_harness #(
       ss_log2 = 1;
       ss = 2;
     end
-    if (job >= 16) begin
+    if (job == 16 || job == 17 || job >= PoisonJob + 6 && (job - PoisonJob) % 3 != 0) begin
       // Oblique steady state, paced as the traverse sends blocks
-      // The shear leaves the edge strips outside the volume for whole layers.
+      // The shear leaves the edge strips outside the volume for whole layers. The tiled jobs
+      // with poisoned bricks and SS 2 or 4 take this volume too, for those layers.
       ss_log2 = 0;
       ss = 1;
       major = 2;
@@ -398,8 +427,17 @@ module sb_harness #(
       sx = job == 16 ? 64'sd16777216 : -64'sd11747597;
       sy = job == 16 ? -64'sd9227468 : 64'sd6710886;
     end
-    full_rate = job == 1 || job >= 16;
-    coupled = job >= 16;
+    if (job >= PoisonJob) begin
+      // Many poisoned bricks, one job for each walk, SS and tiling
+      ss_log2 = (job - PoisonJob) % 3;
+      ss = 1 << ss_log2;
+      if (py < 6) py = $urandom_range(14, 6);
+      if (pz < 6) pz = $urandom_range(14, 6);
+      sy = longint'($urandom_range(1 << 24, 0));
+      if ((job - PoisonJob) / 3 % 2 != 0) sy = -sy - 1;
+    end
+    full_rate = job == 1 || job == 16 || job == 17;
+    coupled = job == 16 || job == 17;
     x0 = 0;
     y0 = 0;
     ax0 = shear_x(0);
@@ -437,10 +475,10 @@ module sb_harness #(
     brick_poison = new[obj_bx * obj_by * obj_bz];
     // Jobs that measure the issue rate run without skipping, as the fetch then sends no
     // neighbouring bitmap bits
-    skip_on = !(job == 1 || job >= 16) && $urandom_range(3, 0) != 0;
+    skip_on = !(job == 1 || job == 16 || job == 17) && $urandom_range(3, 0) != 0;
     foreach (brick_skip[i]) begin
       brick_skip[i]   = skip_on && $urandom_range(15, 0) == 0;
-      brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
+      brick_poison[i] = !brick_skip[i] && $urandom_range(job >= PoisonJob ? 3 : 15, 0) == 0;
     end
     // Job 10 skips every brick of the front layer, so its strips turn live late, and job 14
     // skips every brick, so no strip turns live
@@ -477,8 +515,8 @@ module sb_harness #(
     job_cfg.setup.day       = pos_t'(sy * 16 / ss);
     box_seed = (ID * 1000 + job) * 7919 + 12345;
     whole_subvolume();
-    if (job % 4 == 2) random_subvolume();
-    partial_on = job % 4 == 2 && job >= 6;
+    if (job % 4 == 2 && job < PoisonJob || job >= PoisonJob + 6) random_subvolume();
+    partial_on = job % 4 == 2 && job >= 6 && job < PoisonJob || job >= PoisonJob + 6;
     // Tiles start on a brick row
     if (partial_on) begin
       sub_size[1] += sub_org[1] % 4;
@@ -657,8 +695,13 @@ module sb_harness #(
     if (rst_n && issue_valid && !aborted) begin
       case (issue_meta.kind)
         TOK_GROUP: check_group();
-        TOK_SCRUB: groups_since_scrub = 0;
+        TOK_SCRUB: begin
+          groups_since_scrub = 0;
+          check_event(current_strip, 1'b0, 0, 0, issue_meta.block_poison);
+        end
         TOK_STRIP_END: begin
+          check_event(current_strip, 1'b0, 0, 0, issue_meta.block_poison);
+          check_strip_events(current_strip);
           if (strips_told < current_strip + 1) begin
             $error("strip %0d ended before its descriptor", current_strip);
             errors++;
@@ -675,8 +718,15 @@ module sb_harness #(
           strips_ended++;
           current_strip++;
         end
-        default:   job_ended = 1'b1;
+        default: begin
+          check_event(current_strip, 1'b0, 0, 0, issue_meta.block_poison);
+          job_ended = 1'b1;
+        end
       endcase
+      if (issue_meta.block_poison.valid && issue_meta.block_poison.mask != '0) begin
+        poisoned_events++;
+        event_cover[sy<0][ss_log2][partial_on]++;
+      end
     end
     if (rst_n && (staging_ecc.uncorrected || slice_ecc.uncorrected || beam_ecc.uncorrected)) begin
       $error("uncorrectable ECC event");
@@ -802,7 +852,36 @@ module sb_harness #(
         end
       end
     end
+
+    check_ahead(m, v_centre, u0);
+    check_event(current_strip, 1'b1, slot_walk(current_strip, v, m), slot_layer(v, m),
+                issue_meta.block_poison);
     if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Check the next-layer bricks named for the slot's gradient centre against its footprint
+  task automatic check_ahead(int m, int v_centre, int u0);
+    for (int lane = 0; lane < NPIPE; lane++) begin
+      bit named[longint];
+      bit found[longint];
+      longint u;
+      u = u0 + lane;
+      if (!sample_exists(u, v_centre, m - 1)) continue;
+      ahead_checked++;
+      ahead_bricks(issue_meta.ahead, lane, named);
+      if (issue_meta.owns_centre) foreach (named[key]) needed_bricks[key] = 1'b1;
+      next_layer_bricks(floor_div(u * One + shear_x(m - 1), One),
+                        floor_div(v_centre * One + shear_y(m - 1), One), step_floor(m - 1), found);
+      if (named.size() != 0) begin
+        ahead_lanes++;
+        ahead_cover[sy<0][ss_log2][partial_on]++;
+      end
+      if (named != found) begin
+        $error("m %0d v %0d u %0d: centre's next-layer bricks %p named as %p (%p)", m - 1,
+               v_centre, u, found, named, issue_meta.ahead);
+        errors++;
+      end
+    end
   endtask
 
   // A slot reaches the compositor when a ray of its group exists one beam back on the
@@ -987,6 +1066,11 @@ module sb_harness #(
     carry_cycle = -2;
     late_starts = 0;
     dark_groups = 0;
+    ahead_lanes = 0;
+    ahead_checked = 0;
+    poisoned_events = 0;
+    ahead_cover = '{default: 0};
+    event_cover = '{default: 0};
     job_cfg = '0;
     rst_n = 1'b0;
     job_count = Jobs;
@@ -1000,6 +1084,12 @@ module sb_harness #(
       starved_feed = 0;
       starved_fill = 0;
       poison_ahead_lanes = 0;
+      events_seen = 0;
+      events_late = 0;
+      events_next_layer = 0;
+      events_after_layer = 0;
+      empty_events_lost = 0;
+      unneeded_events_lost = 0;
       starved_plane = 0;
       starved_feed_pending = 0;
       starved_fill_pending = 0;
@@ -1105,6 +1195,10 @@ module sb_harness #(
                ID, job, samples_seen, checked_groups, checked_lanes);
       $display("[%0t] config %0d job %0d: %0d lanes with a poisoned brick ahead of their cell",
                $time, ID, job, poison_ahead_lanes);
+      $display(
+          "[%0t] config %0d job %0d: %0d block events, %0d on a later block's slot, %0d on the first slot of a later layer, %0d after such a slot, %0d without a poisoned brick and %0d that no centre needs left out",
+          $time, ID, job, events_seen, events_late, events_next_layer, events_after_layer,
+          empty_events_lost, unneeded_events_lost);
     end
     $display("[%0t] config %0d: %0d bits flipped, %0d corrected reads", $time, ID, flips,
              corrected_events);
@@ -1112,6 +1206,13 @@ module sb_harness #(
              $time, ID, late_starts);
     $display("[%0t] config %0d: %0d groups of strips before their first fetched brick", $time,
              ID, dark_groups);
+    $display(
+        "[%0t] config %0d: %0d centre lanes checked for their next-layer bricks, %0d naming some, %0d events with a poisoned brick",
+        $time, ID, ahead_checked, ahead_lanes, poisoned_events);
+    if (ahead_lanes == 0 || poisoned_events == 0) begin
+      $error("no centre reaching the next layer or no block with a poisoned brick was checked");
+      errors++;
+    end
     if (dark_groups == 0) begin
       $error("no group of a strip without a fetched brick was checked");
       errors++;

@@ -36,6 +36,9 @@ module mvr_gradient #(
   localparam int unsigned AddrW = LayerAddrW > BlockAddrW ? LayerAddrW : BlockAddrW;
   localparam int unsigned LaneLatency = gr_lane_latency();
   localparam int unsigned StData = 3 + RAM_READ_LATENCY;
+  localparam int unsigned HeldEvents = 4;
+  localparam int unsigned HeldW = $clog2(HeldEvents + 1);
+  localparam int unsigned HeldIdxW = $clog2(HeldEvents);
 
   // The issue stage takes the held abort a cycle after the pulse, so the interpolator can
   // deliver bundles of the aborted job for one cycle more than its latency.
@@ -170,6 +173,14 @@ module mvr_gradient #(
   gr_stencil_t                   stencil5_q          [     NPIPE];
   gr_stencil_t                   stencil             [     NPIPE];
   lane_meta_t                    centre_meta;
+  logic                          pass5;
+  logic                          drop5;
+  logic                          strip_end5;
+  block_poison_t                 held_q              [HeldEvents];
+  logic         [     HeldW-1:0] held_count_q;
+  block_poison_t                 carried;
+  logic                          take_held;
+  logic                          hold_new;
   logic         [     NPIPE-1:0] lane_valid;
   lane_meta_t                    meta_out;
   logic                          valid_out;
@@ -577,8 +588,9 @@ module mvr_gradient #(
   end
 
   // Build each lane's stencil
-  // A neighbour counts only when its group was issued with rays in the volume. Its skip and
-  // poison flags are not joined, because the centre's flags already cover the footprint.
+  // A neighbour counts only when its group was issued with rays in the volume. The centre's
+  // skip flag covers the footprint through the bitmap bits of the neighbouring bricks, but
+  // its poison flag covers only the bricks staged with it.
   always_comb begin
     for (int unsigned lane = 0; lane < NPIPE; lane++) begin
       lane_sample_t centre;
@@ -598,6 +610,13 @@ module mvr_gradient #(
       near_real[4] = read_q[StData][RD_BEFORE].real_pos;
       near_real[5] = read_q[StData][RD_AFTER].real_pos;
       centre.poisoned |= read_poison[RD_CENTRE];
+
+      // Take the poison of the next brick row from the ahead neighbour
+      // That sample lies one row on in the same plane, and its stored flag covers only bricks
+      // of the centre's footprint. For a centre on its block's last cell row it comes from the
+      // next block, which stages the brick row that the centre's own staging lacks. The flags
+      // of the other neighbours can cover bricks outside the centre's footprint.
+      if (near_real[3]) centre.poisoned |= near[3].poisoned;
       for (int unsigned index = 0; index < 6; index++) begin
         near[index].exists = near[index].exists && near_real[index];
 
@@ -635,6 +654,47 @@ module mvr_gradient #(
     else if (row >= wide_t'(RingRows)) row = row - wide_t'(RingRows);
     centre_meta.acc_row = ACC_ROW_W'(row);
     if (meta_read_q[StData].kind != TOK_GROUP) centre_meta = meta_read_q[StData];
+    centre_meta.block_poison = carried;
+  end
+
+  // Move the poisoned bricks of a dropped slot's block on to the next slot that leaves
+  // An event without a poisoned brick tells nothing, so it does not wait. A strip end takes
+  // the oldest waiting event, and none passes on into the next strip.
+  assign pass5 = valid_read_q[StData] && !abort_i &&
+      (emit_read_q[StData] || meta_read_q[StData].kind != TOK_GROUP);
+  assign drop5 = valid_read_q[StData] && !abort_i && !pass5;
+  assign strip_end5 = pass5 && meta_read_q[StData].kind == TOK_STRIP_END;
+  assign take_held = pass5 && held_count_q != '0;
+  assign hold_new = meta_read_q[StData].block_poison.valid &&
+      meta_read_q[StData].block_poison.mask != '0 && (drop5 || take_held) && !strip_end5;
+
+  always_comb begin
+    carried = '0;
+    if (take_held) carried = held_q[0];
+    else if (pass5) carried = meta_read_q[StData].block_poison;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_count_q <= '0;
+      held_q       <= '{default: '0};
+    end else if (abort_i || strip_end5) begin
+      held_count_q <= '0;
+    end else begin
+      logic [HeldW-1:0] count;
+      count = held_count_q;
+      if (take_held) begin
+        for (int unsigned index = 0; index + 1 < HeldEvents; index++) begin
+          held_q[index] <= held_q[index+1];
+        end
+        count = count - 1'b1;
+      end
+      if (hold_new && 32'(count) < HeldEvents) begin
+        held_q[HeldIdxW'(count)] <= meta_read_q[StData].block_poison;
+        count = count + 1'b1;
+      end
+      held_count_q <= count;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -642,9 +702,8 @@ module mvr_gradient #(
       valid5_q <= 1'b0;
       emit5_q  <= 1'b0;
     end else begin
-      valid5_q <= valid_read_q[StData] && !abort_i &&
-          (emit_read_q[StData] || meta_read_q[StData].kind != TOK_GROUP);
-      emit5_q <= emit_read_q[StData] && !abort_i;
+      valid5_q <= pass5;
+      emit5_q  <= emit_read_q[StData] && !abort_i;
     end
   end
 
@@ -751,6 +810,18 @@ module mvr_gradient #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) layer_hits[bank] <= 4'd1)
     else $error("two reads in layer bank %0d in one cycle", bank);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) hold_new && !take_held |->
+                   32'(held_count_q) < HeldEvents)
+  else $warning("poisoned bricks of brick row %0d layer %0d dropped, no slot to carry them",
+                $sampled(meta_read_q[StData].block_poison.by),
+                $sampled(meta_read_q[StData].block_poison.bz));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) strip_end5 |->
+                   held_count_q <= 1 && !(meta_read_q[StData].block_poison.valid &&
+                                          meta_read_q[StData].block_poison.mask != '0 &&
+                                          held_count_q != '0))
+  else $warning("poisoned bricks dropped at the strip end, no slot to carry them");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid2_q && meta2_q.kind == TOK_GROUP
                    |-> own_lanes == write_acc.real_pos)

@@ -17,7 +17,8 @@ module gr_path_check #(
   localparam int unsigned LANES = NPIPE + 2;
   localparam longint One = 64'sd1 <<< POS_FRAC;
   localparam longint HalfVoxel = 64'sd1 <<< (POS_FRAC - 1);
-  localparam int unsigned Jobs = 14;
+  localparam int unsigned PoisonJob = 14;
+  localparam int unsigned Jobs = PoisonJob + 2;
   localparam int unsigned AbortJob = 7;
 
   logic rst_n;
@@ -176,6 +177,15 @@ module gr_path_check #(
   bit full_rate;
   int flagged_lanes;
   int poison_ahead_lanes;
+  int row_poisoned_lanes;
+  int back_only_lanes;
+  int w_only_lanes;
+  int ahead_lanes;
+  int ahead_checked;
+  int poisoned_events;
+  int after_event_centres;
+  int outside_window_lanes;
+  int poison_odds;
   bit skip_on;
   int window_first[int];
   int window_last[int];
@@ -278,11 +288,10 @@ module gr_path_check #(
 
   // Expected lane_cell of a lane
   task automatic expected_cell(input longint u, input longint v, input int m,
-                               output sample_cell_t lane_cell);
+                               output sample_cell_t lane_cell, output bit poison_row,
+                               output bit poison_ahead);
     longint ix, iy;
     int iw;
-    bit poison_ahead;
-    bit poison_row;
     lane_cell = '0;
     ix = floor_div(u * One + shear_x(m), One);
     iy = floor_div(v * One + shear_y(m), One);
@@ -302,8 +311,6 @@ module gr_path_check #(
     end
     footprint(u < 0 ? 0 : int'(u / W), ix, iy, iw, lane_cell.skipped, lane_cell.poisoned,
               poison_row, poison_ahead);
-    poison_ahead |= poison_row;
-    if (poison_ahead && lane_cell.exists && !lane_cell.poisoned) poison_ahead_lanes++;
   endtask
 
   // Random job in permuted axes
@@ -366,6 +373,19 @@ module gr_path_check #(
       ss_log2 = 1;
       ss = 2;
     end
+    poison_odds = 15;
+    if (job >= PoisonJob) begin
+      // Tiled and sheared, with many poisoned bricks, walking forward at SS 2 and back at SS 4
+      ss_log2 = job == PoisonJob ? 1 : 2;
+      ss = 1 << ss_log2;
+      px = $urandom_range(3 * W / 2, W - 4);
+      py = $urandom_range(16, 9);
+      pz = $urandom_range(16, 9);
+      sx = longint'($urandom_range(1 << 25, 0)) - (64'sd1 <<< 24);
+      sy = longint'($urandom_range(1 << 24, 1));
+      if (job != PoisonJob) sy = -sy;
+      poison_odds = 3;
+    end
     gm_shift = $urandom_range(4, 0);
     full_rate = job == 5;
     x0 = 0;
@@ -419,7 +439,7 @@ module gr_path_check #(
     job_cfg.setup.day       = pos_t'(sy * 16 / ss);
     box_seed = (ID * 1000 + job) * 7919 + 12345;
     whole_subvolume();
-    partial_on = job >= 10 && job % 2 == 0;
+    partial_on = job >= 10 && job % 2 == 0 || job >= PoisonJob;
     // Tiles start on a brick row
     if (partial_on) begin
       random_subvolume();
@@ -454,7 +474,7 @@ module gr_path_check #(
     skip_on = 1'b1;
     foreach (brick_skip[i]) begin
       brick_skip[i]   = $urandom_range(15, 0) == 0;
-      brick_poison[i] = !brick_skip[i] && $urandom_range(15, 0) == 0;
+      brick_poison[i] = !brick_skip[i] && $urandom_range(poison_odds, 0) == 0;
     end
   endtask
 
@@ -501,10 +521,11 @@ module gr_path_check #(
   end
 
   task automatic expected_sample(input longint u, input longint v, input int m,
-                                 output lane_sample_t sample);
+                                 output lane_sample_t sample, output bit poison_row,
+                                 output bit poison_ahead);
     sample_cell_t lane_cell;
     longint fx, fy, fz;
-    expected_cell(u, v, m, lane_cell);
+    expected_cell(u, v, m, lane_cell, poison_row, poison_ahead);
     fx = (shear_x(m) >>> 16) & 12'hFFF;
     fy = (shear_y(m) >>> 16) & 12'hFFF;
     fz = step_weight(m);
@@ -516,24 +537,42 @@ module gr_path_check #(
   endtask
 
   // Gradient of one sample from its six neighbours; flags are the centre's
+  // The centre is also poisoned by a brick of the next brick row of the walk that its
+  // footprint meets, which the slice buffer could not stage with it.
   task automatic expected_grad(input longint u, input longint v, input int m,
                                output lane_grad_t grad);
     gr_stencil_t stencil;
     lane_sample_t centre;
     lane_sample_t near[6];
     int offsets[6][3];
+    bit centre_row;
+    bit centre_ahead;
+    bit near_row;
+    bit near_ahead;
+    bit back_poisoned;
+    bit w_poisoned;
     offsets = '{'{-1, 0, 0}, '{1, 0, 0}, '{0, -1, 0}, '{0, 1, 0}, '{0, 0, -1}, '{0, 0, 1}};
-    expected_sample(u, v, m, centre);
+    expected_sample(u, v, m, centre, centre_row, centre_ahead);
+    if (centre_ahead && !centre.poisoned && !centre_row) poison_ahead_lanes++;
+    if (centre_row && !centre.poisoned) row_poisoned_lanes++;
+    centre.poisoned |= centre_row;
     stencil.centre = centre;
+    back_poisoned = 1'b0;
+    w_poisoned = 1'b0;
     foreach (near[index]) begin
       if (sample_exists(u + offsets[index][0], v + offsets[index][1], m + offsets[index][2])) begin
         expected_sample(u + offsets[index][0], v + offsets[index][1], m + offsets[index][2],
-                        near[index]);
+                        near[index], near_row, near_ahead);
+        // Note the back and w neighbours, which can be poisoned where the centre is not
+        if (index == (sy >= 0 ? 2 : 3) && near[index].poisoned) back_poisoned = 1'b1;
+        if (index >= 4 && near[index].poisoned) w_poisoned = 1'b1;
       end else begin
         near[index] = '0;
         missing_neighbours++;
       end
     end
+    if (back_poisoned && !centre.poisoned) back_only_lanes++;
+    if (w_poisoned && !centre.poisoned) w_only_lanes++;
     stencil.x_low  = '{exists: near[0].exists, fine: {near[0].value, near[0].frac}};
     stencil.x_high = '{exists: near[1].exists, fine: {near[1].value, near[1].frac}};
     stencil.y_low  = '{exists: near[2].exists, fine: {near[2].value, near[2].frac}};
@@ -582,6 +621,8 @@ module gr_path_check #(
       case (out_meta.kind)
         TOK_GROUP: check_group();
         TOK_STRIP_END: begin
+          check_event(current_strip, 1'b0, 0, 0, out_meta.block_poison);
+          check_strip_events(current_strip);
           if (strip_samples[current_strip] != strip_expected[current_strip]) begin
             $error("strip %0d ended after %0d of %0d gradients", current_strip,
                    strip_samples[current_strip], strip_expected[current_strip]);
@@ -593,9 +634,13 @@ module gr_path_check #(
               (2 * CFG.max_dim);
           current_strip++;
         end
-        TOK_JOB_END: job_ended = 1'b1;
-        default: ;
+        TOK_JOB_END: begin
+          check_event(current_strip, 1'b0, 0, 0, out_meta.block_poison);
+          job_ended = 1'b1;
+        end
+        default: check_event(current_strip, 1'b0, 0, 0, out_meta.block_poison);
       endcase
+      if (out_meta.block_poison.valid && out_meta.block_poison.mask != '0) poisoned_events++;
     end
     if (rst_n && (staging_ecc.corrected || slice_ecc.corrected || beam_ecc.corrected ||
                   staging_ecc.uncorrected || slice_ecc.uncorrected || beam_ecc.uncorrected))
@@ -744,7 +789,68 @@ module gr_path_check #(
       samples_seen++;
       strip_samples[current_strip]++;
     end
+
+    check_ahead(m, v, u0);
+    check_event(current_strip, 1'b1, slot_walk(current_strip, v + (sy >= 0 ? 1 : -1), m + 1),
+                slot_layer(v + (sy >= 0 ? 1 : -1), m + 1), out_meta.block_poison);
     if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Check the next-layer bricks named for each delivered centre against its footprint, and
+  // that the centre comes no later than the block after each block of them in the walk
+  task automatic check_ahead(int m, int v, int u0);
+    int slot;
+    bit any;
+    slot = slot_walk(current_strip, v + (sy >= 0 ? 1 : -1), m + 1);
+    any = 1'b0;
+    for (int lane = 0; lane < NPIPE; lane++) begin
+      bit named[longint];
+      bit found[longint];
+      longint u;
+      u = u0 + lane;
+      if (!sample_counted(u, v, m)) continue;
+      any = 1'b1;
+      ahead_checked++;
+      ahead_bricks(out_meta.ahead, lane, named);
+      foreach (named[key]) needed_bricks[key] = 1'b1;
+      next_layer_bricks(floor_div(u * One + shear_x(m), One), floor_div(v * One + shear_y(m), One),
+                        step_floor(m), found);
+      if (named.size() != 0) ahead_lanes++;
+      if (named != found) begin
+        $error("m %0d v %0d u %0d: next-layer bricks %p named as %p (%p)", m, v, u, found, named,
+               out_meta.ahead);
+        errors++;
+      end
+
+      // Count lanes that need a brick the next layer's window leaves out, which no event names
+      foreach (named[key]) begin
+        int bx, layer;
+        bx = int'(key / (4096 * 4096));
+        layer = dir_neg ? (pz + 3) / 4 - 1 - int'(out_meta.ahead.bz) : int'(out_meta.ahead.bz);
+        if (bx < window_first[current_strip*4096+layer] ||
+            bx > window_last[current_strip*4096+layer]) begin
+          outside_window_lanes++;
+          break;
+        end
+      end
+    end
+    if (!any || !out_meta.ahead.z_ahead) return;
+    for (int by = out_meta.ahead.by_lo; by <= out_meta.ahead.by_hi; by++) begin
+      int layer;
+      longint key;
+      layer = dir_neg ? (pz + 3) / 4 - 1 - int'(out_meta.ahead.bz) : int'(out_meta.ahead.bz);
+      key = block_key(current_strip, layer, by);
+      if (!walk_of_block.exists(key)) begin
+        $error("m %0d v %0d: next-layer brick row %0d layer %0d not in the walk", m, v, by, layer);
+        errors++;
+      end else if (slot > walk_of_block[key] + 1) begin
+        $error("m %0d v %0d: centre on a slot of walk block %0d, after the block following %0d",
+               m, v, slot, walk_of_block[key]);
+        errors++;
+      end else if (slot == walk_of_block[key] + 1) begin
+        after_event_centres++;
+      end
+    end
   endtask
 
   // Flip single bits in the gradient stores while a job runs; each word at most once
@@ -890,6 +996,14 @@ module gr_path_check #(
     strip_seq_next = 0;
     flagged_lanes = 0;
     poison_ahead_lanes = 0;
+    row_poisoned_lanes = 0;
+    back_only_lanes = 0;
+    w_only_lanes = 0;
+    ahead_lanes = 0;
+    ahead_checked = 0;
+    poisoned_events = 0;
+    after_event_centres = 0;
+    outside_window_lanes = 0;
     missing_neighbours = 0;
     layer_reads = 0;
     flipping = 1'b0;
@@ -917,6 +1031,12 @@ module gr_path_check #(
       sample_slots = 0;
       current_strip = 0;
       job_ended = 1'b0;
+      events_seen = 0;
+      events_late = 0;
+      events_next_layer = 0;
+      events_after_layer = 0;
+      empty_events_lost = 0;
+      unneeded_events_lost = 0;
       make_streams();
       $display(
           "[%0t] config %0d job %0d: %0dx%0dx%0d major %0d dir_neg %0d SS %0d sx %0d sy %0d, %0d blocks",
@@ -1009,11 +1129,27 @@ module gr_path_check #(
                $time, ID, job, samples_seen, checked_groups, checked_lanes);
       $display("[%0t] config %0d job %0d: %0d slots issued, %0d of them with samples", $time, ID,
                job, issued_slots, sample_slots);
+      $display(
+          "[%0t] config %0d job %0d: %0d block events, %0d on a later block's slot, %0d on the first slot of a later layer, %0d after such a slot, %0d without a poisoned brick and %0d that no centre needs left out",
+          $time, ID, job, events_seen, events_late, events_next_layer, events_after_layer,
+          empty_events_lost, unneeded_events_lost);
     end
     $display("[%0t] config %0d: %0d flagged lanes, %0d missing neighbours", $time, ID,
              flagged_lanes, missing_neighbours);
     $display("[%0t] config %0d: %0d lanes with a poisoned brick ahead of their cell", $time, ID,
              poison_ahead_lanes);
+    $display(
+        "[%0t] config %0d: %0d centres poisoned from the next brick row alone, %0d clear beside a poisoned back neighbour, %0d beside a poisoned w neighbour",
+        $time, ID, row_poisoned_lanes, back_only_lanes, w_only_lanes);
+    $display(
+        "[%0t] config %0d: %0d centre lanes checked for their next-layer bricks, %0d naming some, %0d of them outside that layer's window, %0d centres in the block after, %0d events with a poisoned brick",
+        $time, ID, ahead_checked, ahead_lanes, outside_window_lanes, after_event_centres,
+        poisoned_events);
+    if (row_poisoned_lanes == 0 || back_only_lanes == 0 || w_only_lanes == 0 ||
+        ahead_lanes == 0 || poisoned_events == 0) begin
+      $error("next-row poison, a clear centre beside a poisoned neighbour, next-layer bricks or block events not exercised");
+      errors++;
+    end
     $display("[%0t] config %0d: %0d bits flipped, %0d corrected reads", $time, ID, flips,
              corrected_events);
     $display(

@@ -363,8 +363,9 @@
     end
     if (event_next >= expected_events.size() || expected_events[event_next].poison != got ||
         expected_events[event_next].strip != s) begin
-      $error("strip %0d: block event %p, expected %p", s, got,
-             event_next < expected_events.size() ? expected_events[event_next].poison : '0);
+      block_poison_t next;
+      next = event_next < expected_events.size() ? expected_events[event_next].poison : '0;
+      $error("strip %0d: block event %p, expected %p", s, got, next);
       errors++;
       return;
     end

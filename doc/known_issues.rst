@@ -622,12 +622,29 @@ Weaknesses
   writes the record's counts, poisoned flag and final status then. An assertion checks
   that the same kind of exit does not come again within those cycles, which the stage
   handshakes rule out, but this is checked in simulation only.
-* A sample is marked poisoned only from footprint bricks that have arrived when it issues.
-  A poisoned brick in the brick row or layer after the sample's cell, or in the previous
-  layer outside that layer's window, does not mark it. Record flag bit 1 is set from the
-  per-sample flag, so a poisoned brick that only such samples read leaves it clear. Images,
-  status and counts are unchanged. The slice-buffer and gradient unit tests report the
-  lanes affected.
+* A footprint brick that the sample's strip does not fetch, which is a brick of the next
+  or previous layer outside that layer's window, cannot mark the sample. When another
+  strip reads that brick with an error response, flag bit 1 can stay clear. The reference
+  model counts a brick as poisoned whenever the memory answers its address with an error,
+  fetched or not. ``unit/gradient`` prints the number of such centre lanes of each run (0
+  to 62 per bench configuration in seeds 1 to 4). The jobs of ``top/poison_sweep`` have
+  one strip, and each poisons a brick that the job reads, so they do not meet this.
+* The poisoned bricks of a block reach the compositor on the block's last slot, or on the
+  next slot that leaves the gradient unit when that slot is dropped. At most four such
+  reports wait in the issue stage and four in the gradient unit, and a strip end carries
+  one. Any more are dropped with a simulation warning and can leave flag bit 1 clear. No
+  test has dropped a report that a sample needed. The blocks of a stopped strip send no
+  report.
+* The compositor's map of next-layer bricks that taken footprints meet is 4,160 flops at
+  ``CFG_DEFAULT`` (8,320 at strip width 64) without SECDED, against SECDED on every
+  on-chip memory, and it is past the 4,096 bits above which arrays are mapped to SRAM macros.
+  A flipped bit can set or miss flag bit 1. The map keeps two layers by the parity of
+  their brick index, so a block report of a layer that arrives after a need of the layer
+  two further on would find its plane taken over. The order of the lanes makes this
+  unlikely, and no test has shown it.
+* An uncorrectable ECC read of staged voxels marks only the samples that read the word,
+  not every sample whose footprint meets its brick, and the block reports carry only
+  bricks poisoned by error responses, wrong-length bursts and bitmap errors.
 * With ``skip_en`` a bitmap line is read once per strip only while it stays in the
   32-line buffer between its uses. A layer pass whose lines do not fit reads a line again
   for each layer that needs it. With major axis X each line holds one brick row of a few
@@ -950,9 +967,9 @@ Weaknesses
   ``top/regress``, ``top/regress_small`` and ``make regress``, and in any test run with
   ``+axi_interleave`` or ``+axi_early_w``. The other tests keep the memory's default of
   whole bursts and write data behind its address.
-* ``top/regress`` does not compare flag bit 1 of an ``ST_ERROR`` record, because a sample
-  can miss the mark of a poisoned footprint brick (see above). Once it has flipped a RAM
-  bit it allows corrected reads in every later job, so it does not check that a job
+* ``top/regress`` does not compare flag bit 1 once it has flipped a RAM bit, because the
+  reference model does not follow poisoned words of on-chip RAMs. It then also allows
+  corrected reads in every later job, so it does not check that a job
   without a flip counts none. A host abort may end any job of its batch, and
   the jobs of a batch cut by a reset are not checked.
 * ``top/regress`` never produces ``ST_WATCHDOG`` or ``ST_INTEGRITY``, and its error

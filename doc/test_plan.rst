@@ -514,6 +514,11 @@ Registers
        ``top/register_rules`` (six jobs in one doorbell), ``unit/frontend``
      - ``status_busy_read``, ``status_recq_full``, ``status_fatal_read``,
        ``record_queue_full``
+   * - ``STATUS`` shows a job in a stage from its descriptor read to its record, with
+       ``load_busy`` while a loaded job waits for the render stage, whether or not it
+       loads its LUT set
+     - ``top/status_load_busy``, ``unit/frontend``
+     - ``status_busy_read``
    * - Ring and window registers locked while enabled or not idle
      - ``unit/regs``, ``top/register_rules`` (enabled)
      - ``apb_locked_write``
@@ -1090,6 +1095,18 @@ Errors, ECC and the error log
        status and exact counts
      - ``top/records_flag_poison``
      - ``error_lut``, ``error_tile``, ``error_crc``, ``error_image``, ``error_bp_write``
+   * - Record flag bit 1 set by a taken MIP or MinIP sample that leaves its ray unchanged,
+       and by taken samples whose footprint reaches a poisoned brick only through a
+       gradient neighbour in the next brick row or layer, in both walk directions, at
+       SS 1, 2 and 4, with shear, and with the brick's data 400 cycles late. Not set when
+       the brick lies one voxel outside every taken footprint
+     - ``top/flag_poison_mip``, ``top/flag_poison_gradient``, ``unit/composite``,
+       ``unit/gradient``, ``unit/slicebuf``
+     - ``record_poisoned``
+   * - Record flag bit 1 of random small jobs, each with one poisoned brick, over every
+       view class, SS, mode, crop, cut and skipping, against the reference model
+     - ``top/poison_sweep``
+     - ``record_poisoned``
    * - A failed base-plane write whose data is not stored ends ``ST_ERROR`` with the CRC
        of the data read back, or ``ST_ABORTED`` with ``abort_axi``, on the second burst
        and on the last

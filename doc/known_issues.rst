@@ -637,10 +637,10 @@ Weaknesses
   report.
 * The compositor's map of next-layer bricks that taken footprints meet is 4,160 flops at
   ``CFG_DEFAULT`` (8,320 at strip width 64) without SECDED, against SECDED on every
-  on-chip memory, and it is past the 4,096 bits above which arrays are mapped to SRAM macros.
-  A flipped bit can set or miss flag bit 1. The map keeps two layers by the parity of
-  their brick index, so a block report of a layer that arrives after a need of the layer
-  two further on would find its plane taken over. The order of the lanes makes this
+  on-chip memory, and it is past the 4,096 bits above which arrays are mapped to SRAM
+  macros. A flipped bit can set or miss flag bit 1. The map keeps two layers by the parity
+  of their brick index, so a block report of a layer that arrives after a need of the
+  layer two further on would find its plane taken over. The order of the lanes makes this
   unlikely, and no test has shown it.
 * An uncorrectable ECC read of staged voxels marks only the samples that read the word,
   not every sample whose footprint meets its brick, and the block reports carry only

@@ -36,9 +36,6 @@ module mvr_gradient #(
   localparam int unsigned AddrW = LayerAddrW > BlockAddrW ? LayerAddrW : BlockAddrW;
   localparam int unsigned LaneLatency = gr_lane_latency();
   localparam int unsigned StData = 3 + RAM_READ_LATENCY;
-  localparam int unsigned HeldEvents = 4;
-  localparam int unsigned HeldW = $clog2(HeldEvents + 1);
-  localparam int unsigned HeldIdxW = $clog2(HeldEvents);
 
   // The issue stage takes the held abort a cycle after the pulse, so the interpolator can
   // deliver bundles of the aborted job for one cycle more than its latency.
@@ -174,13 +171,9 @@ module mvr_gradient #(
   gr_stencil_t                   stencil             [     NPIPE];
   lane_meta_t                    centre_meta;
   logic                          pass5;
-  logic                          drop5;
   logic                          strip_end5;
-  block_poison_t                 held_q              [HeldEvents];
-  logic         [     HeldW-1:0] held_count_q;
+  block_poison_t                 report5;
   block_poison_t                 carried;
-  logic                          take_held;
-  logic                          hold_new;
   logic         [     NPIPE-1:0] lane_valid;
   lane_meta_t                    meta_out;
   logic                          valid_out;
@@ -658,44 +651,26 @@ module mvr_gradient #(
   end
 
   // Move the poisoned bricks of a dropped slot's block on to the next slot that leaves
-  // An event without a poisoned brick tells nothing, so it does not wait. A strip end takes
-  // the oldest waiting event, and none passes on into the next strip.
   assign pass5 = valid_read_q[StData] && !abort_i &&
       (emit_read_q[StData] || meta_read_q[StData].kind != TOK_GROUP);
-  assign drop5 = valid_read_q[StData] && !abort_i && !pass5;
-  assign strip_end5 = pass5 && meta_read_q[StData].kind == TOK_STRIP_END;
-  assign take_held = pass5 && held_count_q != '0;
-  assign hold_new = meta_read_q[StData].block_poison.valid &&
-      meta_read_q[StData].block_poison.mask != '0 && (drop5 || take_held) && !strip_end5;
+  assign strip_end5 = meta_read_q[StData].kind == TOK_STRIP_END;
 
   always_comb begin
-    carried = '0;
-    if (take_held) carried = held_q[0];
-    else if (pass5) carried = meta_read_q[StData].block_poison;
+    report5 = meta_read_q[StData].block_poison;
+    report5.valid = report5.valid && valid_read_q[StData] && !abort_i;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_count_q <= '0;
-      held_q       <= '{default: '0};
-    end else if (abort_i || strip_end5) begin
-      held_count_q <= '0;
-    end else begin
-      logic [HeldW-1:0] count;
-      count = held_count_q;
-      if (take_held) begin
-        for (int unsigned index = 0; index + 1 < HeldEvents; index++) begin
-          held_q[index] <= held_q[index+1];
-        end
-        count = count - 1'b1;
-      end
-      if (hold_new && 32'(count) < HeldEvents) begin
-        held_q[HeldIdxW'(count)] <= meta_read_q[StData].block_poison;
-        count = count + 1'b1;
-      end
-      held_count_q <= count;
-    end
-  end
+  mvr_poison_hold #(
+      .DEPTH(4)
+  ) u_hold (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .abort_i (abort_i),
+      .pass_i  (pass5),
+      .end_i   (strip_end5),
+      .report_i(report5),
+      .report_o(carried)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -810,18 +785,6 @@ module mvr_gradient #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) layer_hits[bank] <= 4'd1)
     else $error("two reads in layer bank %0d in one cycle", bank);
   end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) hold_new && !take_held |->
-                   32'(held_count_q) < HeldEvents)
-  else $warning("poisoned bricks of brick row %0d layer %0d dropped, no slot to carry them",
-                $sampled(meta_read_q[StData].block_poison.by),
-                $sampled(meta_read_q[StData].block_poison.bz));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) strip_end5 |->
-                   held_count_q <= 1 && !(meta_read_q[StData].block_poison.valid &&
-                                          meta_read_q[StData].block_poison.mask != '0 &&
-                                          held_count_q != '0))
-  else $warning("poisoned bricks dropped at the strip end, no slot to carry them");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid2_q && meta2_q.kind == TOK_GROUP
                    |-> own_lanes == write_acc.real_pos)

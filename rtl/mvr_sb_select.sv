@@ -51,9 +51,6 @@ module mvr_sb_select #(
   localparam int unsigned Wait = RAM_READ_LATENCY - 1;
   localparam int unsigned WideW = COORD_W + 3;
   localparam int unsigned StepW = PLANE_W + 3;
-  localparam int unsigned HeldEvents = 4;
-  localparam int unsigned HeldW = $clog2(HeldEvents + 1);
-  localparam int unsigned HeldIdxW = $clog2(HeldEvents);
 
   typedef logic signed [WideW-1:0] wide_t;
   typedef logic signed [StepW-1:0] step_t;
@@ -127,51 +124,23 @@ module mvr_sb_select #(
   sample_cell_t                      lane_cell        [      LANES];
 
   // Block events waiting for a slot
-  block_poison_t                     held_q           [ HeldEvents];
-  logic            [      HeldW-1:0] held_count_q;
   block_poison_t                     carried;
-  logic                              take_held;
-  logic                              hold_new;
-  logic                              strip_end_in;
   lane_meta_t                        ahead_meta;
 
   // Carry each block's poisoned bricks on a slot
   // The event of a block released without a slot in its cycle waits for the next slot,
-  // whatever its kind. An event without a poisoned brick tells nothing, so it does not wait.
-  // A strip end takes the oldest waiting event, and none passes on into the next strip.
-  assign strip_end_in = slot_valid_i && slot_meta_i.kind == TOK_STRIP_END;
-  assign take_held = slot_valid_i && held_count_q != '0;
-  assign hold_new = slot_poison_i.valid && slot_poison_i.mask != '0 &&
-      (!slot_valid_i || held_count_q != '0) && !strip_end_in;
-
-  always_comb begin
-    carried = '0;
-    if (take_held) carried = held_q[0];
-    else if (slot_valid_i) carried = slot_poison_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_count_q <= '0;
-      held_q       <= '{default: '0};
-    end else if (abort_i || strip_end_in) begin
-      held_count_q <= '0;
-    end else begin
-      logic [HeldW-1:0] count;
-      count = held_count_q;
-      if (take_held) begin
-        for (int unsigned index = 0; index + 1 < HeldEvents; index++) begin
-          held_q[index] <= held_q[index+1];
-        end
-        count = count - 1'b1;
-      end
-      if (hold_new && 32'(count) < HeldEvents) begin
-        held_q[HeldIdxW'(count)] <= slot_poison_i;
-        count = count + 1'b1;
-      end
-      held_count_q <= count;
-    end
-  end
+  // whatever its kind.
+  mvr_poison_hold #(
+      .DEPTH(4)
+  ) u_hold (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .abort_i (abort_i),
+      .pass_i  (slot_valid_i),
+      .end_i   (slot_meta_i.kind == TOK_STRIP_END),
+      .report_i(slot_poison_i),
+      .report_o(carried)
+  );
 
   // Wait for the staged read
   always_comb begin
@@ -397,16 +366,6 @@ module mvr_sb_select #(
   assign unused_inputs = ^job_cfg_i;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) hold_new && !take_held |->
-                   32'(held_count_q) < HeldEvents)
-  else $warning("poisoned bricks of brick row %0d layer %0d dropped, no slot to carry them",
-                $sampled(slot_poison_i.by), $sampled(slot_poison_i.bz));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) strip_end_in |->
-                   held_count_q <= 1 && !(slot_poison_i.valid && slot_poison_i.mask != '0 &&
-                                          held_count_q != '0))
-  else $warning("poisoned bricks dropped at the strip end, no slot to carry them");
-
   function automatic bit in_window(logic [COL_W-3:0] first, logic [COL_W-3:0] brick);
     return int'(brick) >= int'(first) && int'(brick) < int'(first) + int'(STAGE_BANKS);
   endfunction

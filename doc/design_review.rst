@@ -24,7 +24,11 @@ corrected word back into its line, and the walk's hold of jobs with ``term_skip`
 yielding while the issue stage leaves out groups, or measuring its lead in groups still
 to issue. Its rows that name no fault are cases that need a test of their own, and its
 tests were run on the design before either change. On the design with both changes,
-``top/ecc`` and the six tests of the review pass in the CI run. Every fix is in the architecture and
+``top/ecc`` and the six tests of the review pass in the CI run. A seventh review (R7-1
+to R7-4) worked cases through the plan that marks a taken sample poisoned from the bricks
+of the next brick row and the next layer, which its own staging lacks, from the
+specification and the architecture alone. Its fixes are in the design, and the unit benches
+caught R7-1 on copies of the design without its fix. Every other fix is in the architecture and
 in the interface specification, except in rows marked open, which give the reason. A
 test or run that covers a finding must fail on the unfixed design. For the R4 rows the
 tests are those the designers named. The review read them and ran some of them on the
@@ -377,3 +381,23 @@ Findings
      - Minor
      - None needed. A stale lead can only hold bricks while one window waits in the order queue, which is empty after the abort, and ends when the slice buffer takes a block. The count must still restart with the block counts in every cycle of the fetch's abort.
      - ``top/drop_all_abort``: ``CTRL.abort`` early and late in that job, each followed by the same job, bit-exact. ``top/drop_abort``. It passes on the design before the change.
+   * - R7-1
+     - The poisoned bricks of a block ride the block's last slot, but that slot can fail to reach the compositor: the gradient unit drops a slot whose centre is absent or not owned (``term_skip`` with opaque rays, a tile's apron layer), and a block can issue no slot at all (a one-row brick row under reverse shear). A taken sample whose footprint meets that block's poisoned brick then leaves flag bit 1 clear.
+     - Serious
+     - A report released in a cycle without a slot waits in the select stage, and the report of a dropped slot waits in the gradient unit. Each rides the next slot that leaves, of any kind, four at most in each place.
+     - ``unit/slicebuf`` and ``unit/gradient`` check that every report that some centre needs arrives before its strip ends, and failed on copies without either hold. ``top/poison_sweep``. Reports beyond four are listed in the known issues.
+   * - R7-2
+     - Job A ends with a poisoned brick among the compositor's last two stored block reports. Job B, with no error, has centres that need a brick of the same index before its first report arrives, and is flagged.
+     - Minor
+     - The compositor clears its stored reports and its map at every strip end, job end and abort.
+     - ``unit/composite``: a strip end and a layer takeover leave no stale hit. It was not run on a copy that keeps the stored reports.
+   * - R7-3
+     - An uncorrectable ECC read of staged voxels, of the lag slice or of the reorder buffers. The specification poisons the brick, but the block reports carry only bricks poisoned by error responses.
+     - Minor
+     - Open. The marks follow the word that was read, as before, and the known issues list the gap. The reference model does not follow poisoned words of on-chip RAMs.
+     - None.
+   * - R7-4
+     - The compositor's map of needed next-layer bricks is 4,160 bits at the default configuration, past the 4,096 bits above which arrays go to SECDED macros, and it is set in up to two rows a cycle and cleared at every strip end.
+     - Minor
+     - Open. The map stays in flops without SECDED, and the known issues list it.
+     - None.

@@ -194,21 +194,23 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - ``make synth SYNTH_FILTER='^(vfetch|slicebuf) '`` on the design as it stands gives
-       ``mvr_vfetch`` 0.54 ns of setup slack by the layout estimate (245,622 cells,
-       31,110 flops), from a bitmap line's write-back flag into the line buffer, and
-       -1.72 ns in the timing report, from the job configuration into the opacity query's
-       edge registers. ``mvr_slicebuf`` misses the 0.5 ns margin with 0.13 ns (511,589
-       cells, 100,664 flops), on the path from the job configuration into the issue
-       stage's column bound (``slot_col_lo_o``), and shows -2.50 ns in the timing report,
-       inside the issue stage. Group dropping (``mvr_sb_drop``) and the walk hold's yield
+     - ``make synth SYNTH_FILTER='^vfetch '`` on the design as it stands gives
+       ``mvr_vfetch`` 0.44 ns of setup slack by the layout estimate, which misses the
+       0.5 ns margin (235,169 cells, 31,193 flops), from ``RSP_TIMEOUT`` through the voxel
+       ports' response timers into ``fatal_o``, and -2.58 ns in the timing report, inside
+       a timer's idle count. ``make synth SYNTH_FILTER='^(slicebuf|gradient|composite|composite_p4) '``
+       on the design as it stands gives ``mvr_slicebuf`` 0.49 ns, which misses the 0.5 ns
+       margin (513,075 cells, 101,302 flops), on the path from the job configuration into
+       the issue stage's column bound (``slot_col_hi_o``), and -2.92 ns in the timing
+       report, from the plane stage's ``ss_log2`` register into its pending plane. The
+       same run gives ``mvr_gradient`` 0.60 ns, ``mvr_composite`` 1.09 ns and
+       ``composite_p4`` 0.84 ns by the estimate. Group dropping (``mvr_sb_drop``) and the walk hold's yield
        are in that run. The slice buffer met the margin with 0.56 ns on the branch of its
        shared staging banks, before group dropping was split out and given the yield, so
        the miss is listed here and has had no attempt at a fix. In their last runs the
-       other units meet 96 MHz with at least 0.5 ns (least ``mvr_ras`` 0.53 ns,
-       ``mvr_gradient`` 0.79, ``composite_p4`` 0.85). ``mvr_classify``, ``mvr_illum``
-       and ``mvr_warp``, whose error events are now registered, were not synthesized
-       again. On the lookup's own branch, before the address step's split sums were
+       other units meet 96 MHz with at least 0.5 ns (least ``mvr_ras`` and ``mvr_classify``
+       0.53 ns). ``mvr_illum`` at the default configuration and ``mvr_warp``, whose error
+       events are now registered, were not synthesized again. On the lookup's own branch, before the address step's split sums were
        merged, ``mvr_vfetch`` met it by 0.66 ns with 246,744 cells, 31,075 flops and
        4.50 mm² of logic besides its ten macros. That run holds SECDED on the bitmap lines
        with their write-back, the 4,064-bit wait queue, the line-number register ahead of
@@ -228,19 +230,14 @@ the clock with at least 0.5 ns of setup slack left for routing.
        With the log head and the fatal interrupt also registered, the same run
        (``make synth SYNTH_FILTER='^ras '``) gives 7,417 cells and 1,852 registers, 0.53 ns
        by the estimate and -1.32 ns in the timing report on the same path.
-       ``mvr_gradient``, ``mvr_slicebuf``, ``mvr_frontend``, ``mvr_composite`` and
-       ``mvr_vfetch`` changed for the whole-design paths below and were not synthesized
-       again one by one. ``mvr_composite`` was synthesized again
-       after its loads and base-plane writes went to one beat a cycle, and meets by
-       0.68 ns. The units that
-       changed since the last full run (``mvr_composite``, ``mvr_ras``,
-       ``mvr_traverse``, ``mvr_frontend``, ``mvr_slicebuf`` and ``mvr_vfetch``) were
-       synthesized again on the merged design, the others not. Synthesis aims at 0.95 of
+       ``mvr_vfetch``, ``mvr_slicebuf``, ``mvr_gradient``, ``mvr_composite``,
+       ``composite_p4`` and the units of the layout tables were synthesized again on the
+       design as it stands. Synthesis aims at 0.95 of
        the period to keep that margin, and each multiplier's operand registers are kept
        apart, which adds up to 9% of area in ``mvr_interp``. The timing report, which
-       does not model the estimate's wires, still shows negative slack in twelve units,
-       worst ``mvr_gradient`` (-3.24 ns at macro pins), ``mvr_composite`` (-2.62, the
-       write signature's sums) and ``mvr_slicebuf`` (-2.50), so routing may not keep the
+       does not model the estimate's wires, still shows negative slack in several units,
+       among them ``mvr_slicebuf`` (-2.92 ns), ``mvr_gradient`` (-2.62) and
+       ``mvr_composite`` (-2.22) in the run above, so routing may not keep the
        estimate's margin. ``make synth`` leaves the whole design out of its table, so it
        runs the same whether or not ``make synth-top`` has used the folder, and it names
        every unit with negative slack in the timing report. With Q16.8 fine samples

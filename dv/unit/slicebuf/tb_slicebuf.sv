@@ -49,7 +49,11 @@ module tb_slicebuf;
     end
 
     // Expect next-layer bricks and poisoned blocks for both walks, every SS and tiled strips
-    for (int reverse = 0; reverse < 2; reverse++) begin
+    // The cases come from the last twelve jobs, so a run cut short by +jobs cannot meet them.
+    if (u_default.job_count < u_default.job_total) begin
+      $display("poisoned-block cases not checked: %0d of %0d jobs run", u_default.job_count,
+               u_default.job_total);
+    end else for (int reverse = 0; reverse < 2; reverse++) begin
       for (int ss_log2 = 0; ss_log2 < 3; ss_log2++) begin
         for (int tiled = 0; tiled < 2; tiled++) begin
           int ahead, poisoned;
@@ -100,6 +104,7 @@ module sb_harness #(
 
   // Jobs to run, all unless +jobs=N asks for the first N only
   int unsigned job_count;
+  int unsigned job_total = Jobs;
 
   logic rst_n;
   logic abort;

@@ -260,15 +260,13 @@ module mvr_gradient #(
           u0 + wide_t'(NPIPE - 1) + x_round >= 0;
 
       // Count layers as the plane stage does, with the last layer taking every later plane
-      step = ((plane_m <<< 1) + wide_t'(1) - (wide_t'(1) <<< job_q.desc.ss_log2)) >>>
-          (job_q.desc.ss_log2 + 1'b1);
+      step = wide_t'(plane_step(plane_m, job_q.desc.ss_log2));
       layer = (step + wide_t'(1) + pad) >>> 2;
       if (layer > last_layer) layer = last_layer;
       plane_now[index].layer = BRICK_IDX_W'(layer);
 
       // Mark the last two planes of a layer that another layer follows
-      next_step = ((plane_m <<< 1) + wide_t'(5) - (wide_t'(1) <<< job_q.desc.ss_log2)) >>>
-          (job_q.desc.ss_log2 + 1'b1);
+      next_step = wide_t'(plane_step(plane_m + wide_t'(2), job_q.desc.ss_log2));
       if (index == 2)
         tail_now = ((next_step + wide_t'(1) + pad) >>> 2) != layer && layer < last_layer;
     end

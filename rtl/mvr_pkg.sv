@@ -681,6 +681,12 @@ package mvr_pkg;
   localparam int unsigned ACC_ROW_W = 11;  // ring of 2*MAX_DIM rows, up to 1,024
   localparam int unsigned PLANE_W = BRICK_IDX_W + 4;
 
+  // Find floor(w_m), the cell slice of plane m, at SS = 2 ** ss_log2
+  function automatic logic signed [PLANE_W+2:0] plane_step(logic signed [PLANE_W+2:0] m,
+                                                           logic [1:0] ss_log2);
+    return ((m <<< 1) + 1 - (1 <<< ss_log2)) >>> (ss_log2 + 1);
+  endfunction
+
   typedef enum logic [1:0] {
     TOK_GROUP     = 2'd0,  // one group of NPIPE rays on one plane
     TOK_SCRUB     = 2'd1,  // bubble for a LUT scrub read

@@ -168,9 +168,8 @@ module mvr_sb_select #(
     // Place the slot's gradient centre, one plane back
     slot_in.centre.x_floor = wide_t'((slot_meta_i.fx_exact - job_cfg_i.setup.dax) >>> POS_FRAC);
     slot_in.centre.y_floor = wide_t'((slot_meta_i.fy_exact - job_cfg_i.setup.day) >>> POS_FRAC);
-    slot_in.centre.step = ((step_t'(slot_meta_i.m) <<< 1) - step_t'(1) -
-                           (step_t'(1) <<< job_cfg_i.desc.ss_log2)) >>>
-        (job_cfg_i.desc.ss_log2 + 1'b1);
+    slot_in.centre.step = plane_step(step_t'(slot_meta_i.m) - step_t'(1),
+                                     job_cfg_i.desc.ss_log2);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

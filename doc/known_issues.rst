@@ -163,17 +163,16 @@ Targets
        harnesses' link assertions also runs in the simulator through the binds of
        ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
    * - CI run within half an hour on 8 cores, 100 minutes on 2
-     - 22.1 minutes on 8 cores, 2 cores not measured
+     - 19.5 minutes on 8 cores, 2 cores not measured
      - Met on 8 cores. ``.ci/run`` on a clean clone of the design as it stands, with an
-       empty HOME and no other load on this 8-core machine, passed in 1,328 s.
-       ``make test`` took 1,325 s and 7,710 CPU seconds over its 217 tests (longest
-       ``top/throughput``, 208 s), ``make coverage`` 1,032 CPU seconds, ``make
-       mutants`` 419 s and 706 CPU seconds, and ``make formal`` 935 s and 998 CPU
-       seconds. The CPU seconds of the four targets sum to about 10,450, which would be
-       about 87 minutes on two cores if the tests cost the same CPU time there, inside
-       the 100 minutes that a 2-core CI machine allows but with less margin than before.
-       No run pinned to two cores was made, so the 2-core figure is an estimate and not
-       a measurement.
+       empty HOME and no other load on this 8-core machine, passed in 1,173 s.
+       ``make test`` took 1,170 s and 6,869 CPU seconds over its 217 tests (longest
+       ``top/poison_sweep``, 221 s), ``make coverage`` 885 CPU seconds, ``make
+       mutants`` 338 s and 576 CPU seconds, and ``make formal`` 767 s and 895 CPU
+       seconds. The CPU seconds of the four targets sum to about 9,230, which would be
+       about 77 minutes on two cores if the tests cost the same CPU time there, inside
+       the 100 minutes that a 2-core CI machine allows. No run pinned to two cores was
+       made, so the 2-core figure is an estimate and not a measurement.
 
 Synthesis and area
 ------------------

@@ -509,8 +509,8 @@ module mvr_composite #(
       asm_row_q <= ctl_q[StResult].row;
       asm_groups_q <= (ctl_q[StResult].first ? '0 : asm_groups_q) |
           (groups_t'(1) << ctl_q[StResult].group);
-    end else if (ctl_q[StResult].valid && ctl_q[StResult].kind != TOK_GROUP &&
-                 ctl_q[StResult].kind != TOK_SCRUB) begin
+    end else if (ctl_q[StResult].valid && (ctl_q[StResult].kind == TOK_STRIP_END ||
+                                           ctl_q[StResult].kind == TOK_JOB_END)) begin
       asm_valid_q <= 1'b0;
     end
   end

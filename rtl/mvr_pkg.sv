@@ -687,11 +687,12 @@ package mvr_pkg;
     return ((m <<< 1) + 1 - (1 <<< ss_log2)) >>> (ss_log2 + 1);
   endfunction
 
-  typedef enum logic [1:0] {
-    TOK_GROUP     = 2'd0,  // one group of NPIPE rays on one plane
-    TOK_SCRUB     = 2'd1,  // bubble for a LUT scrub read
-    TOK_STRIP_END = 2'd2,  // every sample of the strip has passed
-    TOK_JOB_END   = 2'd3   // every sample of the job has passed
+  typedef enum logic [2:0] {
+    TOK_GROUP     = 3'd0,  // one group of NPIPE rays on one plane
+    TOK_SCRUB     = 3'd1,  // bubble for a LUT scrub read
+    TOK_STRIP_END = 3'd2,  // every sample of the strip has passed
+    TOK_JOB_END   = 3'd3,  // every sample of the job has passed
+    TOK_REPORT    = 3'd4   // carries a block's poisoned bricks and nothing else
   } tok_kind_e;
 
   // Brick columns of a block's staged window, up to (W + 14) / 4 for W = 64
@@ -708,8 +709,9 @@ package mvr_pkg;
     coord_t     ix;
   } ahead_t;
 
-  // Poisoned bricks of a block, carried by the block's last slot. Bit j of mask is brick
-  // (bx + j, by, bz), and only the block's own bricks are named.
+  // Poisoned bricks of a block, carried by the slot that leaves the issue stage as the
+  // block is released, which is the block's last slot or a TOK_REPORT slot. Bit j of mask is
+  // brick (bx + j, by, bz), and only the block's own bricks are named.
   typedef struct packed {
     logic                     valid;
     brick_idx_t               bz;
@@ -735,7 +737,7 @@ package mvr_pkg;
     dim_t                   org_y;        // subvolume origin, cell row
     dim_t                   org_z;        // subvolume origin, step
     ahead_t                 ahead;        // of the gradient centre
-    block_poison_t          block_poison; // of the slot's own block
+    block_poison_t          block_poison; // of the block released with the slot
   } lane_meta_t;
 
   // Strip descriptor from the issue stage to the compositor, sent before the strip's

@@ -39,7 +39,6 @@ module mvr_sb_issue #(
     output logic                                              read_half_o,
     output logic                                              slot_valid_o,
     output mvr_pkg::lane_meta_t                               slot_meta_o,
-    output mvr_pkg::block_poison_t                            slot_poison_o,
     output mvr_pkg::sample_weights_t                          slot_weights_o,
     output logic                     [                   2:0] slot_row_a_o,
     output logic                     [                   2:0] slot_row_b_o,
@@ -128,6 +127,7 @@ module mvr_sb_issue #(
   logic                          token_phase;
   logic                          token_last;
   logic                          emit;
+  logic                          report_only;
   lane_meta_t                    meta;
   logic        [  ACC_ROW_W-1:0] acc_row;
   wide_t                         acc_wide;
@@ -342,8 +342,7 @@ module mvr_sb_issue #(
 
   assign group_done = beam_done;
   assign plane_done = group_done && v_now == desc_i.v_last;
-  assign emit = issue_group || issue_token;
-  assign step_walk = issue_group || skip_beam;
+  assign step_walk  = issue_group || skip_beam;
 
   // Retire descriptors
   always_comb begin
@@ -360,6 +359,13 @@ module mvr_sb_issue #(
       release_o  = desc_i.block_last;
     end
   end
+
+  // Send the released block's poisoned bricks with this cycle's slot
+  // A release cycle without a group or token sends a report slot of its own, so a report
+  // never waits and takes no cycle from a group.
+  assign report_only = release_o && half_poison_i[desc_i.half].valid &&
+      half_poison_i[desc_i.half].mask != '0 && !issue_group && !issue_token;
+  assign emit = issue_group || issue_token || report_only;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,10 +483,12 @@ module mvr_sb_issue #(
 
   // Build the slot's metadata
   always_comb begin
-    meta           = '0;
-    meta.kind      = issue_group ? TOK_GROUP : token_kind;
-    meta.strip     = desc_i.strip;
-    meta.strip_seq = desc_i.strip_seq;
+    meta                    = '0;
+    meta.kind               = issue_group ? TOK_GROUP : (issue_token ? token_kind : TOK_REPORT);
+    meta.strip              = desc_i.strip;
+    meta.strip_seq          = desc_i.strip_seq;
+    meta.block_poison       = half_poison_i[desc_i.half];
+    meta.block_poison.valid = release_o && half_poison_i[desc_i.half].valid;
     if (issue_group) begin
       meta.m           = PLANE_W'(desc_i.m);
       meta.v           = bp_coord_t'(v_now);
@@ -621,17 +629,6 @@ module mvr_sb_issue #(
     else slot_valid_o <= emit;
   end
 
-  // Hand on the block's poisoned bricks as its half is released
-  // This cycle's slot, if any, is the block's last. Blocks of a stopped strip report nothing,
-  // because no slot but the end tokens may follow to carry the report.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) slot_poison_o <= '0;
-    else begin
-      slot_poison_o       <= half_poison_i[desc_i.half];
-      slot_poison_o.valid <= release_o && half_poison_i[desc_i.half].valid && !stopped;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (emit) begin
       slot_meta_o    <= meta;
@@ -666,7 +663,7 @@ module mvr_sb_issue #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit && meta.kind != TOK_SCRUB |->
                    strip_told_q || issue_group && !meta.owns_centre)
-  else $error("owned group or strip token before the strip descriptor");
+  else $error("owned group, strip token or report before the strip descriptor");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_group || desc_pop_o) && dark |->
                    staged_i[desc_i.half] && !live_i[desc_i.half])

@@ -16,7 +16,6 @@ module mvr_sb_select #(
     input  mvr_pkg::job_cfg_t                    job_cfg_i,
     input  logic                                 slot_valid_i,
     input  mvr_pkg::lane_meta_t                  slot_meta_i,
-    input  mvr_pkg::block_poison_t               slot_poison_i,
     input  mvr_pkg::sample_weights_t             slot_weights_i,
     input  logic                     [      2:0] slot_row_a_i,
     input  logic                     [      2:0] slot_row_b_i,
@@ -123,29 +122,12 @@ module mvr_sb_select #(
   cell_lines_t                       bank_lines       [STAGE_BANKS];
   sample_cell_t                      lane_cell        [      LANES];
 
-  // Block events waiting for a slot
-  block_poison_t                     carried;
+  // Next-layer bricks of the slot's centre
   lane_meta_t                        ahead_meta;
-
-  // Carry each block's poisoned bricks on a slot
-  // The event of a block released without a slot in its cycle waits for the next slot,
-  // whatever its kind.
-  mvr_poison_hold #(
-      .DEPTH(4)
-  ) u_hold (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .abort_i (abort_i),
-      .pass_i  (slot_valid_i),
-      .end_i   (slot_meta_i.kind == TOK_STRIP_END),
-      .report_i(slot_poison_i),
-      .report_o(carried)
-  );
 
   // Wait for the staged read
   always_comb begin
     slot_in.meta       = slot_meta_i;
-    slot_in.meta.block_poison = carried;
     slot_in.weights    = slot_weights_i;
     slot_in.row[0]     = slot_row_a_i;
     slot_in.row[1]     = slot_row_b_i;

@@ -134,7 +134,6 @@ module mvr_slicebuf #(
   logic            [ COL_W-1:0] slot_col_hi        [           LANES];
   neighbours_t                  stage_near         [               2] [  SLOTS];
   block_poison_t                half_poison        [               2];
-  block_poison_t                slot_poison;
   neighbours_t                  near_read_q        [RAM_READ_LATENCY] [  SLOTS];
 
   // Staging banks
@@ -291,7 +290,6 @@ module mvr_slicebuf #(
       .read_half_o    (read_half),
       .slot_valid_o   (slot_valid),
       .slot_meta_o    (slot_meta),
-      .slot_poison_o  (slot_poison),
       .slot_weights_o (slot_weights),
       .slot_row_a_o   (slot_row_a),
       .slot_row_b_o   (slot_row_b),
@@ -393,7 +391,6 @@ module mvr_slicebuf #(
       .job_cfg_i      (job_cfg_i),
       .slot_valid_i   (slot_valid),
       .slot_meta_i    (slot_meta),
-      .slot_poison_i  (slot_poison),
       .slot_weights_i (slot_weights),
       .slot_row_a_i   (slot_row_a),
       .slot_row_b_i   (slot_row_b),

@@ -171,9 +171,7 @@ module mvr_gradient #(
   gr_stencil_t                   stencil             [     NPIPE];
   lane_meta_t                    centre_meta;
   logic                          pass5;
-  logic                          strip_end5;
-  block_poison_t                 report5;
-  block_poison_t                 carried;
+  logic                          report5;
   logic         [     NPIPE-1:0] lane_valid;
   lane_meta_t                    meta_out;
   logic                          valid_out;
@@ -645,30 +643,14 @@ module mvr_gradient #(
     else if (row >= wide_t'(RingRows)) row = row - wide_t'(RingRows);
     centre_meta.acc_row = ACC_ROW_W'(row);
     if (meta_read_q[StData].kind != TOK_GROUP) centre_meta = meta_read_q[StData];
-    centre_meta.block_poison = carried;
+    if (report5) centre_meta.kind = TOK_REPORT;
   end
 
-  // Move the poisoned bricks of a dropped slot's block on to the next slot that leaves
+  // Let a dropped group that carries poisoned bricks leave as a report slot in its own cycle
+  assign report5 = meta_read_q[StData].kind == TOK_GROUP && !emit_read_q[StData] &&
+      meta_read_q[StData].block_poison.valid && meta_read_q[StData].block_poison.mask != '0;
   assign pass5 = valid_read_q[StData] && !abort_i &&
-      (emit_read_q[StData] || meta_read_q[StData].kind != TOK_GROUP);
-  assign strip_end5 = meta_read_q[StData].kind == TOK_STRIP_END;
-
-  always_comb begin
-    report5 = meta_read_q[StData].block_poison;
-    report5.valid = report5.valid && valid_read_q[StData] && !abort_i;
-  end
-
-  mvr_poison_hold #(
-      .DEPTH(4)
-  ) u_hold (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .abort_i (abort_i),
-      .pass_i  (pass5),
-      .end_i   (strip_end5),
-      .report_i(report5),
-      .report_o(carried)
-  );
+      (emit_read_q[StData] || meta_read_q[StData].kind != TOK_GROUP || report5);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -5,7 +5,6 @@ rtl/mvr_sb_fill.sv
 rtl/mvr_sb_plane.sv
 rtl/mvr_sb_drop.sv
 rtl/mvr_sb_issue.sv
-rtl/mvr_poison_hold.sv
 rtl/mvr_sb_select.sv
 rtl/mvr_slicebuf.sv
 rtl/mvr_ip_lerp.sv

@@ -343,9 +343,9 @@
   endfunction
 
   // Check the poisoned-brick event of a slot against the blocks of the walk
-  // An event comes with its block's last slot or later, never after a slot of a later block
-  // that follows it, and a block without a poisoned brick may send none. An event that waits
-  // for a slot can come with or after slots of the next layer, and such events are counted.
+  // An event comes with its block's last slot or on a report slot, never with a slot of
+  // another block nor after a slot of a later layer, and a block without a poisoned brick
+  // may send none. Past the slice buffer a report slot can also stand for a dropped group.
   task automatic check_event(int s, bit group, int walk, int layer, block_poison_t got);
     int layer_before;
     layer_before = slot_layer_max;
@@ -370,9 +370,13 @@
       return;
     end
     if (group && expected_events[event_next].walk < walk) events_late++;
-    if (layer_before > expected_events[event_next].layer) events_after_layer++;
-    else if (group && layer > expected_events[event_next].layer) events_next_layer++;
-    if (group && expected_events[event_next].walk > walk) begin
+    if (layer_before > expected_events[event_next].layer) begin
+      $error("event of walk block %0d after a slot of a later layer",
+             expected_events[event_next].walk);
+      errors++;
+      events_after_layer++;
+    end else if (group && layer > expected_events[event_next].layer) events_next_layer++;
+    if (group && expected_events[event_next].walk != walk) begin
       $error("event of walk block %0d on a slot of block %0d", expected_events[event_next].walk,
              walk);
       errors++;
@@ -381,8 +385,8 @@
     event_next++;
   endtask
 
-  // Expect by the strip's end every event with a poisoned brick that a centre's next-layer
-  // footprint named
+  // Expect by the strip's end every event with a poisoned brick
+  // Those that a centre's next-layer footprint named are told apart in the message.
   task automatic check_strip_events(int s);
     while (event_next < expected_events.size() && expected_events[event_next].strip == s) begin
       block_poison_t lost;
@@ -394,12 +398,11 @@
             needed_bricks.exists((longint'(lost.bx + bit_index) * 4096 + lost.by) * 4096 + lost.bz))
           needed = 1'b1;
       end
-      if (needed) begin
-        $error("strip %0d ended without the event of walk block %0d, %p, which a centre needs", s,
-               expected_events[event_next].walk, lost);
+      if (lost.mask != '0) begin
+        $error("strip %0d ended without the event of walk block %0d, %p%s", s,
+               expected_events[event_next].walk, lost, needed ? ", which a centre needs" : "");
         errors++;
-      end else if (lost.mask != '0) begin
-        unneeded_events_lost++;
+        unneeded_events_lost += int'(!needed);
       end else begin
         empty_events_lost++;
       end

@@ -49,25 +49,40 @@ module tb_slicebuf;
     end
 
     // Expect next-layer bricks and poisoned blocks for both walks, every SS and tiled strips
-    // The cases come from the last twelve jobs, so a run cut short by +jobs cannot meet them.
+    // The cases come from the last thirteen jobs, so a run cut short by +jobs cannot meet them.
     if (u_default.job_count < u_default.job_total) begin
       $display("poisoned-block cases not checked: %0d of %0d jobs run", u_default.job_count,
                u_default.job_total);
-    end else for (int reverse = 0; reverse < 2; reverse++) begin
-      for (int ss_log2 = 0; ss_log2 < 3; ss_log2++) begin
-        for (int tiled = 0; tiled < 2; tiled++) begin
-          int ahead, poisoned;
-          ahead = u_default.ahead_cover[reverse][ss_log2][tiled] +
-              u_p4_w16.ahead_cover[reverse][ss_log2][tiled] +
-              u_p16_w64.ahead_cover[reverse][ss_log2][tiled];
-          poisoned = u_default.event_cover[reverse][ss_log2][tiled] +
-              u_p4_w16.event_cover[reverse][ss_log2][tiled] +
-              u_p16_w64.event_cover[reverse][ss_log2][tiled];
-          $display("%s walk, SS %0d%s: %0d centre lanes naming next-layer bricks, %0d events with a poisoned brick",
-                   reverse ? "reverse" : "forward", 1 << ss_log2, tiled ? ", tiled" : "", ahead,
-                   poisoned);
-          if (ahead == 0 || poisoned == 0) $fatal(1, "case not exercised");
+    end else begin
+      int stops[Configs];
+      int reports[Configs];
+      for (int reverse = 0; reverse < 2; reverse++) begin
+        for (int ss_log2 = 0; ss_log2 < 3; ss_log2++) begin
+          for (int tiled = 0; tiled < 2; tiled++) begin
+            int ahead, poisoned;
+            ahead = u_default.ahead_cover[reverse][ss_log2][tiled] +
+                u_p4_w16.ahead_cover[reverse][ss_log2][tiled] +
+                u_p16_w64.ahead_cover[reverse][ss_log2][tiled];
+            poisoned = u_default.event_cover[reverse][ss_log2][tiled] +
+                u_p4_w16.event_cover[reverse][ss_log2][tiled] +
+                u_p16_w64.event_cover[reverse][ss_log2][tiled];
+            $display("%s walk, SS %0d%s: %0d centre lanes naming next-layer bricks, %0d events with a poisoned brick",
+                     reverse ? "reverse" : "forward", 1 << ss_log2, tiled ? ", tiled" : "", ahead,
+                     poisoned);
+            if (ahead == 0 || poisoned == 0) $fatal(1, "case not exercised");
+          end
         end
+      end
+
+      // Expect two stopped strips in each configuration, each sending report slots after its
+      // stop
+      stops   = '{u_default.stopped_strips, u_p4_w16.stopped_strips, u_p16_w64.stopped_strips};
+      reports = '{u_default.stop_reports, u_p4_w16.stop_reports, u_p16_w64.stop_reports};
+      for (int index = 0; index < Configs; index++) begin
+        $display("configuration %0d: %0d stopped strips, %0d report slots after their stops",
+                 index, stops[index], reports[index]);
+        if (stops[index] < 2 || reports[index] < 2 * 3)
+          $fatal(1, "stopped strips with reports not exercised");
       end
     end
     $display("TEST PASSED");
@@ -100,7 +115,8 @@ module sb_harness #(
   localparam longint One = 64'sd1 <<< POS_FRAC;
   localparam longint HalfVoxel = 64'sd1 <<< (POS_FRAC - 1);
   localparam int unsigned PoisonJob = 18;
-  localparam int unsigned Jobs = PoisonJob + 12;
+  localparam int unsigned StopJob = PoisonJob + 12;
+  localparam int unsigned Jobs = StopJob + 1;
 
   // Jobs to run, all unless +jobs=N asks for the first N only
   int unsigned job_count;
@@ -127,6 +143,9 @@ module sb_harness #(
   logic strip_valid;
   logic strip_ready;
   strip_desc_t strip_desc;
+  logic strip_stopped;
+  logic opaque_strip;
+  logic [STRIP_SEQ_W-1:0] opaque_seq;
   int ready_seed;
   logic issue_valid;
   lane_meta_t issue_meta;
@@ -153,8 +172,8 @@ module sb_harness #(
       .brick_ready_o  (brick_ready),
       .brick_i        (brick),
       .rows_ready_i   (rows_ready),
-      .opaque_strip_i (1'b0),
-      .opaque_seq_i   ('0),
+      .opaque_strip_i (opaque_strip),
+      .opaque_seq_i   (opaque_seq),
       .drop_query_valid_o(),
       .drop_query_refresh_o(),
       .drop_query_v_o    (),
@@ -167,6 +186,7 @@ module sb_harness #(
       .strip_valid_o  (strip_valid),
       .strip_ready_i  (strip_ready),
       .strip_o        (strip_desc),
+      .strip_stopped_o(strip_stopped),
       .issue_valid_o  (issue_valid),
       .issue_meta_o   (issue_meta),
       .issue_weights_o(issue_weights),
@@ -265,6 +285,15 @@ module sb_harness #(
   int feed_seek[$];
   int planes_open;
   int feed_gap;
+
+  // Early strip stop, from the issue bundle's groups
+  bit stop_on;
+  int stop_after[int];
+  int strip_groups[int];
+  bit strip_stop_seen[int];
+  int stopped_strips;
+  int stop_reports;
+  int report_slots;
 
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -441,6 +470,18 @@ module sb_harness #(
       sy = longint'($urandom_range(1 << 24, 0));
       if ((job - PoisonJob) / 3 % 2 != 0) sy = -sy - 1;
     end
+    if (job == StopJob) begin
+      // Two strips at SS 2 that stop early, every brick from the second layer on poisoned
+      ss_log2 = 1;
+      ss = 2;
+      major = 2;
+      dir_neg = 0;
+      px = W + 4;
+      py = 12;
+      pz = 16;
+      sx = 0;
+      sy = 0;
+    end
     full_rate = job == 1 || job == 16 || job == 17;
     coupled = job == 16 || job == 17;
     x0 = 0;
@@ -485,6 +526,13 @@ module sb_harness #(
       brick_skip[i]   = skip_on && $urandom_range(15, 0) == 0;
       brick_poison[i] = !brick_skip[i] && $urandom_range(job >= PoisonJob ? 3 : 15, 0) == 0;
     end
+    if (job == StopJob) begin
+      skip_on = 1'b0;
+      foreach (brick_skip[i]) begin
+        brick_skip[i]   = 1'b0;
+        brick_poison[i] = i / (obj_bx * obj_by) >= 1;
+      end
+    end
     // Job 10 skips every brick of the front layer, so its strips turn live late, and job 14
     // skips every brick, so no strip turns live
     dark_kind = job == 10 ? 1 : job == 14 ? 2 : 0;
@@ -505,6 +553,7 @@ module sb_harness #(
 
     job_cfg                 = '0;
     job_cfg.desc.ss_log2    = 2'(ss_log2);
+    job_cfg.desc.term_skip  = job == StopJob;
     job_cfg.setup.major     = axis_e'(major);
     job_cfg.setup.dir_neg   = dir_neg[0];
     job_cfg.setup.px        = dim_t'(px);
@@ -520,8 +569,10 @@ module sb_harness #(
     job_cfg.setup.day       = pos_t'(sy * 16 / ss);
     box_seed = (ID * 1000 + job) * 7919 + 12345;
     whole_subvolume();
-    if (job % 4 == 2 && job < PoisonJob || job >= PoisonJob + 6) random_subvolume();
-    partial_on = job % 4 == 2 && job >= 6 && job < PoisonJob || job >= PoisonJob + 6;
+    if (job % 4 == 2 && job < PoisonJob || job >= PoisonJob + 6 && job < StopJob)
+      random_subvolume();
+    partial_on = job % 4 == 2 && job >= 6 && job < PoisonJob ||
+        job >= PoisonJob + 6 && job < StopJob;
     // Tiles start on a brick row
     if (partial_on) begin
       sub_size[1] += sub_org[1] % 4;
@@ -699,9 +750,29 @@ module sb_harness #(
     if (rows_free_history[age] > rows_free_recent) rows_free_recent = rows_free_history[age];
     if (rst_n && issue_valid && !aborted) begin
       case (issue_meta.kind)
-        TOK_GROUP: check_group();
+        TOK_GROUP: begin
+          check_group();
+          stop_strip();
+        end
         TOK_SCRUB: begin
           groups_since_scrub = 0;
+          check_event(current_strip, 1'b0, 0, 0, issue_meta.block_poison);
+        end
+        TOK_REPORT: begin
+          // A report slot carries a poisoned brick, or it would not have been sent
+          if (!issue_meta.block_poison.valid || issue_meta.block_poison.mask == '0) begin
+            $error("strip %0d: report slot without a poisoned brick, %p", current_strip,
+                   issue_meta.block_poison);
+            errors++;
+          end
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (issue_lane[lane] != '0) begin
+              $error("strip %0d: report slot with lane %0d set", current_strip, lane);
+              errors++;
+            end
+          end
+          report_slots++;
+          if (stop_on && opaque_strip) stop_reports++;
           check_event(current_strip, 1'b0, 0, 0, issue_meta.block_poison);
         end
         TOK_STRIP_END: begin
@@ -710,6 +781,12 @@ module sb_harness #(
           if (strips_told < current_strip + 1) begin
             $error("strip %0d ended before its descriptor", current_strip);
             errors++;
+          end
+          // A stopped strip issues none of the groups left when it stops
+          if (stop_on && opaque_strip) begin
+            samples_expected -= strip_expected[current_strip] - strip_samples[current_strip];
+            strip_expected[current_strip] = strip_samples[current_strip];
+            opaque_strip <= 1'b0;
           end
           if (strip_samples[current_strip] != strip_expected[current_strip]) begin
             $error("strip %0d ended after %0d of %0d samples", current_strip,
@@ -733,6 +810,7 @@ module sb_harness #(
         event_cover[sy<0][ss_log2][partial_on]++;
       end
     end
+    if (rst_n && strip_stopped) stopped_strips++;
     if (rst_n && (staging_ecc.uncorrected || slice_ecc.uncorrected || beam_ecc.uncorrected)) begin
       $error("uncorrectable ECC event");
       errors++;
@@ -745,6 +823,20 @@ module sb_harness #(
       end
     end
   end
+
+  // Stop the strip once it has issued its chosen number of groups
+  // The stop holds until the strip's end token leaves, and names the strip by its sequence
+  // number, so the next strip is not stopped by it.
+  task automatic stop_strip();
+    strip_groups[current_strip]++;
+    if (stop_on && stop_after.exists(current_strip) &&
+        strip_groups[current_strip] == stop_after[current_strip]) begin
+      opaque_strip <= 1'b1;
+      opaque_seq   <= STRIP_SEQ_W'(strip_seq_first + current_strip);
+      $display("[%0t] config %0d strip %0d stops after %0d groups", $time, ID, current_strip,
+               strip_groups[current_strip]);
+    end
+  endtask
 
   task automatic check_group();
     int m, v, u0, v_centre;
@@ -1074,6 +1166,11 @@ module sb_harness #(
     ahead_lanes = 0;
     ahead_checked = 0;
     poisoned_events = 0;
+    opaque_strip = 1'b0;
+    opaque_seq = '0;
+    stopped_strips = 0;
+    stop_reports = 0;
+    report_slots = 0;
     ahead_cover = '{default: 0};
     event_cover = '{default: 0};
     job_cfg = '0;
@@ -1112,6 +1209,18 @@ module sb_harness #(
       groups_since_scrub = 0;
       make_streams();
       make_feed();
+      strip_groups.delete();
+      stop_after.delete();
+      stop_on = job == StopJob;
+      if (stop_on) begin
+        // Stop the first strip within its first layer, the second one later
+        foreach (strip_expected[strip]) begin
+          int groups;
+          groups = strip_expected[strip] / int'(NPIPE);
+          stop_after[strip] = strip == 0 ? $urandom_range(groups / 8 + 1, 1) :
+              $urandom_range(groups / 3 + 1, groups / 8 + 1);
+        end
+      end
       $display(
           "[%0t] config %0d job %0d: %0dx%0dx%0d major %0d dir_neg %0d SS %0d sx %0d sy %0d, %0d blocks, %0d bricks",
           $time, ID, job, px, py, pz, major, dir_neg, ss, sx, sy, block_queue.size(),

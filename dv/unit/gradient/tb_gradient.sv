@@ -4,7 +4,7 @@ module tb_gradient;
 
   import mvr_pkg::*;
 
-  localparam int unsigned Checks = 5;
+  localparam int unsigned Checks = 6;
   localparam int unsigned WatchdogCycles = 2000000;
 
   logic clk;
@@ -54,6 +54,15 @@ module tb_gradient;
       .clk   (clk),
       .done  (done[4]),
       .errors(errors[4])
+  );
+
+  gr_report_check #(
+      .CFG(CFG_DEFAULT),
+      .ID (5)
+  ) u_report (
+      .clk   (clk),
+      .done  (done[5]),
+      .errors(errors[5])
   );
 
   // Wait for every check

@@ -16,4 +16,5 @@ dv/tb/bind/mvr_gr_store_check.sv
 dv/unit/gradient/gr_model_pkg.sv
 dv/unit/gradient/gr_lane_check.sv
 dv/unit/gradient/gr_path_check.sv
+dv/unit/gradient/gr_report_check.sv
 dv/unit/gradient/tb_gradient.sv

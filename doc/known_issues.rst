@@ -47,6 +47,16 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
+   * - ``unit/composite`` seed 1
+     - Jobs 15 and 16 of the seed are each aborted while a drained row waits in the
+       writer. Early in job 16, before its own abort, the strip ledger drains ring row
+       51, which job 16 has not yet allocated and which held a row of job 15's third
+       strip. Its assertion that a drained row is the oldest allocated row fails, and the
+       drain writes outside job 16's base plane. A copy of the bench that sends scrub
+       tokens in place of its report slots fails in the same way on the design without
+       report slots, so they are not the cause. Whether the compositor's abort of a drain
+       or the bench's ring accounting after an abort is at fault has not been settled.
+       Seeds 2 and 3 pass, and the report-slot checks of seed 1 pass.
 
 Targets
 -------

@@ -436,6 +436,7 @@ module tb_composite;
   longint unsigned last_slot[int][int];
   longint unsigned slot = 0;
   int samples = 0;
+  int report_slots = 0;
 
   task automatic send_idle();
     @(posedge clk);
@@ -455,14 +456,32 @@ module tb_composite;
     slot++;
   endtask
 
+  // Send a bubble: idle, a scrub token, or a report slot of poisoned bricks that no sample
+  // needs, with its other fields drawn at random, which the compositor must ignore
   task automatic send_scrub_or_idle();
     lane_meta_t meta;
-    if ($urandom_range(0, 1) == 0) send_idle();
-    else begin
-      meta = '0;
-      meta.kind = TOK_SCRUB;
-      send_token(meta);
-    end
+    case ($urandom_range(0, 2))
+      0: send_idle();
+      1: begin
+        meta = '0;
+        meta.kind = TOK_SCRUB;
+        send_token(meta);
+      end
+      default: begin
+        meta = lane_meta_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                             $urandom, $urandom, $urandom, $urandom});
+        meta.kind = TOK_REPORT;
+        meta.strip_seq = STRIP_SEQ_W'(strip_seq);
+        meta.block_poison = '0;
+        meta.block_poison.valid = 1'b1;
+        meta.block_poison.bz = BRICK_IDX_W'($urandom_range(0, 15));
+        meta.block_poison.by = BRICK_IDX_W'($urandom_range(0, 3));
+        meta.block_poison.bx = BRICK_IDX_W'($urandom_range(0, 15));
+        meta.block_poison.mask = WINDOW_BRICKS'($urandom_range(1, (1 << ((StripW + 14) / 4)) - 1));
+        report_slots++;
+        send_token(meta);
+      end
+    endcase
   endtask
 
   bit dense = 1'b0;
@@ -1749,16 +1768,47 @@ module tb_composite;
     expect_poison(pulses, expected, what);
   endtask
 
-  task automatic token_check(block_poison_t block, bit expected, string what);
+  task automatic token_check(tok_kind_e kind, block_poison_t block, bit expected, string what);
     lane_meta_t meta;
     int pulses_before;
     meta = '0;
-    meta.kind = TOK_SCRUB;
+    meta.kind = kind;
+    meta.strip_seq = STRIP_SEQ_W'(strip_seq);
     meta.block_poison = block;
     pulses_before = directed_pulses;
     send_token(meta);
     wait_cycles(StepCycles);
     expect_poison(directed_pulses - pulses_before, expected, what);
+  endtask
+
+  // Send report slots in consecutive cycles, as a stopped strip releases its blocks, and
+  // expect a flag for each one that names a needed brick
+  task automatic report_run(int strip);
+    lane_meta_t meta;
+    int pulses_before;
+    int wanted;
+    wanted = 0;
+    pulses_before = directed_pulses;
+    for (int index = 0; index < 8; index++) begin
+      bit needed;
+      needed = index % 3 == 0;
+      meta = '0;
+      meta.kind = TOK_REPORT;
+      meta.strip_seq = STRIP_SEQ_W'(strip_seq);
+      meta.strip = STRIP_IDX_W'(strip);
+      meta.block_poison = bricks_at(9, needed ? 2 : 3, needed ? 1 : 4, 20'h1);
+      wanted += int'(needed);
+      send_token(meta);
+    end
+    wait_cycles(StepCycles);
+    directed_checks++;
+    $display("  eight report slots in a row, %0d naming a needed brick: %0d poison flags", wanted,
+             directed_pulses - pulses_before);
+    if (directed_pulses - pulses_before != wanted) begin
+      $error("eight report slots in a row: %0d poison flags, expected %0d",
+             directed_pulses - pulses_before, wanted);
+      errors++;
+    end
   endtask
 
   // MIP and MinIP take a sample that leaves its ray as it is, and a poisoned one sets the flag
@@ -1852,7 +1902,11 @@ module tb_composite;
     open_strip(7);
     step_check(7, 1, ahead_at(9, 1, 2, 5), bricks_at(9, 2, 2, 20'h1), 1'b1,
                "need-set and brick 2 of row 2 together");
-    token_check(bricks_at(9, 1, 1, 20'h1), 1'b1, "brick 1 of row 1 on a scrub token");
+    token_check(TOK_SCRUB, bricks_at(9, 1, 1, 20'h1), 1'b1, "brick 1 of row 1 on a scrub token");
+    token_check(TOK_REPORT, bricks_at(9, 1, 2, 20'h1), 1'b1, "brick 2 of row 1 on a report slot");
+    token_check(TOK_REPORT, bricks_at(9, 1, 3, 20'h1), 1'b0,
+                "brick 3 of row 1 on a report slot, not needed");
+    report_run(7);
     close_strip(7);
 
     // Apron rows above and below a subvolume's brick rows
@@ -2039,8 +2093,9 @@ module tb_composite;
     run_ahead_job(Jobs + 28);
     $display("%0d poison checks of directed steps", directed_checks);
 
-    $display("%0d samples sent, %0d partial reads, %0d reads overtook a write", samples,
-             read_bursts, overtakes);
+    $display("%0d samples sent, %0d report slots no sample needs, %0d partial reads,", samples,
+             report_slots, read_bursts);
+    $display("  %0d reads overtook a write", overtakes);
     $display("  %0d cycles a load waited for an earlier strip, %0d cycles it held the drain",
              order_waits, drain_holds);
     $display("hazards: %0d buffered writes, %0d buffered rows read, %0d captured writes,", pushes,
@@ -2057,6 +2112,10 @@ module tb_composite;
     end
     if (box_strips_done == 0) begin
       $error("no strip that owned a box of the volume was reported done");
+      errors++;
+    end
+    if (report_slots == 0) begin
+      $error("no report slot was sent between groups");
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");

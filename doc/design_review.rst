@@ -384,8 +384,8 @@ Findings
    * - R7-1
      - The poisoned bricks of a block ride the block's last slot, but that slot can fail to reach the compositor: the gradient unit drops a slot whose centre is absent or not owned (``term_skip`` with opaque rays, a tile's apron layer), and a block can issue no slot at all (a one-row brick row under reverse shear). A taken sample whose footprint meets that block's poisoned brick then leaves flag bit 1 clear.
      - Serious
-     - A report released in a cycle without a slot waits in the select stage, and the report of a dropped slot waits in the gradient unit. Each rides the next slot that leaves, of any kind, four at most in each place.
-     - ``unit/slicebuf`` and ``unit/gradient`` check that every report that some centre needs arrives before its strip ends, and failed on copies without either hold. ``top/poison_sweep``. Reports beyond four are listed in the known issues.
+     - A block released in a cycle without a slot sends its report on a report slot of its own in that cycle, also after its strip has stopped, and a dropped group that carries a report leaves the gradient unit as a report slot in its own cycle. No report waits.
+     - ``unit/slicebuf`` checks that every report with a poisoned brick arrives in slot order, also from strips that stop early, and ``unit/gradient`` that runs of dropped groups leave each report on a report slot. Both fail on the design with the bounded holds that the report slots replaced. ``top/poison_sweep``.
    * - R7-2
      - Job A ends with a poisoned brick among the compositor's last two stored block reports. Job B, with no error, has centres that need a brick of the same index before its first report arrives, and is flagged.
      - Minor

@@ -636,12 +636,6 @@ Weaknesses
   fetched or not. ``unit/gradient`` prints the number of such centre lanes of each run (0
   to 62 per bench configuration in seeds 1 to 4). The jobs of ``top/poison_sweep`` have
   one strip, and each poisons a brick that the job reads, so they do not meet this.
-* The poisoned bricks of a block reach the compositor on the block's last slot, or on the
-  next slot that leaves the gradient unit when that slot is dropped. At most four such
-  reports wait in the issue stage and four in the gradient unit, and a strip end carries
-  one. Any more are dropped with a simulation warning and can leave flag bit 1 clear. No
-  test has dropped a report that a sample needed. The blocks of a stopped strip send no
-  report.
 * The compositor's map of next-layer bricks that taken footprints meet is 4,160 flops at
   ``CFG_DEFAULT`` (8,320 at strip width 64) without SECDED, against SECDED on every
   on-chip memory, and it is past the 4,096 bits above which arrays are mapped to SRAM

@@ -1103,6 +1103,15 @@ Errors, ECC and the error log
      - ``top/flag_poison_mip``, ``top/flag_poison_gradient``, ``unit/composite``,
        ``unit/gradient``, ``unit/slicebuf``
      - ``record_poisoned``
+   * - Every block report with a poisoned brick reaches the compositor in slot order, on
+       its block's last slot or on a report slot of its release cycle, also from a strip
+       that stops early (two strips at SS 2, every brick from the second layer on
+       poisoned, in three configurations). A dropped group that carries a report leaves
+       the gradient unit as a report slot at the unit's fixed latency, also in runs of at
+       least four such groups. Report slots set flag bit 1 only for a needed brick, also
+       eight in a row, and leave the image unchanged between groups
+     - ``unit/slicebuf``, ``unit/gradient``, ``unit/composite``
+     -
    * - Record flag bit 1 of random small jobs, each with one poisoned brick, over every
        view class, SS, mode, crop, cut and skipping, against the reference model
      - ``top/poison_sweep``

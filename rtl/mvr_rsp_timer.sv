@@ -9,9 +9,11 @@ module mvr_rsp_timer (
     output logic        timeout_o
 );
 
-  logic [31:0] idle_q;
-  logic        timeout_q;
-  logic        expired;
+  localparam int CountW = 32;
+
+  logic [CountW-1:0] idle_q;
+  logic              timeout_q;
+  logic              expired;
 
   // Restart at any handshake and while nothing is outstanding or waiting
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -24,8 +26,26 @@ module mvr_rsp_timer (
     end
   end
 
+  // Compare the count with the limit as a tree
+  // Merge bit pairs in five levels, because synthesis maps >= to a ripple chain, which is
+  // too slow from rsp_timeout_i to timeout_o. That path has no register, because a new
+  // limit must act in the cycle after its write, and the timer does not see the write.
+  function automatic logic reaches(logic [CountW-1:0] count, logic [CountW-1:0] limit);
+    logic [CountW-1:0] greater;
+    logic [CountW-1:0] equal;
+    greater = count & ~limit;
+    equal   = ~(count ^ limit);
+    for (int width = 1; width < CountW; width *= 2) begin
+      for (int base = 0; base < CountW; base += 2 * width) begin
+        greater[base] = greater[base+width] | (equal[base+width] & greater[base]);
+        equal[base]   = equal[base+width] & equal[base];
+      end
+    end
+    return greater[0] | equal[0];
+  endfunction
+
   // Expire in the cycle the count reaches the limit, and hold it
-  assign expired = rsp_timeout_i != '0 && idle_q >= rsp_timeout_i;
+  assign expired = rsp_timeout_i != '0 && reaches(idle_q, rsp_timeout_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) timeout_q <= 1'b0;

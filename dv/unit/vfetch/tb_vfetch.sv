@@ -152,6 +152,8 @@ module tb_vfetch;
   // Response timeout model, per port
   // The count restarts at any AR or R handshake and runs while an address waits or a burst
   // whose address was accepted has not ended. A beat on an ID not in flight ends no burst.
+  // Each cycle's fatal bit is checked against the count and the limit of that same cycle,
+  // so rsp_timeout must change only at a clock edge, as the register block's output does.
   bit            flight_ids        [2][axi_id_t];
   longint        idle_run          [2];
   longint        last_handshake    [2];
@@ -163,6 +165,7 @@ module tb_vfetch;
     bit r_fire;
     ar_fire = req.ar_valid && rsp.ar_ready;
     r_fire  = req.r_ready && rsp.r_valid;
+    if (rsp_timeout != 0 && idle_run[port] >= longint'(rsp_timeout)) fatal_expected[port] = 1'b1;
     if (fatal[port] !== fatal_expected[port]) begin
       $error("port %0d: fatal %b, expected %b (limit %0d, last handshake in cycle %0d, now %0d)",
              port, fatal[port], fatal_expected[port], rsp_timeout, last_handshake[port], cycle);
@@ -180,7 +183,6 @@ module tb_vfetch;
     end
     if (r_fire && rsp.r.last) flight_ids[port].delete(rsp.r.id);
     if (ar_fire) flight_ids[port][req.ar.id] = 1'b1;
-    if (rsp_timeout != 0 && idle_run[port] >= longint'(rsp_timeout)) fatal_expected[port] = 1'b1;
   endtask
 
   always @(posedge clk) begin
@@ -953,6 +955,12 @@ module tb_vfetch;
     end
   end
 
+  // Write the limit as the register block does, acting from the next cycle
+  task automatic write_limit(logic [31:0] limit);
+    @(posedge clk);
+    rsp_timeout <= limit;
+  endtask
+
   // Run the planned job to the end and check the counts
   task automatic finish_job(string name);
     longint start;
@@ -1376,21 +1384,60 @@ module tb_vfetch;
     end
     beat_gap = 0;
 
-    // Port 0's read data held back and a port 1 burst that never returns set both fatal bits,
-    // each at the limit counted from its own port's last handshake
-    rsp_timeout = 32'd120;
+    // Port 0's read data held back and a port 1 burst that never returns stop both ports
+    // with the timeouts off, and then writes of the limit act from the next cycle
+    rsp_timeout = 32'd0;
     hold_data[0] = 1'b1;
     plan_job(FMT_U16, AXIS_Z, 16, 16, 8, 1'b0, 0, 100);
     dropped_addr = fetch_queue[1][2].addr;
     begin
       longint start;
+      longint limit;
+      int high;
+      int low;
       start = cycle;
-      while (fatal != 2'b11 && cycle - start < 5000) @(posedge clk);
-      repeat (2) @(posedge clk);
-      if (fatal != 2'b11) begin
-        $error("timeouts not raised on both ports (fatal %b)", fatal);
+      @(negedge clk);
+      while ((idle_run[0] < 200 || idle_run[1] < 200) && cycle - start < 5000) @(negedge clk);
+      high = idle_run[1] > idle_run[0];
+      low = 1 - high;
+      $display("[%0t] limit writes: counts %0d and %0d with the timeouts off, fatal %b", $time,
+               idle_run[0], idle_run[1], fatal);
+      if (idle_run[low] < 200 || idle_run[high] - idle_run[low] < 20) begin
+        $error("limit writes: ports not stopped 20 cycles apart (counts %0d and %0d)",
+               idle_run[0], idle_run[1]);
+        failures++;
+      end
+
+      // Lower the limit below the higher count, which times out in the first cycle
+      limit = idle_run[high] - 2;
+      write_limit(32'(limit));
+      @(negedge clk);
+      if (idle_run[high] != limit + 3 || fatal !== (2'b01 << high)) begin
+        $error("limit lowered to %0d: port %0d count %0d, fatal %b, expected a timeout on port %0d alone",
+               limit, high, idle_run[high], fatal, high);
+        failures++;
+      end
+
+      // Raise the limit in the cycle the lower count reaches it
+      start = cycle;
+      while (idle_run[low] < limit - 1 && !fatal[low] && cycle - start < 5000) @(negedge clk);
+      write_limit(32'(limit + 10));
+      @(negedge clk);
+      if (idle_run[low] != limit || fatal[low] !== 1'b0) begin
+        $error("limit raised from %0d: port %0d count %0d, fatal %b, expected count %0d and no timeout",
+               limit, low, idle_run[low], fatal[low], limit);
+        failures++;
+      end
+
+      // Time out at the raised limit
+      start = cycle;
+      while (!fatal[low] && cycle - start < 5000) @(negedge clk);
+      if (idle_run[low] != limit + 10 || fatal[low] !== 1'b1) begin
+        $error("limit of %0d: port %0d count %0d at the timeout (fatal %b)", limit + 10, low,
+               idle_run[low], fatal[low]);
         failures++;
       end else begin
+        repeat (2) @(posedge clk);
         for (int port = 0; port < 2; port++) begin
           $display("[%0t] port %0d timeout raised in cycle %0d, %0d cycles after its last handshake",
                    $time, port, fatal_rise[port], fatal_rise[port] - last_handshake[port]);

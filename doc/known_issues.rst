@@ -194,11 +194,13 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - ``make synth SYNTH_FILTER='^vfetch '`` on the design as it stands gives
-       ``mvr_vfetch`` 0.44 ns of setup slack by the layout estimate, which misses the
-       0.5 ns margin (235,169 cells, 31,193 flops), from ``RSP_TIMEOUT`` through the voxel
-       ports' response timers into ``fatal_o``, and -2.58 ns in the timing report, inside
-       a timer's idle count. ``make synth SYNTH_FILTER='^(slicebuf|gradient|composite|composite_p4) '``
+     - ``make synth SYNTH_FILTER='^(vfetch) '`` on the design as it stands gives
+       ``mvr_vfetch`` 0.52 ns of setup slack by the layout estimate (235,780 cells,
+       31,193 flops), on the path from the bitmap lookup's ``pop_seq_q`` into its
+       ``line_held_q``, and -2.43 ns in the timing report, inside a response timer's idle
+       count. That margin is thin. The next paths by the estimate lie within 0.1 ns of the
+       worst, and changes to the response timers alone moved the opacity query port's path
+       (``retire_q`` to ``opq_query_v_o``) between 0.41 and 0.58 ns. ``make synth SYNTH_FILTER='^(slicebuf|gradient|composite|composite_p4) '``
        on the design as it stands gives ``mvr_slicebuf`` 0.49 ns, which misses the 0.5 ns
        margin (513,075 cells, 101,302 flops), on the path from the job configuration into
        the issue stage's column bound (``slot_col_hi_o``), and -2.92 ns in the timing
@@ -210,18 +212,7 @@ the clock with at least 0.5 ns of setup slack left for routing.
        the miss is listed here and has had no attempt at a fix. In their last runs the
        other units meet 96 MHz with at least 0.5 ns (least ``mvr_ras`` and ``mvr_classify``
        0.53 ns). ``mvr_illum`` at the default configuration and ``mvr_warp``, whose error
-       events are now registered, were not synthesized again. On the lookup's own branch, before the address step's split sums were
-       merged, ``mvr_vfetch`` met it by 0.66 ns with 246,744 cells, 31,075 flops and
-       4.50 mm² of logic besides its ten macros. That run holds SECDED on the bitmap lines
-       with their write-back, the 4,064-bit wait queue, the line-number register ahead of
-       the tag compares and the opacity query's repeated rounds. The same run on the
-       design before the write-back, the smaller queue and the register missed by
-       0.41 ns, with 240,933 cells and 32,044 flops, on the path from the wait queue's
-       head through the line decoders into the corrected count. The estimate's worst
-       path now runs from the opacity query's retire register to its query port. The
-       timing report of the fetch shows -1.52 ns, from the address stage's request
-       register through the neighbours' row and layer sums into the lookup's
-       line-number register (-2.25 ns before, inside the address stage). The flag port's
+       events are now registered, were not synthesized again. The flag port's
        turns and the early strip stop's subvolume bounds were synthesized only in
        ``composite_p4`` (see below). ``mvr_ras`` registers its events at its inputs and
        meets the clock by 0.51 ns (0.46 ns before), and its timing report shows -1.39 ns
@@ -608,7 +599,9 @@ Weaknesses
 
 * The fetch's ``fatal_o`` leaves its two response timers through logic, as the shared
   port's ``timeout_o`` does, so both expire in the cycle their count reaches
-  ``RSP_TIMEOUT``. This was read from the RTL, not from a netlist.
+  ``RSP_TIMEOUT``. This was read from the RTL, not from a netlist. A register there would
+  need the limit's next value from the register block, because a write of
+  ``RSP_TIMEOUT`` takes effect in the next cycle.
 * Not every output of the slice buffer leaves a register. The block, plane and brick
   readies follow ``abort_i`` in the same cycle, and the strip descriptor and the flag
   question (``strip_valid_o``, ``strip_o``, ``drop_query_*``) leave the issue stage

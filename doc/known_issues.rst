@@ -623,7 +623,8 @@ Weaknesses
   or previous layer outside that layer's window, cannot mark the sample. When another
   strip reads that brick with an error response, flag bit 1 can stay clear. The reference
   model counts a brick as poisoned whenever the memory answers its address with an error,
-  fetched or not. ``unit/gradient`` prints the number of such centre lanes of each run (0
+  fetched or not, except in a job with ``term_skip``, where only the bricks that the job
+  read count. ``unit/gradient`` prints the number of such centre lanes of each run (0
   to 62 per bench configuration in seeds 1 to 4). The jobs of ``top/poison_sweep`` have
   one strip, and each poisons a brick that the job reads, so they do not meet this.
 * The poisoned bricks of a block reach the compositor on the block's last slot, or on the

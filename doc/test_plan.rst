@@ -20,7 +20,11 @@ no knowledge of the pipeline. For every descriptor it predicts the record, the b
 and the image, and the testbench compares them bit for bit after the record is written.
 Where an error makes the base plane undefined, only the status, counts, flags and log are
 compared, and flag bit 1 is left out after an uncorrectable error in an on-chip RAM,
-because the model does not know which samples read the word. The model also runs alone (``top/model_only``) and against three independent
+because the model does not know which samples read the word. In a job with
+``term_skip`` a brick counts as poisoned for flag bit 1 only when the job read it,
+because opacity skipping and the early strip stop can leave out the read of a brick
+that a taken footprint meets. The scoreboard takes the job's brick reads from the
+voxel ports. The model also runs alone (``top/model_only``) and against three independent
 checks: ``dv/model/mvr_shear_check.py`` (a plain object-space ray caster for views against
 the object axis), ``dv/model/mvr_tile_check.py`` (tiling against the untiled rules,
 ``top/super_tiling``) and ``dv/model/mvr_accuracy.py`` (a float64 renderer,

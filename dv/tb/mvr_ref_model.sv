@@ -11,6 +11,11 @@ class mvr_ref_result;
   bit lut_loaded;
   bit poison_used;
   int unsigned poisoned_bricks;
+  // Bricks with an error response, bricks that a taken footprint meets, and poison from
+  // the LUT set alone, for flag bit 1 once the job's brick reads are known
+  bit brick_poison[];
+  bit brick_met[];
+  bit lut_poison_used;
   bit [31:0] crc;
   int unsigned bw;
   int unsigned bh;
@@ -280,6 +285,9 @@ class mvr_ref_model;
     r.crc = render.crc();
     r.poison_used = render.poison_used;
     r.poisoned_bricks = render.poisoned_bricks;
+    r.brick_poison = render.brick_poison;
+    r.brick_met = render.brick_met;
+    r.lut_poison_used = render.lut_poison_used;
     if (r.warp == null) begin
       r.warp = new();
       r.warp.setup(r.desc, r.view);
@@ -293,6 +301,19 @@ class mvr_ref_model;
     // Opacity skipping may drop the read of a poisoned brick, and its error with it
     if (r.desc.term_skip && r.status == ST_ERROR && !luts.current().poisoned)
       r.allowed.push_back(ST_OK);
+  endfunction
+
+  // Take flag bit 1 from the bricks that the job read. A brick is poisoned only by the
+  // response to its own read, and with term_skip opacity skipping and the early strip
+  // stop leave out the reads of some bricks that a taken footprint meets.
+  function void poison_from_reads(mvr_ref_result r, bit fetched[]);
+    r.poison_used = r.lut_poison_used;
+    r.poisoned_bricks = 0;
+    foreach (r.brick_poison[b])
+    if (r.brick_poison[b] && b < fetched.size() && fetched[b]) begin
+      r.poisoned_bricks++;
+      if (r.brick_met[b]) r.poison_used = 1;
+    end
   endfunction
 
   // True when an error response meets the job's base-plane writes and read-backs or its

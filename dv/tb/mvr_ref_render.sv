@@ -18,6 +18,12 @@ class mvr_ref_render;
   bit brick_poison[];
   int unsigned poisoned_bricks;
 
+  // Bricks that the footprint of a taken sample meets, and the brick box of the last
+  // footprint checked
+  bit brick_met[];
+  int box_lo[3];
+  int box_hi[3];
+
   // Fine samples (Q16.8) of every plane, [m][v][u]
   int unsigned fine[];
   bit exists[];
@@ -33,6 +39,7 @@ class mvr_ref_render;
   // Results
   bit [63:0] pixel[];
   bit poison_used;
+  bit lut_poison_used;
   bit refl_poison_read;
   longint unsigned samples_taken;
 
@@ -143,6 +150,8 @@ class mvr_ref_render;
       blo[k] = lo[k] >> 2;
       bhi[k] = hi[k] >> 2;
     end
+    box_lo = blo;
+    box_hi = bhi;
     for (int bz = blo[2]; bz <= bhi[2]; bz++)
     for (int by = blo[1]; by <= bhi[1]; by++)
     for (int bx = blo[0]; bx <= bhi[0]; bx++) begin
@@ -323,6 +332,9 @@ class mvr_ref_render;
 
       samples_taken++;
       taken[i] = 1;
+      for (int bz = box_lo[2]; bz <= box_hi[2]; bz++)
+      for (int by = box_lo[1]; by <= box_hi[1]; by++)
+      for (int bx = box_lo[0]; bx <= box_hi[0]; bx++) brick_met[brick_index(bx, by, bz)] = 1;
       if (poison) begin
         poison_used = 1;
         samples_poisoned++;
@@ -362,7 +374,10 @@ class mvr_ref_render;
         cube_index(g, face, qa, qb);
         refl_poison_read = 0;
         reflectance(face, qa, qb, id, is);
-        if (refl_poison_read || lut.color_poison[index] || lut.gm_poison[gm_index]) poison_used = 1;
+        if (refl_poison_read || lut.color_poison[index] || lut.gm_poison[gm_index]) begin
+          poison_used = 1;
+          lut_poison_used = 1;
+        end
 
         // Classify and light
         colour = lut.color[index];
@@ -420,9 +435,11 @@ class mvr_ref_render;
     bw = view.bw;
     bh = view.bh;
     poison_used = 0;
+    lut_poison_used = 0;
     samples_taken = 0;
     samples_poisoned = 0;
     load_volume(mem);
+    brick_met = new[nb[0] * nb[1] * nb[2]];
     sample_planes();
     taken = new[planes * bh * bw];
     changed = new[planes * bh * bw];

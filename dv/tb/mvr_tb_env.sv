@@ -448,7 +448,10 @@ class mvr_tb_env;
            ));
     if (rec.cycles == 0) fail(job, "record cycle count expected nonzero, actual 0");
 
-    // Flags, also where only the base plane is not defined
+    // Flags, also where only the base plane is not defined. With term_skip, flag bit 1
+    // follows the bricks that the job read.
+    if (r.desc.term_skip && !loopback && fetch_of.exists(r.desc.job_id))
+      model.poison_from_reads(r, fetch_of[r.desc.job_id].fetched);
     flags = {6'h0, r.poison_used, r.lut_loaded};
     if (r.loose_poison_flag && rec.status == ST_ERROR) flags[1] = rec.flags[1];
     if (rec.flags != flags)

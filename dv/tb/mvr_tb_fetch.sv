@@ -20,6 +20,9 @@ class mvr_tb_fetch_job;
   bit meets[];
   bit empty[];
 
+  // Bricks read at least once by the job
+  bit fetched[];
+
   // Passes in walk order: the strips of a plain job, or the subvolume strips of a tiled
   // one with their brick boxes in permuted axes. Placement counts in passes.
   int passes;
@@ -47,6 +50,7 @@ class mvr_tb_fetch_job;
     brick_row = desc.bricks_x_padded();
     total = brick_count[0] * brick_count[1] * brick_count[2];
     empty = new[total];
+    fetched = new[total];
     last_strip = new[total];
     foreach (last_strip[i]) last_strip[i] = -1;
     port_strip = '{0, 0};
@@ -231,6 +235,7 @@ class mvr_tb_fetch_job;
     if (!brick_of(addr, brick)) return "";
     b = brick[0] + brick_count[0] * (brick[1] + brick_count[1] * brick[2]);
     reads++;
+    fetched[b] = 1;
     if (empty[b]) begin
       violations++;
       return $sformatf("brick (%0d, %0d, %0d) is empty in the bitmap and was fetched", brick[0],

@@ -156,7 +156,7 @@ def top_benches(runs, name_filter):
         test_name = f"top/{name}/{seed}"
         if not wanted(test_name, name_filter):
             continue
-        words = shlex.split(entry["args"])
+        words = shlex.split(entry["args"].replace("{seed}", seed))
         options = [w for w in words if w.startswith(("+define+", "+incdir+", "-D", "-I"))]
         plusargs = [w for w in words if w not in options] + extra
         defines = [w.split("+")[2] for w in options if w.startswith("+define+")]

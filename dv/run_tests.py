@@ -64,7 +64,8 @@ def unit_tests():
 def manifest_tests(manifest, seed_list=None):
     """Top-level tests: name, top, file list, seeds (comma list), plusargs, and after a
     bar an optional post-check (a Python script and its arguments). A seed list given
-    here replaces the seeds of every line."""
+    here replaces the seeds of every line. In the plusargs {seed} stands for the run's
+    seed."""
     tests = []
     if not manifest.is_file():
         raise SystemExit(f"manifest not found: {manifest}")
@@ -128,7 +129,7 @@ def run_one(test, template, outdir, timeout, threads):
                               top=test["top"],
                               seed=test["seed"],
                               threads=threads,
-                              args=test["args"].replace("{run}", run))
+                              args=test["args"].replace("{run}", run).replace("{seed}", test["seed"]))
     log = outdir / (test["name"].replace("/", "__") + ".log")
     start = time.time()
     post_output = ""

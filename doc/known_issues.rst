@@ -47,6 +47,19 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
+   * - ``top/flag_poison_stop``
+     - Record flag bit 1 stays clear when a strip stops early after its taken samples
+       met a poisoned brick of the next layer, because the blocks of a stopped strip send
+       no report (see Weaknesses). In seed 1 the case (8x8x12 u16 voxels along +Z at
+       SS 2, every ray ending in cell 2, SLVERR on the first beat of brick (0, 0, 1) with
+       its data 400 cycles late) ends with status 0x01, uncorrected 1 and flags 0x00
+       where 0x02 is due, and both controls pass. In seeds 2 and 3 flag bit 1 is clear
+       where it is due in 34 and 31 of the 84 jobs: 31 and 25 of the 40 jobs with one
+       poisoned brick at SS 2 and 4, none of the 20 at SS 1, 1 and 3 of the 12 jobs with
+       a poisoned brick in every brick row, and 2 and 3 of the 12 jobs with rows left
+       out. Every other field of every record is right, and no job sets the flag where
+       it is not due. The figures are from ``make test FILTER=top/flag_poison_stop`` on
+       the design as it stands.
 
 Targets
 -------
@@ -632,7 +645,8 @@ Weaknesses
   reports wait in the issue stage and four in the gradient unit, and a strip end carries
   one. Any more are dropped with a simulation warning and can leave flag bit 1 clear. No
   test has dropped a report that a sample needed. The blocks of a stopped strip send no
-  report.
+  report, so a strip that stops after its taken samples met a poisoned brick of the next
+  layer can end with flag bit 1 clear, as ``top/flag_poison_stop`` shows.
 * The compositor's map of next-layer bricks that taken footprints meet is 4,160 flops at
   ``CFG_DEFAULT`` (8,320 at strip width 64) without SECDED, against SECDED on every
   on-chip memory, and it is past the 4,096 bits above which arrays are mapped to SRAM

@@ -1111,6 +1111,19 @@ Errors, ECC and the error log
        view class, SS, mode, crop, cut and skipping, against the reference model
      - ``top/poison_sweep``
      - ``record_poisoned``
+   * - Record flag bit 1 set in a strip that stops early with ``term_skip`` after its
+       taken samples met a poisoned brick of the next layer, whose read was issued before
+       the stop, and not set otherwise. Seed 1 runs a u16 job of 8x8x12 voxels along +Z
+       at SS 2 whose rays end in cell 2, with SLVERR on the first beat of brick (0, 0, 1)
+       and its data 400 cycles late, and requires ``STOP_COUNT`` to grow and flags 0x02.
+       Its controls poison brick (0, 0, 2) of the same job, and brick (0, 0, 1) behind a
+       front one slice nearer, and require flag bit 1 clear. Seeds 2 and 3 run 60 such
+       jobs at SS 1, 2 and 4 with 2 to 6 brick rows, one poisoned brick of layer 1 and
+       its data in time or late, 12 jobs with a poisoned brick of layer 1 in every brick
+       row, and 12 jobs whose front rows turn opaque early so that their groups are left
+       out around the poisoned blocks, each against the reference model
+     - ``top/flag_poison_stop``
+     - ``record_poisoned``
    * - A failed base-plane write whose data is not stored ends ``ST_ERROR`` with the CRC
        of the data read back, or ``ST_ABORTED`` with ``abort_axi``, on the second burst
        and on the last

@@ -128,7 +128,7 @@ def run_one(test, template, outdir, timeout, threads):
                               top=test["top"],
                               seed=test["seed"],
                               threads=threads,
-                              args=test["args"].replace("{run}", run))
+                              args=test["args"].replace("{run}", run).replace("{seed}", test["seed"]))
     log = outdir / (test["name"].replace("/", "__") + ".log")
     start = time.time()
     post_output = ""

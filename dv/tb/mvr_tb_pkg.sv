@@ -17,6 +17,7 @@ package mvr_tb_pkg;
   `include "mvr_ref_lut.sv"
   `include "mvr_ref_render.sv"
   `include "mvr_ref_model.sv"
+  `include "mvr_ref_fetch_order.sv"
   `include "mvr_tb_fetch.sv"
   `include "mvr_tb_build.sv"
   `include "mvr_tb_axi.sv"

@@ -20,7 +20,9 @@ no knowledge of the pipeline. For every descriptor it predicts the record, the b
 and the image, and the testbench compares them bit for bit after the record is written.
 Where an error makes the base plane undefined, only the status, counts, flags and log are
 compared, and flag bit 1 is left out after an uncorrectable error in an on-chip RAM,
-because the model does not know which samples read the word. The model also runs alone (``top/model_only``) and against three independent
+because the model does not know which samples read the word. The timing rule of the
+descriptor fetch is kept apart in ``dv/tb/mvr_ref_fetch_order.sv``, which gives the
+earliest cycle of each descriptor read from the port events of a run. The model also runs alone (``top/model_only``) and against three independent
 checks: ``dv/model/mvr_shear_check.py`` (a plain object-space ray caster for views against
 the object axis), ``dv/model/mvr_tile_check.py`` (tiling against the untiled rules,
 ``top/super_tiling``) and ``dv/model/mvr_accuracy.py`` (a float64 renderer,
@@ -546,7 +548,22 @@ Descriptor ring and record ring
      - Cover points
    * - One 16-beat read per slot, only below head, only with a free check stage and
        record entry
-     - Every top-level run, ``unit/frontend``
+     - Every top-level run (one read per slot, below head), ``top/desc_order``,
+       ``unit/frontend``
+     - ``shr_descriptor_read``
+   * - No descriptor read while the check stage holds a job, including a checked job that
+       waits for the load stage
+     - ``top/desc_order``. Seed 1 submits A (30 x 28 x 24 u12 voxels, rotated by 0.3, 0.4
+       and 0.2 rad) and three 5 x 4 x 3 jobs of the loaded set in a ring of 8 with one
+       doorbell. Seed 2 runs six rounds of random ring sizes, job sizes and sets, with
+       rejected descriptors and a host abort. From the port events of each round, every
+       descriptor read address must come after the previous descriptor's last beat and
+       the record response of the job four slots back. Behind a job that was not
+       rejected, it must also wait until the second job ahead that was not rejected can
+       have left the render stage: three cycles after its last base-plane write response,
+       or after its last voxel beat and base-plane response when it was aborted. STATUS is
+       read throughout, and ``recq_count`` may exceed the busy stage bits only by the jobs
+       that can be waiting for their records, except in runs shorter than 64 cycles.
      - ``shr_descriptor_read``
    * - Doorbell while enabled and while a descriptor read is in flight
      - ``top/register_rules``, ``top/random``, ``unit/frontend``
@@ -1168,6 +1185,21 @@ Aborts, watchdogs and recovery
        (all four, and two in one cycle)
      - ``fatal_wdog_check``, ``fatal_wdog_load``, ``fatal_wdog_warp``,
        ``fatal_wdog_drain``
+   * - Watchdogs count no cycle in which a job waits for the next stage or for the
+       previous job's warp
+     - ``top/wdog_wait``. Each seed first renders a supervolume of 2,048 x 1 x 64 u8 voxels
+       along +Z alone with the watchdogs off and sets ``WDOG_LIMIT`` so that the stage
+       limit is three quarters of that render, raised where the longest strip needs a
+       margin of an eighth. Seed 1 then queues two 5 x 4 x 3 jobs behind the long job in
+       one doorbell, which wait in the load and check stages. Seed 2 queues one job that
+       waits in the load stage, once with a held set and once after loading its own, and
+       then lets a 5 x 4 x 3 job finish its render while the previous job warps a
+       160 x 160 image. ``FATAL`` must stay 0 and every job must end as the model
+       predicts, and each waiting job must spend longer than the stage limit in the stage
+       it waits in. The warp of the drain case counts as work and is never shorter than
+       the wait behind it, so there the limit is set an eighth above the warp instead, and
+       the wait stays under it.
+     -
 
 Interrupts and resets
 ~~~~~~~~~~~~~~~~~~~~~

@@ -84,6 +84,8 @@ package mvr_top_tests_pkg;
         "flag_poison_gradient": flag_poison_gradient();
         "status_load_busy": status_load_busy();
         "poison_sweep": poison_sweep();
+        "wdog_wait": wdog_wait();
+        "desc_order": desc_order();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -898,5 +900,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_records.svh"
 `include "mvr_top_tests_poison.svh"
 `include "mvr_top_tests_poison_sweep.svh"
+`include "mvr_top_tests_waits.svh"
   endclass
 endpackage

@@ -47,6 +47,28 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
+   * - ``top/wdog_wait``
+     - Seed 1 fails with ``FATAL`` 4 (``FATAL_WDOG_CHECK``) by cycle 89,273, 35,881 cycles
+       after C's descriptor read, while A still reads voxels, and the engine stops. The
+       limit is ``WDOG_LIMIT`` 2,289 (a stage limit of 36,624), and C, already checked,
+       only waits for the load stage behind A's render of 41,390 cycles. Seed 2 raises no
+       ``FATAL``, but three waiting jobs end ``ST_WATCHDOG``. Each rendered in 327 to 329
+       cycles from its first voxel read to its last base-plane write response, under
+       ``WDOG_LIMIT`` 2,289 or 2,480, and then waited for the previous job's warp, for
+       2,068 cycles behind the long job's 2,048-pixel warp and for 27,144 cycles behind a
+       160 x 160 warp. A strip ends with its last sample, so the watchdog that aborted
+       them counted cycles of that wait. Figures from ``make test FILTER='top/wdog_wait'`` on the design as it
+       stands.
+   * - ``top/desc_order``
+     - Seed 1 reads D's descriptor in cycle 9,419, 1,445 cycles after the doorbell and
+       3,740 cycles before A can have left the render stage (A's last base-plane write
+       response comes in cycle 13,156), so C still holds the check stage. STATUS counts one
+       fetched job more than its stage bits and the finished jobs account for from B's read
+       in cycle 8,037 to cycle 9,414, and at B's read it gives ``recq_count`` 2 with only
+       ``check_busy`` set, so A was still in the check stage. Seed 2 reads five descriptors 252 to 4,341 cycles before the
+       check stage can be free, and STATUS shows a fetched job outside the stages in five
+       of its six rounds. Figures from ``make test FILTER='top/desc_order'`` on the design
+       as it stands.
 
 Targets
 -------
@@ -1030,15 +1052,12 @@ Weaknesses
 * A strip watchdog and an abort in the same cycle give ``ST_WATCHDOG`` in
   ``unit/frontend`` only. The strip's first cycle is not visible at the ports, so no
   top-level test places an abort in that cycle.
-* Reading the front end's code gave three doubts that no test has examined. The check
-  watchdog appears to count the cycles a checked job waits for the load stage, and the
-  cycles a fetched descriptor waits for the check stage. The render drain watchdog
-  (``render_valid_q && !tr_busy`` in ``mvr_top``) appears to count the cycles a finished
-  render waits for the previous job's warp. The specification counts no waiting cycles.
-  The descriptor fetch also appears able to hold a fetched descriptor while the check
-  stage works on another job, against "each stage holds one job at a time" and the rule
-  that slot F is read only when the check stage is free. ``check_busy`` reads 1 in either
-  case.
+* A finished render's wait for the previous job's warp cannot pass 16 * ``WDOG_LIMIT``
+  unless that warp's own count passes it first, because the warp started no later than
+  the wait. No port-level test can therefore show the render drain watchdog counting such
+  a wait. ``top/wdog_wait`` (seed 2) runs the case with the stage limit an eighth above
+  the warp and requires only that no watchdog expires and every job ends as the model
+  predicts.
 * The reference model treats a base-plane buffer outside the window, and a LUT image
   outside it for a job that does not load its set, as a possible ``ST_REJ_RANGE`` rather
   than a certain one, and it allows ``ST_REJ_FORMAT`` beside ``ST_REJ_RESERVED`` for a

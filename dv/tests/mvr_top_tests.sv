@@ -85,6 +85,8 @@ package mvr_top_tests_pkg;
         "status_load_busy": status_load_busy();
         "poison_sweep": poison_sweep();
         "flag_poison_stop": flag_poison_stop();
+        "wdog_wait": wdog_wait();
+        "desc_order": desc_order();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -900,5 +902,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_poison.svh"
 `include "mvr_top_tests_poison_sweep.svh"
 `include "mvr_top_tests_poison_stop.svh"
+`include "mvr_top_tests_waits.svh"
   endclass
 endpackage

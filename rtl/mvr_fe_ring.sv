@@ -12,6 +12,7 @@ module mvr_fe_ring #(
     input logic               [15:0] ring_size_i,
     input logic               [15:0] ring_head_i,
     input logic                      ring_reset_i,
+    input logic                      check_free_i,
 
     output logic                     alloc_valid_o,
     input  logic                     alloc_ready_i,
@@ -58,8 +59,9 @@ module mvr_fe_ring #(
   logic start;
   logic [15:0] next_ptr;
 
-  // Fetch when the ring holds work and the buffer is free
-  assign start = state_q == FETCH_IDLE && enable_i && ring_head_i != fetch_ptr_q && !full_q;
+  // Fetch when the ring holds work and the check stage, this buffer included, is free
+  assign start = state_q == FETCH_IDLE && enable_i && ring_head_i != fetch_ptr_q && !full_q &&
+      check_free_i;
   assign next_ptr = (fetch_ptr_q + 16'd1 >= ring_size_i) ? 16'd0 : fetch_ptr_q + 16'd1;
 
   assign alloc_valid_o = start;
@@ -174,6 +176,10 @@ module mvr_fe_ring #(
       out_index_o
   ))
   else $error("descriptor hand-over dropped or changed");
+
+  // The check stage takes the descriptor as it arrives
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_ready_i)
+  else $error("fetched descriptor waits for the check stage");
 
   // Descriptor burst has exactly sixteen beats
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -265,6 +265,7 @@ module mvr_frontend #(
       .ring_base_i  (ring_base_i),
       .ring_size_i  (ring_size_i),
       .ring_head_i  (ring_head_i),
+      .check_free_i (!check_busy),
       .alloc_valid_o(alloc_valid),
       .alloc_ready_i(alloc_ready),
       .alloc_slot_o (alloc_slot),

@@ -38,7 +38,8 @@ module mvr_fe_check #(
     output logic              done_valid_o,
     output mvr_pkg::fe_done_t done_o,
 
-    output logic busy_o
+    output logic busy_o,
+    output logic working_o
 );
 
   import mvr_pkg::*;
@@ -491,6 +492,7 @@ module mvr_fe_check #(
   assign done_valid_o = done_valid_q;
   assign done_o = done_q;
   assign busy_o = state_q != CHK_IDLE;
+  assign working_o = state_q != CHK_IDLE && state_q != CHK_PASS;
 
   assign setup_valid_o = state_q == CHK_SETUP_REQ;
   assign setup_desc_o = desc_q;

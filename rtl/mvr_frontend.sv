@@ -23,6 +23,7 @@ module mvr_frontend #(
     output logic                                    idle_o,
     output logic               [               3:0] stage_busy_o,
     output logic               [               3:0] stage_occupied_o,
+    output logic                                    render_held_o,
     output logic               [               3:0] recq_count_o,
     output logic                                    record_written_o,
     output logic               [mvr_pkg::IRQ_W-1:0] irq_set_o,
@@ -148,6 +149,7 @@ module mvr_frontend #(
   end_t pass_bp_end;
   end_t pass_img_end;
   logic check_busy;
+  logic check_working;
 
   // Record queue posts
   logic post_valid[NumPost];
@@ -316,7 +318,8 @@ module mvr_frontend #(
       .pass_img_end_o (pass_img_end),
       .done_valid_o   (post_valid[PostCheck]),
       .done_o         (post[PostCheck]),
-      .busy_o         (check_busy)
+      .busy_o         (check_busy),
+      .working_o      (check_working)
   );
 
   // LUT sets and DMA
@@ -686,13 +689,19 @@ module mvr_frontend #(
   assign stage_occupied_o = {warp_valid_q, render_valid_q, load_valid_q, ring_busy || check_busy};
 
   // Stages with work in progress, counted by the stage watchdogs
-  // A loaded job that waits for the render stage or for an overlapping warp is left out.
+  // A checked job that waits for the load stage, and a loaded job that waits for the render
+  // stage or for an overlapping warp, are left out. The render bit covers the whole stay,
+  // because the RAS also applies the abort policy with it.
   assign stage_busy_o = {
     warp_valid_q,
     render_valid_q,
     load_valid_q && load_state_q != LOAD_READY,
-    ring_busy || check_busy
+    ring_busy || check_working
   };
+
+  // Finished render waiting for the warp stage, which the drain and strip watchdogs skip
+  assign render_held_o = render_valid_q && render_state_q == RENDER_DONE;
+
   assign idle_o = !ring_busy && !check_busy && !load_valid_q && !render_valid_q &&
       !warp_valid_q && recq_count_o == '0;
 

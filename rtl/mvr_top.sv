@@ -61,6 +61,7 @@ module mvr_top #(
   logic                  fe_idle;
   logic      [      3:0] stage_busy;
   logic      [      3:0] stage_occupied;
+  logic                  render_held;
   logic      [      3:0] recq_count;
   logic                  record_written;
   logic      [IRQ_W-1:0] fe_irq_set;
@@ -195,6 +196,7 @@ module mvr_top #(
       .idle_o           (fe_idle),
       .stage_busy_o     (stage_busy),
       .stage_occupied_o (stage_occupied),
+      .render_held_o    (render_held),
       .recq_count_o     (recq_count),
       .record_written_o (record_written),
       .irq_set_o        (fe_irq_set),
@@ -867,8 +869,13 @@ module mvr_top #(
   end
 
   // A strip starts when its first block reaches the fetch
-  assign strip_start = vf_blk_valid && vf_blk_ready && vf_blk.first_layer && vf_blk.first_brow;
-  assign drain_busy  = stage_busy[2] && !tr_busy;
+  // The strip watchdog is also held at a start while a finished render waits for the warp
+  // stage, because that job has no strip left to time.
+  assign strip_start = (vf_blk_valid && vf_blk_ready && vf_blk.first_layer && vf_blk.first_brow) ||
+      render_held;
+
+  // Time the drain after the traversal, but not a finished render's wait for the warp
+  assign drain_busy = stage_busy[2] && !tr_busy && !render_held;
 
   mvr_ras #(
       .N_LOAD  (2),

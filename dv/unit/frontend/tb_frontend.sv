@@ -56,6 +56,7 @@ module tb_frontend;
   logic idle;
   logic [3:0] stage_busy;
   logic [3:0] stage_occupied;
+  logic render_held;
   logic [3:0] recq_count;
   logic record_written;
   logic [IRQ_W-1:0] irq_set;
@@ -129,6 +130,7 @@ module tb_frontend;
   longint render_done_at[$];
   longint warp_done_at[$];
   longint desc_read_at[$];
+  longint read_start_at[$];
   longint rec_address_at[$];
   logic rec_aw_waiting;
   logic desc_accepted;
@@ -190,6 +192,7 @@ module tb_frontend;
       .idle_o           (idle),
       .stage_busy_o     (stage_busy),
       .stage_occupied_o (stage_occupied),
+      .render_held_o    (render_held),
       .recq_count_o     (recq_count),
       .record_written_o (record_written),
       .irq_set_o        (irq_set),
@@ -564,6 +567,16 @@ module tb_frontend;
     if (rst_n && rec_presented) rec_address_at.push_back(cycle);
   end
 
+  // Start a descriptor read only while the check stage holds no job
+  always @(posedge clk) begin
+    if (rst_n && dut.alloc_valid && dut.alloc_ready) read_start_at.push_back(cycle);
+    if (rst_n && dut.alloc_valid && dut.alloc_ready && stage_occupied[0]) begin
+      $error("[%0d] descriptor read of slot %0d started while the check stage holds a job",
+             cycle, dut.alloc_slot);
+      errors++;
+    end
+  end
+
   // Count LUT bursts and check their shape
   always @(posedge clk) begin
     if (rst_n && req[PortLut].ar_valid && rsp[PortLut].ar_ready) begin
@@ -794,6 +807,7 @@ module tb_frontend;
     render_done_at.delete();
     warp_done_at.delete();
     desc_read_at.delete();
+    read_start_at.delete();
     rec_address_at.delete();
     render_order.delete();
     lut_fetches = 0;
@@ -819,6 +833,20 @@ module tb_frontend;
     jobs.push_back(job);
     @(posedge clk);
     ring_head <= (ring_head + 1 == ring_size) ? 16'd0 : ring_head + 1;
+    @(posedge clk);
+  endtask
+
+  // Write several descriptors and ring the doorbell once for all of them
+  task automatic submit_all(job_t batch[$]);
+    int unsigned head;
+    head = ring_head;
+    foreach (batch[i]) begin
+      for (int k = 0; k < 64; k++) u_mem.write_word(RingBase + 256 * head + 4 * k, batch[i].w[k]);
+      jobs.push_back(batch[i]);
+      head = (head + 1 == ring_size) ? 0 : head + 1;
+    end
+    @(posedge clk);
+    ring_head <= 16'(head);
     @(posedge clk);
   endtask
 
@@ -2251,6 +2279,140 @@ module tb_frontend;
     render_cycles = 400;
   endtask
 
+  // A checked job that waits for the load stage still holds the check stage, so the next
+  // descriptor is read in the cycle after it leaves and not before. STATUS.check_busy reads
+  // 1 while it waits, and the check watchdog counts none of the waiting cycles. A rejected
+  // job leaves the check stage at once.
+  task automatic test_check_wait(logic reject_second);
+    string label;
+    job_t batch[$];
+    job_id_t ids[4];
+    longint left_at[4];
+    longint start;
+    int unsigned waited;
+    int unsigned counted;
+    int unsigned shown_free;
+    int unsigned missed;
+
+    label = reject_second ? "check wait after a reject" : "check wait";
+    $display("[%0d] test: %s", cycle, label);
+    reset_dut();
+    ring_size = 8;
+    render_cycles = 6000;
+
+    // Render one long job and queue three behind it with one doorbell
+    for (int k = 0; k < 4; k++) begin
+      desc_image_t w;
+      ids[k] = (reject_second ? 16'h1511 : 16'h1501) + 16'(k);
+      left_at[k] = -1;
+      w = make_desc(ids[k], 1, 1'b0);
+      if (reject_second && k == 1) w[DW_DIM_Z] = 32'd0;
+      batch.push_back(plan_job(w));
+    end
+    submit_all(batch);
+
+    // Follow each job through the check stage until every record is written
+    start = cycle;
+    waited = 0;
+    counted = 0;
+    shown_free = 0;
+    missed = 0;
+    while (written_total < 4) begin
+      @(negedge clk);
+      if (cycle - start > WatchdogCycles) $fatal(1, "%s: records not written", label);
+      for (int k = 0; k < 4; k++) begin
+        if (dut.check_busy && dut.u_check.desc_q.job_id == ids[k] &&
+            ((dut.pass_valid && dut.pass_ready) || dut.u_check.finish))
+          left_at[k] = cycle;
+      end
+      if (dut.pass_valid) begin
+        waited++;
+        if (stage_busy[0]) counted++;
+        if (!stage_occupied[0]) shown_free++;
+      end else if ((dut.ring_busy || dut.check_busy) && !stage_busy[0]) begin
+        missed++;
+      end
+    end
+
+    // Each read starts in the cycle after the job before it leaves the check stage
+    if (read_start_at.size() != 4) begin
+      $error("%s: %0d descriptor reads, expected 4", label, read_start_at.size());
+      errors++;
+      return;
+    end
+    for (int k = 1; k < 4; k++) begin
+      if (left_at[k-1] < 0 || read_start_at[k] != left_at[k-1] + 1) begin
+        $error("%s: descriptor %0d read from cycle %0d, job %h left the check stage in %0d",
+               label, k, read_start_at[k], ids[k-1], left_at[k-1]);
+        errors++;
+      end
+    end
+    $display("[%0d] %s: reads from %0d, %0d, %0d and %0d, %0d cycles waiting checked", cycle,
+             label, read_start_at[0], read_start_at[1], read_start_at[2], read_start_at[3],
+             waited);
+    if (waited < 1000) begin
+      $error("%s: a checked job waited %0d cycles, expected at least 1000", label, waited);
+      errors++;
+    end
+    if (counted != 0) begin
+      $error("%s: the check watchdog counts %0d waiting cycles", label, counted);
+      errors++;
+    end
+    if (shown_free != 0) begin
+      $error("%s: check_busy 0 in %0d cycles while a checked job waits", label, shown_free);
+      errors++;
+    end
+    if (missed != 0) begin
+      $error("%s: the check watchdog misses %0d cycles of work", label, missed);
+      errors++;
+    end
+    check_records(label);
+    ring_size = 16;
+    render_cycles = 400;
+  endtask
+
+  // A finished render that waits for the previous job's warp reads as held, from the cycle
+  // after its render done to its warp hand-over, and in no other cycle
+  task automatic test_render_held();
+    logic finished;
+    longint start;
+    int unsigned held;
+    int unsigned wrong;
+
+    $display("[%0d] test: a finished render waits for the warp", cycle);
+    reset_dut();
+    render_cycles = 300;
+    warp_cycles = 3000;
+    submit(plan_job(make_desc(16'h1601, 1, 1'b0)));
+    submit(plan_job(make_desc(16'h1602, 1, 1'b0)));
+
+    start = cycle;
+    finished = 1'b0;
+    held = 0;
+    wrong = 0;
+    while (written_total < 2) begin
+      @(negedge clk);
+      if (cycle - start > WatchdogCycles) $fatal(1, "render held: records not written");
+      if (render_held !== finished) begin
+        if (wrong == 0)
+          $error("render held: reads %b in cycle %0d, expected %b", render_held, cycle, finished);
+        wrong++;
+      end
+      if (render_held) held++;
+      if (render_done) finished = 1'b1;
+      if (warp_valid && warp_ready) finished = 1'b0;
+    end
+    errors += wrong;
+    $display("[%0d] render held: %0d cycles", cycle, held);
+    if (held < 2000) begin
+      $error("render held: %0d held cycles, expected at least 2000", held);
+      errors++;
+    end
+    check_records("render held");
+    render_cycles = 400;
+    warp_cycles = 100;
+  endtask
+
   initial begin
     #(64'd10 * WatchdogCycles * 4);
     $fatal(1, "watchdog: test did not finish");
@@ -2310,6 +2472,9 @@ module tb_frontend;
     test_stray_at_leave();
     test_abort_at_render_end();
     test_load_wait_status();
+    test_check_wait(1'b0);
+    test_check_wait(1'b1);
+    test_render_held();
     test_status_precedence();
     test_poison_flag();
     test_abort_and_watchdog();

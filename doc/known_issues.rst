@@ -617,8 +617,8 @@ Weaknesses
                                                       is possible but was not added.
   ``mvr_frontend``    ``idle_o``,                     Read in ``STATUS`` beside the registered
                       ``stage_occupied_o`` (bit 0)    load, render and warp bits
-  ``mvr_frontend``    ``stage_busy_o`` (bits 1:0)     Stage work in progress, which the RAS
-                                                      needs in the same cycle
+  ``mvr_frontend``    ``stage_busy_o`` (bits 1:0),    Stage work in progress, which the RAS
+                      ``render_held_o``               needs in the same cycle
   ``mvr_frontend``    ``setup_valid_o``,              Handshakes decoded from the state
                       ``abort_req_o``,                registers. ``warp_valid_o`` also holds
                       ``warp_valid_o``                back a job aborted in the same cycle.
@@ -1060,12 +1060,18 @@ Weaknesses
 * A strip watchdog and an abort in the same cycle give ``ST_WATCHDOG`` in
   ``unit/frontend`` only. The strip's first cycle is not visible at the ports, so no
   top-level test places an abort in that cycle.
-* A finished render's wait for the previous job's warp cannot pass 16 * ``WDOG_LIMIT``
-  unless that warp's own count passes it first, because the warp started no later than
-  the wait. No port-level test can therefore show the render drain watchdog counting such
-  a wait. ``top/wdog_wait`` (seed 2) runs the case with the stage limit an eighth above
-  the warp and requires only that no watchdog expires and every job ends as the model
-  predicts.
+* The render drain watchdog leaves out a finished render's wait for the previous job's
+  warp. That wait cannot pass 16 * ``WDOG_LIMIT`` unless the warp's own count passes it
+  first, because the warp started no later than the wait, so no port-level test can show
+  whether the drain watchdog counts it. ``unit/frontend`` checks the held render output
+  that the drain watchdog leaves out, and ``top/wdog_wait`` (seed 2) runs the case with
+  the stage limit an eighth above the warp and requires only that no watchdog expires and
+  every job ends as the model predicts.
+* The strip watchdog times a job's last strip up to the render stage's done, that is
+  through the drain after the strip's last sample, while the specification ends the
+  count at the last sample. A last strip can therefore be aborted earlier than the rule
+  allows, by up to the length of that drain. This was found by reading the code, and no
+  test examines it.
 * The reference model treats a base-plane buffer outside the window, and a LUT image
   outside it for a job that does not load its set, as a possible ``ST_REJ_RANGE`` rather
   than a certain one, and it allows ``ST_REJ_FORMAT`` beside ``ST_REJ_RESERVED`` for a

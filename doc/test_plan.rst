@@ -525,6 +525,10 @@ Registers
        loads its LUT set
      - ``top/status_load_busy``, ``unit/frontend``
      - ``status_busy_read``
+   * - ``check_busy`` reads 1 while a checked job waits for the load stage
+     - ``unit/frontend`` (a long render with three jobs behind it, with and without a
+       rejected job among them)
+     -
    * - Ring and window registers locked while enabled or not idle
      - ``unit/regs``, ``top/register_rules`` (enabled)
      - ``apb_locked_write``
@@ -553,7 +557,8 @@ Descriptor ring and record ring
    * - One 16-beat read per slot, only below head, only with a free check stage and
        record entry
      - Every top-level run (one read per slot, below head), ``top/desc_order``,
-       ``unit/frontend``
+       ``unit/frontend`` (every read starts while the check stage holds no job, and in the
+       cycle after a checked job or a rejected one leaves it)
      - ``shr_descriptor_read``
    * - No descriptor read while the check stage holds a job, including a checked job that
        waits for the load stage
@@ -1215,7 +1220,9 @@ Aborts, watchdogs and recovery
        predicts, and each waiting job must spend longer than the stage limit in the stage
        it waits in. The warp of the drain case counts as work and is never shorter than
        the wait behind it, so there the limit is set an eighth above the warp instead, and
-       the wait stays under it.
+       the wait stays under it. ``unit/frontend`` checks the check and load stages' work
+       bits while their jobs wait, and the held render output that the drain and strip
+       watchdogs leave out.
      -
 
 Interrupts and resets

@@ -128,8 +128,8 @@ Targets
        is not part of CI.
    * - Recovery, 1,500 cycles
      - 21 to 99 cycles
-     - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting, 63 to
-       64 with none over seeds 1 and 2), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
+     - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting and 63
+       with none, on seeds 1 and 2), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
        (21 cycles for an uncorrectable word on a job's last voxel beat during the next
        descriptor read), ``top/abort_warp`` (98 cycles with a job waiting and 99 with
        none, for an abort while the previous job warps) and ``top/super_abort`` (60 to 90

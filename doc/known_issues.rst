@@ -60,28 +60,6 @@ Failing tests
        out. Every other field of every record is right, and no job sets the flag where
        it is not due. The figures are from ``make test FILTER=top/flag_poison_stop`` on
        the design as it stands.
-   * - ``top/wdog_wait``
-     - Seed 1 fails with ``FATAL`` 4 (``FATAL_WDOG_CHECK``) by cycle 89,273, 35,881 cycles
-       after C's descriptor read, while A still reads voxels, and the engine stops. The
-       limit is ``WDOG_LIMIT`` 2,289 (a stage limit of 36,624), and C, already checked,
-       only waits for the load stage behind A's render of 41,390 cycles. Seed 2 raises no
-       ``FATAL``, but three waiting jobs end ``ST_WATCHDOG``. Each rendered in 327 to 329
-       cycles from its first voxel read to its last base-plane write response, under
-       ``WDOG_LIMIT`` 2,289 or 2,480, and then waited for the previous job's warp, for
-       2,068 cycles behind the long job's 2,048-pixel warp and for 27,144 cycles behind a
-       160 x 160 warp. A strip ends with its last sample, so the watchdog that aborted
-       them counted cycles of that wait. Figures from ``make test FILTER='top/wdog_wait'`` on the design as it
-       stands.
-   * - ``top/desc_order``
-     - Seed 1 reads D's descriptor in cycle 9,419, 1,445 cycles after the doorbell and
-       3,740 cycles before A can have left the render stage (A's last base-plane write
-       response comes in cycle 13,156), so C still holds the check stage. STATUS counts one
-       fetched job more than its stage bits and the finished jobs account for from B's read
-       in cycle 8,037 to cycle 9,414, and at B's read it gives ``recq_count`` 2 with only
-       ``check_busy`` set, so A was still in the check stage. Seed 2 reads five descriptors 252 to 4,341 cycles before the
-       check stage can be free, and STATUS shows a fetched job outside the stages in five
-       of its six rounds. Figures from ``make test FILTER='top/desc_order'`` on the design
-       as it stands.
 
 Targets
 -------

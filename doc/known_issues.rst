@@ -60,28 +60,6 @@ Failing tests
        out. Every other field of every record is right, and no job sets the flag where
        it is not due. The figures are from ``make test FILTER=top/flag_poison_stop`` on
        the design as it stands.
-   * - ``top/wdog_wait``
-     - Seed 1 fails with ``FATAL`` 4 (``FATAL_WDOG_CHECK``) by cycle 89,273, 35,881 cycles
-       after C's descriptor read, while A still reads voxels, and the engine stops. The
-       limit is ``WDOG_LIMIT`` 2,289 (a stage limit of 36,624), and C, already checked,
-       only waits for the load stage behind A's render of 41,390 cycles. Seed 2 raises no
-       ``FATAL``, but three waiting jobs end ``ST_WATCHDOG``. Each rendered in 327 to 329
-       cycles from its first voxel read to its last base-plane write response, under
-       ``WDOG_LIMIT`` 2,289 or 2,480, and then waited for the previous job's warp, for
-       2,068 cycles behind the long job's 2,048-pixel warp and for 27,144 cycles behind a
-       160 x 160 warp. A strip ends with its last sample, so the watchdog that aborted
-       them counted cycles of that wait. Figures from ``make test FILTER='top/wdog_wait'`` on the design as it
-       stands.
-   * - ``top/desc_order``
-     - Seed 1 reads D's descriptor in cycle 9,419, 1,445 cycles after the doorbell and
-       3,740 cycles before A can have left the render stage (A's last base-plane write
-       response comes in cycle 13,156), so C still holds the check stage. STATUS counts one
-       fetched job more than its stage bits and the finished jobs account for from B's read
-       in cycle 8,037 to cycle 9,414, and at B's read it gives ``recq_count`` 2 with only
-       ``check_busy`` set, so A was still in the check stage. Seed 2 reads five descriptors 252 to 4,341 cycles before the
-       check stage can be free, and STATUS shows a fetched job outside the stages in five
-       of its six rounds. Figures from ``make test FILTER='top/desc_order'`` on the design
-       as it stands.
 
 Targets
 -------
@@ -128,8 +106,8 @@ Targets
        is not part of CI.
    * - Recovery, 1,500 cycles
      - 21 to 99 cycles
-     - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting, 63 to
-       64 with none over seeds 1 and 2), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
+     - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting and 63
+       with none, on seeds 1 and 2), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
        (21 cycles for an uncorrectable word on a job's last voxel beat during the next
        descriptor read), ``top/abort_warp`` (98 cycles with a job waiting and 99 with
        none, for an abort while the previous job warps) and ``top/super_abort`` (60 to 90
@@ -617,8 +595,8 @@ Weaknesses
                                                       is possible but was not added.
   ``mvr_frontend``    ``idle_o``,                     Read in ``STATUS`` beside the registered
                       ``stage_occupied_o`` (bit 0)    load, render and warp bits
-  ``mvr_frontend``    ``stage_busy_o`` (bits 1:0)     Stage work in progress, which the RAS
-                                                      needs in the same cycle
+  ``mvr_frontend``    ``stage_busy_o`` (bits 1:0),    Stage work in progress, which the RAS
+                      ``render_held_o``               needs in the same cycle
   ``mvr_frontend``    ``setup_valid_o``,              Handshakes decoded from the state
                       ``abort_req_o``,                registers. ``warp_valid_o`` also holds
                       ``warp_valid_o``                back a job aborted in the same cycle.
@@ -1060,12 +1038,18 @@ Weaknesses
 * A strip watchdog and an abort in the same cycle give ``ST_WATCHDOG`` in
   ``unit/frontend`` only. The strip's first cycle is not visible at the ports, so no
   top-level test places an abort in that cycle.
-* A finished render's wait for the previous job's warp cannot pass 16 * ``WDOG_LIMIT``
-  unless that warp's own count passes it first, because the warp started no later than
-  the wait. No port-level test can therefore show the render drain watchdog counting such
-  a wait. ``top/wdog_wait`` (seed 2) runs the case with the stage limit an eighth above
-  the warp and requires only that no watchdog expires and every job ends as the model
-  predicts.
+* The render drain watchdog leaves out a finished render's wait for the previous job's
+  warp. That wait cannot pass 16 * ``WDOG_LIMIT`` unless the warp's own count passes it
+  first, because the warp started no later than the wait, so no port-level test can show
+  whether the drain watchdog counts it. ``unit/frontend`` checks the held render output
+  that the drain watchdog leaves out, and ``top/wdog_wait`` (seed 2) runs the case with
+  the stage limit an eighth above the warp and requires only that no watchdog expires and
+  every job ends as the model predicts.
+* The strip watchdog times a job's last strip up to the render stage's done, that is
+  through the drain after the strip's last sample, while the specification ends the
+  count at the last sample. A last strip can therefore be aborted earlier than the rule
+  allows, by up to the length of that drain. This was found by reading the code, and no
+  test examines it.
 * The reference model treats a base-plane buffer outside the window, and a LUT image
   outside it for a job that does not load its set, as a possible ``ST_REJ_RANGE`` rather
   than a certain one, and it allows ``ST_REJ_FORMAT`` beside ``ST_REJ_RESERVED`` for a

@@ -13,7 +13,8 @@ module mvr_co_ahead #(
     input  mvr_pkg::lane_meta_t        in_meta_i,
     // Taken lanes of each slot, LATENCY cycles after it entered
     input  logic        [CFG.npipe-1:0] taken_i,
-    output logic                       poison_o
+    output logic                       poison_o,
+    output mvr_pkg::ecc_event_t        ecc_o
 );
 
   import mvr_pkg::*;
@@ -258,11 +259,9 @@ module mvr_co_ahead #(
   // ---------------------------------------------------------------------
 
   // Keep the needed bricks of two layers, one plane per bz parity
-  // A plane has a row per brick row and a column per brick column modulo Columns. The map
-  // is a small buffer of flops without SECDED, like the small buffers of the fetch. A
-  // layer's needed bricks lie within its window and one brick either side, so no two of
-  // them share a column.
-  cols_t map_q[2][Rows];
+  // A plane has a row per brick row and a column per brick column modulo Columns. A layer's
+  // needed bricks lie within its window and one brick either side, so no two of them share
+  // a column.
   brick_idx_t tag_q[2];
   logic [1:0] tag_valid_q;
   poison_event_t recent_q[2];
@@ -274,14 +273,17 @@ module mvr_co_ahead #(
   logic [1:0] take_over;
   logic [1:0] poison_match;
   logic [2:0] need_hits;
+  logic check;
+  logic clear;
   logic poison_hit;
   cols_t poison_word;
-  logic [Rows-1:0] need_rows;
+  logic map_uncorrectable;
 
   assign need = apply_q.valid && apply_q.need;
   assign poison_valid = apply_q.valid && apply_q.poisoned.valid;
   assign need_plane = apply_q.need_bz[0];
   assign poison_plane = apply_q.poisoned.bz[0];
+  assign clear = flush_i || (apply_q.valid && apply_q.ends);
 
   // Check the need-set against the last two events and this slot's own
   function automatic logic need_meets(poison_event_t stored, brick_idx_t bz, brick_idx_t by_lo,
@@ -305,14 +307,8 @@ module mvr_co_ahead #(
     assign poison_match[plane] = tag_valid_q[plane] && tag_q[plane] == apply_q.poisoned.bz;
   end
 
-  always_comb begin
-    poison_word = '0;
-    for (int unsigned row = 0; row < Rows; row++) begin
-      if (apply_q.poison_row == row_t'(row)) poison_word = map_q[poison_plane][row];
-    end
-  end
-  assign poison_hit = poison_valid && apply_q.poison_row_ok && poison_match[poison_plane] &&
-      (poison_word & apply_q.poisoned.cols) != '0;
+  assign check = poison_valid && apply_q.poison_row_ok && poison_match[poison_plane] && !flush_i;
+  assign poison_hit = check && (poison_word & apply_q.poisoned.cols) != '0;
 
   // Take over a plane whose tag names another layer
   always_comb begin
@@ -325,34 +321,39 @@ module mvr_co_ahead #(
     end
   end
 
-  always_comb begin
-    for (int unsigned row = 0; row < Rows; row++) begin
-      need_rows[row] = need && (row_t'(row) == apply_q.row_lo || row_t'(row) == apply_q.row_hi);
-    end
-  end
+  mvr_co_needmap #(
+      .ROWS   (Rows),
+      .COLUMNS(Columns)
+  ) u_map (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .take_over_i    (take_over),
+      .need_i         (need && !flush_i),
+      .need_plane_i   (need_plane),
+      .need_row_lo_i  (apply_q.row_lo),
+      .need_row_hi_i  (apply_q.row_hi),
+      .need_cols_i    (apply_q.need_cols),
+      .check_i        (check),
+      .check_plane_i  (poison_plane),
+      .check_row_i    (apply_q.poison_row),
+      .check_cols_o   (poison_word),
+      .uncorrectable_o(map_uncorrectable),
+      .ecc_o          (ecc_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned plane = 0; plane < 2; plane++) begin
-        for (int unsigned row = 0; row < Rows; row++) map_q[plane][row] <= '0;
         tag_q[plane]    <= '0;
         recent_q[plane] <= '0;
       end
       tag_valid_q <= '0;
-    end else if (flush_i || (apply_q.valid && apply_q.ends)) begin
-      for (int unsigned plane = 0; plane < 2; plane++) begin
-        for (int unsigned row = 0; row < Rows; row++) map_q[plane][row] <= '0;
-        recent_q[plane].valid <= 1'b0;
-      end
+    end else if (clear) begin
+      for (int unsigned plane = 0; plane < 2; plane++) recent_q[plane].valid <= 1'b0;
       tag_valid_q <= '0;
     end else begin
       for (int unsigned plane = 0; plane < 2; plane++) begin
-        for (int unsigned row = 0; row < Rows; row++) begin
-          if (take_over[plane]) map_q[plane][row] <= '0;
-          if (need_rows[row] && need_plane == plane[0]) begin
-            map_q[plane][row] <= (take_over[plane] ? '0 : map_q[plane][row]) | apply_q.need_cols;
-          end
-        end
         if (take_over[plane]) begin
           tag_valid_q[plane] <= 1'b1;
           tag_q[plane] <= need && need_plane == plane[0] ? apply_q.need_bz : apply_q.poisoned.bz;
@@ -368,9 +369,12 @@ module mvr_co_ahead #(
   logic unused_inputs;
   assign unused_inputs = ^in_meta_i;
 
+  // Flag a need that meets a report, and an uncorrectable map word
+  // The needs of a lost word may meet a later report, so the word poisons the flag it feeds.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) poison_o <= 1'b0;
-    else poison_o <= apply_q.valid && !flush_i && (need && need_hits != '0 || poison_hit);
+    else poison_o <= apply_q.valid && !flush_i && (need && need_hits != '0 || poison_hit) ||
+        map_uncorrectable;
   end
 
   // ---------------------------------------------------------------------

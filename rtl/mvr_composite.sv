@@ -50,7 +50,8 @@ module mvr_composite #(
     output logic                                            poison_used_o,
     // Error events, two banks per lane
     output mvr_pkg::ecc_event_t                             ecc_acc_o        [2*CFG.npipe],
-    output mvr_pkg::ecc_event_t                             ecc_opq_o
+    output mvr_pkg::ecc_event_t                             ecc_opq_o,
+    output mvr_pkg::ecc_event_t                             ecc_need_map_o
 );
 
   import mvr_pkg::*;
@@ -527,7 +528,8 @@ module mvr_composite #(
       .in_valid_i(in_valid_i),
       .in_meta_i (in_meta_i),
       .taken_i   (lane_taken),
-      .poison_o  (ahead_poison)
+      .poison_o  (ahead_poison),
+      .ecc_o     (ecc_need_map_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -25,7 +25,7 @@ module mvr_top #(
   localparam int unsigned NPIPE = CFG.npipe;
   localparam int unsigned LANES = CFG.npipe + 2;
   localparam int unsigned N_SHARED = 8;
-  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 6;
+  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 7;
   localparam int unsigned N_WARP_EVT = 1 + WP_EVT_N;
   localparam int unsigned N_LOG_EVT = 2;
   localparam int unsigned BP_RESPONSES = 8;
@@ -615,6 +615,7 @@ module mvr_top #(
   logic                       co_abort_done;
   ecc_event_t                 ecc_acc        [2*NPIPE];
   ecc_event_t                 ecc_opq;
+  ecc_event_t                 ecc_need_map;
   ecc_event_t                 part_evt;
 
   mvr_composite #(
@@ -659,7 +660,8 @@ module mvr_top #(
       .abort_done_o     (co_abort_done),
       .poison_used_o    (poison_used),
       .ecc_acc_o        (ecc_acc),
-      .ecc_opq_o        (ecc_opq)
+      .ecc_opq_o        (ecc_opq),
+      .ecc_need_map_o   (ecc_need_map)
   );
 
   // Keep each base-plane burst's first beat address until its write response, which
@@ -856,6 +858,7 @@ module mvr_top #(
     render_evts[10+8*NPIPE] = bp_evt;
     render_evts[11+8*NPIPE] = part_evt;
     render_evts[12+8*NPIPE] = vf_map_ecc;
+    render_evts[13+8*NPIPE] = ecc_need_map;
     warp_evts[0] = warp_evt;
     for (int k = 0; k < WP_EVT_N; k++) begin
       warp_evts[1+k] = wp_evt[k];

@@ -14,5 +14,6 @@ rtl/mvr_co_drain.sv
 rtl/mvr_co_load.sv
 rtl/mvr_co_bounds.sv
 rtl/mvr_co_flag_port.sv
+rtl/mvr_co_needmap.sv
 rtl/mvr_co_ahead.sv
 rtl/mvr_composite.sv

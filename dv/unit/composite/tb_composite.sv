@@ -51,6 +51,7 @@ module tb_composite;
   logic poison_used;
   ecc_event_t ecc_acc[2*Npipe];
   ecc_event_t ecc_opq;
+  ecc_event_t ecc_need_map;
   logic strip_desc_valid = 1'b0;
   logic strip_desc_ready;
   strip_desc_t strip_desc = '0;
@@ -101,7 +102,8 @@ module tb_composite;
       .abort_done_o        (abort_done),
       .poison_used_o       (poison_used),
       .ecc_acc_o           (ecc_acc),
-      .ecc_opq_o           (ecc_opq)
+      .ecc_opq_o           (ecc_opq),
+      .ecc_need_map_o      (ecc_need_map)
   );
 
   int errors = 0;
@@ -1958,6 +1960,176 @@ module tb_composite;
     finish_directed_job();
   endtask
 
+  // ---------------------------------------------------------------------
+  // SECDED words of the need map
+  // ---------------------------------------------------------------------
+
+  // A map word holds one brick row of one layer parity, with a bit per brick column modulo
+  // MapColumns, and it is logged from 1,024 on by plane and row
+  localparam int MapColumns = 1 << $clog2(WindowCols + 2);
+  localparam int MapCodeW = MapColumns + secded_check_w(MapColumns);
+  localparam int MapLogBase = 1024;
+
+  bit map_flips_on = 1'b0;
+  int map_corrected = 0;
+  int map_uncorrected = 0;
+  int map_checks = 0;
+  longint unsigned map_indices[$];
+
+  // Take every event of the map, which only a flip may cause
+  always @(posedge clk) begin
+    if (rst_n && (ecc_need_map.corrected != 0 || ecc_need_map.uncorrected != 0)) begin
+      if (!map_flips_on || ecc_need_map.array_id != ARR_ACCUM) begin
+        $error("need map event (%0d corrected, %0d uncorrected, array %s) without a flip",
+               ecc_need_map.corrected, ecc_need_map.uncorrected, ecc_need_map.array_id.name());
+        errors++;
+      end
+      map_corrected += int'(ecc_need_map.corrected);
+      map_uncorrected += int'(ecc_need_map.uncorrected);
+      map_indices.push_back(longint'(ecc_need_map.index));
+    end
+  end
+
+  // Word of brick row by of layer bz in a strip whose subvolume starts at cell row org_y
+  function automatic int map_word(int bz, int by);
+    return 256 * (bz % 2) + by - directed_org_y / 4 + 1;
+  endfunction
+
+  // Flip one bit of a word (a check bit with check_bit), or two distinct bits
+  task automatic flip_map(int word, int count, bit check_bit = 1'b0);
+    int first;
+    int second;
+    first = check_bit ? $urandom_range(MapColumns, MapCodeW - 1) : $urandom_range(0, MapCodeW - 1);
+    dut.u_ahead.u_map.flip_bit(word, first);
+    if (count == 2) begin
+      second = (first + 1 + $urandom_range(0, MapCodeW - 2)) % MapCodeW;
+      dut.u_ahead.u_map.flip_bit(word, second);
+      $display("  flip bits %0d and %0d of map word %0d", first, second, word);
+    end else begin
+      $display("  flip bit %0d of map word %0d", first, word);
+    end
+  endtask
+
+  // Check the events since the last check: their counts, and one log index when any came
+  task automatic expect_map(int corrected, int uncorrected, int word, string what);
+    string seen;
+    map_checks++;
+    seen = "";
+    foreach (map_indices[k]) seen = {seen, $sformatf(" %0d", map_indices[k])};
+    $display("  %s: %0d corrected and %0d uncorrected map reads, indices%s", what, map_corrected,
+             map_uncorrected, seen == "" ? " none" : seen);
+    if (map_corrected != corrected || map_uncorrected != uncorrected) begin
+      $error("%s: %0d corrected and %0d uncorrected map reads, expected %0d and %0d", what,
+             map_corrected, map_uncorrected, corrected, uncorrected);
+      errors++;
+    end
+    if (corrected + uncorrected == 0 ? map_indices.size() != 0 :
+        map_indices.size() != 1 || map_indices[0] != longint'(MapLogBase + word)) begin
+      $error("%s: logged indices%s, expected %s", what, seen == "" ? " none" : seen,
+             corrected + uncorrected == 0 ? "none" : $sformatf("%0d", MapLogBase + word));
+      errors++;
+    end
+    map_corrected = 0;
+    map_uncorrected = 0;
+    map_indices.delete();
+  endtask
+
+  // Flips in map words between the steps of strips, read by needs and by reports, with the
+  // flag and the events of each read
+  task automatic run_need_map_job(int index);
+    start_directed_job(index, MODE_COMPOSITE, 2, "need map words with flipped bits");
+    map_flips_on = 1'b1;
+
+    // The first need of a layer takes its plane over and reads nothing
+    open_strip(0);
+    step_check(0, 1, ahead_at(1, 0, 1, 5), '0, 1'b0,
+               "layer 1 needs bricks 1 and 2 of rows 0 and 1");
+    expect_map(0, 0, 0, "plane taken over");
+
+    // A corrected word is used and written back
+    flip_map(map_word(1, 0), 1);
+    step_check(0, '0, '0, bricks_at(1, 0, 1, 20'h1), 1'b1, "brick 1 of row 0, its word flipped");
+    expect_map(1, 0, map_word(1, 0), "report reads the flipped word");
+    step_check(0, '0, '0, bricks_at(1, 0, 1, 20'h1), 1'b1, "brick 1 of row 0 again");
+    expect_map(0, 0, 0, "word written back");
+    flip_map(map_word(1, 1), 1, 1'b1);
+    step_check(0, 1, ahead_at(1, 1, 1, 13), '0, 1'b0,
+               "layer 1 needs bricks 3 and 4 of row 1, a check bit of its word flipped");
+    expect_map(1, 0, map_word(1, 1), "need reads the flipped word");
+    step_check(0, '0, '0, bricks_at(1, 1, 1, 20'h2), 1'b1, "brick 2 of row 1 kept by the need");
+    expect_map(0, 0, 0, "word written back by the need");
+
+    // One slot reads a word once, and reports the lower of two words
+    flip_map(map_word(1, 0), 1);
+    step_check(0, 1, ahead_at(1, 0, 0, 5), bricks_at(1, 0, 1, 20'h1), 1'b1,
+               "need and report of row 0 in one slot");
+    expect_map(1, 0, map_word(1, 0), "one read of the word");
+    flip_map(map_word(1, 1), 1);
+    flip_map(map_word(1, 0), 1);
+    step_check(0, 1, ahead_at(1, 0, 1, 21), '0, 1'b0, "layer 1 needs bricks 5 and 6 of rows 0 and 1");
+    expect_map(2, 0, map_word(1, 0), "two flipped words of one need");
+
+    // An uncorrectable word sets the flag, and is used and written back as 0
+    flip_map(map_word(1, 1), 2);
+    step_check(0, '0, '0, bricks_at(1, 1, 9, 20'h1), 1'b1, "brick 9 of row 1, its word uncorrectable");
+    expect_map(0, 1, map_word(1, 1), "report reads the uncorrectable word");
+    step_check(0, '0, '0, bricks_at(1, 1, 1, 20'h2), 1'b0, "brick 2 of row 1, lost with its word");
+    expect_map(0, 0, 0, "word written back as 0");
+    flip_map(map_word(1, 0), 2);
+    step_check(0, 1, ahead_at(1, 0, 0, 5), '0, 1'b1, "layer 1 needs row 0, its word uncorrectable");
+    expect_map(0, 1, map_word(1, 0), "need reads the uncorrectable word");
+    step_check(0, '0, '0, bricks_at(1, 0, 1, 20'h2), 1'b1, "brick 2 of row 0, needed again");
+    expect_map(0, 0, 0, "word written by the need");
+
+    // The banks of the other plane, by row parity
+    step_check(0, 1, ahead_at(2, 2, 3, 5), '0, 1'b0, "layer 2 needs bricks 1 and 2 of rows 2 and 3");
+    expect_map(0, 0, 0, "plane 0 taken over");
+    flip_map(map_word(2, 2), 1);
+    flip_map(map_word(2, 3), 1);
+    step_check(0, '0, '0, bricks_at(2, 2, 1, 20'h1), 1'b1, "brick 1 of row 2 of layer 2");
+    expect_map(1, 0, map_word(2, 2), "report reads an odd row of plane 0");
+    step_check(0, 1, ahead_at(2, 3, 3, 13), '0, 1'b0, "layer 2 needs bricks 3 and 4 of row 3");
+    expect_map(1, 0, map_word(2, 3), "need reads an even row of plane 0");
+
+    // A word cleared before its read counts nothing
+    flip_map(map_word(2, 2), 2);
+    step_check(0, 1, ahead_at(4, 2, 2, 5), '0, 1'b0, "layer 4 takes plane 0 over");
+    step_check(0, '0, '0, bricks_at(4, 2, 1, 20'h1), 1'b1, "brick 1 of row 2 of layer 4");
+    expect_map(0, 0, 0, "flipped word replaced by a takeover");
+    flip_map(map_word(4, 2), 2);
+    flip_map(map_word(1, 0), 1);
+    close_strip(0);
+    open_strip(1);
+    step_check(1, 1, ahead_at(1, 0, 0, 5), '0, 1'b0, "next strip, layer 1 needs row 0");
+    step_check(1, '0, '0, bricks_at(1, 0, 1, 20'h1), 1'b1, "next strip, brick 1 of row 0");
+    step_check(1, 1, ahead_at(4, 2, 2, 9), '0, 1'b0, "next strip, layer 4 needs row 2");
+    step_check(1, '0, '0, bricks_at(4, 2, 1, 20'h2), 1'b1, "next strip, brick 2 of row 2");
+    expect_map(0, 0, 0, "flipped words cleared at the strip end");
+
+    // A report on a token reads the map too
+    flip_map(map_word(4, 2), 1);
+    token_check(bricks_at(4, 2, 1, 20'h2), 1'b1, "brick 2 of row 2 on a scrub token");
+    expect_map(1, 0, map_word(4, 2), "token's report reads the flipped word");
+
+    // Rows above and below a subvolume's brick rows
+    directed_org_y = 4 * BrickRows;
+    step_check(1, 1, ahead_at(5, BrickRows - 1, BrickRows, 5), '0, 1'b0,
+               "layer 5 needs the apron row above the subvolume");
+    step_check(1, 1, ahead_at(5, 2 * BrickRows - 1, 2 * BrickRows, 5), '0, 1'b0,
+               "and the apron row below");
+    flip_map(map_word(5, BrickRows - 1), 1);
+    step_check(1, '0, '0, bricks_at(5, BrickRows - 1, 1, 20'h1), 1'b1, "brick 1 of the row above");
+    expect_map(1, 0, map_word(5, BrickRows - 1), "first row of the plane");
+    flip_map(map_word(5, 2 * BrickRows), 2);
+    step_check(1, '0, '0, bricks_at(5, 2 * BrickRows, 9, 20'h1), 1'b1, "brick 9 of the row below");
+    expect_map(0, 1, map_word(5, 2 * BrickRows), "last row of the plane");
+    directed_org_y = 0;
+    close_strip(1);
+
+    map_flips_on = 1'b0;
+    finish_directed_job();
+  endtask
+
   initial begin
     for (int lane = 0; lane < Npipe; lane++) begin
       in_shade[lane]   = '0;
@@ -2037,7 +2209,9 @@ module tb_composite;
     run_extreme_job(Jobs + 26, MODE_MIP);
     run_extreme_job(Jobs + 27, MODE_MINIP);
     run_ahead_job(Jobs + 28);
-    $display("%0d poison checks of directed steps", directed_checks);
+    run_need_map_job(Jobs + 29);
+    $display("%0d poison checks of directed steps, %0d need map checks", directed_checks,
+             map_checks);
 
     $display("%0d samples sent, %0d partial reads, %0d reads overtook a write", samples,
              read_bursts, overtakes);

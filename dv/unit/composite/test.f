@@ -11,6 +11,7 @@ rtl/mvr_co_strips.sv
 rtl/mvr_co_clear.sv
 rtl/mvr_co_bounds.sv
 rtl/mvr_co_flag_port.sv
+rtl/mvr_co_needmap.sv
 rtl/mvr_co_ahead.sv
 rtl/mvr_composite.sv
 dv/unit/composite/tb_composite.sv

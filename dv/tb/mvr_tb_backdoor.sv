@@ -11,15 +11,9 @@ module mvr_tb_ram_probe #(
   mvr_tb_pkg::mvr_tb_ram ram = new();
 
   // Register the wrapper under its own path
-  // The path is cut at the probe's instance name, because simulators differ in whether
-  // %m names the unnamed block of this initial.
   initial begin
-    string me;
     int position;
-    me = $sformatf("%m");
-    position = mvr_tb_pkg::mvr_tb_ram::find(me, ".u_tb_probe");
-    if (position <= 0) $fatal(1, "RAM probe path %s does not hold u_tb_probe", me);
-    ram.path = me.substr(0, position - 1);
+    ram.path = mvr_tb_pkg::mvr_tb_ram::bound_into($sformatf("%m"), "u_tb_probe");
     ram.array_id = ARRAY_ID;
     ram.depth = DEPTH;
     ram.width = DATA_W + mvr_pkg::secded_check_w(DATA_W);
@@ -37,12 +31,8 @@ module mvr_tb_ram_holder #(
     parameter int unsigned WIDTH = 1
 );
   initial begin
-    string me;
-    int position;
-    me = $sformatf("%m");
-    position = mvr_tb_pkg::mvr_tb_ram::find(me, ".u_tb_holder");
-    if (position <= 0) $fatal(1, "RAM holder path %s does not hold u_tb_holder", me);
-    mvr_tb_pkg::mvr_tb_ram_registry::add_holder(me.substr(0, position - 1), DEPTH, WIDTH);
+    mvr_tb_pkg::mvr_tb_ram_registry::add_holder(
+        mvr_tb_pkg::mvr_tb_ram::bound_into($sformatf("%m"), "u_tb_holder"), DEPTH, WIDTH);
   end
 endmodule
 
@@ -139,12 +129,7 @@ module mvr_tb_bmp_watch #(
 
   // Register the line buffer under the lookup's path
   initial begin
-    string me;
-    int position;
-    me = $sformatf("%m");
-    position = mvr_tb_pkg::mvr_tb_ram::find(me, ".u_tb_bmp_watch");
-    if (position <= 0) $fatal(1, "bitmap probe path %s does not hold u_tb_bmp_watch", me);
-    ram.path = me.substr(0, position - 1);
+    ram.path = mvr_tb_pkg::mvr_tb_ram::bound_into($sformatf("%m"), "u_tb_bmp_watch");
     ram.array_id = mvr_pkg::ARR_BITMAP;
     ram.depth = LINES;
     ram.width = WIDTH;
@@ -223,6 +208,100 @@ module mvr_tb_bmp_watch #(
   end
 endmodule
 
+// Probe of the compositor's need map, whose banks are flop arrays with their own SECDED
+// words. It registers the map as a RAM numbered as its log index less 1,024 (256 * plane +
+// row), with a tile for each bank of one plane and row parity. It flips through the map's
+// backdoor ahead of a read and takes one event for each word read.
+module mvr_tb_need_map_watch #(
+    parameter int unsigned ROWS  = 2,
+    parameter int unsigned WIDTH = 1
+);
+  localparam int PlaneStride = 256;
+
+  mvr_tb_pkg::mvr_tb_ram ram = new();
+
+  // Register the map under its own path
+  initial begin
+    ram.path = mvr_tb_pkg::mvr_tb_ram::bound_into($sformatf("%m"), "u_tb_map_watch");
+    ram.array_id = mvr_pkg::ARR_ACCUM;
+    ram.depth = 2 * PlaneStride;
+    ram.width = WIDTH;
+    ram.words = 2 * ROWS;
+    ram.row_size = 1;
+    for (int plane = 0; plane < 2; plane++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        mvr_tb_pkg::mvr_tb_ram_tile tile = new();
+        tile.path = $sformatf("%s.g_plane[%0d].g_parity[%0d].code_q", ram.path, plane, parity);
+        tile.row = plane * PlaneStride + parity;
+        tile.first_row = tile.row;
+        tile.rows = ROWS / 2;
+        tile.first_bit = 0;
+        tile.bits = WIDTH;
+        tile.flop_array = 1;
+        ram.tiles.push_back(tile);
+        for (int row = parity; row < ROWS; row += 2) ram.tiles_of_row[plane * PlaneStride + row].push_back(tile);
+      end
+    end
+    mvr_tb_pkg::mvr_tb_ram_registry::rams.push_back(ram);
+  end
+
+  initial begin
+    #0;
+    forever begin
+      @(ram.flip_request);
+      while (ram.flip_rows.size() != 0)
+      mvr_co_needmap.flip_bit(ram.flip_rows.pop_front(), ram.flip_positions.pop_front());
+    end
+  end
+
+  // Words read in this cycle, each once
+  function automatic void words_read(ref int words[$]);
+    words.delete();
+    for (int port = 0; port < 3; port++)
+    if (mvr_co_needmap.read_word(2'(port)) >= 0) words.push_back(mvr_co_needmap.read_word(2'(port)));
+  endfunction
+
+  // Words that may be flipped: the target alone when one is set
+  function automatic void flip_choices(int words[$], ref int choices[$]);
+    choices.delete();
+    foreach (words[k]) if (ram.target < 0 || words[k] == ram.target) choices.push_back(words[k]);
+  endfunction
+
+  // Flip ahead of a read, before the edge that ends its cycle. Then count the events of each
+  // read and note the writes and clears that replace flipped words.
+  initial begin
+    #0;
+    forever begin
+      @(ram.wake);
+      fork
+        while (ram.active) begin
+          int words[$];
+          int choices[$];
+          @(negedge mvr_co_needmap.clk_i);
+          if (mvr_co_needmap.rst_ni === 1'b1) words_read(words);
+          flip_choices(words, choices);
+          if (ram.flipped.size() != 0) foreach (words[k]) ram.on_reread(words[k]);
+          if (mvr_co_needmap.rst_ni === 1'b1 && ram.mode != 0 &&
+              ((choices.size() != 0 && ram.budget.left != 0) || ram.waiting != 0))
+            ram.step(choices.size() != 0,
+                     choices.size() != 0 ? choices[$urandom_range(choices.size() - 1, 0)] : 0, 0);
+          if (ram.flipped.size() != 0) foreach (words[k]) ram.on_flipped_read(words[k]);
+        end
+        while (ram.active) begin
+          @(posedge mvr_co_needmap.clk_i);
+          if (mvr_co_needmap.rst_ni === 1'b1) begin
+            for (int port = 0; port < 3; port++)
+            if (mvr_co_needmap.read_corrected(2'(port)) || mvr_co_needmap.read_uncorrected(2'(port)))
+              ram.on_event(mvr_co_needmap.read_corrected(2'(port)), mvr_co_needmap.read_word(2'(port)));
+            foreach (ram.flipped[word])
+            if (!ram.written.exists(word) && mvr_co_needmap.word_written(word)) ram.on_write(word);
+          end
+        end
+      join
+    end
+  end
+endmodule
+
 module mvr_tb_backdoor;
   import mvr_tb_pkg::*;
 
@@ -248,6 +327,11 @@ module mvr_tb_backdoor;
       .LINES(LINES),
       .WIDTH(CodeW)
   ) u_tb_bmp_watch ();
+
+  bind mvr_co_needmap mvr_tb_need_map_watch #(
+      .ROWS (ROWS),
+      .WIDTH(CodeW)
+  ) u_tb_map_watch ();
 
   bind mvr_sram_1p_model mvr_tb_ram_holder #(
       .DEPTH(DEPTH),

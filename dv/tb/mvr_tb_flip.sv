@@ -43,6 +43,7 @@ class mvr_tb_ram;
   array_id_e array_id;
   int depth;
   int width;
+  int words;
   int lut_bank = -1;
   int row_size;
   mvr_tb_ram_tile tiles[$];
@@ -50,7 +51,9 @@ class mvr_tb_ram;
   int rows_read[int];
 
   // Injection state: mode 0 idle, 1 single-bit, 2 double-bit, 3 count reads only
+  // A probe that reads several words a cycle flips only word target when it is not negative.
   int mode;
+  int target = -1;
   int reads_seen;
   longint last_event_cycle;
   mvr_tb_flip_budget budget;
@@ -127,13 +130,24 @@ class mvr_tb_ram;
     return -1;
   endfunction
 
+  // Path of the instance that a probe is bound into, from the probe's own path
+  // The path is cut at the probe's instance name, because simulators differ in whether %m
+  // names the unnamed block of an initial.
+  static function string bound_into(string probe_path, string probe_name);
+    int position = find(probe_path, {".", probe_name});
+    if (position <= 0) $fatal(1, "probe path %s does not hold %s", probe_path, probe_name);
+    return probe_path.substr(0, position - 1);
+  endfunction
+
   // Words and bits of the codeword that no tile holds
+  // A RAM whose word numbers leave gaps gives the words it holds in words, else every number
+  // below depth is a word.
   function string gaps();
     longint unsigned covered = 0;
+    longint unsigned expected = longint'(words != 0 ? words : depth) * width;
     foreach (tiles[i]) if (tiles[i].rows > 0 && tiles[i].bits > 0) covered += tiles[i].rows * tiles[i].bits;
     if (tiles.size() == 0) return "no macro or flop array found behind it";
-    if (covered != longint'(depth) * width)
-      return $sformatf("tiles hold %0d of %0d bits", covered, longint'(depth) * width);
+    if (covered != expected) return $sformatf("tiles hold %0d of %0d bits", covered, expected);
     return "";
   endfunction
 

@@ -84,6 +84,7 @@ package mvr_top_tests_pkg;
         "flag_poison_gradient": flag_poison_gradient();
         "status_load_busy": status_load_busy();
         "poison_sweep": poison_sweep();
+        "needmap_ecc": needmap_ecc();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -898,5 +899,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_records.svh"
 `include "mvr_top_tests_poison.svh"
 `include "mvr_top_tests_poison_sweep.svh"
+`include "mvr_top_tests_needmap.svh"
   endclass
 endpackage

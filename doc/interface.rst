@@ -838,6 +838,35 @@ line, so a single-bit error in a line counts exactly one corrected event:
   write-back dropped by either reaches no later lookup, and the next job counts no event
   from the word.
 
+A sample's footprint can meet a brick of the next layer before that brick's block is
+read, so the compositor keeps a need map of the next-layer bricks that the footprints of
+taken samples meet, and checks the poisoned bricks of each block against it. The map is
+cleared at every strip end, job end and abort. It has two planes, one for each parity of
+the layer index bz, and a plane holds one layer at a time: samples or a block report of
+another layer of the same parity clear the plane first. A plane holds one SECDED word
+for each brick row r = by - by0 + 1, where by0 is the first brick row of the subvolume
+(0 in a plain job), so rows 0 and MAX_DIM / 4 + 1 are the apron rows. A word has one data
+bit for each brick column bx modulo 16 (modulo 32 at W = 64), with 6 check bits (7 at
+W = 64). Each plane keeps its even and odd rows in separate banks of MAX_DIM / 8 + 1
+words. At MAX_DIM 512 a bank holds 1,430 bits at W = 16 and 32 and 2,535 bits at
+W = 64, and the map holds 5,720 and 10,140 bits.
+
+The taken samples of a group read and write the words of the one or two brick rows that
+their footprints meet in the next layer, and a block report reads the word of its brick
+row as it was before the samples of the same slot wrote it. A word of a plane that is
+cleared in the same cycle is not read. The reads are counted and logged as ``ARR_ACCUM``
+(see `Error log`_) for the job in the render stage, and a word that the samples and the
+report of one slot both read counts once:
+
+* A corrected read uses the corrected word, and the word is written back corrected,
+  with the samples' bits when samples read it. A single-bit error therefore counts
+  exactly one corrected event, at the first read after it, and none when the word is
+  cleared before it is read.
+* An uncorrectable read is used as 0 and written back the same way, so it also counts
+  once. It sets record flag bit 1 of the job, because the needs that the word held are
+  lost, and it changes nothing else: the base plane and the CRC are those of the job
+  without the error.
+
 Compositing
 ~~~~~~~~~~~
 
@@ -1547,8 +1576,9 @@ job.
 
 An event is counted for the job that owns the data also in the cycle that job leaves its
 stage, and it is never counted for the job before or after it in that stage. After an
-uncorrectable error in an on-chip RAM the base plane is not defined by this
-specification, but the status, the counts, the log and all later jobs are. Error responses to a descriptor read or a record write are
+uncorrectable error in an on-chip RAM other than the compositor's need map the base plane
+is not defined by this specification, but the status, the counts, the log and all later
+jobs are. Error responses to a descriptor read or a record write are
 logged and raise ``IRQ_AXI_ERROR``, but are counted in no record. The record queue's own
 ECC reads of a job's entry are counted in that job's record. When such a read is
 uncorrectable, the record's status follows the order given under `Completion record`_
@@ -1600,7 +1630,8 @@ the job leaves the render stage.
 Both are treated as AXI error responses by the abort policy, the interrupts and the
 error log. A job with any uncorrectable ECC event or AXI error response ends with
 ``ST_ERROR`` unless it is aborted. Record flag bit 1 is set when a taken sample, a LUT entry or a
-partial result that was used was poisoned.
+partial result that was used was poisoned, and when a need map word was read uncorrectably
+(see `Empty-brick skipping and poisoning`_).
 
 Abort policy
 ~~~~~~~~~~~~
@@ -1703,8 +1734,11 @@ index 0.
 Arrays held in several copies or banks number their words across them: the accumulator
 ring logs its ring row (2 * word + bank), the slice buffer copy * 1024 + word, the
 gradient beam buffer copy * 64 + word, and the warp tile cache bank * 512 + half * 256 +
-word, where the two halves of a bank hold alternate tiles. Every other array logs the word
-index within the copy that reported, and the lane or copy is not identified.
+word, where the two halves of a bank hold alternate tiles. The compositor's need map,
+which also logs as ``ARR_ACCUM``, logs 1,024 + 256 * (bz mod 2) + r for the word of brick
+row r in the plane of layer bz, past every ring row and opacity sequence RAM word, and the
+lowest such index when several of its words report in one cycle. Every other array logs
+the word index within the copy that reported, and the lane or copy is not identified.
 The RAS registers every event as it arrives, takes it into the counts and the log two
 cycles after the cycle in which a RAM or port reports it, and sets the event's interrupt
 bits in that cycle. An event that is not logged reaches ``ELOG_LOST`` one cycle later

@@ -632,13 +632,11 @@ Weaknesses
   one. Any more are dropped with a simulation warning and can leave flag bit 1 clear. No
   test has dropped a report that a sample needed. The blocks of a stopped strip send no
   report.
-* The compositor's map of next-layer bricks that taken footprints meet is 4,160 flops at
-  ``CFG_DEFAULT`` (8,320 at strip width 64) without SECDED, against SECDED on every
-  on-chip memory, and it is past the 4,096 bits above which arrays are mapped to SRAM
-  macros. A flipped bit can set or miss flag bit 1. The map keeps two layers by the parity
-  of their brick index, so a block report of a layer that arrives after a need of the
-  layer two further on would find its plane taken over. The order of the lanes makes this
-  unlikely, and no test has shown it.
+* The compositor's need map keeps two layers by the parity of their brick index, so a
+  block report of a layer that arrives after a need of the layer two further on would
+  find its plane taken over. The order of the lanes makes this unlikely, and no test has
+  shown it. The map's two layer tags and its last two block reports are flops without
+  SECDED, so a flipped bit there can set or miss flag bit 1.
 * An uncorrectable ECC read of staged voxels marks only the samples that read the word,
   not every sample whose footprint meets its brick, and the block reports carry only
   bricks poisoned by error responses, wrong-length bursts and bitmap errors.

@@ -1107,6 +1107,24 @@ Errors, ECC and the error log
        view class, SS, mode, crop, cut and skipping, against the reference model
      - ``top/poison_sweep``
      - ``record_poisoned``
+   * - Need map words corrected and written back, so that a flipped word counts one
+       event at its first read and none when a strip end or a layer takeover clears it
+       first, a word that one slot's need and report both read counted once, the lowest
+       word of a cycle logged as ``ARR_ACCUM`` at 1,024 + 256 * (bz mod 2) + r, and an
+       uncorrectable word used and written back as 0 with flag bit 1 set and the base
+       plane unchanged
+     - ``unit/composite`` (directed flips of one and two bits in every bank, check bits
+       among them, read by needs, by reports on groups and on a scrub token, in both apron
+       rows, each checked for its counts, logged index and flag, and the image checked
+       after them), ``top/needmap_ecc`` (a flip ahead of one map read in jobs whose samples
+       reach a poisoned next-layer brick through their gradient neighbours: one bit of the
+       word of that brick's row, one bit of any word, and two bits of any word with and
+       without the brick poisoned, each with its record counts, flags, log entries, base
+       plane and CRC, also at ``CFG_P8_W64`` in ``top/needmap_ecc_p8_w64``), ``top/ecc``
+       (the map's four banks are armed with the other ``ARR_ACCUM`` arrays, and each must
+       have a flip that was read). ``top/ecc_double`` arms them too, but its one flip of
+       the kind can land in another array, as it did on seed 1
+     -
    * - A failed base-plane write whose data is not stored ends ``ST_ERROR`` with the CRC
        of the data read back, or ``ST_ABORTED`` with ``abort_axi``, on the second burst
        and on the last

@@ -87,6 +87,7 @@ package mvr_top_tests_pkg;
         "flag_poison_stop": flag_poison_stop();
         "wdog_wait": wdog_wait();
         "desc_order": desc_order();
+        "needmap_ecc": needmap_ecc();
         default: env.fail("setup", $sformatf("unknown test %s", name));
       endcase
     endtask
@@ -903,5 +904,6 @@ package mvr_top_tests_pkg;
 `include "mvr_top_tests_poison_sweep.svh"
 `include "mvr_top_tests_poison_stop.svh"
 `include "mvr_top_tests_waits.svh"
+`include "mvr_top_tests_needmap.svh"
   endclass
 endpackage

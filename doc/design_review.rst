@@ -28,7 +28,11 @@ tests were run on the design before either change. On the design with both chang
 to R7-4) worked cases through the plan that marks a taken sample poisoned from the bricks
 of the next brick row and the next layer, which its own staging lacks, from the
 specification and the architecture alone. Its fixes are in the design, and the unit benches
-caught R7-1 on copies of the design without its fix. Every other fix is in the architecture and
+caught R7-1 on copies of the design without its fix. An eighth review (R8-1 to R8-8)
+worked cases through the plan that carries every block report on a slot of its own
+release cycle and keeps the compositor's need map in SECDED words, and through the
+specification's rules for the stage watchdogs and the descriptor read, from the
+requirements, the specification and the plan alone. Every other fix is in the architecture and
 in the interface specification, except in rows marked open, which give the reason. A
 test or run that covers a finding must fail on the unfixed design. For the R4 rows the
 tests are those the designers named. The review read them and ran some of them on the
@@ -399,5 +403,45 @@ Findings
    * - R7-4
      - The compositor's map of needed next-layer bricks is 4,160 bits at the default configuration, past the 4,096 bits above which arrays go to SECDED macros, and it is set in up to two rows a cycle and cleared at every strip end.
      - Minor
-     - Open. The map stays in flops without SECDED, and the known issues list it.
-     - None.
+     - Each row of each plane is one SECDED word, corrected, counted and logged like the other on-chip RAMs (see R8-3 to R8-5).
+     - ``unit/composite`` and ``top/needmap_ecc`` flip map words.
+   * - R8-1
+     - A need of a slot and the report of the next slot (or of the same slot) name the same map row. With the need's read, merge and write spread over cycles, the report reads the word before the need's write lands, and two needs of consecutive slots in one row overwrite each other's columns, so flag bit 1 stays clear.
+     - Serious
+     - The need's read, merge, SECDED encode and write finish in the cycle of the need, so the next cycle reads the new word. A report is also compared with the need of its own slot and with the last two reports.
+     - ``unit/composite`` (needs and reports on consecutive slots and on one slot), ``top/flag_poison_stop``. Not run on a copy with a delayed write.
+   * - R8-2
+     - Once stopped strips report every released block, a report of layer 3 finds the map plane of layer 1 (same parity) and meets a need of layer 1, which sets the flag where no taken footprint reaches layer 3.
+     - Serious
+     - Each plane keeps the layer it holds, and a report is checked only against a plane whose layer equals its own. A report of another layer reads no word.
+     - ``unit/composite`` (a layer takeover leaves no stale hit). No top-level test poisons a brick two layers ahead of the taken samples.
+   * - R8-3
+     - After reset, or a few cycles after a strip end, a need reads a map word that was never written, which counts an ECC event in a clean job.
+     - Minor
+     - The map words are reset and cleared to the zero codeword in one cycle at a strip end, job end, abort and layer takeover.
+     - Every top-level test runs from reset with the map's events counted, and ``top/ecc`` requires each count to be exact.
+   * - R8-4
+     - A map word read in one cycle by a need (two rows) and a report. The counts, the logged index and the effect of an uncorrectable read were not given, and a word used as all ones would set the flag with no need.
+     - Minor
+     - A word is read only when its data is used, and a word that one slot's need and report both read counts once. Every word read is written back corrected, so a flip counts one event. The lowest index of a cycle is logged as ``ARR_ACCUM`` at 1,024 + 256 * (bz mod 2) + row. An uncorrectable word is used as 0 and sets flag bit 1. The specification states all of this.
+     - ``unit/composite`` (single and double flips in every bank, read by needs and by reports), ``top/needmap_ecc``, ``top/needmap_ecc_p8_w64``.
+   * - R8-5
+     - The SECDED map of two planes in one array is 4,940 bits or more at strip width 32 and 7,020 at width 64, past the 4,096 bits that synthesis takes as flops, and exact column counts would need a modulo on a signal.
+     - Minor
+     - Each plane keeps its even and odd rows in separate banks of 65 words, 1,430 bits at strip widths 16 and 32 and 2,535 bits at width 64, with power-of-two columns.
+     - ``make synth`` of ``composite``, ``composite_p4`` and ``composite_small`` refuses no memory. An initial assertion of the map checks each bank's size against the limit.
+   * - R8-6
+     - The plan named no test of reports in stopped strips, of more than four reports at once, or of reports on dropped slots, scrub bubbles and end tokens.
+     - Minor
+     - Tests added.
+     - ``top/flag_poison_stop`` (seed 1 the stopped strip, seeds 2 and 3 60 such jobs, 12 with a poisoned brick in every brick row and 12 with rows left out), which failed on the design before the change (flags 0x00 for 0x02 in seed 1, 34 and 31 of 84 jobs in seeds 2 and 3). ``unit/slicebuf`` and ``unit/gradient``.
+   * - R8-7
+     - In the issue's watchdog case a loaded job waits about 40,000 cycles for the render stage, past a stage limit of 31,408. A load watchdog that counted the wait would expire once the check watchdog is mended.
+     - Minor
+     - None needed. The load stage's bit leaves out a loaded job that waits for the render stage. The check stage's bit now leaves out a checked job that waits for the load stage, and the drain and strip watchdogs leave out a finished render that waits for the warp stage.
+     - ``top/wdog_wait`` (seed 1 the issue's case, seed 2 jobs waiting in the load stage and behind a long warp), which failed on the design before the change with ``FATAL`` 4 and ``ST_WATCHDOG``.
+   * - R8-8
+     - A descriptor read whose start waits on a busy signal that includes the ring's own request for a record queue entry waits on itself.
+     - Minor
+     - The read starts when the check stage's own state is idle, in the cycle the previous job leaves it, and the fetched descriptor is taken in the cycle it arrives.
+     - ``top/desc_order``, which failed on the design before the change (D read 3,740 cycles before A can have left the render stage), and ``unit/frontend``.

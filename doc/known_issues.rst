@@ -103,8 +103,8 @@ Targets
        is not part of CI.
    * - Recovery, 1,500 cycles
      - 21 to 99 cycles
-     - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting, 63 to
-       64 with none over seeds 1 and 2), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
+     - Met. Measured by ``make test``: ``top/errors`` (59 cycles with a job waiting and 63
+       with none, on seeds 1 and 2), ``top/last_beat_error`` (25 cycles), ``top/last_beat_ecc``
        (21 cycles for an uncorrectable word on a job's last voxel beat during the next
        descriptor read), ``top/abort_warp`` (98 cycles with a job waiting and 99 with
        none, for an abort while the previous job warps) and ``top/super_abort`` (60 to 90
@@ -204,11 +204,13 @@ the clock with at least 0.5 ns of setup slack left for routing.
        89.5 mm² before), the colour LUTs 13.3 mm² (23.3 mm² before). The read registers
        add 16,224 flops.
    * - Units
-     - ``make synth SYNTH_FILTER='^vfetch '`` on the design as it stands gives
-       ``mvr_vfetch`` 0.44 ns of setup slack by the layout estimate, which misses the
-       0.5 ns margin (235,169 cells, 31,193 flops), from ``RSP_TIMEOUT`` through the voxel
-       ports' response timers into ``fatal_o``, and -2.58 ns in the timing report, inside
-       a timer's idle count. ``make synth SYNTH_FILTER='^(slicebuf|gradient|composite|composite_p4) '``
+     - ``make synth SYNTH_FILTER='^(vfetch) '`` on the design as it stands gives
+       ``mvr_vfetch`` 0.52 ns of setup slack by the layout estimate (235,780 cells,
+       31,193 flops), on the path from the bitmap lookup's ``pop_seq_q`` into its
+       ``line_held_q``, and -2.43 ns in the timing report, inside a response timer's idle
+       count. That margin is thin. The next paths by the estimate lie within 0.1 ns of the
+       worst, and changes to the response timers alone moved the opacity query port's path
+       (``retire_q`` to ``opq_query_v_o``) between 0.41 and 0.58 ns. ``make synth SYNTH_FILTER='^(slicebuf|gradient|composite|composite_p4) '``
        on the design as it stands gives ``mvr_slicebuf`` 0.49 ns, which misses the 0.5 ns
        margin (513,075 cells, 101,302 flops), on the path from the job configuration into
        the issue stage's column bound (``slot_col_hi_o``), and -2.92 ns in the timing
@@ -220,18 +222,7 @@ the clock with at least 0.5 ns of setup slack left for routing.
        the miss is listed here and has had no attempt at a fix. In their last runs the
        other units meet 96 MHz with at least 0.5 ns (least ``mvr_ras`` and ``mvr_classify``
        0.53 ns). ``mvr_illum`` at the default configuration and ``mvr_warp``, whose error
-       events are now registered, were not synthesized again. On the lookup's own branch, before the address step's split sums were
-       merged, ``mvr_vfetch`` met it by 0.66 ns with 246,744 cells, 31,075 flops and
-       4.50 mm² of logic besides its ten macros. That run holds SECDED on the bitmap lines
-       with their write-back, the 4,064-bit wait queue, the line-number register ahead of
-       the tag compares and the opacity query's repeated rounds. The same run on the
-       design before the write-back, the smaller queue and the register missed by
-       0.41 ns, with 240,933 cells and 32,044 flops, on the path from the wait queue's
-       head through the line decoders into the corrected count. The estimate's worst
-       path now runs from the opacity query's retire register to its query port. The
-       timing report of the fetch shows -1.52 ns, from the address stage's request
-       register through the neighbours' row and layer sums into the lookup's
-       line-number register (-2.25 ns before, inside the address stage). The flag port's
+       events are now registered, were not synthesized again. The flag port's
        turns and the early strip stop's subvolume bounds were synthesized only in
        ``composite_p4`` (see below). ``mvr_ras`` registers its events at its inputs and
        meets the clock by 0.51 ns (0.46 ns before), and its timing report shows -1.39 ns
@@ -601,8 +592,8 @@ Weaknesses
                                                       is possible but was not added.
   ``mvr_frontend``    ``idle_o``,                     Read in ``STATUS`` beside the registered
                       ``stage_occupied_o`` (bit 0)    load, render and warp bits
-  ``mvr_frontend``    ``stage_busy_o`` (bits 1:0)     Stage work in progress, which the RAS
-                                                      needs in the same cycle
+  ``mvr_frontend``    ``stage_busy_o`` (bits 1:0),    Stage work in progress, which the RAS
+                      ``render_held_o``               needs in the same cycle
   ``mvr_frontend``    ``setup_valid_o``,              Handshakes decoded from the state
                       ``abort_req_o``,                registers. ``warp_valid_o`` also holds
                       ``warp_valid_o``                back a job aborted in the same cycle.
@@ -618,7 +609,9 @@ Weaknesses
 
 * The fetch's ``fatal_o`` leaves its two response timers through logic, as the shared
   port's ``timeout_o`` does, so both expire in the cycle their count reaches
-  ``RSP_TIMEOUT``. This was read from the RTL, not from a netlist.
+  ``RSP_TIMEOUT``. This was read from the RTL, not from a netlist. A register there would
+  need the limit's next value from the register block, because a write of
+  ``RSP_TIMEOUT`` takes effect in the next cycle.
 * Not every output of the slice buffer leaves a register. The block, plane and brick
   readies follow ``abort_i`` in the same cycle, and the strip descriptor and the flag
   question (``strip_valid_o``, ``strip_o``, ``drop_query_*``) leave the issue stage
@@ -633,16 +626,15 @@ Weaknesses
   or previous layer outside that layer's window, cannot mark the sample. When another
   strip reads that brick with an error response, flag bit 1 can stay clear. The reference
   model counts a brick as poisoned whenever the memory answers its address with an error,
-  fetched or not. ``unit/gradient`` prints the number of such centre lanes of each run (0
+  fetched or not, except in a job with ``term_skip``, where only the bricks that the job
+  read count. ``unit/gradient`` prints the number of such centre lanes of each run (0
   to 62 per bench configuration in seeds 1 to 4). The jobs of ``top/poison_sweep`` have
   one strip, and each poisons a brick that the job reads, so they do not meet this.
-* The compositor's map of next-layer bricks that taken footprints meet is 4,160 flops at
-  ``CFG_DEFAULT`` (8,320 at strip width 64) without SECDED, against SECDED on every
-  on-chip memory, and it is past the 4,096 bits above which arrays are mapped to SRAM
-  macros. A flipped bit can set or miss flag bit 1. The map keeps two layers by the parity
-  of their brick index, so a block report of a layer that arrives after a need of the
-  layer two further on would find its plane taken over. The order of the lanes makes this
-  unlikely, and no test has shown it.
+* The compositor's need map keeps two layers by the parity of their brick index, so a
+  block report of a layer that arrives after a need of the layer two further on would
+  find its plane taken over. The order of the lanes makes this unlikely, and no test has
+  shown it. The map's two layer tags and its last two block reports are flops without
+  SECDED, so a flipped bit there can set or miss flag bit 1.
 * An uncorrectable ECC read of staged voxels marks only the samples that read the word,
   not every sample whose footprint meets its brick, and the block reports carry only
   bricks poisoned by error responses, wrong-length bursts and bitmap errors.
@@ -1034,15 +1026,18 @@ Weaknesses
 * A strip watchdog and an abort in the same cycle give ``ST_WATCHDOG`` in
   ``unit/frontend`` only. The strip's first cycle is not visible at the ports, so no
   top-level test places an abort in that cycle.
-* Reading the front end's code gave three doubts that no test has examined. The check
-  watchdog appears to count the cycles a checked job waits for the load stage, and the
-  cycles a fetched descriptor waits for the check stage. The render drain watchdog
-  (``render_valid_q && !tr_busy`` in ``mvr_top``) appears to count the cycles a finished
-  render waits for the previous job's warp. The specification counts no waiting cycles.
-  The descriptor fetch also appears able to hold a fetched descriptor while the check
-  stage works on another job, against "each stage holds one job at a time" and the rule
-  that slot F is read only when the check stage is free. ``check_busy`` reads 1 in either
-  case.
+* The render drain watchdog leaves out a finished render's wait for the previous job's
+  warp. That wait cannot pass 16 * ``WDOG_LIMIT`` unless the warp's own count passes it
+  first, because the warp started no later than the wait, so no port-level test can show
+  whether the drain watchdog counts it. ``unit/frontend`` checks the held render output
+  that the drain watchdog leaves out, and ``top/wdog_wait`` (seed 2) runs the case with
+  the stage limit an eighth above the warp and requires only that no watchdog expires and
+  every job ends as the model predicts.
+* The strip watchdog times a job's last strip up to the render stage's done, that is
+  through the drain after the strip's last sample, while the specification ends the
+  count at the last sample. A last strip can therefore be aborted earlier than the rule
+  allows, by up to the length of that drain. This was found by reading the code, and no
+  test examines it.
 * The reference model treats a base-plane buffer outside the window, and a LUT image
   outside it for a job that does not load its set, as a possible ``ST_REJ_RANGE`` rather
   than a certain one, and it allows ``ST_REJ_FORMAT`` beside ``ST_REJ_RESERVED`` for a

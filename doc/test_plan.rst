@@ -20,7 +20,13 @@ no knowledge of the pipeline. For every descriptor it predicts the record, the b
 and the image, and the testbench compares them bit for bit after the record is written.
 Where an error makes the base plane undefined, only the status, counts, flags and log are
 compared, and flag bit 1 is left out after an uncorrectable error in an on-chip RAM,
-because the model does not know which samples read the word. The model also runs alone (``top/model_only``) and against three independent
+because the model does not know which samples read the word. In a job with
+``term_skip`` a brick counts as poisoned for flag bit 1 only when the job read it,
+because opacity skipping and the early strip stop can leave out the read of a brick
+that a taken footprint meets. The scoreboard takes the job's brick reads from the
+voxel ports. The timing rule of the
+descriptor fetch is kept apart in ``dv/tb/mvr_ref_fetch_order.sv``, which gives the
+earliest cycle of each descriptor read from the port events of a run. The model also runs alone (``top/model_only``) and against three independent
 checks: ``dv/model/mvr_shear_check.py`` (a plain object-space ray caster for views against
 the object axis), ``dv/model/mvr_tile_check.py`` (tiling against the untiled rules,
 ``top/super_tiling``) and ``dv/model/mvr_accuracy.py`` (a float64 renderer,
@@ -519,6 +525,10 @@ Registers
        loads its LUT set
      - ``top/status_load_busy``, ``unit/frontend``
      - ``status_busy_read``
+   * - ``check_busy`` reads 1 while a checked job waits for the load stage
+     - ``unit/frontend`` (a long render with three jobs behind it, with and without a
+       rejected job among them)
+     -
    * - Ring and window registers locked while enabled or not idle
      - ``unit/regs``, ``top/register_rules`` (enabled)
      - ``apb_locked_write``
@@ -546,7 +556,23 @@ Descriptor ring and record ring
      - Cover points
    * - One 16-beat read per slot, only below head, only with a free check stage and
        record entry
-     - Every top-level run, ``unit/frontend``
+     - Every top-level run (one read per slot, below head), ``top/desc_order``,
+       ``unit/frontend`` (every read starts while the check stage holds no job, and in the
+       cycle after a checked job or a rejected one leaves it)
+     - ``shr_descriptor_read``
+   * - No descriptor read while the check stage holds a job, including a checked job that
+       waits for the load stage
+     - ``top/desc_order``. Seed 1 submits A (30 x 28 x 24 u12 voxels, rotated by 0.3, 0.4
+       and 0.2 rad) and three 5 x 4 x 3 jobs of the loaded set in a ring of 8 with one
+       doorbell. Seed 2 runs six rounds of random ring sizes, job sizes and sets, with
+       rejected descriptors and a host abort. From the port events of each round, every
+       descriptor read address must come after the previous descriptor's last beat and
+       the record response of the job four slots back. Behind a job that was not
+       rejected, it must also wait until the second job ahead that was not rejected can
+       have left the render stage: three cycles after its last base-plane write response,
+       or after its last voxel beat and base-plane response when it was aborted. STATUS is
+       read throughout, and ``recq_count`` may exceed the busy stage bits only by the jobs
+       that can be waiting for their records, except in runs shorter than 64 cycles.
      - ``shr_descriptor_read``
    * - Doorbell while enabled and while a descriptor read is in flight
      - ``top/register_rules``, ``top/random``, ``unit/frontend``
@@ -1116,6 +1142,37 @@ Errors, ECC and the error log
        view class, SS, mode, crop, cut and skipping, against the reference model
      - ``top/poison_sweep``
      - ``record_poisoned``
+   * - Record flag bit 1 set in a strip that stops early with ``term_skip`` after its
+       taken samples met a poisoned brick of the next layer, whose read was issued before
+       the stop, and not set otherwise. Seed 1 runs a u16 job of 8x8x12 voxels along +Z
+       at SS 2 whose rays end in cell 2, with SLVERR on the first beat of brick (0, 0, 1)
+       and its data 400 cycles late, and requires ``STOP_COUNT`` to grow and flags 0x02.
+       Its controls poison brick (0, 0, 2) of the same job, and brick (0, 0, 1) behind a
+       front one slice nearer, and require flag bit 1 clear. Seeds 2 and 3 run 60 such
+       jobs at SS 1, 2 and 4 with 2 to 6 brick rows, one poisoned brick of layer 1 and
+       its data in time or late, 12 jobs with a poisoned brick of layer 1 in every brick
+       row, and 12 jobs whose front rows turn opaque early so that their groups are left
+       out around the poisoned blocks, each against the reference model
+     - ``top/flag_poison_stop``
+     - ``record_poisoned``
+   * - Need map words corrected and written back, so that a flipped word counts one
+       event at its first read and none when a strip end or a layer takeover clears it
+       first, a word that one slot's need and report both read counted once, the lowest
+       word of a cycle logged as ``ARR_ACCUM`` at 1,024 + 256 * (bz mod 2) + r, and an
+       uncorrectable word used and written back as 0 with flag bit 1 set and the base
+       plane unchanged
+     - ``unit/composite`` (directed flips of one and two bits in every bank, check bits
+       among them, read by needs, by reports on groups and on a scrub token, in both apron
+       rows, each checked for its counts, logged index and flag, and the image checked
+       after them), ``top/needmap_ecc`` (a flip ahead of one map read in jobs whose samples
+       reach a poisoned next-layer brick through their gradient neighbours: one bit of the
+       word of that brick's row, one bit of any word, and two bits of any word with and
+       without the brick poisoned, each with its record counts, flags, log entries, base
+       plane and CRC, also at ``CFG_P8_W64`` in ``top/needmap_ecc_p8_w64``), ``top/ecc``
+       (the map's four banks are armed with the other ``ARR_ACCUM`` arrays, and each must
+       have a flip that was read). ``top/ecc_double`` arms them too, but its one flip of
+       the kind can land in another array, as it did on seed 1
+     -
    * - A failed base-plane write whose data is not stored ends ``ST_ERROR`` with the CRC
        of the data read back, or ``ST_ABORTED`` with ``abort_axi``, on the second burst
        and on the last
@@ -1177,6 +1234,23 @@ Aborts, watchdogs and recovery
        (all four, and two in one cycle)
      - ``fatal_wdog_check``, ``fatal_wdog_load``, ``fatal_wdog_warp``,
        ``fatal_wdog_drain``
+   * - Watchdogs count no cycle in which a job waits for the next stage or for the
+       previous job's warp
+     - ``top/wdog_wait``. Each seed first renders a supervolume of 2,048 x 1 x 64 u8 voxels
+       along +Z alone with the watchdogs off and sets ``WDOG_LIMIT`` so that the stage
+       limit is three quarters of that render, raised where the longest strip needs a
+       margin of an eighth. Seed 1 then queues two 5 x 4 x 3 jobs behind the long job in
+       one doorbell, which wait in the load and check stages. Seed 2 queues one job that
+       waits in the load stage, once with a held set and once after loading its own, and
+       then lets a 5 x 4 x 3 job finish its render while the previous job warps a
+       160 x 160 image. ``FATAL`` must stay 0 and every job must end as the model
+       predicts, and each waiting job must spend longer than the stage limit in the stage
+       it waits in. The warp of the drain case counts as work and is never shorter than
+       the wait behind it, so there the limit is set an eighth above the warp instead, and
+       the wait stays under it. ``unit/frontend`` checks the check and load stages' work
+       bits while their jobs wait, and the held render output that the drain and strip
+       watchdogs leave out.
+     -
 
 Interrupts and resets
 ~~~~~~~~~~~~~~~~~~~~~

@@ -25,7 +25,7 @@ module mvr_top #(
   localparam int unsigned NPIPE = CFG.npipe;
   localparam int unsigned LANES = CFG.npipe + 2;
   localparam int unsigned N_SHARED = 8;
-  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 6;
+  localparam int unsigned N_RENDER_EVT = 7 + 2 * NPIPE + 4 * NPIPE + 2 * NPIPE + 7;
   localparam int unsigned N_WARP_EVT = 1 + WP_EVT_N;
   localparam int unsigned N_LOG_EVT = 2;
   localparam int unsigned BP_RESPONSES = 8;
@@ -61,6 +61,7 @@ module mvr_top #(
   logic                  fe_idle;
   logic      [      3:0] stage_busy;
   logic      [      3:0] stage_occupied;
+  logic                  render_held;
   logic      [      3:0] recq_count;
   logic                  record_written;
   logic      [IRQ_W-1:0] fe_irq_set;
@@ -195,6 +196,7 @@ module mvr_top #(
       .idle_o           (fe_idle),
       .stage_busy_o     (stage_busy),
       .stage_occupied_o (stage_occupied),
+      .render_held_o    (render_held),
       .recq_count_o     (recq_count),
       .record_written_o (record_written),
       .irq_set_o        (fe_irq_set),
@@ -615,6 +617,7 @@ module mvr_top #(
   logic                       co_abort_done;
   ecc_event_t                 ecc_acc        [2*NPIPE];
   ecc_event_t                 ecc_opq;
+  ecc_event_t                 ecc_need_map;
   ecc_event_t                 part_evt;
 
   mvr_composite #(
@@ -659,7 +662,8 @@ module mvr_top #(
       .abort_done_o     (co_abort_done),
       .poison_used_o    (poison_used),
       .ecc_acc_o        (ecc_acc),
-      .ecc_opq_o        (ecc_opq)
+      .ecc_opq_o        (ecc_opq),
+      .ecc_need_map_o   (ecc_need_map)
   );
 
   // Keep each base-plane burst's first beat address until its write response, which
@@ -856,6 +860,7 @@ module mvr_top #(
     render_evts[10+8*NPIPE] = bp_evt;
     render_evts[11+8*NPIPE] = part_evt;
     render_evts[12+8*NPIPE] = vf_map_ecc;
+    render_evts[13+8*NPIPE] = ecc_need_map;
     warp_evts[0] = warp_evt;
     for (int k = 0; k < WP_EVT_N; k++) begin
       warp_evts[1+k] = wp_evt[k];
@@ -867,8 +872,13 @@ module mvr_top #(
   end
 
   // A strip starts when its first block reaches the fetch
-  assign strip_start = vf_blk_valid && vf_blk_ready && vf_blk.first_layer && vf_blk.first_brow;
-  assign drain_busy  = stage_busy[2] && !tr_busy;
+  // The strip watchdog is also held at a start while a finished render waits for the warp
+  // stage, because that job has no strip left to time.
+  assign strip_start = (vf_blk_valid && vf_blk_ready && vf_blk.first_layer && vf_blk.first_brow) ||
+      render_held;
+
+  // Time the drain after the traversal, but not a finished render's wait for the warp
+  assign drain_busy = stage_busy[2] && !tr_busy && !render_held;
 
   mvr_ras #(
       .N_LOAD  (2),

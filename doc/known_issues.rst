@@ -48,15 +48,16 @@ Failing tests
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
    * - ``unit/composite`` seed 1
-     - Jobs 15 and 16 of the seed are each aborted while a drained row waits in the
-       writer. Early in job 16, before its own abort, the strip ledger drains ring row
-       51, which job 16 has not yet allocated and which held a row of job 15's third
-       strip. Its assertion that a drained row is the oldest allocated row fails, and the
-       drain writes outside job 16's base plane. A copy of the bench that sends scrub
-       tokens in place of its report slots fails in the same way on the design without
-       report slots, so they are not the cause. Whether the compositor's abort of a drain
-       or the bench's ring accounting after an abort is at fault has not been settled.
-       Seeds 2 and 3 pass, and the report-slot checks of seed 1 pass.
+     - Job 13, a MinIP job aborted after a double-bit error in an accumulator word, ends
+       without any read of the flipped word, so both of the bench's checks that the word
+       was read fail. The bench flips a word that is in use at a random cycle during the
+       strips, and when every flipped word is written before it is read, none is read in
+       the idle cycles the bench then waits. A copy of the bench that sends scrub tokens
+       in place of its report slots draws the same jobs and fails in the same way, so the
+       report slots are not the cause. Seeds 2 and 3 pass, every other check of seed 1
+       passes, and of seeds 4 to 30 the seeds 4, 7, 15, 19 and 29 fail on this check or
+       on the bench's coverage checks (a strip owning a box reported done, a stored
+       result changed).
 
 Targets
 -------
@@ -630,6 +631,18 @@ Weaknesses
   read count. ``unit/gradient`` prints the number of such centre lanes of each run (0
   to 62 per bench configuration in seeds 1 to 4). The jobs of ``top/poison_sweep`` have
   one strip, and each poisons a brick that the job reads, so they do not meet this.
+* Two jobs in a row that are each aborted while a drained row waits in the writer can
+  leave the drain of the first job's last strip behind. In the compositor bench of the
+  report-slot change (``dv/unit/composite/tb_composite.sv`` before its need-map checks
+  were added, seed 1), job 15 (74 x 25, three strips) and job 16 (35 x 44, two strips)
+  are aborted that way, and early in job 16, before its own abort, the strip ledger
+  drains ring row 51, which job 16 has not allocated and which held a row of job 15's
+  third strip. Its assertion that a drained row is the oldest allocated row fails, the
+  drain writes outside job 16's base plane, and a sample of job 16 arrives for a row
+  that waits to drain. That bench fails in the same way on the design as it stands, with
+  or without report slots. Whether the compositor's abort of a drain or the bench's ring
+  accounting after an abort is at fault has not been settled, and no seed of the bench
+  as it stands meets the case.
 * The compositor's need map keeps two layers by the parity of their brick index, so a
   block report of a layer that arrives after a need of the layer two further on would
   find its plane taken over. The order of the lanes makes this unlikely, and no test has

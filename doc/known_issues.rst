@@ -47,19 +47,17 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
-   * - ``top/flag_poison_stop``
-     - Record flag bit 1 stays clear when a strip stops early after its taken samples
-       met a poisoned brick of the next layer, because the blocks of a stopped strip send
-       no report (see Weaknesses). In seed 1 the case (8x8x12 u16 voxels along +Z at
-       SS 2, every ray ending in cell 2, SLVERR on the first beat of brick (0, 0, 1) with
-       its data 400 cycles late) ends with status 0x01, uncorrected 1 and flags 0x00
-       where 0x02 is due, and both controls pass. In seeds 2 and 3 flag bit 1 is clear
-       where it is due in 34 and 31 of the 84 jobs: 31 and 25 of the 40 jobs with one
-       poisoned brick at SS 2 and 4, none of the 20 at SS 1, 1 and 3 of the 12 jobs with
-       a poisoned brick in every brick row, and 2 and 3 of the 12 jobs with rows left
-       out. Every other field of every record is right, and no job sets the flag where
-       it is not due. The figures are from ``make test FILTER=top/flag_poison_stop`` on
-       the design as it stands.
+   * - ``unit/composite`` seed 1
+     - Job 13, a MinIP job aborted after a double-bit error in an accumulator word, ends
+       without any read of the flipped word, so both of the bench's checks that the word
+       was read fail. The bench flips a word that is in use at a random cycle during the
+       strips, and when every flipped word is written before it is read, none is read in
+       the idle cycles the bench then waits. A copy of the bench that sends scrub tokens
+       in place of its report slots draws the same jobs and fails in the same way, so the
+       report slots are not the cause. Seeds 2 and 3 pass, every other check of seed 1
+       passes, and of seeds 4 to 30 the seeds 4, 7, 15, 19 and 29 fail on this check or
+       on the bench's coverage checks (a strip owning a box reported done, a stored
+       result changed).
 
 Targets
 -------
@@ -633,12 +631,18 @@ Weaknesses
   read count. ``unit/gradient`` prints the number of such centre lanes of each run (0
   to 62 per bench configuration in seeds 1 to 4). The jobs of ``top/poison_sweep`` have
   one strip, and each poisons a brick that the job reads, so they do not meet this.
-* The poisoned bricks of a block reach the compositor on the block's last slot, or on the
-  next slot that leaves the gradient unit when that slot is dropped. At most four such
-  reports wait in the issue stage and four in the gradient unit, and a strip end carries
-  one. Any more are dropped with a simulation warning and can leave flag bit 1 clear. No
-  test has dropped a report that a sample needed. The blocks of a stopped strip send no
-  report.
+* Two jobs in a row that are each aborted while a drained row waits in the writer can
+  leave the drain of the first job's last strip behind. In the compositor bench of the
+  report-slot change (``dv/unit/composite/tb_composite.sv`` before its need-map checks
+  were added, seed 1), job 15 (74 x 25, three strips) and job 16 (35 x 44, two strips)
+  are aborted that way, and early in job 16, before its own abort, the strip ledger
+  drains ring row 51, which job 16 has not allocated and which held a row of job 15's
+  third strip. Its assertion that a drained row is the oldest allocated row fails, the
+  drain writes outside job 16's base plane, and a sample of job 16 arrives for a row
+  that waits to drain. That bench fails in the same way on the design as it stands, with
+  or without report slots. Whether the compositor's abort of a drain or the bench's ring
+  accounting after an abort is at fault has not been settled, and no seed of the bench
+  as it stands meets the case.
 * The compositor's need map keeps two layers by the parity of their brick index, so a
   block report of a layer that arrives after a need of the layer two further on would
   find its plane taken over. The order of the lanes makes this unlikely, and no test has

@@ -5,7 +5,6 @@ rtl/mvr_sb_fill.sv
 rtl/mvr_sb_plane.sv
 rtl/mvr_sb_drop.sv
 rtl/mvr_sb_issue.sv
-rtl/mvr_poison_hold.sv
 rtl/mvr_sb_select.sv
 rtl/mvr_slicebuf.sv
 rtl/mvr_ip_lerp.sv
@@ -17,4 +16,5 @@ dv/tb/bind/mvr_gr_store_check.sv
 dv/unit/gradient/gr_model_pkg.sv
 dv/unit/gradient/gr_lane_check.sv
 dv/unit/gradient/gr_path_check.sv
+dv/unit/gradient/gr_report_check.sv
 dv/unit/gradient/tb_gradient.sv

@@ -211,18 +211,12 @@ the clock with at least 0.5 ns of setup slack left for routing.
        ``line_held_q``, and -2.43 ns in the timing report, inside a response timer's idle
        count. That margin is thin. The next paths by the estimate lie within 0.1 ns of the
        worst, and changes to the response timers alone moved the opacity query port's path
-       (``retire_q`` to ``opq_query_v_o``) between 0.41 and 0.58 ns. ``make synth SYNTH_FILTER='^(slicebuf|gradient|composite|composite_p4) '``
-       on the design as it stands gives ``mvr_slicebuf`` 0.49 ns, which misses the 0.5 ns
-       margin (513,075 cells, 101,302 flops), on the path from the job configuration into
-       the issue stage's column bound (``slot_col_hi_o``), and -2.92 ns in the timing
-       report, from the plane stage's ``ss_log2`` register into its pending plane. The
-       same run gives ``mvr_gradient`` 0.60 ns, ``mvr_composite`` 1.09 ns and
-       ``composite_p4`` 0.84 ns by the estimate. Group dropping (``mvr_sb_drop``) and the walk hold's yield
-       are in that run. The slice buffer met the margin with 0.56 ns on the branch of its
-       shared staging banks, before group dropping was split out and given the yield, so
-       the miss is listed here and has had no attempt at a fix. In their last runs the
-       other units meet 96 MHz with at least 0.5 ns (least ``mvr_ras`` and ``mvr_classify``
-       0.53 ns). ``mvr_illum`` at the default configuration and ``mvr_warp``, whose error
+       (``retire_q`` to ``opq_query_v_o``) between 0.41 and 0.58 ns. ``make synth SYNTH_FILTER='^(interp|classify|illum_p4|slicebuf|gradient|composite|composite_p4|composite_small|vfetch|frontend) '``
+       on the design as it stands gives ``mvr_slicebuf`` 0.61 ns (512,802 cells, 101,135
+       flops), ``mvr_gradient`` 0.88 ns, ``mvr_composite`` 0.61 ns, ``composite_p4``
+       0.57 ns, ``composite_small`` 1.21 ns, ``mvr_frontend`` 0.63 ns, ``mvr_interp``
+       0.67 ns, ``mvr_classify`` 0.58 ns and ``illum_p4`` 0.62 ns by the estimate. In their last runs the
+       other units meet 96 MHz with at least 0.5 ns (least ``mvr_ras``, 0.53 ns). ``mvr_illum`` at the default configuration and ``mvr_warp``, whose error
        events are now registered, were not synthesized again. The flag port's
        turns and the early strip stop's subvolume bounds were synthesized only in
        ``composite_p4`` (see below). ``mvr_ras`` registers its events at its inputs and
@@ -232,14 +226,14 @@ the clock with at least 0.5 ns of setup slack left for routing.
        With the log head and the fatal interrupt also registered, the same run
        (``make synth SYNTH_FILTER='^ras '``) gives 7,417 cells and 1,852 registers, 0.53 ns
        by the estimate and -1.32 ns in the timing report on the same path.
-       ``mvr_vfetch``, ``mvr_slicebuf``, ``mvr_gradient``, ``mvr_composite``,
-       ``composite_p4`` and the units of the layout tables were synthesized again on the
-       design as it stands. Synthesis aims at 0.95 of
+       Of the units of the layout tables, ``frontend``, ``interp``, ``classify`` and
+       ``illum_p4`` were synthesized again on the design as it stands, and the RTL of the
+       others has not changed since their last runs. Synthesis aims at 0.95 of
        the period to keep that margin, and each multiplier's operand registers are kept
        apart, which adds up to 9% of area in ``mvr_interp``. The timing report, which
        does not model the estimate's wires, still shows negative slack in several units,
-       among them ``mvr_slicebuf`` (-2.92 ns), ``mvr_gradient`` (-2.62) and
-       ``mvr_composite`` (-2.22) in the run above, so routing may not keep the
+       among them ``mvr_slicebuf`` (-2.90 ns), ``mvr_gradient`` (-2.94) and
+       ``mvr_composite`` (-2.61) in the run above, so routing may not keep the
        estimate's margin. ``make synth`` leaves the whole design out of its table, so it
        runs the same whether or not ``make synth-top`` has used the folder, and it names
        every unit with negative slack in the timing report. With Q16.8 fine samples

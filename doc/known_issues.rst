@@ -24,9 +24,9 @@ Failing tests
    * - ``top/term_skip``
      - The dense job passes both checks: 258 brick reads with ``term_skip`` against 260
        without, in 6,007 record cycles against 6,225. The opaque job reads 192 bricks both
-       ways, so its check that ``term_skip`` reads fewer bricks fails, and it also
-       fails its cycle check, with 5,009 record cycles against 4,987. All figures are from
-       the CI run of the design as it stands (``make test``, seed 1), and every image is
+       ways, so its check that ``term_skip`` reads fewer bricks fails. Its cycle check
+       passes, with 5,001 record cycles against 5,075. All figures are from
+       ``make test FILTER=top/term_skip/1`` on the design as it stands, and every image is
        bit-exact with the model.
        A probe of the fetch's questions showed that no brick of the opaque job could be
        skipped at any point of its walk. A brick column needs about nine neighbouring rays

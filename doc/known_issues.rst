@@ -631,18 +631,36 @@ Weaknesses
   read count. ``unit/gradient`` prints the number of such centre lanes of each run (0
   to 62 per bench configuration in seeds 1 to 4). The jobs of ``top/poison_sweep`` have
   one strip, and each poisons a brick that the job reads, so they do not meet this.
-* Two jobs in a row that are each aborted while a drained row waits in the writer can
-  leave the drain of the first job's last strip behind. In the compositor bench of the
-  report-slot change (``dv/unit/composite/tb_composite.sv`` before its need-map checks
-  were added, seed 1), job 15 (74 x 25, three strips) and job 16 (35 x 44, two strips)
-  are aborted that way, and early in job 16, before its own abort, the strip ledger
-  drains ring row 51, which job 16 has not allocated and which held a row of job 15's
-  third strip. Its assertion that a drained row is the oldest allocated row fails, the
-  drain writes outside job 16's base plane, and a sample of job 16 arrives for a row
-  that waits to drain. That bench fails in the same way on the design as it stands, with
-  or without report slots. Whether the compositor's abort of a drain or the bench's ring
-  accounting after an abort is at fault has not been settled, and no seed of the bench
-  as it stands meets the case.
+* An abort can leave strips of the aborted job in the compositor's strip queue, and the
+  next job then drains them. During an abort the queue gives up one strip per cycle, but
+  the compositor ends its abort as soon as the row writer, the partial-result loader and
+  the bank reads are idle, without waiting for the queue to empty (the abort-done
+  condition in ``rtl/mvr_co_strips.sv``). An abort that finds the writer holding a row
+  with no write outstanding and no bank read in flight therefore ends two cycles later,
+  and a third waiting strip stays queued. The writer takes no row until the next job
+  starts. It then writes the strip's rows into the next job's base plane at the old
+  strip's columns, past the plane's width when these lie beyond it. The drained rows also
+  count as ready rows, whose count restarts at 0 after the abort, so rows of the next
+  job's first strip are drained and given back before that strip has finished.
+  The compositor bench of the report-slot change (``dv/unit/composite/tb_composite.sv``
+  before its need-map checks were added) meets this with seed 1 on the design as it
+  stands (``make test FILTER='unit/composite/1'``). Job 15 (74 x 25) is aborted with its
+  three strips queued and a row of the first in the writer, its abort ends two cycles
+  later with the third strip (ring rows 51 to 11) still queued, and job 16 (35 x 44)
+  drains that strip first. The compositor's assertion that a drained row is the oldest
+  allocated row fails, 800 bytes are written outside job 16's base plane, and a sample
+  of job 16 arrives for a row that waits to drain. In a copy of that bench in which job
+  16 is not aborted, 323 of its 1,540 pixels are wrong and job 17 never ends.
+  Holding the abort until the queue is empty (``!strip_valid`` added to that condition,
+  at most eight cycles more) makes seed 1 of that bench pass, and seeds 1 to 3 of the
+  bench as it stands give the same results with and without it. No seed from 1 to 30 of
+  the bench as it stands meets the case, and no top-level test has been checked for it.
+  At the top level it needs an abort, by the policy or by ``CTRL.abort``, while more
+  strips wait to drain than the abort lasts in cycles and no base-plane write is
+  outstanding. Nothing in the slice buffer or the front end rules this out. It is most
+  likely near the end of a job whose strips end faster than their rows drain, with write
+  responses that come back within a few cycles, for example after an error response to a
+  base-plane write under ``abort_axi``.
 * The compositor's need map keeps two layers by the parity of their brick index, so a
   block report of a layer that arrives after a need of the layer two further on would
   find its plane taken over. The order of the lanes makes this unlikely, and no test has

@@ -654,13 +654,19 @@ Weaknesses
   Holding the abort until the queue is empty (``!strip_valid`` added to that condition,
   at most eight cycles more) makes seed 1 of that bench pass, and seeds 1 to 3 of the
   bench as it stands give the same results with and without it. No seed from 1 to 30 of
-  the bench as it stands meets the case, and no top-level test has been checked for it.
-  At the top level it needs an abort, by the policy or by ``CTRL.abort``, while more
-  strips wait to drain than the abort lasts in cycles and no base-plane write is
-  outstanding. Nothing in the slice buffer or the front end rules this out. It is most
-  likely near the end of a job whose strips end faster than their rows drain, with write
-  responses that come back within a few cycles, for example after an error response to a
-  base-plane write under ``abort_axi``.
+  the bench as it stands meets the case.
+  At the top level it needs an abort, by the policy or by ``CTRL.abort``, while at least
+  three strips wait to drain and no base-plane write is outstanding. Strip end tokens do
+  not wait for ring rows, so nothing in the slice buffer or the front end rules this out
+  for strips that end faster than their rows drain, such as strips stopped for opacity.
+  None of the top-level tests probed meets it. A probe of the compositor's strip queue in
+  a copy of the testbench found at most two strips waiting in ``top/drop_all``,
+  ``top/drop_rows`` and ``top/term_stop``, and at most one in ``top/random`` (seeds 1 to
+  3), ``top/skip_sparse``, ``top/smoke`` and ``top/strip_stop``. The 31 aborts of
+  ``top/errors`` (seeds 1 and 2), ``abort_warp``, ``bmp_abort``, ``bp_write_errors``,
+  ``drop_abort``, ``drop_all_abort``, ``skip_abort``, ``skip_errors``, ``super_abort``,
+  ``super_errors``, ``records_abort_last`` and ``image_write_errors`` each found at most
+  one (``make test``, seed 1 unless given).
 * The compositor's need map keeps two layers by the parity of their brick index, so a
   block report of a layer that arrives after a need of the layer two further on would
   find its plane taken over. The order of the lanes makes this unlikely, and no test has

@@ -901,6 +901,9 @@ module tb_composite;
     poison_reads = 0;
     poison_events = 0;
     poison_pass_reads = 0;
+    poison_overwrites = 0;
+    poison_late = 1'b0;
+    retire_poison();
     model_signature = '0;
     if (dense) kind = ", opaque";
     else if (narrow) kind = ", one group";
@@ -922,6 +925,7 @@ module tb_composite;
     job_started = cycle;
 
     for (int strip = 0; strip < strips; strip++) begin
+      poison_late = strip == strips - 1;
       run_strip(strip, planes, width, height, (do_abort && !drain_abort) || do_reset, stopped);
       if (stopped) break;
     end
@@ -1435,6 +1439,9 @@ module tb_composite;
   int poison_bank;
   int poison_part;
   int poison_addr;
+  int poison_overwrites = 0;
+  bit poison_late = 1'b0;
+  int stale_rows[$];
   longint unsigned uncorrected_due[$];
   bit part_uncorrected_seen = 1'b0;
   bit pass_read_seen = 1'b0;
@@ -1458,27 +1465,60 @@ module tb_composite;
       dut.g_lane[Npipe-1].u_lane.g_bank[1].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
   endtask
 
+  // Keep following a flipped word that its job left unwritten, as a stale row
+  // A later job may only write it, so it must not block that job's own flip.
+  task automatic retire_poison();
+    if (poison_armed) begin
+      stale_rows.push_back(2 * poison_addr + poison_bank);
+      $display("  flipped word of ring row %0d left from an earlier job",
+               2 * poison_addr + poison_bank);
+    end
+    poison_armed = 1'b0;
+  endtask
+
+  // Flip two distinct bits of the word of a ring row and follow it
+  task automatic arm_poison(int row);
+    int first_bit;
+    int second_bit;
+    poison_lane = $urandom_range(0, 1) == 0 ? 0 : Npipe - 1;
+    poison_bank = row % 2;
+    poison_part = $urandom_range(0, Parts - 1);
+    poison_addr = row / 2;
+    first_bit   = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1);
+    do
+      second_bit = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1);
+    while (second_bit == first_bit);
+    flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, first_bit);
+    flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, second_bit);
+    poison_armed = 1'b1;
+  endtask
+
+  // A flipped word that is written over before any read counts no event, which the probe
+  // below checks. After one such word, and from the job's last strip on, the job flips only
+  // a word that its bank reads at the next edge, so that every poisoned job reads one.
   always @(negedge clk) begin
-    if (rst_n && poison && !poison_armed && poison_reads == 0 && $urandom_range(0, 59) == 0) begin
-      int row;
-      int first_bit;
-      int second_bit;
-      // Favour a row of the strip being issued, whose next read is most often a pass read
-      if (strip_now >= 0 && $urandom_range(0, 3) != 0) begin
-        row = (strip_base + $urandom_range(0, strip_height - 1)) % RingRows;
-      end else begin
-        row = $urandom_range(0, RingRows - 1);
-      end
-      if (dut.fresh_q[row] != '1) begin
-        poison_lane = $urandom_range(0, 1) == 0 ? 0 : Npipe - 1;
-        poison_bank = row % 2;
-        poison_part = $urandom_range(0, Parts - 1);
-        poison_addr = row / 2;
-        first_bit   = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1);
-        do second_bit = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1); while (second_bit == first_bit);
-        flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, first_bit);
-        flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, second_bit);
-        poison_armed = 1'b1;
+    if (rst_n && poison && !poison_armed && poison_reads == 0) begin
+      if (poison_overwrites == 0 && !poison_late && $urandom_range(0, 59) == 0) begin
+        int row;
+        // Favour a row of the strip being issued, whose next read is most often a pass read
+        if (strip_now >= 0 && $urandom_range(0, 3) != 0) begin
+          row = (strip_base + $urandom_range(0, strip_height - 1)) % RingRows;
+        end else begin
+          row = $urandom_range(0, RingRows - 1);
+        end
+        if (dut.fresh_q[row] != '1) arm_poison(row);
+      end else if ((poison_overwrites > 0 || poison_late) && $urandom_range(0, 3) == 0) begin
+        int due_rows[$];
+
+        // Take a read that a bank's registered request makes at the next edge
+        due_rows.delete();
+        if (dut.g_lane[0].u_lane.g_bank[0].req_q && !dut.g_lane[0].u_lane.g_bank[0].we_q) begin
+          due_rows.push_back(2 * int'(dut.g_lane[0].u_lane.g_bank[0].addr_q));
+        end
+        if (dut.g_lane[0].u_lane.g_bank[1].req_q && !dut.g_lane[0].u_lane.g_bank[1].we_q) begin
+          due_rows.push_back(2 * int'(dut.g_lane[0].u_lane.g_bank[1].addr_q) + 1);
+        end
+        if (due_rows.size() > 0) arm_poison(due_rows[$urandom_range(0, due_rows.size()-1)]);
       end
     end
   end
@@ -1503,13 +1543,10 @@ module tb_composite;
       if (poison_armed && request && addr == poison_addr) begin
         if (write) begin
           poison_armed = 1'b0;
+          if (poison && poison_reads == 0) poison_overwrites++;
         end else begin
           uncorrected_due.push_back(cycle + RAM_READ_LATENCY + 1);
           ring_row = 2 * poison_addr + poison_bank;
-          if (!poison) begin
-            $error("row %0d read before it was written", ring_row);
-            errors++;
-          end
           for (
               int group = poison_part * Groups / Parts;
               group < (poison_part + 1) * Groups / Parts;
@@ -1520,6 +1557,22 @@ module tb_composite;
           end
           poison_reads++;
           if (pass_read_seen) poison_pass_reads++;
+        end
+      end
+
+      // Check that a stale flipped word is written before any read
+      for (int bank = 0; bank < 2; bank++) begin
+        request = bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].req_q : dut.g_lane[0].u_lane.g_bank[1].req_q;
+        write = bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].we_q : dut.g_lane[0].u_lane.g_bank[1].we_q;
+        addr = int'(bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].addr_q :
+                    dut.g_lane[0].u_lane.g_bank[1].addr_q);
+        ring_row = 2 * addr + bank;
+        if (request && ring_row inside {stale_rows}) begin
+          if (!write) begin
+            $error("row %0d read before it was written", ring_row);
+            errors++;
+          end
+          stale_rows = stale_rows.find(row) with (row != ring_row);
         end
       end
 
@@ -1567,8 +1620,9 @@ module tb_composite;
              poison_reads);
       errors++;
     end
-    $display("  %0d reads of the poisoned word (%0d by passes), %0d uncorrectable events",
+    $display("  %0d reads of the poisoned word (%0d by passes), %0d uncorrectable events,",
              poison_reads, poison_pass_reads, poison_events);
+    $display("  %0d flipped words written over before a read", poison_overwrites);
   endtask
 
   // ---------------------------------------------------------------------

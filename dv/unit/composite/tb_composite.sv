@@ -1144,15 +1144,39 @@ module tb_composite;
       end
 
       // Change one stored byte before the next pass reloads it
+      // A drained row frees its ring row before the writer stores it, so wait for the clear's
+      // and the pass's beats themselves. The model's ray takes the same change, because the
+      // opaque and done checks follow its alpha.
       if (tamper && pass == 0) begin
         longint unsigned addr;
-        while (dut.u_strips.free_count_q != alloc_count[ACC_ROW_W-1:0] || outstanding != 0 ||
-               burst_beats.size() != 0) begin
+        int clear_beats;
+        int u;
+        int v;
+        int byte_index;
+        ray_t ray;
+        clear_beats = 0;
+        for (int strip = 0; strip < strips; strip++) begin
+          clear_beats += height * strip_beats(strip, width);
+        end
+        while (dut.u_strips.free_count_q != alloc_count[ACC_ROW_W-1:0] ||
+               write_beats - writes_at_start != clear_beats + beats_expected ||
+               outstanding != 0 || burst_beats.size() != 0) begin
           send_idle();
         end
-        addr = job.desc.bp_base + longint'($urandom_range(0, height - 1)) * job.desc.bp_pitch +
-            8 * longint'($urandom_range(0, width - 1)) + longint'($urandom_range(0, 7));
+        v = $urandom_range(0, height - 1);
+        u = $urandom_range(0, width - 1);
+        byte_index = $urandom_range(0, 7);
+        addr = job.desc.bp_base + longint'(v) * job.desc.bp_pitch + 8 * longint'(u) +
+            longint'(byte_index);
         memory[addr] = memory[addr] ^ 8'h10;
+        ray = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
+        case (byte_index / 2)
+          0: ray.red ^= 32'h10 << 8 * (byte_index % 2);
+          1: ray.green ^= 32'h10 << 8 * (byte_index % 2);
+          2: ray.blue ^= 32'h10 << 8 * (byte_index % 2);
+          default: ray.alpha ^= 32'h10 << 8 * (byte_index % 2);
+        endcase
+        rays[ray_key(u, v)] = ray;
       end
     end
     strip_now = -1;

@@ -1053,12 +1053,14 @@ module tb_composite;
     return sum;
   endfunction
 
-  task automatic setup_super_job(int index, output int width, output int height);
+  task automatic setup_super_job(int index, output int width, output int height,
+                                 input bit composite = 1'b0);
     width  = $urandom_range(1, 3 * StripW);
     height = $urandom_range(1, RingRows);
     job = '0;
     job.desc.mode = render_mode_e'($urandom_range(0, 4) < 3 ? 0 : $urandom_range(1, 2));
     job.desc.threshold = $urandom_range(0, 1) ? 12'hFFF : 12'($urandom_range(0, 4095));
+    if (composite) job.desc.mode = MODE_COMPOSITE;
     job.desc.supervolume = 1'b1;
     job.desc.bp_base = 40'h20_0000_0000 + 40'(index) * 40'h10_0000 +
         40'($urandom_range(0, 300)) * 16;
@@ -1086,7 +1088,8 @@ module tb_composite;
   // Render each strip in several passes over random row ranges, as subvolumes do
   // Strips drawn dark (dark_rate in percent) fetched no brick, so they neither load nor
   // store, and the partial reads and base-plane writes must count the live strips' beats alone
-  task automatic run_super_job(int index, bit tamper, int error_rate, int dark_rate = 0);
+  task automatic run_super_job(int index, bit tamper, int error_rate, int dark_rate = 0,
+                               bit composite = 1'b0);
     int width;
     bit live;
     int dark_strips;
@@ -1106,7 +1109,7 @@ module tb_composite;
     logic [31:0] readback;
 
     start = cycle;
-    setup_super_job(index, width, height);
+    setup_super_job(index, width, height, composite);
     planes = $urandom_range(1, 6);
     passes = $urandom_range(2, 3);
     set_geometry(width, height, planes);
@@ -2342,6 +2345,11 @@ module tb_composite;
     run_extreme_job(Jobs + 27, MODE_MINIP);
     run_ahead_job(Jobs + 28);
     run_need_map_job(Jobs + 29);
+
+    // Run composite supervolume jobs until a strip that owns a box is reported done
+    for (int extra = 0; box_strips_done == 0 && extra < 16; extra++) begin
+      run_super_job(Jobs + 30 + extra, 1'b0, 0, 0, 1'b1);
+    end
     $display("%0d poison checks of directed steps, %0d need map checks", directed_checks,
              map_checks);
 

@@ -47,17 +47,6 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
-   * - ``unit/composite`` seed 1
-     - Job 13, a MinIP job aborted after a double-bit error in an accumulator word, ends
-       without any read of the flipped word, so both of the bench's checks that the word
-       was read fail. The bench flips a word that is in use at a random cycle during the
-       strips, and when every flipped word is written before it is read, none is read in
-       the idle cycles the bench then waits. A copy of the bench that sends scrub tokens
-       in place of its report slots draws the same jobs and fails in the same way, so the
-       report slots are not the cause. Seeds 2 and 3 pass, every other check of seed 1
-       passes, and of seeds 4 to 30 the seeds 4, 7, 15, 19 and 29 fail on this check or
-       on the bench's coverage checks (a strip owning a box reported done, a stored
-       result changed).
 
 Targets
 -------
@@ -641,8 +630,10 @@ Weaknesses
   drain writes outside job 16's base plane, and a sample of job 16 arrives for a row
   that waits to drain. That bench fails in the same way on the design as it stands, with
   or without report slots. Whether the compositor's abort of a drain or the bench's ring
-  accounting after an abort is at fault has not been settled, and no seed of the bench
-  as it stands meets the case.
+  accounting after an abort is at fault has not been settled. Of seeds 1 to 80 of the
+  bench as it stands, seeds 12 and 50 meet the case, and its own seeds (1 to 3) do not.
+  In seed 12, jobs 15 and 16 are aborted that way and job 17 fails the same assertion
+  from ring row 40 on. In seed 50, job 16 fails it from ring row 28 on.
 * The compositor's need map keeps two layers by the parity of their brick index, so a
   block report of a layer that arrives after a need of the layer two further on would
   find its plane taken over. The order of the lanes makes this unlikely, and no test has

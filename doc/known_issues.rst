@@ -47,17 +47,6 @@ Failing tests
        opaque, while the walk runs at least a layer ahead of the compositor, because the
        slice buffer needs the next layer's bricks before it issues the last planes of a
        layer.
-   * - ``unit/composite`` seed 1
-     - Job 13, a MinIP job aborted after a double-bit error in an accumulator word, ends
-       without any read of the flipped word, so both of the bench's checks that the word
-       was read fail. The bench flips a word that is in use at a random cycle during the
-       strips, and when every flipped word is written before it is read, none is read in
-       the idle cycles the bench then waits. A copy of the bench that sends scrub tokens
-       in place of its report slots draws the same jobs and fails in the same way, so the
-       report slots are not the cause. Seeds 2 and 3 pass, every other check of seed 1
-       passes, and of seeds 4 to 30 the seeds 4, 7, 15, 19 and 29 fail on this check or
-       on the bench's coverage checks (a strip owning a box reported done, a stored
-       result changed).
 
 Targets
 -------
@@ -647,8 +636,10 @@ Weaknesses
   16 is not aborted, 323 of its 1,540 pixels are wrong and job 17 never ends.
   Holding the abort until the queue is empty (``!strip_valid`` added to that condition,
   at most eight cycles more) makes seed 1 of that bench pass, and seeds 1 to 3 of the
-  bench as it stands give the same results with and without it. No seed from 1 to 30 of
-  the bench as it stands meets the case.
+  bench as it stands give the same results with and without it. Of seeds 1 to 80 of the
+  bench as it stands, 12 and 50 meet the case and its own seeds (1 to 3) do not. In seed
+  12 jobs 15 and 16 are aborted that way and job 17 fails the same assertion from ring
+  row 40 on, and in seed 50 job 16 fails it from ring row 28 on.
   At the top level it needs an abort, by the policy or by ``CTRL.abort``, while at least
   three strips wait to drain and no base-plane write is outstanding. Strip end tokens do
   not wait for ring rows, so nothing in the slice buffer or the front end rules this out

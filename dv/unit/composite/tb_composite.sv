@@ -901,6 +901,9 @@ module tb_composite;
     poison_reads = 0;
     poison_events = 0;
     poison_pass_reads = 0;
+    poison_overwrites = 0;
+    poison_late = 1'b0;
+    retire_poison();
     model_signature = '0;
     if (dense) kind = ", opaque";
     else if (narrow) kind = ", one group";
@@ -922,6 +925,7 @@ module tb_composite;
     job_started = cycle;
 
     for (int strip = 0; strip < strips; strip++) begin
+      poison_late = strip == strips - 1;
       run_strip(strip, planes, width, height, (do_abort && !drain_abort) || do_reset, stopped);
       if (stopped) break;
     end
@@ -1049,12 +1053,14 @@ module tb_composite;
     return sum;
   endfunction
 
-  task automatic setup_super_job(int index, output int width, output int height);
+  task automatic setup_super_job(int index, output int width, output int height,
+                                 input bit composite = 1'b0);
     width  = $urandom_range(1, 3 * StripW);
     height = $urandom_range(1, RingRows);
     job = '0;
     job.desc.mode = render_mode_e'($urandom_range(0, 4) < 3 ? 0 : $urandom_range(1, 2));
     job.desc.threshold = $urandom_range(0, 1) ? 12'hFFF : 12'($urandom_range(0, 4095));
+    if (composite) job.desc.mode = MODE_COMPOSITE;
     job.desc.supervolume = 1'b1;
     job.desc.bp_base = 40'h20_0000_0000 + 40'(index) * 40'h10_0000 +
         40'($urandom_range(0, 300)) * 16;
@@ -1082,7 +1088,8 @@ module tb_composite;
   // Render each strip in several passes over random row ranges, as subvolumes do
   // Strips drawn dark (dark_rate in percent) fetched no brick, so they neither load nor
   // store, and the partial reads and base-plane writes must count the live strips' beats alone
-  task automatic run_super_job(int index, bit tamper, int error_rate, int dark_rate = 0);
+  task automatic run_super_job(int index, bit tamper, int error_rate, int dark_rate = 0,
+                               bit composite = 1'b0);
     int width;
     bit live;
     int dark_strips;
@@ -1102,7 +1109,7 @@ module tb_composite;
     logic [31:0] readback;
 
     start = cycle;
-    setup_super_job(index, width, height);
+    setup_super_job(index, width, height, composite);
     planes = $urandom_range(1, 6);
     passes = $urandom_range(2, 3);
     set_geometry(width, height, planes);
@@ -1140,15 +1147,39 @@ module tb_composite;
       end
 
       // Change one stored byte before the next pass reloads it
+      // A drained row frees its ring row before the writer stores it, so wait for the clear's
+      // and the pass's beats themselves. The model's ray takes the same change, because the
+      // opaque and done checks follow its alpha.
       if (tamper && pass == 0) begin
         longint unsigned addr;
-        while (dut.u_strips.free_count_q != alloc_count[ACC_ROW_W-1:0] || outstanding != 0 ||
-               burst_beats.size() != 0) begin
+        int clear_beats;
+        int u;
+        int v;
+        int byte_index;
+        ray_t ray;
+        clear_beats = 0;
+        for (int strip = 0; strip < strips; strip++) begin
+          clear_beats += height * strip_beats(strip, width);
+        end
+        while (dut.u_strips.free_count_q != alloc_count[ACC_ROW_W-1:0] ||
+               write_beats - writes_at_start != clear_beats + beats_expected ||
+               outstanding != 0 || burst_beats.size() != 0) begin
           send_idle();
         end
-        addr = job.desc.bp_base + longint'($urandom_range(0, height - 1)) * job.desc.bp_pitch +
-            8 * longint'($urandom_range(0, width - 1)) + longint'($urandom_range(0, 7));
+        v = $urandom_range(0, height - 1);
+        u = $urandom_range(0, width - 1);
+        byte_index = $urandom_range(0, 7);
+        addr = job.desc.bp_base + longint'(v) * job.desc.bp_pitch + 8 * longint'(u) +
+            longint'(byte_index);
         memory[addr] = memory[addr] ^ 8'h10;
+        ray = rays.exists(ray_key(u, v)) ? rays[ray_key(u, v)] : '{0, 0, 0, 0};
+        case (byte_index / 2)
+          0: ray.red ^= 32'h10 << 8 * (byte_index % 2);
+          1: ray.green ^= 32'h10 << 8 * (byte_index % 2);
+          2: ray.blue ^= 32'h10 << 8 * (byte_index % 2);
+          default: ray.alpha ^= 32'h10 << 8 * (byte_index % 2);
+        endcase
+        rays[ray_key(u, v)] = ray;
       end
     end
     strip_now = -1;
@@ -1435,6 +1466,9 @@ module tb_composite;
   int poison_bank;
   int poison_part;
   int poison_addr;
+  int poison_overwrites = 0;
+  bit poison_late = 1'b0;
+  int stale_rows[$];
   longint unsigned uncorrected_due[$];
   bit part_uncorrected_seen = 1'b0;
   bit pass_read_seen = 1'b0;
@@ -1458,27 +1492,60 @@ module tb_composite;
       dut.g_lane[Npipe-1].u_lane.g_bank[1].g_part[Parts-1].u_bank.flip_bit(addr, bitpos);
   endtask
 
+  // Keep following a flipped word that its job left unwritten, as a stale row
+  // A later job may only write it, so it must not block that job's own flip.
+  task automatic retire_poison();
+    if (poison_armed) begin
+      stale_rows.push_back(2 * poison_addr + poison_bank);
+      $display("  flipped word of ring row %0d left from an earlier job",
+               2 * poison_addr + poison_bank);
+    end
+    poison_armed = 1'b0;
+  endtask
+
+  // Flip two distinct bits of the word of a ring row and follow it
+  task automatic arm_poison(int row);
+    int first_bit;
+    int second_bit;
+    poison_lane = $urandom_range(0, 1) == 0 ? 0 : Npipe - 1;
+    poison_bank = row % 2;
+    poison_part = $urandom_range(0, Parts - 1);
+    poison_addr = row / 2;
+    first_bit   = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1);
+    do
+      second_bit = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1);
+    while (second_bit == first_bit);
+    flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, first_bit);
+    flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, second_bit);
+    poison_armed = 1'b1;
+  endtask
+
+  // A flipped word that is written over before any read counts no event, which the probe
+  // below checks. After one such word, and from the job's last strip on, the job flips only
+  // a word that its bank reads at the next edge, so that every poisoned job reads one.
   always @(negedge clk) begin
-    if (rst_n && poison && !poison_armed && poison_reads == 0 && $urandom_range(0, 59) == 0) begin
-      int row;
-      int first_bit;
-      int second_bit;
-      // Favour a row of the strip being issued, whose next read is most often a pass read
-      if (strip_now >= 0 && $urandom_range(0, 3) != 0) begin
-        row = (strip_base + $urandom_range(0, strip_height - 1)) % RingRows;
-      end else begin
-        row = $urandom_range(0, RingRows - 1);
-      end
-      if (dut.fresh_q[row] != '1) begin
-        poison_lane = $urandom_range(0, 1) == 0 ? 0 : Npipe - 1;
-        poison_bank = row % 2;
-        poison_part = $urandom_range(0, Parts - 1);
-        poison_addr = row / 2;
-        first_bit   = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1);
-        do second_bit = $urandom_range(0, dut.g_lane[0].u_lane.PartW - 1); while (second_bit == first_bit);
-        flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, first_bit);
-        flip_accumulator(poison_lane, poison_bank, poison_part, poison_addr, second_bit);
-        poison_armed = 1'b1;
+    if (rst_n && poison && !poison_armed && poison_reads == 0) begin
+      if (poison_overwrites == 0 && !poison_late && $urandom_range(0, 59) == 0) begin
+        int row;
+        // Favour a row of the strip being issued, whose next read is most often a pass read
+        if (strip_now >= 0 && $urandom_range(0, 3) != 0) begin
+          row = (strip_base + $urandom_range(0, strip_height - 1)) % RingRows;
+        end else begin
+          row = $urandom_range(0, RingRows - 1);
+        end
+        if (dut.fresh_q[row] != '1) arm_poison(row);
+      end else if ((poison_overwrites > 0 || poison_late) && $urandom_range(0, 3) == 0) begin
+        int due_rows[$];
+
+        // Take a read that a bank's registered request makes at the next edge
+        due_rows.delete();
+        if (dut.g_lane[0].u_lane.g_bank[0].req_q && !dut.g_lane[0].u_lane.g_bank[0].we_q) begin
+          due_rows.push_back(2 * int'(dut.g_lane[0].u_lane.g_bank[0].addr_q));
+        end
+        if (dut.g_lane[0].u_lane.g_bank[1].req_q && !dut.g_lane[0].u_lane.g_bank[1].we_q) begin
+          due_rows.push_back(2 * int'(dut.g_lane[0].u_lane.g_bank[1].addr_q) + 1);
+        end
+        if (due_rows.size() > 0) arm_poison(due_rows[$urandom_range(0, due_rows.size()-1)]);
       end
     end
   end
@@ -1503,13 +1570,10 @@ module tb_composite;
       if (poison_armed && request && addr == poison_addr) begin
         if (write) begin
           poison_armed = 1'b0;
+          if (poison && poison_reads == 0) poison_overwrites++;
         end else begin
           uncorrected_due.push_back(cycle + RAM_READ_LATENCY + 1);
           ring_row = 2 * poison_addr + poison_bank;
-          if (!poison) begin
-            $error("row %0d read before it was written", ring_row);
-            errors++;
-          end
           for (
               int group = poison_part * Groups / Parts;
               group < (poison_part + 1) * Groups / Parts;
@@ -1520,6 +1584,22 @@ module tb_composite;
           end
           poison_reads++;
           if (pass_read_seen) poison_pass_reads++;
+        end
+      end
+
+      // Check that a stale flipped word is written before any read
+      for (int bank = 0; bank < 2; bank++) begin
+        request = bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].req_q : dut.g_lane[0].u_lane.g_bank[1].req_q;
+        write = bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].we_q : dut.g_lane[0].u_lane.g_bank[1].we_q;
+        addr = int'(bank == 0 ? dut.g_lane[0].u_lane.g_bank[0].addr_q :
+                    dut.g_lane[0].u_lane.g_bank[1].addr_q);
+        ring_row = 2 * addr + bank;
+        if (request && ring_row inside {stale_rows}) begin
+          if (!write) begin
+            $error("row %0d read before it was written", ring_row);
+            errors++;
+          end
+          stale_rows = stale_rows.find(row) with (row != ring_row);
         end
       end
 
@@ -1567,8 +1647,9 @@ module tb_composite;
              poison_reads);
       errors++;
     end
-    $display("  %0d reads of the poisoned word (%0d by passes), %0d uncorrectable events",
+    $display("  %0d reads of the poisoned word (%0d by passes), %0d uncorrectable events,",
              poison_reads, poison_pass_reads, poison_events);
+    $display("  %0d flipped words written over before a read", poison_overwrites);
   endtask
 
   // ---------------------------------------------------------------------
@@ -2264,6 +2345,11 @@ module tb_composite;
     run_extreme_job(Jobs + 27, MODE_MINIP);
     run_ahead_job(Jobs + 28);
     run_need_map_job(Jobs + 29);
+
+    // Run composite supervolume jobs until a strip that owns a box is reported done
+    for (int extra = 0; box_strips_done == 0 && extra < 16; extra++) begin
+      run_super_job(Jobs + 30 + extra, 1'b0, 0, 0, 1'b1);
+    end
     $display("%0d poison checks of directed steps, %0d need map checks", directed_checks,
              map_checks);
 

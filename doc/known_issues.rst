@@ -426,9 +426,9 @@ the clock with at least 0.5 ns of setup slack left for routing.
 
        ``illum`` and ``composite`` were taken up later at ``CFG_P4_W16`` (``illum_p4`` and
        ``composite_p4`` in ``syn/units.txt``), because the default configuration did not
-       fit the two hours and two cores set for them. ``illum_p4`` (98,429 cells after
-       synthesis) met every layout requirement on its first attempt, and its routed
-       netlist was proved equal to the RTL. Its hold slack at the fast corner is 0.148 ns.
+       fit the two hours and two cores set for them. ``illum_p4`` (100,113 cells after
+       synthesis) meets every layout requirement, and its routed netlist was proved equal
+       to the RTL. Its hold slack at the fast corner is 0.111 ns.
        The first attempt at ``composite_p4`` (247,549 cells and 83 macros after
        synthesis, 338,621 cells after routing) routed every net with no DRC violation but
        missed setup at the slow corner by 0.344 ns (``clk_i``). Its other figures are

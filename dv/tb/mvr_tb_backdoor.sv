@@ -239,7 +239,7 @@ module mvr_tb_need_map_watch #(
         tile.bits = WIDTH;
         tile.flop_array = 1;
         ram.tiles.push_back(tile);
-        for (int row = parity; row < ROWS; row += 2) ram.tiles_of_row[plane * PlaneStride + row].push_back(tile);
+        for (int row = parity; row < ROWS; row += 2) ram.add_row_tile(plane * PlaneStride + row, tile);
       end
     end
     mvr_tb_pkg::mvr_tb_ram_registry::rams.push_back(ram);

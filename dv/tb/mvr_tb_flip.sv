@@ -124,6 +124,11 @@ class mvr_tb_ram;
     tiles_of_row[row_index].push_back(tile);
   endfunction
 
+  // File a tile under a row that it holds
+  function void add_row_tile(int row_index, mvr_tb_ram_tile tile);
+    tiles_of_row[row_index].push_back(tile);
+  endfunction
+
   static function int find(string text, string pattern);
     for (int i = 0; i + pattern.len() <= text.len(); i++)
     if (text.substr(i, i + pattern.len() - 1) == pattern) return i;

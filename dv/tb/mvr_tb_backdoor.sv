@@ -368,6 +368,10 @@ module mvr_tb_backdoor;
       return mvr_tb_ram_registry::rams[entry].lut_bank;
     endfunction
 
+    virtual function bit holds(int entry, int addr);
+      return mvr_tb_ram_registry::rams[entry].holds(addr);
+    endfunction
+
     virtual task flip(int entry, int addr, int bitpos);
       mvr_tb_ram_registry::rams[entry].backdoor(addr, bitpos);
     endtask

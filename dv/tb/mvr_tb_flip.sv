@@ -8,6 +8,11 @@ virtual class mvr_tb_flipper;
   pure virtual function int width(int entry);
   pure virtual function int bank(int entry);
   pure virtual task flip(int entry, int addr, int bitpos);
+
+  // Tell whether word addr exists, for RAMs whose word numbers leave gaps
+  virtual function bit holds(int entry, int addr);
+    return 1'b1;
+  endfunction
 endclass
 
 typedef class mvr_tb_ram_registry;
@@ -122,6 +127,13 @@ class mvr_tb_ram;
     row_size = holder_depth;
     tiles.push_back(tile);
     tiles_of_row[row_index].push_back(tile);
+  endfunction
+
+  // Tell whether a word number names a word, which every number below depth does unless
+  // words gives the count
+  function bit holds(int addr);
+    if (words == 0) return addr >= 0 && addr < depth;
+    return tiles_of_row.exists(addr / row_size);
   endfunction
 
   // File a tile under a row that it holds

@@ -581,9 +581,12 @@ package mvr_top_tests_pkg;
         return;
       end
       for (int entry = 0; entry < env.flipper.count(); entry++)
-        for (int i = 0; i < words_per_ram; i++)
-          env.flipper.flip(entry, $urandom_range(env.flipper.depth(entry) - 1, 0), $urandom_range(
-                           env.flipper.width(entry) - 1, 0));
+        for (int i = 0; i < words_per_ram; i++) begin
+          int addr;
+          do addr = $urandom_range(env.flipper.depth(entry) - 1, 0);
+          while (!env.flipper.holds(entry, addr));
+          env.flipper.flip(entry, addr, $urandom_range(env.flipper.width(entry) - 1, 0));
+        end
     endtask
 
     // The first job after reset is exact whatever the RAMs held, also after a reset that

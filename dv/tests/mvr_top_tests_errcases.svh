@@ -387,6 +387,7 @@
       end
       for (int entry = 0; entry < env.flipper.count(); entry++)
         for (int word = 0; word < env.flipper.depth(entry); word++) begin
+          if (!env.flipper.holds(entry, word)) continue;
           repeat ($urandom_range(3, 1))
             env.flipper.flip(entry, word, $urandom_range(env.flipper.width(entry) - 1, 0));
           words++;

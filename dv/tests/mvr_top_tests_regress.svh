@@ -190,7 +190,8 @@
       string key;
       for (int attempt = 0; attempt < 8; attempt++) begin
         entry = $urandom_range(env.flipper.count() - 1, 0);
-        addr = $urandom_range(env.flipper.depth(entry) - 1, 0);
+        do addr = $urandom_range(env.flipper.depth(entry) - 1, 0);
+        while (!env.flipper.holds(entry, addr));
         bitpos = $urandom_range(env.flipper.width(entry) - 1, 0);
         key = $sformatf("%0d.%0d", entry, addr);
         if (!regress_flip_taken.exists(key)) break;

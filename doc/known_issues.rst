@@ -135,7 +135,7 @@ Targets
        1.080 cycles per output pixel for a 256x256 image of a 128-cubed job's 188x209
        base plane (``unit/warp``, case "warp rate 256x256").
    * - Coverage, 90% of lines and branches, and the test plan's cover points
-     - 96.3% of lines, 92.3% of branches; cover points checked by ``make test``
+     - 96.4% of lines, 92.7% of branches; cover points checked by ``make test``
      - Lines and branches met, measured by ``make coverage`` over the runs of
        ``dv/coverage_tests.txt`` (five unit tests and eight top-level tests) in the CI
        run of the design as it stands. These runs hit 87 of the 177 cover points, and
@@ -144,13 +144,13 @@ Targets
        tests whose Verilator runs would take the step far past its share of CI
        (``top/errors`` reached the 1,200 s limit), so ``make coverage`` reports the
        points and ``make test`` fails on a point that no test of the whole list hits,
-       from the hits that every top-level run prints. The listed runs cost 909 CPU
-       seconds, 598 of them for the builds. ``doc/test_plan.rst`` gives the figures per
+       from the hits that every top-level run prints. The listed runs cost 1,005 CPU
+       seconds, 674 of them for the builds. ``doc/test_plan.rst`` gives the figures per
        unit.
    * - Formal proofs
      - 24 of 24 tasks pass
      - Met. In the CI run of the design as it stands, ``make formal`` decided and passed
-       every task in 885 s (1,013 CPU seconds) on 8 cores with other targets beside it,
+       every task in 919 s (1,016 CPU seconds) on 8 cores with other targets beside it,
        the fetch's cover task longest. ``make formal`` proves the FIFO, the arbiter and
        the shared manager unbounded by property-directed reachability. The record queue
        and the reorder buffer at reduced size are proved unbounded by k-induction at
@@ -163,16 +163,25 @@ Targets
        harnesses' link assertions also runs in the simulator through the binds of
        ``dv/tb/bind/`` (see Weaknesses). The run is part of the test command.
    * - CI run within half an hour on 8 cores, 100 minutes on 2
-     - 19.5 minutes on 8 cores, 2 cores not measured
-     - Met on 8 cores. ``.ci/run`` on a clean clone of the design as it stands, with an
-       empty HOME and no other load on this 8-core machine, passed in 1,173 s.
-       ``make test`` took 1,170 s and 6,869 CPU seconds over its 217 tests (longest
-       ``top/poison_sweep``, 221 s), ``make coverage`` 885 CPU seconds, ``make
-       mutants`` 338 s and 576 CPU seconds, and ``make formal`` 767 s and 895 CPU
-       seconds. The CPU seconds of the four targets sum to about 9,230, which would be
-       about 77 minutes on two cores if the tests cost the same CPU time there, inside
-       the 100 minutes that a 2-core CI machine allows. No run pinned to two cores was
-       made, so the 2-core figure is an estimate and not a measurement.
+     - 24.1 minutes on 8 cores, 108.4 minutes on 2
+     - Met on 8 cores, missed on 2. ``.ci/run`` on a clean clone of the design as it
+       stands, with an empty HOME and no other load on this 8-core machine, passed in
+       1,447 s. ``make test`` took 1,443 s and 8,675 CPU seconds over its 227 tests
+       (longest ``top/poison_sweep/3``), ``make coverage`` 1,005 CPU seconds,
+       ``make mutants`` 456 s and 687 CPU seconds, and ``make formal`` 919 s and 1,016 CPU
+       seconds. The same run pinned to two cores (``taskset -c 0,1``) passed in 6,501 s,
+       8.4 minutes over the 100 minutes that a 2-core CI machine allows and inside its
+       hard limit of 120. There ``make test`` took 5,655 s and 9,242 CPU seconds,
+       ``make formal`` 1,071 s and ``make mutants`` 790 s, and the coverage runs ended
+       about 14 minutes after the tests. The simulator takes about 1.7 cores for one test
+       even when it is given one thread: ``top/image/1`` took 23.5 s on one core and
+       13.8 s with 25.6 CPU seconds on two, so two tests side by side on two cores cost
+       about 15% more CPU time than on one core each. Per-test CPU times of this machine
+       are also about 19% above those recorded in the previous run of the suite, for
+       benches that did not change as well, while two copies of ``top/throughput/1``
+       and ``unit/slicebuf/3``, one on the first design of this change and one on the
+       last, took the same CPU time side by side. No attempt to shorten the 2-core run
+       has been made.
 
 Synthesis and area
 ------------------

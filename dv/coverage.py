@@ -158,7 +158,7 @@ def top_benches(runs, name_filter):
             continue
         words = shlex.split(entry["args"].replace("{seed}", seed))
         options = [w for w in words if w.startswith(("+define+", "+incdir+", "-D", "-I"))]
-        plusargs = [w.replace("{seed}", seed) for w in words if w not in options] + extra
+        plusargs = [w for w in words if w not in options] + extra
         defines = [w.split("+")[2] for w in options if w.startswith("+define+")]
         folder = "_".join(["top"] + [d.lower().replace("=", "_") for d in defines])
         key = (entry["top"], entry["filelist"], tuple(options))

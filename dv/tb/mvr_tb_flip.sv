@@ -126,7 +126,7 @@ class mvr_tb_ram;
     if (tile.first_bit + tile.bits > width) tile.bits = width - tile.first_bit;
     row_size = holder_depth;
     tiles.push_back(tile);
-    tiles_of_row[row_index].push_back(tile);
+    add_row_tile(row_index, tile);
   endfunction
 
   // Tell whether a word number names a word, which every number below depth does unless
